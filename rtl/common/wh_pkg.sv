@@ -1,0 +1,426 @@
+// Whistler-CPU shared definitions: RV64 encodings, exception causes, CSR addresses, the
+// decoded micro-op and the identifiers that travel between units.
+//
+// Every type here is sized from wh_cfg_pkg, so one compile holds exactly one configuration.
+// Ages compare through rob_id_t, which carries a wrap bit above the ROB index.
+package wh_pkg;
+
+  import wh_cfg_pkg::*;
+
+  // ---------------------------------------------------------------------------------------
+  // Basic widths and identifiers
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned XLEN = 64;
+
+  typedef logic [XLEN-1:0]       xlen_t;
+  typedef logic [PAddrWidth-1:0] paddr_t;
+  typedef logic [4:0]            areg_t;     // architectural register number
+  typedef logic [PregWidth-1:0]  preg_t;     // physical register number
+  typedef logic [CkptWidth-1:0]  ckpt_t;     // rename checkpoint number
+  typedef logic [FtqIdxWidth-1:0] ftq_idx_t; // fetch target queue entry
+  typedef logic [LqIdxWidth-1:0] lq_idx_t;
+  typedef logic [SqIdxWidth-1:0] sq_idx_t;
+
+  // ROB identifier: {wrap, index}. The wrap bit toggles each time the index wraps, so two
+  // live identifiers are ordered by comparing indices and flipping the result when the wrap
+  // bits differ.
+  typedef struct packed {
+    logic                   wrap;
+    logic [RobIdxWidth-1:0] idx;
+  } rob_id_t;
+
+  // True when a is strictly younger (later in program order) than b.
+  function automatic logic rob_younger(rob_id_t a, rob_id_t b);
+    return (a.wrap != b.wrap) ^ (a.idx > b.idx);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Privilege levels
+  // ---------------------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    PRIV_U = 2'b00,
+    PRIV_S = 2'b01,
+    PRIV_M = 2'b11
+  } priv_e;
+
+  // ---------------------------------------------------------------------------------------
+  // RV64 major opcodes (inst[6:0])
+  // ---------------------------------------------------------------------------------------
+  localparam logic [6:0] OPC_LOAD     = 7'b0000011;
+  localparam logic [6:0] OPC_MISC_MEM = 7'b0001111;
+  localparam logic [6:0] OPC_OP_IMM   = 7'b0010011;
+  localparam logic [6:0] OPC_AUIPC    = 7'b0010111;
+  localparam logic [6:0] OPC_OP_IMM32 = 7'b0011011;
+  localparam logic [6:0] OPC_STORE    = 7'b0100011;
+  localparam logic [6:0] OPC_AMO      = 7'b0101111;
+  localparam logic [6:0] OPC_OP       = 7'b0110011;
+  localparam logic [6:0] OPC_LUI      = 7'b0110111;
+  localparam logic [6:0] OPC_OP32     = 7'b0111011;
+  localparam logic [6:0] OPC_BRANCH   = 7'b1100011;
+  localparam logic [6:0] OPC_JALR     = 7'b1100111;
+  localparam logic [6:0] OPC_JAL      = 7'b1101111;
+  localparam logic [6:0] OPC_SYSTEM   = 7'b1110011;
+
+  // ---------------------------------------------------------------------------------------
+  // Exception and interrupt causes (mcause without the interrupt bit)
+  // ---------------------------------------------------------------------------------------
+  typedef enum logic [4:0] {
+    EXC_INSTR_MISALIGNED  = 5'd0,
+    EXC_INSTR_ACCESS      = 5'd1,
+    EXC_ILLEGAL_INSTR     = 5'd2,
+    EXC_BREAKPOINT        = 5'd3,
+    EXC_LOAD_MISALIGNED   = 5'd4,
+    EXC_LOAD_ACCESS       = 5'd5,
+    EXC_STORE_MISALIGNED  = 5'd6,
+    EXC_STORE_ACCESS      = 5'd7,
+    EXC_ECALL_U           = 5'd8,
+    EXC_ECALL_S           = 5'd9,
+    EXC_ECALL_M           = 5'd11,
+    EXC_INSTR_PAGE_FAULT  = 5'd12,
+    EXC_LOAD_PAGE_FAULT   = 5'd13,
+    EXC_STORE_PAGE_FAULT  = 5'd15
+  } exc_cause_e;
+
+  localparam logic [4:0] IRQ_S_SOFT  = 5'd1;
+  localparam logic [4:0] IRQ_M_SOFT  = 5'd3;
+  localparam logic [4:0] IRQ_S_TIMER = 5'd5;
+  localparam logic [4:0] IRQ_M_TIMER = 5'd7;
+  localparam logic [4:0] IRQ_S_EXT   = 5'd9;
+  localparam logic [4:0] IRQ_M_EXT   = 5'd11;
+
+  // ---------------------------------------------------------------------------------------
+  // CSR addresses
+  // ---------------------------------------------------------------------------------------
+  typedef logic [11:0] csr_addr_t;
+
+  localparam csr_addr_t CSR_SSTATUS    = 12'h100;
+  localparam csr_addr_t CSR_SIE        = 12'h104;
+  localparam csr_addr_t CSR_STVEC      = 12'h105;
+  localparam csr_addr_t CSR_SCOUNTEREN = 12'h106;
+  localparam csr_addr_t CSR_SSCRATCH   = 12'h140;
+  localparam csr_addr_t CSR_SEPC       = 12'h141;
+  localparam csr_addr_t CSR_SCAUSE     = 12'h142;
+  localparam csr_addr_t CSR_STVAL      = 12'h143;
+  localparam csr_addr_t CSR_SIP        = 12'h144;
+  localparam csr_addr_t CSR_SATP       = 12'h180;
+  localparam csr_addr_t CSR_MSTATUS    = 12'h300;
+  localparam csr_addr_t CSR_MISA       = 12'h301;
+  localparam csr_addr_t CSR_MEDELEG    = 12'h302;
+  localparam csr_addr_t CSR_MIDELEG    = 12'h303;
+  localparam csr_addr_t CSR_MIE        = 12'h304;
+  localparam csr_addr_t CSR_MTVEC      = 12'h305;
+  localparam csr_addr_t CSR_MCOUNTEREN = 12'h306;
+  localparam csr_addr_t CSR_MCOUNTINHIBIT = 12'h320;
+  localparam csr_addr_t CSR_MHPMEVENT3 = 12'h323;  // ..0x32A for the 8 counters
+  localparam csr_addr_t CSR_MSCRATCH   = 12'h340;
+  localparam csr_addr_t CSR_MEPC       = 12'h341;
+  localparam csr_addr_t CSR_MCAUSE     = 12'h342;
+  localparam csr_addr_t CSR_MTVAL      = 12'h343;
+  localparam csr_addr_t CSR_MIP        = 12'h344;
+  localparam csr_addr_t CSR_TSELECT    = 12'h7A0;
+  localparam csr_addr_t CSR_DCSR       = 12'h7B0;
+  localparam csr_addr_t CSR_DPC        = 12'h7B1;
+  localparam csr_addr_t CSR_DSCRATCH0  = 12'h7B2;
+  // Custom machine-mode read/write CSR: core control (bit 0 disables macro-op grouping).
+  localparam csr_addr_t CSR_MWHCTL     = 12'h7C0;
+  localparam csr_addr_t CSR_MCYCLE     = 12'hB00;
+  localparam csr_addr_t CSR_MINSTRET   = 12'hB02;
+  localparam csr_addr_t CSR_MHPMCOUNTER3 = 12'hB03;  // ..0xB0A
+  localparam csr_addr_t CSR_CYCLE      = 12'hC00;
+  localparam csr_addr_t CSR_TIME       = 12'hC01;
+  localparam csr_addr_t CSR_INSTRET    = 12'hC02;
+  localparam csr_addr_t CSR_HPMCOUNTER3 = 12'hC03;   // ..0xC0A
+  localparam csr_addr_t CSR_MVENDORID  = 12'hF11;
+  localparam csr_addr_t CSR_MARCHID    = 12'hF12;
+  localparam csr_addr_t CSR_MIMPID     = 12'hF13;
+  localparam csr_addr_t CSR_MHARTID    = 12'hF14;
+
+  localparam int unsigned MwhctlGroupingOff = 0;  // bit of CSR_MWHCTL
+
+  // ---------------------------------------------------------------------------------------
+  // Micro-op classification
+  // ---------------------------------------------------------------------------------------
+  // Functional unit class. Selects the issue port group in the scheduler.
+  typedef enum logic [2:0] {
+    FU_ALU = 3'd0,  // single-cycle integer ops, LUI, AUIPC (ports ALU0, ALU1)
+    FU_BRU = 3'd1,  // conditional branches, JAL, JALR (port BRU, or an ALU lane as a pair tail)
+    FU_MUL = 3'd2,  // pipelined multiplier (port MDU)
+    FU_DIV = 3'd3,  // iterative divider (port MDU)
+    FU_LD  = 3'd4,  // loads (ports MEM0, MEM1)
+    FU_ST  = 3'd5,  // stores, AMOs, LR, SC (port MEM0)
+    FU_CSR = 3'd6,  // CSR access, executed alone (port MDU, serialized)
+    FU_SYS = 3'd7   // ECALL, EBREAK, xRET, WFI, FENCE, FENCE.I, SFENCE.VMA: completed by the ROB
+  } fu_e;
+
+  // Operation. One flat encoding across units; the unit named by fu_e interprets it.
+  typedef enum logic [5:0] {
+    // FU_ALU
+    OP_ADD, OP_SUB, OP_SLL, OP_SLT, OP_SLTU, OP_XOR, OP_SRL, OP_SRA, OP_OR, OP_AND,
+    OP_LUI, OP_AUIPC,
+    // FU_BRU
+    OP_BEQ, OP_BNE, OP_BLT, OP_BGE, OP_BLTU, OP_BGEU, OP_JAL, OP_JALR,
+    // FU_MUL
+    OP_MUL, OP_MULH, OP_MULHSU, OP_MULHU,
+    // FU_DIV
+    OP_DIV, OP_DIVU, OP_REM, OP_REMU,
+    // FU_LD (size and sign in mem_size / mem_signed)
+    OP_LOAD, OP_LR,
+    // FU_ST
+    OP_STORE, OP_SC, OP_AMOSWAP, OP_AMOADD, OP_AMOXOR, OP_AMOAND, OP_AMOOR,
+    OP_AMOMIN, OP_AMOMAX, OP_AMOMINU, OP_AMOMAXU,
+    // FU_CSR (the source is rs1 or, with src2_imm... see decode: csr_uimm)
+    OP_CSRRW, OP_CSRRS, OP_CSRRC,
+    // FU_SYS
+    OP_ECALL, OP_EBREAK, OP_MRET, OP_SRET, OP_DRET, OP_WFI, OP_FENCE, OP_FENCE_I,
+    OP_SFENCE_VMA
+  } op_e;
+
+  typedef enum logic [1:0] {
+    MEM_B = 2'd0,
+    MEM_H = 2'd1,
+    MEM_W = 2'd2,
+    MEM_D = 2'd3
+  } mem_size_e;
+
+  // Branch kind recorded in the BTB and used to steer the return stack.
+  typedef enum logic [2:0] {
+    BR_NONE   = 3'd0,
+    BR_COND   = 3'd1,
+    BR_JUMP   = 3'd2,  // JAL without link to ra/t0
+    BR_CALL   = 3'd3,  // JAL or JALR writing ra or t0
+    BR_RET    = 3'd4,  // JALR reading ra or t0, not writing them
+    BR_INDIR  = 3'd5   // other JALR
+  } br_kind_e;
+
+  // ---------------------------------------------------------------------------------------
+  // Macro-op pointer ("Macro-op Scheduling and Execution", section 6.3.5): stored per head
+  // instruction. `offset` is the instruction count from head to tail (1..MopScope-1, 0 means
+  // no pair); `ctrl` is set when exactly one taken direct branch lies between head and tail,
+  // so the pointer is used only while the predictor follows the same path.
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned MopOffsetWidth = $clog2(MopScope);
+
+  typedef struct packed {
+    logic                      ctrl;
+    logic [MopOffsetWidth-1:0] offset;
+  } mop_ptr_t;
+
+  // Slots of a fetch block: one per 16-bit parcel, so a pointer is found by the parcel
+  // position of its head.
+  localparam int unsigned FetchParcels = FetchBlockBytes / 2;
+
+  // Why a candidate pair was not formed. Counted by the performance monitor.
+  typedef enum logic [2:0] {
+    MOP_REFUSE_NONE     = 3'd0,
+    MOP_REFUSE_CYCLE    = 3'd1,  // grouping would create a dependence cycle
+    MOP_REFUSE_LAST_ARR = 3'd2,  // the tail would wait on a last-arriving operand
+    MOP_REFUSE_SOURCES  = 3'd3,  // more external sources than an issue-queue entry holds
+    MOP_REFUSE_SPLIT    = 3'd4,  // the tail is not in the same rename group
+    MOP_REFUSE_PATH     = 3'd5,  // predicted path differs from the pointer's control bit
+    MOP_REFUSE_DISABLED = 3'd6   // grouping disabled through CSR_MWHCTL
+  } mop_refuse_e;
+
+  // ---------------------------------------------------------------------------------------
+  // Decoded micro-op: produced by decode, consumed by rename and carried (with physical
+  // registers added) into the issue queue and the ROB.
+  // ---------------------------------------------------------------------------------------
+  typedef struct packed {
+    xlen_t       pc;
+    logic [31:0] instr;       // original encoding; a compressed one sits in [15:0]
+    logic        is_rvc;      // 2-byte instruction
+    fu_e         fu;
+    op_e         op;
+    logic        is_word;     // RV64 *W operation (32-bit result, sign-extended)
+    mem_size_e   mem_size;
+    logic        mem_signed;  // loads: sign-extend
+    logic        aq;          // AMO/LR/SC ordering bits
+    logic        rl;
+    areg_t       rs1;
+    areg_t       rs2;
+    areg_t       rd;
+    logic        rs1_valid;   // reads rs1 (x0 reads are marked invalid)
+    logic        rs2_valid;
+    logic        rd_valid;    // writes rd, and rd != x0
+    logic        src1_pc;     // operand A is the PC (AUIPC, JAL)
+    logic        src2_imm;    // operand B is the immediate
+    logic [31:0] imm;         // sign-extended to XLEN by the consumer; CSR: {csr_addr, uimm}
+    logic        serialize;   // CSR, FENCE.I, SFENCE.VMA, xRET, WFI: dispatched alone
+    // Exception detected in fetch or decode (carried to commit).
+    logic        exc_valid;
+    exc_cause_e  exc_cause;
+    // Branch prediction made by fetch for this instruction.
+    br_kind_e    br_kind;
+    logic        pred_taken;
+    xlen_t       pred_target;
+    ftq_idx_t    ftq_idx;
+    // Macro-op pairing, resolved by decode's formation check for this group.
+    logic        mop_head;    // this uop is the head of a pair; the tail follows it
+    logic [MopOffsetWidth-1:0] mop_offset;  // slots from head to tail within the group
+    logic        mop_tail;    // this uop is the tail of a pair
+  } uop_t;
+
+  // Functions shared by decode and the execution units.
+  function automatic xlen_t sext32(logic [31:0] v);
+    return {{32{v[31]}}, v};
+  endfunction
+
+  function automatic logic fu_is_mem(fu_e fu);
+    return (fu == FU_LD) || (fu == FU_ST);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Renamed micro-op: what the payload RAM holds and the execution units receive. A pair's
+  // head and tail are each one exec_uop_t; the tail marks which of its operands is the head's
+  // result (forwarded inside the ALU lane by its waiting station).
+  // ---------------------------------------------------------------------------------------
+  typedef struct packed {
+    xlen_t       pc;
+    logic        is_rvc;
+    fu_e         fu;
+    op_e         op;
+    logic        is_word;
+    mem_size_e   mem_size;
+    logic        mem_signed;
+    logic        aq;
+    logic        rl;
+    logic        src1_pc;
+    logic        src2_imm;
+    logic [31:0] imm;
+    logic        rs1_valid;
+    logic        rs2_valid;
+    preg_t       rs1_preg;    // register read at the register-read stage
+    preg_t       rs2_preg;
+    logic        rs1_from_head;  // tail only: operand A is the head's result
+    logic        rs2_from_head;  // tail only: operand B is the head's result
+    logic        rd_valid;
+    preg_t       rd_preg;
+    rob_id_t     rob_id;
+    lq_idx_t     lq_idx;      // loads: allocated load queue entry
+    sq_idx_t     sq_idx;      // stores: allocated entry; loads: youngest older store + 1
+    ckpt_t       ckpt;        // branches: checkpoint to restore on a mispredict
+    br_kind_e    br_kind;
+    logic        pred_taken;
+    xlen_t       pred_target;
+    ftq_idx_t    ftq_idx;
+  } exec_uop_t;
+
+  // Tag broadcast on a wakeup bus: the consumer may be selected in the next cycle, and the
+  // value is readable by its register-read stage two cycles after the broadcast (from the
+  // register file or a write-back bypass), or by its execute stage three cycles after.
+  typedef struct packed {
+    logic  valid;
+    preg_t tag;
+  } wakeup_t;
+
+  // Completion report to the ROB, one per write-back port and cycle.
+  typedef struct packed {
+    logic       valid;
+    rob_id_t    rob_id;
+    logic       exc_valid;
+    exc_cause_e exc_cause;
+    xlen_t      exc_tval;
+    logic       refetch;    // re-execute from this instruction at commit (ordering violation)
+  } complete_t;
+
+  // ---------------------------------------------------------------------------------------
+  // Fetch slot: one instruction delivered by fetch to decode.
+  // ---------------------------------------------------------------------------------------
+  typedef struct packed {
+    xlen_t       pc;
+    logic [31:0] instr;       // raw bits; a compressed instruction sits in [15:0]
+    logic        is_rvc;
+    logic        exc_valid;   // fetch fault on this instruction (access, page, misaligned)
+    exc_cause_e  exc_cause;
+    br_kind_e    pred_kind;   // kind recorded by the BTB hit, BR_NONE without a hit
+    logic        pred_taken;  // fetch redirected after this instruction
+    xlen_t       pred_target;
+    ftq_idx_t    ftq_idx;     // fetch target queue entry of the instruction's fetch block
+  } fetch_slot_t;
+
+  // ---------------------------------------------------------------------------------------
+  // Issue-queue dispatch entry: one per issue-queue entry, a pair included. Sources are the
+  // wake tags the entry waits on (a consumer of a pair's head waits on the pair's tag).
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned IqSources = 3;  // a pair may have three external sources
+
+  typedef struct packed {
+    logic                        is_pair;
+    logic [IqSources-1:0]        src_valid;
+    preg_t [IqSources-1:0]       src_tag;
+    logic [IqSources-1:0]        src_ready;  // already ready at dispatch
+    logic                        dst_valid;  // the entry broadcasts dst_tag when it issues
+    preg_t                       dst_tag;
+    exec_uop_t                   head;       // a single op is the head with is_pair clear
+    exec_uop_t                   tail;
+  } iq_dispatch_t;
+
+  // ---------------------------------------------------------------------------------------
+  // ROB allocation record, written at dispatch for every instruction (each half of a pair).
+  // ---------------------------------------------------------------------------------------
+  typedef struct packed {
+    xlen_t       pc;
+    logic [31:0] instr;
+    logic        is_rvc;
+    fu_e         fu;
+    op_e         op;
+    logic        rd_valid;
+    areg_t       rd;
+    preg_t       rd_preg;
+    preg_t       old_preg;    // previous mapping of rd, freed at commit
+    logic        exc_valid;   // exception from fetch or decode; completes at dispatch
+    exc_cause_e  exc_cause;
+    logic        has_ckpt;    // a checkpoint was taken for this branch
+    ckpt_t       ckpt;
+    ftq_idx_t    ftq_idx;
+    logic        is_load;
+    logic        is_store;
+    logic        mop_head;
+    logic        mop_tail;
+  } rob_alloc_t;
+
+  // ---------------------------------------------------------------------------------------
+  // Performance events, selected by mhpmeventN (value 0 counts nothing).
+  // ---------------------------------------------------------------------------------------
+  typedef enum logic [5:0] {
+    EV_NONE             = 6'd0,
+    EV_CYCLES           = 6'd1,
+    EV_INSTRET          = 6'd2,
+    EV_FETCH_BUBBLE     = 6'd3,   // decode had a free slot and fetch delivered nothing
+    EV_ICACHE_MISS      = 6'd4,
+    EV_ITLB_MISS        = 6'd5,
+    EV_BR_RESOLVED      = 6'd6,
+    EV_BR_MISPREDICT    = 6'd7,
+    EV_DECODE_REDIRECT  = 6'd8,
+    EV_MOP_PAIRED       = 6'd9,   // pairs formed at rename
+    EV_MOP_REFUSED      = 6'd10,  // candidate pairs refused, any reason
+    EV_MOP_REF_CYCLE    = 6'd11,
+    EV_MOP_REF_LASTARR  = 6'd12,
+    EV_MOP_REF_SPLIT    = 6'd13,
+    EV_RENAME_STALL     = 6'd14,  // rename held by a full ROB, IQ, LQ, SQ or checkpoints
+    EV_ROB_FULL         = 6'd15,
+    EV_IQ_FULL          = 6'd16,
+    EV_LSQ_FULL         = 6'd17,
+    EV_ISSUED           = 6'd18,  // issue-queue entries issued
+    EV_SCHED_REPLAY     = 6'd19,  // dependents squashed and replayed
+    EV_LOAD             = 6'd20,
+    EV_STORE            = 6'd21,
+    EV_DCACHE_MISS      = 6'd22,
+    EV_MSHR_FULL        = 6'd23,  // cycles with every MSHR busy
+    EV_BANK_CONFLICT    = 6'd24,
+    EV_STLF             = 6'd25,  // loads forwarded from the store queue
+    EV_ORDER_VIOLATION  = 6'd26,
+    EV_DTLB_MISS        = 6'd27,
+    EV_PAGE_WALK        = 6'd28,
+    EV_EXCEPTION        = 6'd29,
+    EV_INTERRUPT        = 6'd30,
+    EV_AXI_READ_BEAT    = 6'd31,
+    EV_AXI_WRITE_BEAT   = 6'd32,
+    EV_WRITEBACK        = 6'd33   // dirty lines written back
+  } perf_event_e;
+
+  localparam int unsigned NumPerfEvents = 34;
+
+  // Per-cycle increment of every event (0..CommitWidth).
+  typedef logic [NumPerfEvents-1:0][2:0] perf_inc_t;
+
+endpackage

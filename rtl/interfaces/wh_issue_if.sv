@@ -1,0 +1,20 @@
+// Scheduler to execute: per issue port, the operation leaving the payload RAM in its
+// register-read stage (the cycle after select). Port order: 0 ALU0, 1 ALU1, 2 BRU, 3 MDU,
+// 4 MEM0 (loads, stores, AMOs), 5 MEM1 (loads). On ALU ports a pair arrives as its head in
+// `uop` with `is_pair` set and its tail in `tail`; the lane executes the head this cycle + 1
+// and the tail the cycle after, and the scheduler selects nothing for that lane in the cycle
+// after a pair's select. `port_block` from the units stops select for a port in the cycle it
+// is high (divider busy, a memory pipe taken by a replayed load).
+interface wh_issue_if;
+  import wh_pkg::*;
+  import wh_cfg_pkg::*;
+
+  logic [IssuePorts-1:0]      valid;
+  exec_uop_t [IssuePorts-1:0] uop;
+  logic [1:0]                 is_pair;  // ALU0, ALU1 only
+  exec_uop_t [1:0]            tail;
+  logic [IssuePorts-1:0]      port_block;
+
+  modport sched (output valid, output uop, output is_pair, output tail, input port_block);
+  modport exec (input valid, input uop, input is_pair, input tail, output port_block);
+endinterface

@@ -1,0 +1,26 @@
+// System inputs and status of the core, between wh_core's flat ports and the trap unit.
+// Interrupt lines are level-sensitive and synchronous to the core clock (the integrator
+// synchronizes asynchronous sources); `time_value` is the platform's mtime, read by rdtime.
+interface wh_sys_if;
+  import wh_pkg::*;
+
+  logic  irq_m_ext;
+  logic  irq_m_timer;
+  logic  irq_m_soft;
+  logic  irq_s_ext;
+  logic  irq_s_timer;
+  logic  irq_s_soft;
+  logic  debug_req;
+  xlen_t time_value;
+  xlen_t hart_id;
+  xlen_t boot_addr;
+  logic  halted;      // in debug mode
+  logic  wfi_sleep;   // waiting in WFI
+
+  modport core (input irq_m_ext, input irq_m_timer, input irq_m_soft, input irq_s_ext,
+                input irq_s_timer, input irq_s_soft, input debug_req, input time_value, input hart_id, input boot_addr,
+                output halted, output wfi_sleep);
+  modport top (output irq_m_ext, output irq_m_timer, output irq_m_soft, output irq_s_ext,
+               output irq_s_timer, output irq_s_soft, output debug_req, output time_value, output hart_id, output boot_addr,
+               input halted, input wfi_sleep);
+endinterface
