@@ -3,29 +3,29 @@
 // Handshakes: push when push_valid_i && push_ready_o; pop when pop_valid_o && pop_ready_i.
 // flush_i empties the FIFO in one cycle and wins over a push in the same cycle.
 module wh_fifo #(
-  parameter type         T     = logic [31:0],
-  parameter int unsigned Depth = 4,
-  localparam int unsigned PtrWidth = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  type         T        = logic                           [31:0],
+    parameter  int unsigned Depth    = 4,
+    localparam int unsigned PtrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
-  input  logic            clk_i,
-  input  logic            rst_i,
-  input  logic            flush_i,
-  // Push side
-  input  logic            push_valid_i,
-  output logic            push_ready_o,
-  input  T                push_data_i,
-  // Pop side
-  output logic            pop_valid_o,
-  input  logic            pop_ready_i,
-  output T                pop_data_o,
-  // Occupancy
-  output logic [PtrWidth:0] count_o
+    input  logic              clk_i,
+    input  logic              rst_i,
+    input  logic              flush_i,
+    // Push side
+    input  logic              push_valid_i,
+    output logic              push_ready_o,
+    input  T                  push_data_i,
+    // Pop side
+    output logic              pop_valid_o,
+    input  logic              pop_ready_i,
+    output T                  pop_data_o,
+    // Occupancy
+    output logic [PtrWidth:0] count_o
 );
 
-  T                  data_q [Depth];
+  T                    data_q   [Depth];
   logic [PtrWidth-1:0] wr_ptr_q;
   logic [PtrWidth-1:0] rd_ptr_q;
-  logic [PtrWidth:0]   count_q;
+  logic [  PtrWidth:0] count_q;
   logic                push;
   logic                pop;
 
@@ -57,7 +57,7 @@ module wh_fifo #(
       if (pop) begin
         rd_ptr_q <= ptr_inc(rd_ptr_q);
       end
-      count_q <= count_q + (PtrWidth+1)'(push) - (PtrWidth+1)'(pop);
+      count_q <= count_q + (PtrWidth + 1)'(push) - (PtrWidth + 1)'(pop);
     end
   end
 

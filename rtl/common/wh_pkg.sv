@@ -12,12 +12,12 @@ package wh_pkg;
   // ---------------------------------------------------------------------------------------
   localparam int unsigned XLEN = 64;
 
-  typedef logic [XLEN-1:0]       xlen_t;
+  typedef logic [XLEN-1:0] xlen_t;
   typedef logic [PAddrWidth-1:0] paddr_t;
-  typedef logic [4:0]            areg_t;     // architectural register number
-  typedef logic [PregWidth-1:0]  preg_t;     // physical register number
-  typedef logic [CkptWidth-1:0]  ckpt_t;     // rename checkpoint number
-  typedef logic [FtqIdxWidth-1:0] ftq_idx_t; // fetch target queue entry
+  typedef logic [4:0] areg_t;  // architectural register number
+  typedef logic [PregWidth-1:0] preg_t;  // physical register number
+  typedef logic [CkptWidth-1:0] ckpt_t;  // rename checkpoint number
+  typedef logic [FtqIdxWidth-1:0] ftq_idx_t;  // fetch target queue entry
   typedef logic [LqIdxWidth-1:0] lq_idx_t;
   typedef logic [SqIdxWidth-1:0] sq_idx_t;
 
@@ -46,94 +46,94 @@ package wh_pkg;
   // ---------------------------------------------------------------------------------------
   // RV64 major opcodes (inst[6:0])
   // ---------------------------------------------------------------------------------------
-  localparam logic [6:0] OPC_LOAD     = 7'b0000011;
+  localparam logic [6:0] OPC_LOAD = 7'b0000011;
   localparam logic [6:0] OPC_MISC_MEM = 7'b0001111;
-  localparam logic [6:0] OPC_OP_IMM   = 7'b0010011;
-  localparam logic [6:0] OPC_AUIPC    = 7'b0010111;
+  localparam logic [6:0] OPC_OP_IMM = 7'b0010011;
+  localparam logic [6:0] OPC_AUIPC = 7'b0010111;
   localparam logic [6:0] OPC_OP_IMM32 = 7'b0011011;
-  localparam logic [6:0] OPC_STORE    = 7'b0100011;
-  localparam logic [6:0] OPC_AMO      = 7'b0101111;
-  localparam logic [6:0] OPC_OP       = 7'b0110011;
-  localparam logic [6:0] OPC_LUI      = 7'b0110111;
-  localparam logic [6:0] OPC_OP32     = 7'b0111011;
-  localparam logic [6:0] OPC_BRANCH   = 7'b1100011;
-  localparam logic [6:0] OPC_JALR     = 7'b1100111;
-  localparam logic [6:0] OPC_JAL      = 7'b1101111;
-  localparam logic [6:0] OPC_SYSTEM   = 7'b1110011;
+  localparam logic [6:0] OPC_STORE = 7'b0100011;
+  localparam logic [6:0] OPC_AMO = 7'b0101111;
+  localparam logic [6:0] OPC_OP = 7'b0110011;
+  localparam logic [6:0] OPC_LUI = 7'b0110111;
+  localparam logic [6:0] OPC_OP32 = 7'b0111011;
+  localparam logic [6:0] OPC_BRANCH = 7'b1100011;
+  localparam logic [6:0] OPC_JALR = 7'b1100111;
+  localparam logic [6:0] OPC_JAL = 7'b1101111;
+  localparam logic [6:0] OPC_SYSTEM = 7'b1110011;
 
   // ---------------------------------------------------------------------------------------
   // Exception and interrupt causes (mcause without the interrupt bit)
   // ---------------------------------------------------------------------------------------
   typedef enum logic [4:0] {
-    EXC_INSTR_MISALIGNED  = 5'd0,
-    EXC_INSTR_ACCESS      = 5'd1,
-    EXC_ILLEGAL_INSTR     = 5'd2,
-    EXC_BREAKPOINT        = 5'd3,
-    EXC_LOAD_MISALIGNED   = 5'd4,
-    EXC_LOAD_ACCESS       = 5'd5,
-    EXC_STORE_MISALIGNED  = 5'd6,
-    EXC_STORE_ACCESS      = 5'd7,
-    EXC_ECALL_U           = 5'd8,
-    EXC_ECALL_S           = 5'd9,
-    EXC_ECALL_M           = 5'd11,
-    EXC_INSTR_PAGE_FAULT  = 5'd12,
-    EXC_LOAD_PAGE_FAULT   = 5'd13,
-    EXC_STORE_PAGE_FAULT  = 5'd15
+    EXC_INSTR_MISALIGNED = 5'd0,
+    EXC_INSTR_ACCESS     = 5'd1,
+    EXC_ILLEGAL_INSTR    = 5'd2,
+    EXC_BREAKPOINT       = 5'd3,
+    EXC_LOAD_MISALIGNED  = 5'd4,
+    EXC_LOAD_ACCESS      = 5'd5,
+    EXC_STORE_MISALIGNED = 5'd6,
+    EXC_STORE_ACCESS     = 5'd7,
+    EXC_ECALL_U          = 5'd8,
+    EXC_ECALL_S          = 5'd9,
+    EXC_ECALL_M          = 5'd11,
+    EXC_INSTR_PAGE_FAULT = 5'd12,
+    EXC_LOAD_PAGE_FAULT  = 5'd13,
+    EXC_STORE_PAGE_FAULT = 5'd15
   } exc_cause_e;
 
-  localparam logic [4:0] IRQ_S_SOFT  = 5'd1;
-  localparam logic [4:0] IRQ_M_SOFT  = 5'd3;
+  localparam logic [4:0] IRQ_S_SOFT = 5'd1;
+  localparam logic [4:0] IRQ_M_SOFT = 5'd3;
   localparam logic [4:0] IRQ_S_TIMER = 5'd5;
   localparam logic [4:0] IRQ_M_TIMER = 5'd7;
-  localparam logic [4:0] IRQ_S_EXT   = 5'd9;
-  localparam logic [4:0] IRQ_M_EXT   = 5'd11;
+  localparam logic [4:0] IRQ_S_EXT = 5'd9;
+  localparam logic [4:0] IRQ_M_EXT = 5'd11;
 
   // ---------------------------------------------------------------------------------------
   // CSR addresses
   // ---------------------------------------------------------------------------------------
   typedef logic [11:0] csr_addr_t;
 
-  localparam csr_addr_t CSR_SSTATUS    = 12'h100;
-  localparam csr_addr_t CSR_SIE        = 12'h104;
-  localparam csr_addr_t CSR_STVEC      = 12'h105;
+  localparam csr_addr_t CSR_SSTATUS = 12'h100;
+  localparam csr_addr_t CSR_SIE = 12'h104;
+  localparam csr_addr_t CSR_STVEC = 12'h105;
   localparam csr_addr_t CSR_SCOUNTEREN = 12'h106;
-  localparam csr_addr_t CSR_SSCRATCH   = 12'h140;
-  localparam csr_addr_t CSR_SEPC       = 12'h141;
-  localparam csr_addr_t CSR_SCAUSE     = 12'h142;
-  localparam csr_addr_t CSR_STVAL      = 12'h143;
-  localparam csr_addr_t CSR_SIP        = 12'h144;
-  localparam csr_addr_t CSR_SATP       = 12'h180;
-  localparam csr_addr_t CSR_MSTATUS    = 12'h300;
-  localparam csr_addr_t CSR_MISA       = 12'h301;
-  localparam csr_addr_t CSR_MEDELEG    = 12'h302;
-  localparam csr_addr_t CSR_MIDELEG    = 12'h303;
-  localparam csr_addr_t CSR_MIE        = 12'h304;
-  localparam csr_addr_t CSR_MTVEC      = 12'h305;
+  localparam csr_addr_t CSR_SSCRATCH = 12'h140;
+  localparam csr_addr_t CSR_SEPC = 12'h141;
+  localparam csr_addr_t CSR_SCAUSE = 12'h142;
+  localparam csr_addr_t CSR_STVAL = 12'h143;
+  localparam csr_addr_t CSR_SIP = 12'h144;
+  localparam csr_addr_t CSR_SATP = 12'h180;
+  localparam csr_addr_t CSR_MSTATUS = 12'h300;
+  localparam csr_addr_t CSR_MISA = 12'h301;
+  localparam csr_addr_t CSR_MEDELEG = 12'h302;
+  localparam csr_addr_t CSR_MIDELEG = 12'h303;
+  localparam csr_addr_t CSR_MIE = 12'h304;
+  localparam csr_addr_t CSR_MTVEC = 12'h305;
   localparam csr_addr_t CSR_MCOUNTEREN = 12'h306;
   localparam csr_addr_t CSR_MCOUNTINHIBIT = 12'h320;
   localparam csr_addr_t CSR_MHPMEVENT3 = 12'h323;  // ..0x32A for the 8 counters
-  localparam csr_addr_t CSR_MSCRATCH   = 12'h340;
-  localparam csr_addr_t CSR_MEPC       = 12'h341;
-  localparam csr_addr_t CSR_MCAUSE     = 12'h342;
-  localparam csr_addr_t CSR_MTVAL      = 12'h343;
-  localparam csr_addr_t CSR_MIP        = 12'h344;
-  localparam csr_addr_t CSR_TSELECT    = 12'h7A0;
-  localparam csr_addr_t CSR_DCSR       = 12'h7B0;
-  localparam csr_addr_t CSR_DPC        = 12'h7B1;
-  localparam csr_addr_t CSR_DSCRATCH0  = 12'h7B2;
+  localparam csr_addr_t CSR_MSCRATCH = 12'h340;
+  localparam csr_addr_t CSR_MEPC = 12'h341;
+  localparam csr_addr_t CSR_MCAUSE = 12'h342;
+  localparam csr_addr_t CSR_MTVAL = 12'h343;
+  localparam csr_addr_t CSR_MIP = 12'h344;
+  localparam csr_addr_t CSR_TSELECT = 12'h7A0;
+  localparam csr_addr_t CSR_DCSR = 12'h7B0;
+  localparam csr_addr_t CSR_DPC = 12'h7B1;
+  localparam csr_addr_t CSR_DSCRATCH0 = 12'h7B2;
   // Custom machine-mode read/write CSR: core control (bit 0 disables macro-op grouping).
-  localparam csr_addr_t CSR_MWHCTL     = 12'h7C0;
-  localparam csr_addr_t CSR_MCYCLE     = 12'hB00;
-  localparam csr_addr_t CSR_MINSTRET   = 12'hB02;
+  localparam csr_addr_t CSR_MWHCTL = 12'h7C0;
+  localparam csr_addr_t CSR_MCYCLE = 12'hB00;
+  localparam csr_addr_t CSR_MINSTRET = 12'hB02;
   localparam csr_addr_t CSR_MHPMCOUNTER3 = 12'hB03;  // ..0xB0A
-  localparam csr_addr_t CSR_CYCLE      = 12'hC00;
-  localparam csr_addr_t CSR_TIME       = 12'hC01;
-  localparam csr_addr_t CSR_INSTRET    = 12'hC02;
-  localparam csr_addr_t CSR_HPMCOUNTER3 = 12'hC03;   // ..0xC0A
-  localparam csr_addr_t CSR_MVENDORID  = 12'hF11;
-  localparam csr_addr_t CSR_MARCHID    = 12'hF12;
-  localparam csr_addr_t CSR_MIMPID     = 12'hF13;
-  localparam csr_addr_t CSR_MHARTID    = 12'hF14;
+  localparam csr_addr_t CSR_CYCLE = 12'hC00;
+  localparam csr_addr_t CSR_TIME = 12'hC01;
+  localparam csr_addr_t CSR_INSTRET = 12'hC02;
+  localparam csr_addr_t CSR_HPMCOUNTER3 = 12'hC03;  // ..0xC0A
+  localparam csr_addr_t CSR_MVENDORID = 12'hF11;
+  localparam csr_addr_t CSR_MARCHID = 12'hF12;
+  localparam csr_addr_t CSR_MIMPID = 12'hF13;
+  localparam csr_addr_t CSR_MHARTID = 12'hF14;
 
   localparam int unsigned MwhctlGroupingOff = 0;  // bit of CSR_MWHCTL
 
@@ -155,23 +155,65 @@ package wh_pkg;
   // Operation. One flat encoding across units; the unit named by fu_e interprets it.
   typedef enum logic [5:0] {
     // FU_ALU
-    OP_ADD, OP_SUB, OP_SLL, OP_SLT, OP_SLTU, OP_XOR, OP_SRL, OP_SRA, OP_OR, OP_AND,
-    OP_LUI, OP_AUIPC,
+    OP_ADD,
+    OP_SUB,
+    OP_SLL,
+    OP_SLT,
+    OP_SLTU,
+    OP_XOR,
+    OP_SRL,
+    OP_SRA,
+    OP_OR,
+    OP_AND,
+    OP_LUI,
+    OP_AUIPC,
     // FU_BRU
-    OP_BEQ, OP_BNE, OP_BLT, OP_BGE, OP_BLTU, OP_BGEU, OP_JAL, OP_JALR,
+    OP_BEQ,
+    OP_BNE,
+    OP_BLT,
+    OP_BGE,
+    OP_BLTU,
+    OP_BGEU,
+    OP_JAL,
+    OP_JALR,
     // FU_MUL
-    OP_MUL, OP_MULH, OP_MULHSU, OP_MULHU,
+    OP_MUL,
+    OP_MULH,
+    OP_MULHSU,
+    OP_MULHU,
     // FU_DIV
-    OP_DIV, OP_DIVU, OP_REM, OP_REMU,
+    OP_DIV,
+    OP_DIVU,
+    OP_REM,
+    OP_REMU,
     // FU_LD (size and sign in mem_size / mem_signed)
-    OP_LOAD, OP_LR,
+    OP_LOAD,
+    OP_LR,
     // FU_ST
-    OP_STORE, OP_SC, OP_AMOSWAP, OP_AMOADD, OP_AMOXOR, OP_AMOAND, OP_AMOOR,
-    OP_AMOMIN, OP_AMOMAX, OP_AMOMINU, OP_AMOMAXU,
+    OP_STORE,
+    OP_SC,
+    OP_AMOSWAP,
+    OP_AMOADD,
+    OP_AMOXOR,
+    OP_AMOAND,
+    OP_AMOOR,
+    OP_AMOMIN,
+    OP_AMOMAX,
+    OP_AMOMINU,
+    OP_AMOMAXU,
     // FU_CSR (the source is rs1 or, with src2_imm... see decode: csr_uimm)
-    OP_CSRRW, OP_CSRRS, OP_CSRRC,
+    OP_CSRRW,
+    OP_CSRRS,
+    OP_CSRRC,
     // FU_SYS
-    OP_ECALL, OP_EBREAK, OP_MRET, OP_SRET, OP_DRET, OP_WFI, OP_FENCE, OP_FENCE_I,
+    OP_ECALL,
+    OP_EBREAK,
+    OP_MRET,
+    OP_SRET,
+    OP_DRET,
+    OP_WFI,
+    OP_FENCE,
+    OP_FENCE_I,
     OP_SFENCE_VMA
   } op_e;
 
@@ -184,12 +226,12 @@ package wh_pkg;
 
   // Branch kind recorded in the BTB and used to steer the return stack.
   typedef enum logic [2:0] {
-    BR_NONE   = 3'd0,
-    BR_COND   = 3'd1,
-    BR_JUMP   = 3'd2,  // JAL without link to ra/t0
-    BR_CALL   = 3'd3,  // JAL or JALR writing ra or t0
-    BR_RET    = 3'd4,  // JALR reading ra or t0, not writing them
-    BR_INDIR  = 3'd5   // other JALR
+    BR_NONE  = 3'd0,
+    BR_COND  = 3'd1,
+    BR_JUMP  = 3'd2,  // JAL without link to ra/t0
+    BR_CALL  = 3'd3,  // JAL or JALR writing ra or t0
+    BR_RET   = 3'd4,  // JALR reading ra or t0, not writing them
+    BR_INDIR = 3'd5   // other JALR
   } br_kind_e;
 
   // ---------------------------------------------------------------------------------------
@@ -225,38 +267,38 @@ package wh_pkg;
   // registers added) into the issue queue and the ROB.
   // ---------------------------------------------------------------------------------------
   typedef struct packed {
-    xlen_t       pc;
-    logic [31:0] instr;       // original encoding; a compressed one sits in [15:0]
-    logic        is_rvc;      // 2-byte instruction
-    fu_e         fu;
-    op_e         op;
-    logic        is_word;     // RV64 *W operation (32-bit result, sign-extended)
-    mem_size_e   mem_size;
-    logic        mem_signed;  // loads: sign-extend
-    logic        aq;          // AMO/LR/SC ordering bits
-    logic        rl;
-    areg_t       rs1;
-    areg_t       rs2;
-    areg_t       rd;
-    logic        rs1_valid;   // reads rs1 (x0 reads are marked invalid)
-    logic        rs2_valid;
-    logic        rd_valid;    // writes rd, and rd != x0
-    logic        src1_pc;     // operand A is the PC (AUIPC, JAL)
-    logic        src2_imm;    // operand B is the immediate
-    logic [31:0] imm;         // sign-extended to XLEN by the consumer; CSR: {csr_addr, uimm}
-    logic        serialize;   // CSR, FENCE.I, SFENCE.VMA, xRET, WFI: dispatched alone
+    xlen_t pc;
+    logic [31:0] instr;  // original encoding; a compressed one sits in [15:0]
+    logic is_rvc;  // 2-byte instruction
+    fu_e fu;
+    op_e op;
+    logic is_word;  // RV64 *W operation (32-bit result, sign-extended)
+    mem_size_e mem_size;
+    logic mem_signed;  // loads: sign-extend
+    logic aq;  // AMO/LR/SC ordering bits
+    logic rl;
+    areg_t rs1;
+    areg_t rs2;
+    areg_t rd;
+    logic rs1_valid;  // reads rs1 (x0 reads are marked invalid)
+    logic rs2_valid;
+    logic rd_valid;  // writes rd, and rd != x0
+    logic src1_pc;  // operand A is the PC (AUIPC, JAL)
+    logic src2_imm;  // operand B is the immediate
+    logic [31:0] imm;  // sign-extended to XLEN by the consumer; CSR: {csr_addr, uimm}
+    logic serialize;  // CSR, FENCE.I, SFENCE.VMA, xRET, WFI: dispatched alone
     // Exception detected in fetch or decode (carried to commit).
-    logic        exc_valid;
-    exc_cause_e  exc_cause;
+    logic exc_valid;
+    exc_cause_e exc_cause;
     // Branch prediction made by fetch for this instruction.
-    br_kind_e    br_kind;
-    logic        pred_taken;
-    xlen_t       pred_target;
-    ftq_idx_t    ftq_idx;
+    br_kind_e br_kind;
+    logic pred_taken;
+    xlen_t pred_target;
+    ftq_idx_t ftq_idx;
     // Macro-op pairing, resolved by decode's formation check for this group.
-    logic        mop_head;    // this uop is the head of a pair; the tail follows it
+    logic mop_head;  // this uop is the head of a pair; the tail follows it
     logic [MopOffsetWidth-1:0] mop_offset;  // slots from head to tail within the group
-    logic        mop_tail;    // this uop is the tail of a pair
+    logic mop_tail;  // this uop is the tail of a pair
   } uop_t;
 
   // Functions shared by decode and the execution units.
@@ -288,16 +330,16 @@ package wh_pkg;
     logic [31:0] imm;
     logic        rs1_valid;
     logic        rs2_valid;
-    preg_t       rs1_preg;    // register read at the register-read stage
+    preg_t       rs1_preg;       // register read at the register-read stage
     preg_t       rs2_preg;
     logic        rs1_from_head;  // tail only: operand A is the head's result
     logic        rs2_from_head;  // tail only: operand B is the head's result
     logic        rd_valid;
     preg_t       rd_preg;
     rob_id_t     rob_id;
-    lq_idx_t     lq_idx;      // loads: allocated load queue entry
-    sq_idx_t     sq_idx;      // stores: allocated entry; loads: youngest older store + 1
-    ckpt_t       ckpt;        // branches: checkpoint to restore on a mispredict
+    lq_idx_t     lq_idx;         // loads: allocated load queue entry
+    sq_idx_t     sq_idx;         // stores: allocated entry; loads: youngest older store + 1
+    ckpt_t       ckpt;           // branches: checkpoint to restore on a mispredict
     br_kind_e    br_kind;
     logic        pred_taken;
     xlen_t       pred_target;
@@ -327,14 +369,14 @@ package wh_pkg;
   // ---------------------------------------------------------------------------------------
   typedef struct packed {
     xlen_t       pc;
-    logic [31:0] instr;       // raw bits; a compressed instruction sits in [15:0]
+    logic [31:0] instr;        // raw bits; a compressed instruction sits in [15:0]
     logic        is_rvc;
-    logic        exc_valid;   // fetch fault on this instruction (access, page, misaligned)
+    logic        exc_valid;    // fetch fault on this instruction (access, page, misaligned)
     exc_cause_e  exc_cause;
-    br_kind_e    pred_kind;   // kind recorded by the BTB hit, BR_NONE without a hit
-    logic        pred_taken;  // fetch redirected after this instruction
+    br_kind_e    pred_kind;    // kind recorded by the BTB hit, BR_NONE without a hit
+    logic        pred_taken;   // fetch redirected after this instruction
     xlen_t       pred_target;
-    ftq_idx_t    ftq_idx;     // fetch target queue entry of the instruction's fetch block
+    ftq_idx_t    ftq_idx;      // fetch target queue entry of the instruction's fetch block
   } fetch_slot_t;
 
   // ---------------------------------------------------------------------------------------
@@ -344,14 +386,14 @@ package wh_pkg;
   localparam int unsigned IqSources = 3;  // a pair may have three external sources
 
   typedef struct packed {
-    logic                        is_pair;
-    logic [IqSources-1:0]        src_valid;
-    preg_t [IqSources-1:0]       src_tag;
-    logic [IqSources-1:0]        src_ready;  // already ready at dispatch
-    logic                        dst_valid;  // the entry broadcasts dst_tag when it issues
-    preg_t                       dst_tag;
-    exec_uop_t                   head;       // a single op is the head with is_pair clear
-    exec_uop_t                   tail;
+    logic                  is_pair;
+    logic [IqSources-1:0]  src_valid;
+    preg_t [IqSources-1:0] src_tag;
+    logic [IqSources-1:0]  src_ready;  // already ready at dispatch
+    logic                  dst_valid;  // the entry broadcasts dst_tag when it issues
+    preg_t                 dst_tag;
+    exec_uop_t             head;       // a single op is the head with is_pair clear
+    exec_uop_t             tail;
   } iq_dispatch_t;
 
   // ---------------------------------------------------------------------------------------
@@ -366,10 +408,10 @@ package wh_pkg;
     logic        rd_valid;
     areg_t       rd;
     preg_t       rd_preg;
-    preg_t       old_preg;    // previous mapping of rd, freed at commit
-    logic        exc_valid;   // exception from fetch or decode; completes at dispatch
+    preg_t       old_preg;   // previous mapping of rd, freed at commit
+    logic        exc_valid;  // exception from fetch or decode; completes at dispatch
     exc_cause_e  exc_cause;
-    logic        has_ckpt;    // a checkpoint was taken for this branch
+    logic        has_ckpt;   // a checkpoint was taken for this branch
     ckpt_t       ckpt;
     ftq_idx_t    ftq_idx;
     logic        is_load;
@@ -382,40 +424,40 @@ package wh_pkg;
   // Performance events, selected by mhpmeventN (value 0 counts nothing).
   // ---------------------------------------------------------------------------------------
   typedef enum logic [5:0] {
-    EV_NONE             = 6'd0,
-    EV_CYCLES           = 6'd1,
-    EV_INSTRET          = 6'd2,
-    EV_FETCH_BUBBLE     = 6'd3,   // decode had a free slot and fetch delivered nothing
-    EV_ICACHE_MISS      = 6'd4,
-    EV_ITLB_MISS        = 6'd5,
-    EV_BR_RESOLVED      = 6'd6,
-    EV_BR_MISPREDICT    = 6'd7,
-    EV_DECODE_REDIRECT  = 6'd8,
-    EV_MOP_PAIRED       = 6'd9,   // pairs formed at rename
-    EV_MOP_REFUSED      = 6'd10,  // candidate pairs refused, any reason
-    EV_MOP_REF_CYCLE    = 6'd11,
-    EV_MOP_REF_LASTARR  = 6'd12,
-    EV_MOP_REF_SPLIT    = 6'd13,
-    EV_RENAME_STALL     = 6'd14,  // rename held by a full ROB, IQ, LQ, SQ or checkpoints
-    EV_ROB_FULL         = 6'd15,
-    EV_IQ_FULL          = 6'd16,
-    EV_LSQ_FULL         = 6'd17,
-    EV_ISSUED           = 6'd18,  // issue-queue entries issued
-    EV_SCHED_REPLAY     = 6'd19,  // dependents squashed and replayed
-    EV_LOAD             = 6'd20,
-    EV_STORE            = 6'd21,
-    EV_DCACHE_MISS      = 6'd22,
-    EV_MSHR_FULL        = 6'd23,  // cycles with every MSHR busy
-    EV_BANK_CONFLICT    = 6'd24,
-    EV_STLF             = 6'd25,  // loads forwarded from the store queue
-    EV_ORDER_VIOLATION  = 6'd26,
-    EV_DTLB_MISS        = 6'd27,
-    EV_PAGE_WALK        = 6'd28,
-    EV_EXCEPTION        = 6'd29,
-    EV_INTERRUPT        = 6'd30,
-    EV_AXI_READ_BEAT    = 6'd31,
-    EV_AXI_WRITE_BEAT   = 6'd32,
-    EV_WRITEBACK        = 6'd33   // dirty lines written back
+    EV_NONE            = 6'd0,
+    EV_CYCLES          = 6'd1,
+    EV_INSTRET         = 6'd2,
+    EV_FETCH_BUBBLE    = 6'd3,   // decode had a free slot and fetch delivered nothing
+    EV_ICACHE_MISS     = 6'd4,
+    EV_ITLB_MISS       = 6'd5,
+    EV_BR_RESOLVED     = 6'd6,
+    EV_BR_MISPREDICT   = 6'd7,
+    EV_DECODE_REDIRECT = 6'd8,
+    EV_MOP_PAIRED      = 6'd9,   // pairs formed at rename
+    EV_MOP_REFUSED     = 6'd10,  // candidate pairs refused, any reason
+    EV_MOP_REF_CYCLE   = 6'd11,
+    EV_MOP_REF_LASTARR = 6'd12,
+    EV_MOP_REF_SPLIT   = 6'd13,
+    EV_RENAME_STALL    = 6'd14,  // rename held by a full ROB, IQ, LQ, SQ or checkpoints
+    EV_ROB_FULL        = 6'd15,
+    EV_IQ_FULL         = 6'd16,
+    EV_LSQ_FULL        = 6'd17,
+    EV_ISSUED          = 6'd18,  // issue-queue entries issued
+    EV_SCHED_REPLAY    = 6'd19,  // dependents squashed and replayed
+    EV_LOAD            = 6'd20,
+    EV_STORE           = 6'd21,
+    EV_DCACHE_MISS     = 6'd22,
+    EV_MSHR_FULL       = 6'd23,  // cycles with every MSHR busy
+    EV_BANK_CONFLICT   = 6'd24,
+    EV_STLF            = 6'd25,  // loads forwarded from the store queue
+    EV_ORDER_VIOLATION = 6'd26,
+    EV_DTLB_MISS       = 6'd27,
+    EV_PAGE_WALK       = 6'd28,
+    EV_EXCEPTION       = 6'd29,
+    EV_INTERRUPT       = 6'd30,
+    EV_AXI_READ_BEAT   = 6'd31,
+    EV_AXI_WRITE_BEAT  = 6'd32,
+    EV_WRITEBACK       = 6'd33   // dirty lines written back
   } perf_event_e;
 
   localparam int unsigned NumPerfEvents = 34;

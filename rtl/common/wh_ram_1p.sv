@@ -5,19 +5,19 @@
 // Technology: this file is the behavioural model. The synthesis file list replaces it with
 // the ASAP7 mapping (rtl/common/asap7/), which places arrays over 4,096 bits in fakeram macros.
 module wh_ram_1p #(
-  parameter int unsigned Width = 32,
-  parameter int unsigned Depth = 64,
-  localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
+    parameter int unsigned Width = 32,
+    parameter int unsigned Depth = 64,
+    localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
-  input  logic                 clk_i,
-  input  logic                 en_i,
-  input  logic                 we_i,
-  input  logic [AddrWidth-1:0] addr_i,
-  input  logic [Width-1:0]     wdata_i,
-  output logic [Width-1:0]     rdata_o
+    input  logic                 clk_i,
+    input  logic                 en_i,
+    input  logic                 we_i,
+    input  logic [AddrWidth-1:0] addr_i,
+    input  logic [    Width-1:0] wdata_i,
+    output logic [    Width-1:0] rdata_o
 );
 
-  logic [Width-1:0] mem_q [Depth];
+  logic [Width-1:0] mem_q[Depth];
 
   always_ff @(posedge clk_i) begin
     if (en_i && we_i) begin

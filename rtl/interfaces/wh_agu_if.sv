@@ -5,12 +5,12 @@
 interface wh_agu_if;
   import wh_pkg::*;
 
-  logic [1:0]      valid;
+  logic      [1:0] valid;
   exec_uop_t [1:0] uop;
-  xlen_t [1:0]     rs1_data;
-  xlen_t [1:0]     rs2_data;
-  logic [1:0]      port_block;  // LSU: stop select on MEM0/MEM1 (pipe taken by a replay)
+  xlen_t     [1:0] rs1_data;
+  xlen_t     [1:0] rs2_data;
+  logic      [1:0] port_block;  // LSU: stop select on MEM0/MEM1 (pipe taken by a replay)
 
-  modport exec (output valid, output uop, output rs1_data, output rs2_data, input port_block);
-  modport lsu (input valid, input uop, input rs1_data, input rs2_data, output port_block);
+  modport exec(output valid, output uop, output rs1_data, output rs2_data, input port_block);
+  modport lsu(input valid, input uop, input rs1_data, input rs2_data, output port_block);
 endinterface

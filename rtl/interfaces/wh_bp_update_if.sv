@@ -12,8 +12,22 @@ interface wh_bp_update_if;
   xlen_t    target;
   logic     mispredict;
 
-  modport source (output valid, output pc, output ftq_idx, output kind, output taken,
-                  output target, output mispredict);
-  modport fetch (input valid, input pc, input ftq_idx, input kind, input taken, input target,
-                 input mispredict);
+  modport source(
+      output valid,
+      output pc,
+      output ftq_idx,
+      output kind,
+      output taken,
+      output target,
+      output mispredict
+  );
+  modport fetch(
+      input valid,
+      input pc,
+      input ftq_idx,
+      input kind,
+      input taken,
+      input target,
+      input mispredict
+  );
 endinterface

@@ -7,23 +7,45 @@ interface wh_commit_if;
   import wh_pkg::*;
   import wh_cfg_pkg::*;
 
-  logic [CommitWidth-1:0]     valid;
-  logic [CommitWidth-1:0]     rd_valid;
-  areg_t [CommitWidth-1:0]    rd;
-  preg_t [CommitWidth-1:0]    rd_preg;
-  preg_t [CommitWidth-1:0]    old_preg;
-  logic [CommitWidth-1:0]     has_ckpt;
-  ckpt_t [CommitWidth-1:0]    ckpt;
-  logic [CommitWidth-1:0]     is_load;
-  logic [CommitWidth-1:0]     is_store;
+  logic     [CommitWidth-1:0] valid;
+  logic     [CommitWidth-1:0] rd_valid;
+  areg_t    [CommitWidth-1:0] rd;
+  preg_t    [CommitWidth-1:0] rd_preg;
+  preg_t    [CommitWidth-1:0] old_preg;
+  logic     [CommitWidth-1:0] has_ckpt;
+  ckpt_t    [CommitWidth-1:0] ckpt;
+  logic     [CommitWidth-1:0] is_load;
+  logic     [CommitWidth-1:0] is_store;
   ftq_idx_t [CommitWidth-1:0] ftq_idx;
   rob_id_t                    head_id;
   logic                       head_valid;
 
-  modport rob (output valid, output rd_valid, output rd, output rd_preg, output old_preg,
-               output has_ckpt, output ckpt, output is_load, output is_store, output ftq_idx,
-               output head_id, output head_valid);
-  modport sink (input valid, input rd_valid, input rd, input rd_preg, input old_preg,
-                input has_ckpt, input ckpt, input is_load, input is_store, input ftq_idx,
-                input head_id, input head_valid);
+  modport rob(
+      output valid,
+      output rd_valid,
+      output rd,
+      output rd_preg,
+      output old_preg,
+      output has_ckpt,
+      output ckpt,
+      output is_load,
+      output is_store,
+      output ftq_idx,
+      output head_id,
+      output head_valid
+  );
+  modport sink(
+      input valid,
+      input rd_valid,
+      input rd,
+      input rd_preg,
+      input old_preg,
+      input has_ckpt,
+      input ckpt,
+      input is_load,
+      input is_store,
+      input ftq_idx,
+      input head_id,
+      input head_valid
+  );
 endinterface

@@ -6,16 +6,32 @@ interface wh_csr_if;
   import wh_pkg::*;
 
   logic      valid;
-  op_e       op;        // OP_CSRRW, OP_CSRRS, OP_CSRRC
+  op_e       op;  // OP_CSRRW, OP_CSRRS, OP_CSRRC
   csr_addr_t addr;
-  xlen_t     wdata;     // rs1 value or zero-extended uimm
-  logic      write;     // CSRRW always; CSRRS/CSRRC when rs1/uimm is not zero
+  xlen_t     wdata;  // rs1 value or zero-extended uimm
+  logic      write;  // CSRRW always; CSRRS/CSRRC when rs1/uimm is not zero
   rob_id_t   rob_id;
   xlen_t     rdata;
   logic      illegal;
 
-  modport exec (output valid, output op, output addr, output wdata, output write,
-                output rob_id, input rdata, input illegal);
-  modport csr (input valid, input op, input addr, input wdata, input write, input rob_id,
-               output rdata, output illegal);
+  modport exec(
+      output valid,
+      output op,
+      output addr,
+      output wdata,
+      output write,
+      output rob_id,
+      input rdata,
+      input illegal
+  );
+  modport csr(
+      input valid,
+      input op,
+      input addr,
+      input wdata,
+      input write,
+      input rob_id,
+      output rdata,
+      output illegal
+  );
 endinterface

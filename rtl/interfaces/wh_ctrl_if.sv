@@ -4,23 +4,45 @@
 interface wh_ctrl_if;
   import wh_pkg::*;
 
-  priv_e       priv;          // current privilege (instruction fetch)
-  priv_e       ld_st_priv;    // effective privilege of loads and stores (MPRV applied)
-  logic [63:0] satp;
-  logic        sum;           // mstatus.SUM
-  logic        mxr;           // mstatus.MXR
-  logic        grouping_off;  // CSR_MWHCTL bit 0
-  logic        fence_i;       // invalidate the instruction cache and the MOP pointer table
-  logic        sfence_vma;    // invalidate TLB entries matching the filters below
-  logic        sfence_use_vaddr;
-  xlen_t       sfence_vaddr;
-  logic        sfence_use_asid;
-  logic [15:0] sfence_asid;
+  priv_e        priv;  // current privilege (instruction fetch)
+  priv_e        ld_st_priv;  // effective privilege of loads and stores (MPRV applied)
+  logic  [63:0] satp;
+  logic         sum;  // mstatus.SUM
+  logic         mxr;  // mstatus.MXR
+  logic         grouping_off;  // CSR_MWHCTL bit 0
+  logic         fence_i;  // invalidate the instruction cache and the MOP pointer table
+  logic         sfence_vma;  // invalidate TLB entries matching the filters below
+  logic         sfence_use_vaddr;
+  xlen_t        sfence_vaddr;
+  logic         sfence_use_asid;
+  logic  [15:0] sfence_asid;
 
-  modport csr (output priv, output ld_st_priv, output satp, output sum, output mxr,
-               output grouping_off, output fence_i, output sfence_vma, output sfence_use_vaddr,
-               output sfence_vaddr, output sfence_use_asid, output sfence_asid);
-  modport sink (input priv, input ld_st_priv, input satp, input sum, input mxr,
-                input grouping_off, input fence_i, input sfence_vma, input sfence_use_vaddr,
-                input sfence_vaddr, input sfence_use_asid, input sfence_asid);
+  modport csr(
+      output priv,
+      output ld_st_priv,
+      output satp,
+      output sum,
+      output mxr,
+      output grouping_off,
+      output fence_i,
+      output sfence_vma,
+      output sfence_use_vaddr,
+      output sfence_vaddr,
+      output sfence_use_asid,
+      output sfence_asid
+  );
+  modport sink(
+      input priv,
+      input ld_st_priv,
+      input satp,
+      input sum,
+      input mxr,
+      input grouping_off,
+      input fence_i,
+      input sfence_vma,
+      input sfence_use_vaddr,
+      input sfence_vaddr,
+      input sfence_use_asid,
+      input sfence_asid
+  );
 endinterface

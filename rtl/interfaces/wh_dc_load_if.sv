@@ -13,23 +13,45 @@ interface wh_dc_load_if;
 
   localparam int unsigned MshrIdWidth = (DcacheMshrs > 1) ? $clog2(DcacheMshrs) : 1;
 
-  logic                   req_valid;
-  paddr_t                 req_paddr;
-  logic                   kill;
-  logic                   resp_valid;
-  logic                   resp_hit;
-  logic                   resp_miss;
-  logic                   resp_nack;
-  logic                   resp_err;
-  logic [63:0]            resp_data;
-  logic [MshrIdWidth-1:0] resp_mshr;
-  logic                   refill_valid;
-  logic [MshrIdWidth-1:0] refill_mshr;
+  logic                     req_valid;
+  paddr_t                   req_paddr;
+  logic                     kill;
+  logic                     resp_valid;
+  logic                     resp_hit;
+  logic                     resp_miss;
+  logic                     resp_nack;
+  logic                     resp_err;
+  logic   [           63:0] resp_data;
+  logic   [MshrIdWidth-1:0] resp_mshr;
+  logic                     refill_valid;
+  logic   [MshrIdWidth-1:0] refill_mshr;
 
-  modport req (output req_valid, output req_paddr, output kill, input resp_valid,
-               input resp_hit, input resp_miss, input resp_nack, input resp_err,
-               input resp_data, input resp_mshr, input refill_valid, input refill_mshr);
-  modport dcache (input req_valid, input req_paddr, input kill, output resp_valid,
-                  output resp_hit, output resp_miss, output resp_nack, output resp_err,
-                  output resp_data, output resp_mshr, output refill_valid, output refill_mshr);
+  modport req(
+      output req_valid,
+      output req_paddr,
+      output kill,
+      input resp_valid,
+      input resp_hit,
+      input resp_miss,
+      input resp_nack,
+      input resp_err,
+      input resp_data,
+      input resp_mshr,
+      input refill_valid,
+      input refill_mshr
+  );
+  modport dcache(
+      input req_valid,
+      input req_paddr,
+      input kill,
+      output resp_valid,
+      output resp_hit,
+      output resp_miss,
+      output resp_nack,
+      output resp_err,
+      output resp_data,
+      output resp_mshr,
+      output refill_valid,
+      output refill_mshr
+  );
 endinterface

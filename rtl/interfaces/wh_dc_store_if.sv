@@ -8,22 +8,42 @@
 interface wh_dc_store_if;
   import wh_pkg::*;
 
-  logic        req_valid;
-  logic        req_ready;
-  op_e         req_op;        // OP_STORE, OP_LOAD (device), OP_LR, OP_SC, OP_AMO*
-  logic        req_uncached;  // address outside the cacheable regions
-  paddr_t      req_paddr;
-  mem_size_e   req_size;
-  logic [63:0] req_wdata;     // aligned to the 8-byte word: byte i of the word in [8i+7:8i]
-  logic [7:0]  req_mask;      // bytes written within the 8-byte word
-  logic        resp_valid;
-  logic [63:0] resp_rdata;    // aligned like req_wdata
-  logic        resp_err;
+  logic             req_valid;
+  logic             req_ready;
+  op_e              req_op;  // OP_STORE, OP_LOAD (device), OP_LR, OP_SC, OP_AMO*
+  logic             req_uncached;  // address outside the cacheable regions
+  paddr_t           req_paddr;
+  mem_size_e        req_size;
+  logic      [63:0] req_wdata;  // aligned to the 8-byte word: byte i of the word in [8i+7:8i]
+  logic      [ 7:0] req_mask;  // bytes written within the 8-byte word
+  logic             resp_valid;
+  logic      [63:0] resp_rdata;  // aligned like req_wdata
+  logic             resp_err;
 
-  modport req (output req_valid, input req_ready, output req_op, output req_uncached,
-               output req_paddr, output req_size, output req_wdata, output req_mask,
-               input resp_valid, input resp_rdata, input resp_err);
-  modport dcache (input req_valid, output req_ready, input req_op, input req_uncached,
-                  input req_paddr, input req_size, input req_wdata, input req_mask,
-                  output resp_valid, output resp_rdata, output resp_err);
+  modport req(
+      output req_valid,
+      input req_ready,
+      output req_op,
+      output req_uncached,
+      output req_paddr,
+      output req_size,
+      output req_wdata,
+      output req_mask,
+      input resp_valid,
+      input resp_rdata,
+      input resp_err
+  );
+  modport dcache(
+      input req_valid,
+      output req_ready,
+      input req_op,
+      input req_uncached,
+      input req_paddr,
+      input req_size,
+      input req_wdata,
+      input req_mask,
+      output resp_valid,
+      output resp_rdata,
+      output resp_err
+  );
 endinterface

@@ -9,6 +9,6 @@ interface wh_decode_if;
   uop_t [DecodeWidth-1:0] uop;
   logic                   ready;
 
-  modport decode (output valid, output uop, input ready);
-  modport rename (input valid, input uop, output ready);
+  modport decode(output valid, output uop, input ready);
+  modport rename(input valid, input uop, output ready);
 endinterface

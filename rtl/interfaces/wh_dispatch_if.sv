@@ -5,10 +5,10 @@ interface wh_dispatch_if;
   import wh_pkg::*;
   import wh_cfg_pkg::*;
 
-  logic [DecodeWidth-1:0]         valid;
+  logic         [DecodeWidth-1:0] valid;
   iq_dispatch_t [DecodeWidth-1:0] entry;
   logic                           ready;
 
-  modport rename (output valid, output entry, input ready);
-  modport sched (input valid, input entry, output ready);
+  modport rename(output valid, output entry, input ready);
+  modport sched(input valid, input entry, output ready);
 endinterface

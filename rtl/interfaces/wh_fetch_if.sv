@@ -6,10 +6,10 @@ interface wh_fetch_if;
   import wh_pkg::*;
   import wh_cfg_pkg::*;
 
-  logic [FetchWidth-1:0]        valid;
+  logic        [FetchWidth-1:0] valid;
   fetch_slot_t [FetchWidth-1:0] slot;
   logic                         ready;
 
-  modport fetch (output valid, output slot, input ready);
-  modport decode (input valid, input slot, output ready);
+  modport fetch(output valid, output slot, input ready);
+  modport decode(input valid, input slot, output ready);
 endinterface

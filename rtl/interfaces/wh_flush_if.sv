@@ -13,7 +13,7 @@ interface wh_flush_if;
   ckpt_t   br_ckpt;
   logic    flush_all;
 
-  modport branch (output br_kill, output br_rob_id, output br_ckpt, input flush_all);
-  modport commit (output flush_all, input br_kill, input br_rob_id, input br_ckpt);
-  modport sink (input br_kill, input br_rob_id, input br_ckpt, input flush_all);
+  modport branch(output br_kill, output br_rob_id, output br_ckpt, input flush_all);
+  modport commit(output flush_all, input br_kill, input br_rob_id, input br_ckpt);
+  modport sink(input br_kill, input br_rob_id, input br_ckpt, input flush_all);
 endinterface

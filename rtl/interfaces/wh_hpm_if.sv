@@ -5,17 +5,33 @@ interface wh_hpm_if;
   import wh_pkg::*;
   import wh_cfg_pkg::*;
 
-  csr_addr_t              rd_addr;
-  xlen_t                  rd_data;
-  logic                   rd_hit;     // the address belongs to the monitor
-  logic                   wr_valid;
-  csr_addr_t              wr_addr;
-  xlen_t                  wr_data;
-  logic [2:0]             instret;
-  logic [31:0]            inhibit;    // mcountinhibit
+  csr_addr_t        rd_addr;
+  xlen_t            rd_data;
+  logic             rd_hit;  // the address belongs to the monitor
+  logic             wr_valid;
+  csr_addr_t        wr_addr;
+  xlen_t            wr_data;
+  logic      [ 2:0] instret;
+  logic      [31:0] inhibit;  // mcountinhibit
 
-  modport csr (output rd_addr, input rd_data, input rd_hit, output wr_valid, output wr_addr,
-               output wr_data, output instret, output inhibit);
-  modport hpm (input rd_addr, output rd_data, output rd_hit, input wr_valid, input wr_addr,
-               input wr_data, input instret, input inhibit);
+  modport csr(
+      output rd_addr,
+      input rd_data,
+      input rd_hit,
+      output wr_valid,
+      output wr_addr,
+      output wr_data,
+      output instret,
+      output inhibit
+  );
+  modport hpm(
+      input rd_addr,
+      output rd_data,
+      output rd_hit,
+      input wr_valid,
+      input wr_addr,
+      input wr_data,
+      input instret,
+      input inhibit
+  );
 endinterface

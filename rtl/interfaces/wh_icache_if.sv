@@ -6,16 +6,30 @@
 interface wh_icache_if;
   import wh_pkg::*;
 
-  logic         req_valid;
-  logic         req_ready;
-  paddr_t       req_paddr;
-  logic         kill;
-  logic         resp_valid;
-  logic [127:0] resp_data;
-  logic         resp_fault;
+  logic           req_valid;
+  logic           req_ready;
+  paddr_t         req_paddr;
+  logic           kill;
+  logic           resp_valid;
+  logic   [127:0] resp_data;
+  logic           resp_fault;
 
-  modport fetch (output req_valid, input req_ready, output req_paddr, output kill,
-                 input resp_valid, input resp_data, input resp_fault);
-  modport icache (input req_valid, output req_ready, input req_paddr, input kill,
-                  output resp_valid, output resp_data, output resp_fault);
+  modport fetch(
+      output req_valid,
+      input req_ready,
+      output req_paddr,
+      output kill,
+      input resp_valid,
+      input resp_data,
+      input resp_fault
+  );
+  modport icache(
+      input req_valid,
+      output req_ready,
+      input req_paddr,
+      input kill,
+      output resp_valid,
+      output resp_data,
+      output resp_fault
+  );
 endinterface

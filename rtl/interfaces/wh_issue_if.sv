@@ -9,12 +9,12 @@ interface wh_issue_if;
   import wh_pkg::*;
   import wh_cfg_pkg::*;
 
-  logic [IssuePorts-1:0]      valid;
+  logic      [IssuePorts-1:0] valid;
   exec_uop_t [IssuePorts-1:0] uop;
-  logic [1:0]                 is_pair;  // ALU0, ALU1 only
-  exec_uop_t [1:0]            tail;
-  logic [IssuePorts-1:0]      port_block;
+  logic      [           1:0] is_pair;  // ALU0, ALU1 only
+  exec_uop_t [           1:0] tail;
+  logic      [IssuePorts-1:0] port_block;
 
-  modport sched (output valid, output uop, output is_pair, output tail, input port_block);
-  modport exec (input valid, input uop, input is_pair, input tail, output port_block);
+  modport sched(output valid, output uop, output is_pair, output tail, input port_block);
+  modport exec(input valid, input uop, input is_pair, input tail, output port_block);
 endinterface

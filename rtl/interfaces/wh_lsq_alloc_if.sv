@@ -6,16 +6,30 @@ interface wh_lsq_alloc_if;
   import wh_pkg::*;
   import wh_cfg_pkg::*;
 
-  logic [DecodeWidth-1:0]    load_valid;
-  logic [DecodeWidth-1:0]    store_valid;
+  logic    [DecodeWidth-1:0] load_valid;
+  logic    [DecodeWidth-1:0] store_valid;
   rob_id_t [DecodeWidth-1:0] rob_id;
-  lq_idx_t                   lq_tail;      // index the first allocated load receives
-  sq_idx_t                   sq_tail;      // index the first allocated store receives
-  logic [LqIdxWidth:0]       lq_free;      // free entries
-  logic [SqIdxWidth:0]       sq_free;
+  lq_idx_t                   lq_tail;  // index the first allocated load receives
+  sq_idx_t                   sq_tail;  // index the first allocated store receives
+  logic    [   LqIdxWidth:0] lq_free;  // free entries
+  logic    [   SqIdxWidth:0] sq_free;
 
-  modport rename (output load_valid, output store_valid, output rob_id, input lq_tail,
-                  input sq_tail, input lq_free, input sq_free);
-  modport lsu (input load_valid, input store_valid, input rob_id, output lq_tail,
-               output sq_tail, output lq_free, output sq_free);
+  modport rename(
+      output load_valid,
+      output store_valid,
+      output rob_id,
+      input lq_tail,
+      input sq_tail,
+      input lq_free,
+      input sq_free
+  );
+  modport lsu(
+      input load_valid,
+      input store_valid,
+      input rob_id,
+      output lq_tail,
+      output sq_tail,
+      output lq_free,
+      output sq_free
+  );
 endinterface

@@ -5,6 +5,6 @@ interface wh_perf_if;
 
   perf_inc_t inc;
 
-  modport source (output inc);
-  modport monitor (input inc);
+  modport source(output inc);
+  modport monitor(input inc);
 endinterface

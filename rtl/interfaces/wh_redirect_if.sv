@@ -14,6 +14,6 @@ interface wh_redirect_if;
   logic     taken;
   br_kind_e kind;
 
-  modport source (output valid, output pc, output ftq_idx, output taken, output kind);
-  modport fetch (input valid, input pc, input ftq_idx, input taken, input kind);
+  modport source(output valid, output pc, output ftq_idx, output taken, output kind);
+  modport fetch(input valid, input pc, input ftq_idx, input taken, input kind);
 endinterface

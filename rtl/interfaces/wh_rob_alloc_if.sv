@@ -6,11 +6,11 @@ interface wh_rob_alloc_if;
   import wh_pkg::*;
   import wh_cfg_pkg::*;
 
-  logic [DecodeWidth-1:0]       valid;
+  logic       [DecodeWidth-1:0] valid;
   rob_alloc_t [DecodeWidth-1:0] entry;
   logic                         ready;
   rob_id_t                      tail_id;
 
-  modport rename (output valid, output entry, input ready, input tail_id);
-  modport rob (input valid, input entry, output ready, output tail_id);
+  modport rename(output valid, output entry, input ready, input tail_id);
+  modport rob(input valid, input entry, output ready, output tail_id);
 endinterface

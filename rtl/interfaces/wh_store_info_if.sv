@@ -4,12 +4,12 @@
 interface wh_store_info_if;
   import wh_pkg::*;
 
-  logic        valid;
-  rob_id_t     rob_id;
-  xlen_t       vaddr;
-  logic [63:0] data;   // store data in the low bytes, as the instruction wrote it
-  mem_size_e   size;
+  logic             valid;
+  rob_id_t          rob_id;
+  xlen_t            vaddr;
+  logic      [63:0] data;  // store data in the low bytes, as the instruction wrote it
+  mem_size_e        size;
 
-  modport lsu (output valid, output rob_id, output vaddr, output data, output size);
-  modport rob (input valid, input rob_id, input vaddr, input data, input size);
+  modport lsu(output valid, output rob_id, output vaddr, output data, output size);
+  modport rob(input valid, input rob_id, input vaddr, input data, input size);
 endinterface

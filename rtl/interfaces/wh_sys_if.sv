@@ -14,13 +14,35 @@ interface wh_sys_if;
   xlen_t time_value;
   xlen_t hart_id;
   xlen_t boot_addr;
-  logic  halted;      // in debug mode
-  logic  wfi_sleep;   // waiting in WFI
+  logic  halted;  // in debug mode
+  logic  wfi_sleep;  // waiting in WFI
 
-  modport core (input irq_m_ext, input irq_m_timer, input irq_m_soft, input irq_s_ext,
-                input irq_s_timer, input irq_s_soft, input debug_req, input time_value, input hart_id, input boot_addr,
-                output halted, output wfi_sleep);
-  modport top (output irq_m_ext, output irq_m_timer, output irq_m_soft, output irq_s_ext,
-               output irq_s_timer, output irq_s_soft, output debug_req, output time_value, output hart_id, output boot_addr,
-               input halted, input wfi_sleep);
+  modport core(
+      input irq_m_ext,
+      input irq_m_timer,
+      input irq_m_soft,
+      input irq_s_ext,
+      input irq_s_timer,
+      input irq_s_soft,
+      input debug_req,
+      input time_value,
+      input hart_id,
+      input boot_addr,
+      output halted,
+      output wfi_sleep
+  );
+  modport top(
+      output irq_m_ext,
+      output irq_m_timer,
+      output irq_m_soft,
+      output irq_s_ext,
+      output irq_s_timer,
+      output irq_s_soft,
+      output debug_req,
+      output time_value,
+      output hart_id,
+      output boot_addr,
+      input halted,
+      input wfi_sleep
+  );
 endinterface

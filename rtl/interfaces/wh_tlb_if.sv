@@ -9,8 +9,8 @@ interface wh_tlb_if;
 
   logic   req_valid;
   xlen_t  req_vaddr;
-  logic   req_store;       // store or AMO (write permission, dirty bit)
-  logic   req_exec;        // instruction fetch
+  logic   req_store;  // store or AMO (write permission, dirty bit)
+  logic   req_exec;  // instruction fetch
   logic   resp_hit;
   paddr_t resp_paddr;
   logic   resp_page_fault;
@@ -18,10 +18,28 @@ interface wh_tlb_if;
   logic   resp_cacheable;
   logic   refill;
 
-  modport req (output req_valid, output req_vaddr, output req_store, output req_exec,
-               input resp_hit, input resp_paddr, input resp_page_fault,
-               input resp_access_fault, input resp_cacheable, input refill);
-  modport mmu (input req_valid, input req_vaddr, input req_store, input req_exec,
-               output resp_hit, output resp_paddr, output resp_page_fault,
-               output resp_access_fault, output resp_cacheable, output refill);
+  modport req(
+      output req_valid,
+      output req_vaddr,
+      output req_store,
+      output req_exec,
+      input resp_hit,
+      input resp_paddr,
+      input resp_page_fault,
+      input resp_access_fault,
+      input resp_cacheable,
+      input refill
+  );
+  modport mmu(
+      input req_valid,
+      input req_vaddr,
+      input req_store,
+      input req_exec,
+      output resp_hit,
+      output resp_paddr,
+      output resp_page_fault,
+      output resp_access_fault,
+      output resp_cacheable,
+      output refill
+  );
 endinterface

@@ -3,12 +3,12 @@
 // by its execute stage in X+3 through the write-back bypass. The scheduler drives the buses of
 // fixed-latency operations itself; the divider, the CSR port and the load pipes drive theirs.
 interface wh_wakeup_if #(
-  parameter int unsigned N = 1
+    parameter int unsigned N = 1
 );
   import wh_pkg::*;
 
   wakeup_t [N-1:0] bus;
 
-  modport source (output bus);
-  modport sink (input bus);
+  modport source(output bus);
+  modport sink(input bus);
 endinterface

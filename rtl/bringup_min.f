@@ -1,0 +1,2 @@
++define+WH_CONFIG_BRINGUP_MIN
+-f rtl/core.f
