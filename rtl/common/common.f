@@ -3,3 +3,11 @@ rtl/common/wh_pkg.sv
 rtl/common/wh_ram_1p.sv
 rtl/common/wh_ram_2p.sv
 rtl/common/wh_fifo.sv
+rtl/common/wh_sync.sv
+rtl/common/wh_rst_sync.sv
+rtl/common/wh_clk_gate.sv
+rtl/common/wh_prio_enc.sv
+rtl/common/wh_onehot_mux.sv
+rtl/common/wh_rr_arb.sv
+rtl/common/wh_age_matrix.sv
+rtl/common/wh_async_fifo.sv

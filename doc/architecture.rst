@@ -1,0 +1,335 @@
+=========================
+Whistler-CPU architecture
+=========================
+
+Whistler-CPU is an out-of-order RV64IMAC (Zicsr, Zifencei) application core with M, S and U
+modes, Sv39 translation, a 128-entry reorder buffer, 32 KiB non-blocking L1 caches, a 128-bit
+AXI4 master port and a macro-op scheduler after "Macro-op Scheduling and Execution" (Kim,
+2004), chapters 6 and 8. This document is the specification of the frame: the pipeline, the
+unit boundaries and the interfaces between them, the configurations, and the arithmetic behind
+the cycle targets. Each unit's microarchitecture is in ``doc/units/``; the macro-op scheme is
+in ``doc/macro-op.rst``; registers are in ``doc/registers.rst``.
+
+Block diagram
+=============
+
+::
+
+                     +---------------------------- wh_core -----------------------------+
+   boot_addr_i ----> | wh_fetch (FTQ, BTB, gshare, RAS) <--- redirects: branch/decode/commit
+                     |    |  ^ itlb                                                       |
+                     |    v  |           +--------+                                       |
+                     | wh_icache  <----- | wh_mmu | <--- dtlb0/dtlb1 ----+                |
+                     |    |              +--------+ ---- ptw ----+       |                |
+                     |    v                                      |       |                |
+                     | wh_decode (RVC, decode, MOP detect/table) |       |                |
+                     |    v                                      |       |                |
+                     | wh_rename (maps, free list, checkpoints,  |       |                |
+                     |            pair dependence conversion)    |       |                |
+                     |    |          |              |            |       |                |
+                     |    v          v              v            |       |                |
+                     | wh_sched    wh_rob <-------- wh_lsu ------+-------+                |
+                     | (IQ, 2-stage (commit, CSR,    (LQ, SQ) --> wh_dcache (MSHR, WBB)   |
+                     |  wakeup/     traps, trace)        ^          |                     |
+                     |  select,        ^                 |          v                     |
+                     |  payload RAM)   |                 |       wh_biu (AXI4, async) ----+--> AXI4
+                     |    v            |                 |          ^                     |   (sys_clk_i)
+                     | wh_exec (PRF, ALU lanes with waiting stations, BRU, MUL, DIV)      |
+                     |                                     wh_icache ---------------------|
+                     | wh_hpm (counters) <--- events of every unit                        |
+                     +--------------------------------------------------------------------+
+
+Every arrow is a SystemVerilog interface in ``rtl/interfaces/`` connected by name in
+``rtl/top/wh_core.sv``; the top level itself has flat ports.
+
+Pipeline (vision-host)
+======================
+
+The core clock is 400 MHz (2.5 ns). At the slow corner of ASAP7 a 32-bit add takes about
+1.1 ns, so a stage holds one add-class operation plus its muxing, or one synchronous RAM access
+plus a compare. The AXI port runs at 250 MHz.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - Stage
+     - Work
+     - Timing budget
+   * - F0
+     - next-PC select (redirect, prediction, sequential), BTB and direction-predictor read
+       address, FTQ push
+     - a 4:1 PC mux and a 48-bit increment; RAM address set-up
+   * - F1
+     - I-cache tag and data array read (synchronous RAMs), ITLB lookup
+     - one RAM access
+   * - F2
+     - tag compare, way select; BTB/predictor result forms the next fetch block
+     - 40-bit compare and a 4:1 way mux
+   * - F3
+     - parcel alignment and RVC boundaries into the fetch buffer
+     - an 8-parcel shifter
+   * - D1
+     - RVC expansion, decode, MOP pointer check of the group, decode redirect
+     - expansion then decode of 4 slots in parallel
+   * - RN
+     - map-table read with intra-group bypass, free-list allocation, checkpoint, pair
+       dependence conversion; ROB, IQ and LSQ writes at the end of the cycle
+     - a 4-deep priority bypass on 7-bit tags
+   * - W
+     - wakeup: tags on the buses are compared with every entry's sources, ready bits set
+     - 48 entries x 3 sources x 7 buses of 7-bit compares, an OR tree
+   * - S
+     - select: oldest ready entry per port (age matrix), grant registered
+     - a 48-wide age-ordered priority per port
+   * - RR
+     - payload RAM read, register-file read, bypass from the write-back registers
+     - a 48:1 payload mux then a 128:1 register mux
+   * - EX
+     - ALU, branch compare and target, AGU; EX bypass from the write-back registers
+     - one 64-bit add (carry-select) and a result mux
+   * - WB
+     - result register, register-file write, completion to the ROB
+     -
+   * - CM
+     - commit of up to 4 instructions, trap decision, frees
+     - in-order scan of 4 entries
+
+A dependent single-cycle consumer issues two cycles after its producer (the wakeup/select loop
+is two stages); a macro-op pair issues as one entry and executes its two instructions on
+consecutive cycles, so a chain of pairs advances one instruction per cycle. Multiplies take 3
+EX cycles; divides are iterative; loads take AGU + two data-cache cycles.
+
+Unit boundaries and interfaces
+==============================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 58
+
+   * - Interface
+     - Between
+     - Signals, handshake, latency, flush
+   * - ``wh_fetch_if``
+     - fetch -> decode
+     - up to FetchWidth ``fetch_slot_t`` (pc, raw bits, RVC, fetch fault, prediction, FTQ
+       index); group valid/ready; dropped on any redirect
+   * - ``wh_decode_if``
+     - decode -> rename
+     - up to DecodeWidth ``uop_t`` with pair marks; group valid/ready; dropped on a kill
+   * - ``wh_redirect_if`` (x3)
+     - execute, decode, ROB -> fetch
+     - one-cycle pulse with the new PC and the FTQ entry to repair from; fetch requests the
+       new PC in the same cycle; priority commit > branch > decode
+   * - ``wh_bp_update_if``
+     - execute -> fetch
+     - one resolved control transfer per cycle for predictor training
+   * - ``wh_rob_alloc_if``
+     - rename -> ROB
+     - ``rob_alloc_t`` per instruction; ROB gives ``tail_id`` and ``ready`` (room for a group)
+   * - ``wh_dispatch_if``
+     - rename -> scheduler
+     - ``iq_dispatch_t`` per entry (a pair is one); ``ready`` when a group's worth is free
+   * - ``wh_lsq_alloc_if``
+     - rename -> LSU
+     - load/store allocation in program order; next indices and free counts
+   * - ``wh_issue_if``
+     - scheduler -> execute
+     - per port the op in RR; pairs on the ALU ports with their tail; ``port_block``
+   * - ``wh_wakeup_if`` (x3)
+     - scheduler, execute, LSU -> scheduler, rename
+     - tag buses: broadcast in X, consumer selectable in X+1, value readable in RR at X+2 or EX
+       at X+3
+   * - ``wh_agu_if``
+     - execute -> LSU
+     - memory ops of MEM0/MEM1 with base and data operands; ``port_block`` back
+   * - ``wh_regwrite_if``
+     - LSU -> execute
+     - load results written to the register file and bypassed in that cycle
+   * - ``wh_complete_if`` (x2)
+     - execute, LSU -> ROB
+     - ``complete_t`` per write-back port: done, exception, refetch
+   * - ``wh_flush_if``
+     - execute, ROB -> all
+     - ``br_kill`` (younger than ``br_rob_id``, restore ``br_ckpt``) and ``flush_all``
+   * - ``wh_commit_if``
+     - ROB -> rename, LSU, fetch
+     - retiring instructions (frees, checkpoints, LSQ, FTQ) and the ROB head
+   * - ``wh_csr_if``
+     - execute -> CSR file
+     - read in EX, write held until commit; ``illegal``
+   * - ``wh_ctrl_if``
+     - CSR file -> all
+     - privilege, satp, SUM/MXR, grouping switch, FENCE.I and SFENCE.VMA pulses
+   * - ``wh_hpm_if``
+     - CSR file -> monitor
+     - counter and selector reads and writes
+   * - ``wh_perf_if`` (per unit)
+     - unit -> monitor
+     - per-cycle increments of the events the unit owns
+   * - ``wh_trace_if``
+     - ROB -> wh_core trace ports
+     - per retirement group: PCs, instructions, itype, destination writes, store, trap
+   * - ``wh_prf_read_if``
+     - ROB -> execute
+     - commit-trace reads of the register file
+   * - ``wh_store_info_if``
+     - LSU -> ROB
+     - the oldest uncommitted store, for the trace
+   * - ``wh_icache_if``
+     - fetch -> I-cache
+     - request T, response T+2 on a hit; ``kill``
+   * - ``wh_tlb_if`` (x3)
+     - fetch, LSU -> MMU
+     - combinational hit/translation/PMA; ``refill`` after a walk
+   * - ``wh_dc_load_if`` (x3)
+     - LSU pipes, page walkers -> D-cache
+     - request T, response T+2: hit, miss with MSHR, or nack; refill notification
+   * - ``wh_dc_store_if``
+     - LSU -> D-cache
+     - in-order port: committed stores, AMO, LR/SC, device accesses
+   * - ``wh_mem_if`` (x2)
+     - caches -> BIU
+     - AXI-like channels in the core clock domain with client tags
+   * - ``wh_sys_if``
+     - top ports -> ROB
+     - interrupts, time, hart id, debug request; halted and WFI status
+
+Ages are compared through ``rob_id_t`` (ROB index with a wrap bit); an operation is killed by
+``br_kill`` when it is strictly younger than the mispredicted branch, and by ``flush_all``
+always. A kill takes effect in the cycle it is raised in every unit.
+
+Configurations
+==============
+
+The file list chooses the configuration: ``rtl/vision_host.f`` or ``rtl/bringup_min.f``
+(which defines ``WH_CONFIG_BRINGUP_MIN``). Both are built from the same RTL, linted,
+elaborated and tested.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - vision-host
+     - bringup-min
+   * - Fetch, decode, rename, commit width
+     - 4
+     - 2
+   * - Physical registers
+     - 128
+     - 48
+   * - ROB entries
+     - 128
+     - 24
+   * - Issue-queue entries (a pair is one)
+     - 48
+     - 8
+   * - Issue ports
+     - 6
+     - 6
+   * - Load / store queue
+     - 32 / 24
+     - 4 / 4
+   * - Branch checkpoints
+     - 16
+     - 4
+   * - FTQ / BTB (ways) / direction counters / RAS
+     - 16 / 512 (4) / 4096 / 16
+     - 8 / 64 (2) / 512 / 8
+   * - MOP pointer table (fetch blocks)
+     - 512
+     - 64
+   * - L1 I-cache
+     - 32 KiB, 4-way
+     - 4 KiB, 2-way
+   * - L1 D-cache
+     - 32 KiB, 8-way, 8 MSHRs, 4 write-back entries
+     - 4 KiB, 2-way, 2 MSHRs, 2 write-back entries
+   * - L1 I/D TLB, L2 TLB, page walkers
+     - 32 / 32, 1024, 2
+     - 8 / 8, 32, 1
+   * - Line, fetch block
+     - 64 B, 16 B
+     - 64 B, 16 B
+   * - Register-file ports
+     - 11 operand reads + 4 trace reads, 6 writes
+     - same
+   * - Latencies
+     - ALU 1, branch 1, MUL 3, DIV up to 66, load 3 (AGU + 2)
+     - same
+
+bringup-min's checkpoint, predictor and MOP-table sizes are not in the requirements; they are
+scaled with the rest of the machine.
+
+Reset and boot
+==============
+
+``rst_i`` is synchronous and active high in the core clock domain, ``sys_rst_i`` in the AXI
+clock domain. After reset the hart is in M-mode with ``mstatus.MIE`` clear, translation off,
+and fetches from ``boot_addr_i``. Every control register is reset; arrays are not, and their
+valid bits are. The caches start empty; the MOP pointer table starts invalid.
+
+Physical memory attributes
+==========================
+
+Set as parameters in ``wh_cfg_pkg``:
+
+* main memory ``MemBase`` = 0x8000_0000, ``MemSize`` = 2 GiB: cacheable, executable;
+* device region ``DeviceBase`` = 0x0, ``DeviceSize`` = 2 GiB: uncached, non-speculative,
+  one AXI transfer per access, not executable;
+* every other physical address raises an access fault.
+
+AXI ID allocation
+=================
+
+The BIU owns 8 read and 8 write IDs and gives a free one to each request it sends, recording
+which client and client tag it belongs to; responses on different IDs return in any order and
+are routed back by that record. The I-cache uses client tags for its demand refill and its
+next-line prefetch; the D-cache uses one tag per MSHR for refills, one per write-back entry for
+write-backs, and one for the device access in progress.
+
+Cycle targets: the arithmetic
+=============================
+
+Targets are the requirements' figures at vision-host with a 100-cycle testbench memory (100
+core-clock cycles from the AR handshake to the first R beat).
+
+Dependent single-cycle adds
+  Without grouping each add waits for its producer's broadcast: selected in S, broadcast in
+  S+1, consumer selected in S+2: 0.5 instruction per cycle per chain. With grouping a pair
+  issues as one entry, executes head then tail in S+2 and S+3, and its consumer is selected in
+  S+2: two instructions every two cycles, 1.0 per chain less loop overhead. Target: 0.9 on,
+  against 0.5 off.
+
+L1-hit load to use (target 3 cycles)
+  Load selected in S, RR S+1, AGU and D-cache request S+2, array read S+3, response S+4,
+  data on the load write-back in S+5; a consumer executing in S+5 takes it from the bypass:
+  three cycles from the load's address generation to the consumer's execution. That needs the
+  consumer selected in S+3, i.e. a wakeup broadcast in S+2 before the hit is known:
+  speculative wakeup assuming a hit, with squash and replay of the dependents on a miss, a bank
+  conflict or a TLB miss. Without speculation (the current load pipe) the broadcast waits for
+  the response in S+4 and the figure is 5 cycles.
+
+Streaming loads that miss (target 4 bytes per cycle)
+  A line costs about 100 + 4 cycles from request to last beat. Sustaining 4 B/cycle needs
+  4 x 104 = 416 bytes, 6.5 lines, in flight. Eight MSHRs hold 512 bytes: 4.9 B/cycle at most.
+  But demand loads cannot keep 7 lines in flight: each 8-byte load that misses holds a load
+  queue entry (32) and a ROB entry (128) until its line returns, so 32 loads cover 256 bytes,
+  4 lines, 2.5 B/cycle. The data cache therefore needs a prefetcher that allocates MSHRs ahead
+  of the demand stream without holding load-queue entries: a next-line stream prefetcher on
+  the D-cache that, after two misses to consecutive lines, requests the following lines up to
+  the free MSHRs. The AXI side carries 16 B per 4 ns (10 B per core cycle), and the bridge
+  FIFOs are sized for 8 outstanding lines.
+
+Mispredict to correct-path issue (target: fetch restarts the cycle after resolution; at most
+14 cycles to issue)
+  Resolution in EX (S+2); br_kill and the redirect in S+3, when F0 selects the correct PC;
+  F1 S+4, F2 S+5, F3 S+6, D1 S+7, RN S+8 (written into the queue at its end), W/S: the first
+  correct-path op with ready operands is selected in S+9: 7 cycles from resolution to issue.
+
+Integer kernels (target geometric-mean IPC 1.5)
+  Sort, CRC, linked-list walk and integer matrix multiply with L1-resident data, from the core's
+  counters; depends on the load-to-use latency above and on prediction accuracy.
+
+Measured figures are in the README with the make target that measured them; a target not met
+is in its known-issues list.

@@ -1,0 +1,441 @@
+// Whistler-CPU core top level: an out-of-order RV64IMAC hart with macro-op scheduling.
+//
+// Instantiates every unit and connects them by name through the interfaces of
+// rtl/interfaces/. The configuration (vision-host or bringup-min) is chosen by the file list,
+// which selects wh_cfg_pkg::Cfg; this module checks it at elaboration.
+// Clocks: clk_i runs the core (400 MHz); sys_clk_i runs the AXI port (250 MHz). The bus
+// interface unit holds the only crossing between them, through asynchronous FIFOs.
+// Resets: rst_i and sys_rst_i are synchronous to their clocks and active high; the
+// integrator releases them with reset synchronizers (wh_rst_sync).
+// The AXI port is the only path to memory. The commit trace is registered in the ROB.
+module wh_core
+  import wh_pkg::*;
+  import wh_cfg_pkg::*;
+(
+    // Core clock domain
+    input  logic                            clk_i,
+    input  logic                            rst_i,
+    // AXI system clock domain
+    input  logic                            sys_clk_i,
+    input  logic                            sys_rst_i,
+    // Hart configuration, static after reset
+    input  logic [              63:0]       hart_id_i,
+    input  logic [              63:0]       boot_addr_i,
+    // Interrupt lines (level, core clock domain) and platform time
+    input  logic                            irq_m_ext_i,
+    input  logic                            irq_m_timer_i,
+    input  logic                            irq_m_soft_i,
+    input  logic                            irq_s_ext_i,
+    input  logic                            irq_s_timer_i,
+    input  logic                            irq_s_soft_i,
+    input  logic [              63:0]       time_i,
+    // Debug request and status
+    input  logic                            debug_req_i,
+    output logic                            halted_o,
+    output logic                            wfi_o,
+    // AXI4 master: write address channel (sys_clk_i domain)
+    output logic                            axi_aw_valid_o,
+    input  logic                            axi_aw_ready_i,
+    output logic [    AxiIdWidth-1:0]       axi_aw_id_o,
+    output logic [    PAddrWidth-1:0]       axi_aw_addr_o,
+    output logic [               7:0]       axi_aw_len_o,
+    output logic [               2:0]       axi_aw_size_o,
+    output logic [               1:0]       axi_aw_burst_o,
+    output logic                            axi_aw_lock_o,
+    output logic [               3:0]       axi_aw_cache_o,
+    output logic [               2:0]       axi_aw_prot_o,
+    // AXI4 master: write data channel
+    output logic                            axi_w_valid_o,
+    input  logic                            axi_w_ready_i,
+    output logic [  AxiDataWidth-1:0]       axi_w_data_o,
+    output logic [AxiDataWidth/8-1:0]       axi_w_strb_o,
+    output logic                            axi_w_last_o,
+    // AXI4 master: write response channel
+    input  logic                            axi_b_valid_i,
+    output logic                            axi_b_ready_o,
+    input  logic [    AxiIdWidth-1:0]       axi_b_id_i,
+    input  logic [               1:0]       axi_b_resp_i,
+    // AXI4 master: read address channel
+    output logic                            axi_ar_valid_o,
+    input  logic                            axi_ar_ready_i,
+    output logic [    AxiIdWidth-1:0]       axi_ar_id_o,
+    output logic [    PAddrWidth-1:0]       axi_ar_addr_o,
+    output logic [               7:0]       axi_ar_len_o,
+    output logic [               2:0]       axi_ar_size_o,
+    output logic [               1:0]       axi_ar_burst_o,
+    output logic                            axi_ar_lock_o,
+    output logic [               3:0]       axi_ar_cache_o,
+    output logic [               2:0]       axi_ar_prot_o,
+    // AXI4 master: read data channel
+    input  logic                            axi_r_valid_i,
+    output logic                            axi_r_ready_o,
+    input  logic [    AxiIdWidth-1:0]       axi_r_id_i,
+    input  logic [  AxiDataWidth-1:0]       axi_r_data_i,
+    input  logic [               1:0]       axi_r_resp_i,
+    input  logic                            axi_r_last_i,
+    // Commit trace, per retirement group (core clock domain, registered)
+    output logic                            trace_valid_o,
+    output logic [               2:0]       trace_iretire_o,
+    output logic                            trace_trap_o,
+    output logic                            trace_interrupt_o,
+    output logic [               4:0]       trace_cause_o,
+    output logic [              63:0]       trace_tval_o,
+    output logic [              63:0]       trace_trap_pc_o,
+    output logic [               1:0]       trace_priv_o,
+    // Commit trace, per retired instruction (slots contiguous from 0, in program order)
+    output logic [   CommitWidth-1:0]       trace_slot_valid_o,
+    output logic [   CommitWidth-1:0][63:0] trace_slot_pc_o,
+    output logic [   CommitWidth-1:0][31:0] trace_slot_instr_o,
+    output logic [   CommitWidth-1:0]       trace_slot_rvc_o,
+    output logic [   CommitWidth-1:0][ 3:0] trace_slot_itype_o,
+    output logic [   CommitWidth-1:0]       trace_slot_rd_valid_o,
+    output logic [   CommitWidth-1:0][ 4:0] trace_slot_rd_o,
+    output logic [   CommitWidth-1:0][63:0] trace_slot_rd_data_o,
+    // Commit trace, the memory write of the group's store
+    output logic                            trace_mem_valid_o,
+    output logic [               1:0]       trace_mem_slot_o,
+    output logic [              63:0]       trace_mem_addr_o,
+    output logic [              63:0]       trace_mem_data_o,
+    output logic [               1:0]       trace_mem_size_o
+);
+
+  // ---------------------------------------------------------------------------------------
+  // Elaboration-time checks of the selected configuration
+  // ---------------------------------------------------------------------------------------
+  if (FetchWidth != DecodeWidth) begin : gen_chk_width
+    $error("wh_core: FetchWidth must equal DecodeWidth");
+  end
+  if (CommitWidth < 2 || CommitWidth > 4) begin : gen_chk_commit
+    $error("wh_core: CommitWidth must be 2..4 (trace_iretire_o is 3 bits)");
+  end
+  if (PhysRegs < 32 + 2 * DecodeWidth) begin : gen_chk_pregs
+    $error("wh_core: PhysRegs leaves fewer free registers than two rename groups");
+  end
+  if ((FtqEntries & (FtqEntries - 1)) != 0 || (BranchCkpts & (BranchCkpts - 1)) != 0)
+  begin : gen_chk_pow2
+    $error("wh_core: FtqEntries and BranchCkpts must be powers of two");
+  end
+  if ((DcacheBytes / DcacheWays) > 4096) begin : gen_chk_caches
+    $error("wh_core: a data-cache way must not exceed the 4 KiB page (untranslated index)");
+  end
+  if (DcacheMshrs > 8 || DcacheMshrs < 1) begin : gen_chk_mshr
+    $error("wh_core: DcacheMshrs must be 1..8 (one AXI read ID each at most)");
+  end
+  if (IqEntries < DecodeWidth || LqEntries < 2 || SqEntries < 2) begin : gen_chk_queues
+    $error("wh_core: queue sizes below the dispatch width");
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Interfaces between the units
+  // ---------------------------------------------------------------------------------------
+  // Front end
+  wh_fetch_if fetch_decode ();
+  wh_icache_if fetch_icache ();
+  wh_tlb_if itlb ();
+  wh_decode_if decode_rename ();
+  wh_redirect_if br_redirect ();
+  wh_redirect_if dec_redirect ();
+  wh_redirect_if commit_redirect ();
+  wh_bp_update_if bp_update ();
+  // Rename and dispatch
+  wh_rob_alloc_if rob_alloc ();
+  wh_dispatch_if dispatch ();
+  wh_lsq_alloc_if lsq_alloc ();
+  // Scheduler, execute, memory pipes
+  wh_issue_if issue ();
+  wh_wakeup_if #(.N(4)) sched_wakeup ();
+  wh_wakeup_if #(.N(1)) exec_wakeup ();
+  wh_wakeup_if #(.N(2)) lsu_wakeup ();
+  wh_agu_if agu ();
+  wh_regwrite_if #(.N(2)) load_writeback ();
+  wh_complete_if #(.N(4)) exec_complete ();
+  wh_complete_if #(.N(3)) lsu_complete ();
+  // Kills, commit, machine state
+  wh_flush_if flush ();
+  wh_commit_if commit ();
+  wh_csr_if csr ();
+  wh_ctrl_if ctrl ();
+  wh_hpm_if hpm ();
+  wh_sys_if sys ();
+  wh_trace_if trace ();
+  wh_prf_read_if #(.N(CommitWidth)) trace_prf_read ();
+  wh_store_info_if store_info ();
+  // Memory system
+  wh_tlb_if dtlb0 ();
+  wh_tlb_if dtlb1 ();
+  wh_dc_load_if dc_load0 ();
+  wh_dc_load_if dc_load1 ();
+  wh_dc_load_if dc_ptw ();
+  wh_dc_store_if dc_store ();
+  wh_mem_if icache_mem ();
+  wh_mem_if dcache_mem ();
+  // Performance events, one vector per unit
+  wh_perf_if fetch_perf ();
+  wh_perf_if icache_perf ();
+  wh_perf_if decode_perf ();
+  wh_perf_if rename_perf ();
+  wh_perf_if sched_perf ();
+  wh_perf_if exec_perf ();
+  wh_perf_if lsu_perf ();
+  wh_perf_if dcache_perf ();
+  wh_perf_if mmu_perf ();
+  wh_perf_if rob_perf ();
+  wh_perf_if biu_perf ();
+  wh_perf_if perf_merged ();
+
+  // ---------------------------------------------------------------------------------------
+  // Front end: fetch with branch prediction, instruction cache, decode
+  // ---------------------------------------------------------------------------------------
+  wh_fetch u_fetch (
+      .clk_i            (clk_i),
+      .rst_i            (rst_i),
+      .boot_addr_i      (boot_addr_i),
+      .fetch_o          (fetch_decode),
+      .icache_o         (fetch_icache),
+      .itlb_o           (itlb),
+      .br_redirect_i    (br_redirect),
+      .dec_redirect_i   (dec_redirect),
+      .commit_redirect_i(commit_redirect),
+      .bp_update_i      (bp_update),
+      .commit_i         (commit),
+      .ctrl_i           (ctrl),
+      .perf_o           (fetch_perf)
+  );
+
+  wh_icache u_icache (
+      .clk_i  (clk_i),
+      .rst_i  (rst_i),
+      .fetch_i(fetch_icache),
+      .mem_o  (icache_mem),
+      .ctrl_i (ctrl),
+      .perf_o (icache_perf)
+  );
+
+  wh_decode u_decode (
+      .clk_i     (clk_i),
+      .rst_i     (rst_i),
+      .fetch_i   (fetch_decode),
+      .decode_o  (decode_rename),
+      .redirect_o(dec_redirect),
+      .flush_i   (flush),
+      .ctrl_i    (ctrl),
+      .perf_o    (decode_perf)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Rename with macro-op formation; scheduler; execute
+  // ---------------------------------------------------------------------------------------
+  wh_rename u_rename (
+      .clk_i         (clk_i),
+      .rst_i         (rst_i),
+      .decode_i      (decode_rename),
+      .rob_o         (rob_alloc),
+      .iq_o          (dispatch),
+      .lsq_o         (lsq_alloc),
+      .commit_i      (commit),
+      .flush_i       (flush),
+      .sched_wakeup_i(sched_wakeup),
+      .exec_wakeup_i (exec_wakeup),
+      .lsu_wakeup_i  (lsu_wakeup),
+      .perf_o        (rename_perf)
+  );
+
+  wh_sched u_sched (
+      .clk_i        (clk_i),
+      .rst_i        (rst_i),
+      .dispatch_i   (dispatch),
+      .issue_o      (issue),
+      .wakeup_o     (sched_wakeup),
+      .exec_wakeup_i(exec_wakeup),
+      .lsu_wakeup_i (lsu_wakeup),
+      .flush_i      (flush),
+      .perf_o       (sched_perf)
+  );
+
+  wh_exec u_exec (
+      .clk_i      (clk_i),
+      .rst_i      (rst_i),
+      .issue_i    (issue),
+      .agu_o      (agu),
+      .ldwb_i     (load_writeback),
+      .complete_o (exec_complete),
+      .wakeup_o   (exec_wakeup),
+      .flush_o    (flush),
+      .redirect_o (br_redirect),
+      .bp_update_o(bp_update),
+      .csr_o      (csr),
+      .trace_rd_i (trace_prf_read),
+      .perf_o     (exec_perf)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Memory: load-store unit, MMU, data cache, bus interface
+  // ---------------------------------------------------------------------------------------
+  wh_lsu u_lsu (
+      .clk_i       (clk_i),
+      .rst_i       (rst_i),
+      .alloc_i     (lsq_alloc),
+      .agu_i       (agu),
+      .ldwb_o      (load_writeback),
+      .wakeup_o    (lsu_wakeup),
+      .complete_o  (lsu_complete),
+      .commit_i    (commit),
+      .flush_i     (flush),
+      .dtlb0_o     (dtlb0),
+      .dtlb1_o     (dtlb1),
+      .dc_ld0_o    (dc_load0),
+      .dc_ld1_o    (dc_load1),
+      .dc_st_o     (dc_store),
+      .store_info_o(store_info),
+      .ctrl_i      (ctrl),
+      .perf_o      (lsu_perf)
+  );
+
+  wh_mmu u_mmu (
+      .clk_i  (clk_i),
+      .rst_i  (rst_i),
+      .itlb_i (itlb),
+      .dtlb0_i(dtlb0),
+      .dtlb1_i(dtlb1),
+      .ptw_o  (dc_ptw),
+      .ctrl_i (ctrl),
+      .perf_o (mmu_perf)
+  );
+
+  wh_dcache u_dcache (
+      .clk_i (clk_i),
+      .rst_i (rst_i),
+      .ld0_i (dc_load0),
+      .ld1_i (dc_load1),
+      .ptw_i (dc_ptw),
+      .st_i  (dc_store),
+      .mem_o (dcache_mem),
+      .perf_o(dcache_perf)
+  );
+
+  wh_biu u_biu (
+      .clk_i         (clk_i),
+      .rst_i         (rst_i),
+      .sys_clk_i     (sys_clk_i),
+      .sys_rst_i     (sys_rst_i),
+      .icache_i      (icache_mem),
+      .dcache_i      (dcache_mem),
+      .perf_o        (biu_perf),
+      .axi_aw_valid_o(axi_aw_valid_o),
+      .axi_aw_ready_i(axi_aw_ready_i),
+      .axi_aw_id_o   (axi_aw_id_o),
+      .axi_aw_addr_o (axi_aw_addr_o),
+      .axi_aw_len_o  (axi_aw_len_o),
+      .axi_aw_size_o (axi_aw_size_o),
+      .axi_aw_burst_o(axi_aw_burst_o),
+      .axi_aw_lock_o (axi_aw_lock_o),
+      .axi_aw_cache_o(axi_aw_cache_o),
+      .axi_aw_prot_o (axi_aw_prot_o),
+      .axi_w_valid_o (axi_w_valid_o),
+      .axi_w_ready_i (axi_w_ready_i),
+      .axi_w_data_o  (axi_w_data_o),
+      .axi_w_strb_o  (axi_w_strb_o),
+      .axi_w_last_o  (axi_w_last_o),
+      .axi_b_valid_i (axi_b_valid_i),
+      .axi_b_ready_o (axi_b_ready_o),
+      .axi_b_id_i    (axi_b_id_i),
+      .axi_b_resp_i  (axi_b_resp_i),
+      .axi_ar_valid_o(axi_ar_valid_o),
+      .axi_ar_ready_i(axi_ar_ready_i),
+      .axi_ar_id_o   (axi_ar_id_o),
+      .axi_ar_addr_o (axi_ar_addr_o),
+      .axi_ar_len_o  (axi_ar_len_o),
+      .axi_ar_size_o (axi_ar_size_o),
+      .axi_ar_burst_o(axi_ar_burst_o),
+      .axi_ar_lock_o (axi_ar_lock_o),
+      .axi_ar_cache_o(axi_ar_cache_o),
+      .axi_ar_prot_o (axi_ar_prot_o),
+      .axi_r_valid_i (axi_r_valid_i),
+      .axi_r_ready_o (axi_r_ready_o),
+      .axi_r_id_i    (axi_r_id_i),
+      .axi_r_data_i  (axi_r_data_i),
+      .axi_r_resp_i  (axi_r_resp_i),
+      .axi_r_last_i  (axi_r_last_i)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // ROB, commit, CSRs and traps; performance monitor
+  // ---------------------------------------------------------------------------------------
+  wh_rob u_rob (
+      .clk_i          (clk_i),
+      .rst_i          (rst_i),
+      .alloc_i        (rob_alloc),
+      .exec_complete_i(exec_complete),
+      .lsu_complete_i (lsu_complete),
+      .commit_o       (commit),
+      .flush_o        (flush),
+      .redirect_o     (commit_redirect),
+      .csr_i          (csr),
+      .ctrl_o         (ctrl),
+      .hpm_o          (hpm),
+      .sys_i          (sys),
+      .trace_o        (trace),
+      .prf_o          (trace_prf_read),
+      .store_i        (store_info),
+      .perf_o         (rob_perf)
+  );
+
+  // Each event has one owning unit, so merging the vectors is an OR.
+  assign perf_merged.inc = fetch_perf.inc
+                         | icache_perf.inc
+                         | decode_perf.inc
+                         | rename_perf.inc
+                         | sched_perf.inc
+                         | exec_perf.inc
+                         | lsu_perf.inc
+                         | dcache_perf.inc
+                         | mmu_perf.inc
+                         | rob_perf.inc
+                         | biu_perf.inc;
+
+  wh_hpm u_hpm (
+      .clk_i   (clk_i),
+      .rst_i   (rst_i),
+      .csr_i   (hpm),
+      .events_i(perf_merged)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Flat ports to and from the system interface and the trace
+  // ---------------------------------------------------------------------------------------
+  assign sys.irq_m_ext         = irq_m_ext_i;
+  assign sys.irq_m_timer       = irq_m_timer_i;
+  assign sys.irq_m_soft        = irq_m_soft_i;
+  assign sys.irq_s_ext         = irq_s_ext_i;
+  assign sys.irq_s_timer       = irq_s_timer_i;
+  assign sys.irq_s_soft        = irq_s_soft_i;
+  assign sys.debug_req         = debug_req_i;
+  assign sys.time_value        = time_i;
+  assign sys.hart_id           = hart_id_i;
+  assign sys.boot_addr         = boot_addr_i;
+  assign halted_o              = sys.halted;
+  assign wfi_o                 = sys.wfi_sleep;
+
+  assign trace_valid_o         = trace.valid;
+  assign trace_iretire_o       = trace.iretire;
+  assign trace_trap_o          = trace.trap;
+  assign trace_interrupt_o     = trace.interrupt;
+  assign trace_cause_o         = trace.cause;
+  assign trace_tval_o          = trace.tval;
+  assign trace_trap_pc_o       = trace.trap_pc;
+  assign trace_priv_o          = trace.priv;
+  assign trace_slot_valid_o    = trace.slot_valid;
+  assign trace_slot_pc_o       = trace.slot_pc;
+  assign trace_slot_instr_o    = trace.slot_instr;
+  assign trace_slot_rvc_o      = trace.slot_rvc;
+  assign trace_slot_itype_o    = trace.slot_itype;
+  assign trace_slot_rd_valid_o = trace.slot_rd_valid;
+  assign trace_slot_rd_o       = trace.slot_rd;
+  assign trace_slot_rd_data_o  = trace.slot_rd_data;
+  assign trace_mem_valid_o     = trace.mem_valid;
+  assign trace_mem_slot_o      = trace.mem_slot;
+  assign trace_mem_addr_o      = trace.mem_addr;
+  assign trace_mem_data_o      = trace.mem_data;
+  assign trace_mem_size_o      = trace.mem_size;
+
+endmodule
