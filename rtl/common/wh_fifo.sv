@@ -33,7 +33,7 @@ module wh_fifo #(
     $error("wh_fifo: Depth must be at least 2");
   end
 
-  assign push_ready_o = (count_q != PtrWidth'(Depth));
+  assign push_ready_o = (count_q != (PtrWidth + 1)'(Depth));
   assign pop_valid_o  = (count_q != '0);
   assign pop_data_o   = data_q[rd_ptr_q];
   assign count_o      = count_q;

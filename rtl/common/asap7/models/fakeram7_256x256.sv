@@ -1,0 +1,23 @@
+// Simulation model of the ASAP7 platform macro fakeram7_256x256 (256 words of 256 bits, one port).
+module fakeram7_256x256 (
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [  7:0] addr_in,
+    input  logic [255:0] wd_in,
+    output logic [255:0] rd_out
+);
+
+  wh_asap7_macro_model_1p #(
+      .Bits (256),
+      .Words(256)
+  ) i_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+endmodule

@@ -1,0 +1,119 @@
+// ASAP7 memory macro table and the elaboration-time choice of a macro for a RAM shape.
+// The single-port macros (fakeram7_*, fakeram_*) have one address, no write mask, and read
+// the addressed word on every enabled cycle. The 1R1W macros (fakeregfile_*) have separate
+// read and write ports and a write mask. wh_ram_1p and wh_ram_2p tile an array from the macro
+// that allocates the fewest bits for its width and depth (fewest macros on a tie).
+package wh_asap7_pkg;
+
+  localparam int unsigned NumMacros1p = 15;
+  localparam int unsigned NumMacros2p = 3;
+
+  // Single-port macros, words x bits, in the order of wh_asap7_sram_1p's branches.
+  function automatic int unsigned macro1p_depth(int unsigned idx);
+    unique case (idx)
+      0:       return 128;  // fakeram7_128x64
+      1:       return 2048;  // fakeram7_2048x39
+      2:       return 256;  // fakeram7_256x256
+      3:       return 256;  // fakeram7_256x32
+      4:       return 256;  // fakeram7_256x34
+      5:       return 64;  // fakeram7_64x21
+      6:       return 64;  // fakeram7_64x25
+      7:       return 64;  // fakeram7_64x256
+      8:       return 64;  // fakeram7_64x28
+      9:       return 256;  // fakeram_256x128
+      10:      return 256;  // fakeram_256x64
+      11:      return 32;  // fakeram_32x46
+      12:      return 512;  // fakeram_512x8
+      13:      return 64;  // fakeram_64x20
+      default: return 64;  // fakeram_64x22
+    endcase
+  endfunction
+
+  function automatic int unsigned macro1p_width(int unsigned idx);
+    unique case (idx)
+      0:       return 64;
+      1:       return 39;
+      2:       return 256;
+      3:       return 32;
+      4:       return 34;
+      5:       return 21;
+      6:       return 25;
+      7:       return 256;
+      8:       return 28;
+      9:       return 128;
+      10:      return 64;
+      11:      return 46;
+      12:      return 8;
+      13:      return 20;
+      default: return 22;
+    endcase
+  endfunction
+
+  // 1R1W macros, words x bits, in the order of wh_asap7_regfile_2p's branches.
+  function automatic int unsigned macro2p_depth(int unsigned idx);
+    unique case (idx)
+      0:       return 128;  // fakeregfile_128x64
+      1:       return 32;  // fakeregfile_32x46
+      default: return 64;  // fakeregfile_64x64
+    endcase
+  endfunction
+
+  function automatic int unsigned macro2p_width(int unsigned idx);
+    unique case (idx)
+      0:       return 64;
+      1:       return 46;
+      default: return 64;
+    endcase
+  endfunction
+
+  // Elaboration-time arithmetic on parameters only.
+  function automatic int unsigned ceil_div(int unsigned a, int unsigned b);
+    return (a + b - 1) / b;
+  endfunction
+
+  function automatic longint unsigned tiled_bits(
+      int unsigned width, int unsigned depth, int unsigned macro_width, int unsigned macro_depth);
+    return longint'(ceil_div(width, macro_width)) * longint'(ceil_div(depth, macro_depth)) *
+        longint'(macro_width) * longint'(macro_depth);
+  endfunction
+
+  function automatic int unsigned tiled_count(int unsigned width, int unsigned depth,
+                                              int unsigned macro_width, int unsigned macro_depth);
+    return ceil_div(width, macro_width) * ceil_div(depth, macro_depth);
+  endfunction
+
+  function automatic int unsigned macro_depth(bit two_port, int unsigned idx);
+    return two_port ? macro2p_depth(idx) : macro1p_depth(idx);
+  endfunction
+
+  function automatic int unsigned macro_width(bit two_port, int unsigned idx);
+    return two_port ? macro2p_width(idx) : macro1p_width(idx);
+  endfunction
+
+  // The macro of the single-port (two_port clear) or 1R1W list that allocates the fewest bits
+  // for a width x depth array, the fewest macros on a tie.
+  function automatic int unsigned best_macro(bit two_port, int unsigned width, int unsigned depth);
+    int unsigned best = 0;
+    int unsigned num = two_port ? NumMacros2p : NumMacros1p;
+    for (int unsigned i = 1; i < num; i++) begin
+      int unsigned     wi = macro_width(two_port, i);
+      int unsigned     di = macro_depth(two_port, i);
+      int unsigned     wb = macro_width(two_port, best);
+      int unsigned     db = macro_depth(two_port, best);
+      longint unsigned bits_i = tiled_bits(width, depth, wi, di);
+      longint unsigned bits_best = tiled_bits(width, depth, wb, db);
+      if ((bits_i < bits_best) || ((bits_i == bits_best) && (tiled_count(
+              width, depth, wi, di
+          ) < tiled_count(
+              width, depth, wb, db
+          )))) begin
+        best = i;
+      end
+    end
+    return best;
+  endfunction
+
+  // Arrays up to this many bits stay in flops.
+  localparam int unsigned FlopArrayMaxBits = 4096;
+
+endpackage
