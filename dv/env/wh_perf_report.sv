@@ -1,0 +1,27 @@
+// Layout of the wh_perf block a measuring program fills (eight doublewords): the mcycle and
+// minstret deltas of the measured region, the mhpmcounter3/4 deltas (programmed to count
+// pairs formed and pairs refused), the number of work units of the region (adds, loads,
+// bytes or branches, per program) and three program-defined values.
+class wh_perf_report;
+
+  localparam int unsigned Fields = 8;
+
+  static function string format(wh_sparse_mem mem, bit [63:0] addr);
+    string names[Fields] = '{
+        "cycles",
+        "instret",
+        "pairs",
+        "refused",
+        "units",
+        "aux0",
+        "aux1",
+        "aux2"
+    };
+    string s = "";
+    for (int i = 0; i < Fields; i++) begin
+      s = {s, $sformatf("%s%s=%0d", (i == 0) ? "" : " ", names[i], mem.read(addr + 8 * i, 8))};
+    end
+    return s;
+  endfunction
+
+endclass

@@ -1,0 +1,439 @@
+// Reference model of one RV64IMAC hart with Zicsr and Zifencei, M/S/U modes, traps,
+// delegation, interrupts and Sv39. step() executes one instruction (or takes one trap) and
+// returns what retired; the scoreboard calls it once per retirement of the core. With
+// `auto_interrupts` set (model-only runs) the model takes pending interrupts itself before
+// each instruction; otherwise take_interrupt() is called where the core took one.
+class wh_rv_model;
+
+  wh_sparse_mem mem;
+  wh_rv_csr_file csr;
+  wh_rv_mmu mmu;
+
+  bit [63:0] x[32];
+  bit [63:0] pc;
+  bit auto_interrupts;
+  bit reservation_valid;
+  bit [63:0] reservation_addr;
+  longint unsigned retired;
+  // Record of the step in progress and its next PC.
+  protected wh_retire_t r;
+  protected bit [63:0] next_pc;
+
+  function new(wh_sparse_mem mem);
+    this.mem = mem;
+    csr = new();
+    mmu = new(mem, csr);
+    reset(64'h0);
+  endfunction
+
+  function void reset(bit [63:0] boot_pc);
+    foreach (x[i]) x[i] = '0;
+    pc = boot_pc;
+    csr.reset();
+    reservation_valid = 1'b0;
+    retired = 0;
+  endfunction
+
+  function void set_reg(bit [4:0] rd, bit [63:0] value);
+    if (rd != 0) x[rd] = value;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Memory access with translation, alignment and physical-memory checks.
+  // ---------------------------------------------------------------------------------------
+  protected function bit data_access(bit [63:0] va, int unsigned nbytes, wh_rv_mmu::access_e acc,
+                                     bit amo, output bit [63:0] pa, output bit [4:0] cause);
+    pa = '0;
+    if ((va & 64'(nbytes - 1)) != 0) begin
+      cause = (acc == wh_rv_mmu::AccLoad && !amo) ? 5'd4 : 5'd6;
+      return 1'b0;
+    end
+    return mmu.translate(va, acc, pa, cause);
+  endfunction
+
+  // Fetches the instruction at pc (two parcels when it is 32 bits wide).
+  protected function bit fetch(output bit [31:0] instr, output bit [4:0] cause,
+                               output bit [63:0] tval);
+    bit [63:0] pa;
+    bit [15:0] lo;
+    instr = '0;
+    tval  = pc;
+    if (!mmu.translate(pc, wh_rv_mmu::AccFetch, pa, cause)) return 1'b0;
+    lo = 16'(mem.read(pa, 2));
+    instr = {16'h0, lo};
+    if (lo[1:0] != 2'b11) return 1'b1;
+    tval = pc + 2;
+    if (!mmu.translate(pc + 2, wh_rv_mmu::AccFetch, pa, cause)) return 1'b0;
+    instr[31:16] = 16'(mem.read(pa, 2));
+    return 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Interrupts and traps
+  // ---------------------------------------------------------------------------------------
+  function void set_irq_lines(bit [63:0] lines);
+    csr.mip_hw = lines & 64'hAAA;
+  endfunction
+
+  // Takes interrupt `cause` before the instruction at pc; returns the trap record.
+  function wh_retire_t take_interrupt(bit [4:0] cause);
+    wh_retire_t ir = '{default: 0};
+    ir.pc = pc;
+    ir.priv = csr.priv;
+    ir.trap = 1'b1;
+    ir.interrupt = 1'b1;
+    ir.cause = cause;
+    reservation_valid = 1'b0;
+    pc = csr.trap_enter(1'b1, cause, pc, 64'h0);
+    return ir;
+  endfunction
+
+  protected function void take_exception(bit [4:0] cause, bit [63:0] tval);
+    r.trap = 1'b1;
+    r.cause = cause;
+    r.tval = tval;
+    r.rd_valid = 1'b0;
+    r.st_valid = 1'b0;
+    r.ld_valid = 1'b0;
+    reservation_valid = 1'b0;
+    pc = csr.trap_enter(1'b0, cause, r.pc, tval);
+  endfunction
+
+  protected function void count_retired();
+    retired++;
+    if (!csr.mcountinhibit[0]) csr.hpmcounter[0]++;
+    if (!csr.mcountinhibit[2]) csr.hpmcounter[2]++;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // One step: an interrupt (auto mode), an exception, or one retired instruction.
+  // ---------------------------------------------------------------------------------------
+  function wh_retire_t step();
+    bit [31:0] raw;
+    bit [31:0] ins;
+    bit [4:0] cause;
+    bit [63:0] tval;
+    bit legal;
+    if (auto_interrupts) begin
+      int irq = csr.pending_interrupt();
+      if (irq >= 0) return take_interrupt(5'(irq));
+    end
+    r = '{default: 0};
+    r.pc = pc;
+    r.priv = csr.priv;
+    if (!fetch(raw, cause, tval)) begin
+      take_exception(cause, tval);
+      return r;
+    end
+    r.rvc = (raw[1:0] != 2'b11);
+    r.instr = r.rvc ? {16'h0, raw[15:0]} : raw;
+    legal = 1'b1;
+    ins = r.rvc ? wh_rvc_expander::expand(raw[15:0], legal) : raw;
+    if (!legal) begin
+      take_exception(5'd2, {32'h0, r.instr});
+      return r;
+    end
+    execute(ins);
+    if (!r.trap) count_retired();
+    return r;
+  endfunction
+
+  protected function void write_rd(bit [4:0] rd, bit [63:0] value);
+    if (rd == 0) return;
+    r.rd_valid = 1'b1;
+    r.rd = rd;
+    r.rd_data = value;
+    x[rd] = value;
+  endfunction
+
+  protected function void illegal();
+    take_exception(5'd2, {32'h0, r.instr});
+  endfunction
+
+  protected function void execute(bit [31:0] ins);
+    bit [ 6:0] opc = ins[6:0];
+    bit [ 4:0] rd = ins[11:7];
+    bit [ 2:0] f3 = ins[14:12];
+    bit [ 4:0] rs1 = ins[19:15];
+    bit [ 4:0] rs2 = ins[24:20];
+    bit [ 6:0] f7 = ins[31:25];
+    bit [63:0] a = x[rs1];
+    bit [63:0] b = x[rs2];
+    bit [63:0] imm_i = {{52{ins[31]}}, ins[31:20]};
+    bit [63:0] imm_s = {{52{ins[31]}}, ins[31:25], ins[11:7]};
+    bit [63:0] imm_b = {{51{ins[31]}}, ins[31], ins[7], ins[30:25], ins[11:8], 1'b0};
+    bit [63:0] imm_u = {{32{ins[31]}}, ins[31:12], 12'h0};
+    bit [63:0] imm_j = {{43{ins[31]}}, ins[31], ins[19:12], ins[20], ins[30:21], 1'b0};
+    next_pc = pc + (r.rvc ? 64'd2 : 64'd4);
+    unique case (opc)
+      7'b0110111: write_rd(rd, imm_u);  // lui
+      7'b0010111: write_rd(rd, pc + imm_u);  // auipc
+      7'b1101111: begin  // jal
+        write_rd(rd, next_pc);
+        next_pc = pc + imm_j;
+      end
+      7'b1100111: begin  // jalr
+        if (f3 != 0) begin
+          illegal();
+          return;
+        end
+        write_rd(rd, next_pc);
+        next_pc = (a + imm_i) & ~64'h1;
+      end
+      7'b1100011: begin  // branches
+        if (f3 inside {3'b010, 3'b011}) begin
+          illegal();
+          return;
+        end
+        if (wh_rv_alu::branch_taken(f3, a, b)) next_pc = pc + imm_b;
+      end
+      7'b0010011: begin  // OP-IMM
+        bit alt = (f3 == 3'b101) && ins[30];
+        if ((f3 == 3'b001 && ins[31:26] != 0) || (f3 == 3'b101 && {ins[31], ins[29:26]} != 0)) begin
+          illegal();
+          return;
+        end
+        write_rd(rd, wh_rv_alu::alu(f3, alt, a, imm_i, 1'b0));
+      end
+      7'b0011011: begin  // OP-IMM-32
+        bit alt = (f3 == 3'b101) && ins[30];
+        if (!(f3 inside {3'b000, 3'b001, 3'b101}) || (f3 == 3'b001 && ins[31:25] != 0) ||
+            (f3 == 3'b101 && {ins[31], ins[29:25]} != 0)) begin
+          illegal();
+          return;
+        end
+        write_rd(rd, wh_rv_alu::alu(f3, alt, a, imm_i, 1'b1));
+      end
+      7'b0110011, 7'b0111011: begin  // OP, OP-32
+        bit word = (opc == 7'b0111011);
+        if (f7 == 7'b0000001) begin
+          if (word && !(f3 inside {3'b000, 3'b100, 3'b101, 3'b110, 3'b111})) begin
+            illegal();
+            return;
+          end
+          write_rd(rd, wh_rv_alu::muldiv(f3, a, b, word));
+        end else if (f7 == 7'b0000000 || (f7 == 7'b0100000 && f3 inside {3'b000, 3'b101})) begin
+          if (word && !(f3 inside {3'b000, 3'b001, 3'b101})) begin
+            illegal();
+            return;
+          end
+          write_rd(rd, wh_rv_alu::alu(f3, f7[5], a, b, word));
+        end else begin
+          illegal();
+          return;
+        end
+      end
+      7'b0000011: begin  // loads
+        if (f3 == 3'b111) begin
+          illegal();
+          return;
+        end
+        if (!do_load(a + imm_i, f3, rd)) return;
+      end
+      7'b0100011: begin  // stores
+        if (f3 > 3'b011) begin
+          illegal();
+          return;
+        end
+        if (!do_store(a + imm_s, f3[1:0], b)) return;
+      end
+      7'b0101111: begin  // AMO, LR, SC
+        if (!do_amo(ins, a, b)) return;
+      end
+      7'b0001111: begin  // FENCE, FENCE.I: no effect on the model's memory
+        if (f3 > 3'b001) begin
+          illegal();
+          return;
+        end
+      end
+      7'b1110011: begin  // SYSTEM
+        if (!do_system(ins)) return;
+      end
+      default: begin
+        illegal();
+        return;
+      end
+    endcase
+    pc = next_pc;
+  endfunction
+
+  protected function bit do_load(bit [63:0] va, bit [2:0] f3, bit [4:0] rd);
+    int unsigned nbytes = 1 << f3[1:0];
+    bit [63:0] pa;
+    bit [4:0] cause;
+    bit [63:0] v;
+    if (!data_access(va, nbytes, wh_rv_mmu::AccLoad, 1'b0, pa, cause)) begin
+      take_exception(cause, va);
+      return 1'b0;
+    end
+    v = mem.read(pa, nbytes);
+    if (!f3[2]) begin
+      unique case (f3[1:0])
+        2'b00:   v = {{56{v[7]}}, v[7:0]};
+        2'b01:   v = {{48{v[15]}}, v[15:0]};
+        2'b10:   v = {{32{v[31]}}, v[31:0]};
+        default: ;
+      endcase
+    end
+    r.ld_valid = 1'b1;
+    r.ld_addr  = va;
+    write_rd(rd, v);
+    return 1'b1;
+  endfunction
+
+  protected function bit do_store(bit [63:0] va, bit [1:0] size, bit [63:0] data);
+    int unsigned nbytes = 1 << size;
+    bit [63:0] pa;
+    bit [4:0] cause;
+    bit [63:0] mask = (size == 2'b11) ? '1 : (64'h1 << (8 * nbytes)) - 1;
+    if (!data_access(va, nbytes, wh_rv_mmu::AccStore, 1'b0, pa, cause)) begin
+      take_exception(cause, va);
+      return 1'b0;
+    end
+    mem.write(pa, nbytes, data);
+    r.st_valid = 1'b1;
+    r.st_addr  = va;
+    r.st_data  = data & mask;
+    r.st_size  = size;
+    return 1'b1;
+  endfunction
+
+  protected function bit do_amo(bit [31:0] ins, bit [63:0] a, bit [63:0] b);
+    bit [4:0] f5 = ins[31:27];
+    bit [2:0] f3 = ins[14:12];
+    bit [4:0] rd = ins[11:7];
+    int unsigned nbytes = (f3 == 3'b011) ? 8 : 4;
+    bit [1:0] size = (f3 == 3'b011) ? 2'b11 : 2'b10;
+    bit [63:0] pa;
+    bit [4:0] cause;
+    bit [63:0] old;
+    bit [63:0] nv;
+    bit [63:0] mask = (nbytes == 8) ? '1 : 64'hFFFF_FFFF;
+    if (!(f3 inside {3'b010, 3'b011}) ||
+        !(f5 inside {5'b00010, 5'b00011, 5'b00001, 5'b00000, 5'b00100, 5'b01100, 5'b01000,
+                     5'b10000, 5'b10100, 5'b11000, 5'b11100}) ||
+        (f5 == 5'b00010 && ins[24:20] != 0)) begin
+      illegal();
+      return 1'b0;
+    end
+    if (f5 == 5'b00010) begin  // lr
+      if (!data_access(a, nbytes, wh_rv_mmu::AccLoad, 1'b0, pa, cause)) begin
+        take_exception(cause, a);
+        return 1'b0;
+      end
+      old = mem.read(pa, nbytes);
+      if (nbytes == 4) old = wh_rv_alu::sext32(old[31:0]);
+      reservation_valid = 1'b1;
+      reservation_addr = pa;
+      r.ld_valid = 1'b1;
+      r.ld_addr = a;
+      write_rd(rd, old);
+      return 1'b1;
+    end
+    if (!data_access(a, nbytes, wh_rv_mmu::AccStore, 1'b1, pa, cause)) begin
+      take_exception(cause, a);
+      return 1'b0;
+    end
+    if (f5 == 5'b00011) begin  // sc
+      bit ok = reservation_valid && reservation_addr == pa;
+      reservation_valid = 1'b0;
+      if (ok) begin
+        mem.write(pa, nbytes, b);
+        r.st_valid = 1'b1;
+        r.st_addr  = a;
+        r.st_data  = b & mask;
+        r.st_size  = size;
+      end
+      write_rd(rd, ok ? 64'h0 : 64'h1);
+      return 1'b1;
+    end
+    old = mem.read(pa, nbytes);
+    if (nbytes == 4) begin
+      old = wh_rv_alu::sext32(old[31:0]);
+      b   = wh_rv_alu::sext32(b[31:0]);
+    end
+    unique case (f5)
+      5'b00001: nv = b;  // amoswap
+      5'b00000: nv = old + b;  // amoadd
+      5'b00100: nv = old ^ b;
+      5'b01100: nv = old & b;
+      5'b01000: nv = old | b;
+      5'b10000: nv = ($signed(old) < $signed(b)) ? old : b;  // amomin
+      5'b10100: nv = ($signed(old) > $signed(b)) ? old : b;  // amomax
+      5'b11000: nv = (old < b) ? old : b;  // amominu
+      default:  nv = (old > b) ? old : b;  // amomaxu
+    endcase
+    mem.write(pa, nbytes, nv);
+    r.ld_valid = 1'b1;
+    r.ld_addr  = a;
+    r.st_valid = 1'b1;
+    r.st_addr  = a;
+    r.st_data  = nv & mask;
+    r.st_size  = size;
+    write_rd(rd, old);
+    return 1'b1;
+  endfunction
+
+  protected function bit do_system(bit [31:0] ins);
+    bit [ 2:0] f3 = ins[14:12];
+    bit [ 4:0] rd = ins[11:7];
+    bit [ 4:0] rs1 = ins[19:15];
+    bit [11:0] addr = ins[31:20];
+    bit [ 1:0] priv = csr.priv;
+    if (f3 == 3'b000) begin
+      if (ins == 32'h0000_0073) begin  // ecall
+        take_exception((priv == 2'b00) ? 5'd8 : (priv == 2'b01) ? 5'd9 : 5'd11, 64'h0);
+        return 1'b0;
+      end
+      if (ins == 32'h0010_0073) begin  // ebreak
+        take_exception(5'd3, r.pc);
+        return 1'b0;
+      end
+      if (ins == 32'h3020_0073 && priv == 2'b11) begin  // mret
+        next_pc = csr.mret();
+        return 1'b1;
+      end
+      if (ins == 32'h1020_0073 && (priv == 2'b11 || (priv == 2'b01 &&
+                                                     !csr.mstatus[wh_rv_csr_file::StTsr]))) begin  // sret
+        next_pc = csr.sret();
+        return 1'b1;
+      end
+      if (ins == 32'h1050_0073 && (priv == 2'b11 || (priv == 2'b01 &&
+                                                     !csr.mstatus[wh_rv_csr_file::StTw]))) begin  // wfi
+        return 1'b1;
+      end
+      if (ins[31:25] == 7'b0001001 && ins[11:7] == 0 && (priv == 2'b11 || (priv == 2'b01 &&
+                                                     !csr.mstatus[wh_rv_csr_file::StTvm]))) begin
+        return 1'b1;  // sfence.vma: the model has no TLB
+      end
+      illegal();
+      return 1'b0;
+    end
+    if (f3 == 3'b100) begin
+      illegal();
+      return 1'b0;
+    end
+    begin
+      bit [63:0] src = f3[2] ? {59'h0, rs1} : x[rs1];
+      bit do_write = (f3[1:0] == 2'b01) || (rs1 != 0);
+      bit do_read = (f3[1:0] != 2'b01) || (rd != 0);
+      bit [63:0] old;
+      bit [63:0] nv;
+      if (!csr.access_ok(addr, do_write)) begin
+        illegal();
+        return 1'b0;
+      end
+      old = csr.read(addr);
+      unique case (f3[1:0])
+        2'b01:   nv = src;
+        2'b10:   nv = old | src;
+        default: nv = old & ~src;
+      endcase
+      if (do_write) csr.write(addr, nv);
+      r.loose = wh_rv_csr_file::is_counter(addr) || wh_rv_csr_file::is_impl_id(addr);
+      if (do_read) write_rd(rd, old);
+    end
+    return 1'b1;
+  endfunction
+
+endclass

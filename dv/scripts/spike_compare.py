@@ -1,0 +1,104 @@
+#!/usr/bin/env python3
+"""Compare a bench commit log with Spike's --log-commits output.
+
+Both logs are compared from the first instruction at the ELF entry (Spike's boot ROM and the
+bench's boot stub come before it) up to and including the store to tohost: PC, instruction
+bits, destination register and value, and memory writes where both logs have them. Reads of
+counters and implementation identifiers are compared by register number only.
+
+usage: spike_compare.py SPIKE_LOG BENCH_LOG ENTRY TOHOST
+"""
+import re
+import sys
+
+LINE = re.compile(r"core\s+\d+: (\d) 0x([0-9a-f]+) \(0x([0-9a-f]+)\)(.*)")
+# cycle, time, instret, hpmcounterN, mcycle, minstret, mhpmcounterN, mvendorid, marchid, mimpid
+LOOSE_CSRS = set(range(0xC00, 0xC20)) | set(range(0xB00, 0xB20)) | {0xF11, 0xF12, 0xF13}
+
+
+def parse(path, entry):
+    """Return the retirements from the entry on as (priv, pc, instr, rd, value, writes)."""
+    out = []
+    started = False
+    with open(path, errors="replace") as f:
+        for text in f:
+            m = LINE.match(text.strip())
+            if not m:
+                continue
+            pc = int(m.group(2), 16)
+            started = started or pc == entry
+            if not started:
+                continue
+            tokens = m.group(4).split()
+            rd = None
+            value = None
+            writes = []
+            i = 0
+            while i < len(tokens):
+                tok = tokens[i]
+                if re.fullmatch(r"x\d+", tok) and i + 1 < len(tokens):
+                    rd, value = int(tok[1:]), int(tokens[i + 1], 16)
+                    i += 2
+                elif tok == "mem" and i + 1 < len(tokens):
+                    addr = int(tokens[i + 1], 16)
+                    i += 2
+                    if i < len(tokens) and tokens[i].startswith("0x"):
+                        writes.append((addr, int(tokens[i], 16)))
+                        i += 1
+                else:
+                    i += 1
+            out.append((int(m.group(1)), pc, int(m.group(3), 16), rd, value, writes))
+    return out
+
+
+def is_loose(instr):
+    return (instr & 0x7F) == 0x73 and (instr >> 12) & 7 != 0 and (instr >> 20) in LOOSE_CSRS
+
+
+def until_tohost(recs, tohost):
+    for n, rec in enumerate(recs):
+        if any(addr == tohost for addr, _ in rec[5]):
+            return recs[: n + 1], True
+    return recs, False
+
+
+def show(rec):
+    priv, pc, instr, rd, value, writes = rec
+    s = f"priv {priv} pc 0x{pc:016x} (0x{instr:08x})"
+    if rd is not None:
+        s += f" x{rd} 0x{value:016x}"
+    for addr, data in writes:
+        s += f" mem 0x{addr:016x} 0x{data:x}"
+    return s
+
+
+def main():
+    if len(sys.argv) != 5:
+        print(__doc__)
+        return 2
+    entry, tohost = int(sys.argv[3], 0), int(sys.argv[4], 0)
+    spike, spike_end = until_tohost(parse(sys.argv[1], entry), tohost)
+    bench, bench_end = until_tohost(parse(sys.argv[2], entry), tohost)
+    if not spike:
+        print("SPIKE-MISMATCH spike log has no instruction at the entry")
+        return 1
+    for n, (s, b) in enumerate(zip(spike, bench)):
+        same = s[:3] == b[:3] and s[3] == b[3]
+        same = same and (s[4] == b[4] or is_loose(s[2]))
+        if s[5] and b[5]:
+            same = same and s[5] == b[5]
+        if not same:
+            print(f"SPIKE-MISMATCH at instruction {n} from the entry")
+            print(f"  spike: {show(s)}")
+            print(f"  bench: {show(b)}")
+            return 1
+    if not spike_end or not bench_end or len(spike) != len(bench):
+        print(f"SPIKE-MISMATCH length: spike {len(spike)} (tohost {spike_end}), "
+              f"bench {len(bench)} (tohost {bench_end})")
+        return 1
+    print(f"SPIKE-MATCH {len(spike)} instructions")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

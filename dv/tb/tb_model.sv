@@ -1,0 +1,76 @@
+// Model-only run: the reference model executes a program alone, from the boot stub to the
+// store to tohost, and writes its commit log in Spike's format. Used to check the model
+// against Spike before the bench trusts it. Plusargs: +elf=, +boot=, +log=, +grouping=off,
+// +max_instr=N.
+module tb_model;
+  import wh_model_pkg::*;
+  import wh_dv_pkg::*;
+
+  localparam longint unsigned SpikeBootInstructions = 5;
+
+  initial begin
+    wh_sparse_mem mem = new();
+    wh_rv_model model = new(mem);
+    wh_program prog = new();
+    wh_commit_log log = new();
+    wh_retire_t r;
+    string elf_path;
+    string boot_path;
+    string log_path;
+    string grouping = "on";
+    string reason;
+    longint unsigned max_instr = 10_000_000;
+    longint unsigned steps = 0;
+    int same_trap = 0;
+    bit [63:0] last_trap_pc = '1;
+    bit done = 1'b0;
+    bit pass = 1'b0;
+    bit at_entry = 1'b0;
+    void'($value$plusargs("elf=%s", elf_path));
+    void'($value$plusargs("boot=%s", boot_path));
+    void'($value$plusargs("grouping=%s", grouping));
+    void'($value$plusargs("max_instr=%d", max_instr));
+    if (!prog.load(elf_path, boot_path, grouping == "off", mem, reason)) begin
+      $display("RESULT fail %s model-only %s", elf_path, reason);
+      $fatal(1);
+    end
+    if ($value$plusargs("log=%s", log_path) && !log.open(log_path)) begin
+      $display("RESULT fail %s model-only cannot write %s", elf_path, log_path);
+      $fatal(1);
+    end
+    model.auto_interrupts = 1'b1;
+    model.reset(prog.boot_addr);
+    while (!done && steps < max_instr) begin
+      // Spike's counters hold the five instructions of its boot ROM at the entry.
+      if (!at_entry && model.pc == prog.entry) begin
+        at_entry = 1'b1;
+        model.csr.hpmcounter[0] = SpikeBootInstructions;
+        model.csr.hpmcounter[2] = SpikeBootInstructions;
+      end
+      r = model.step();
+      steps++;
+      log.write(r);
+      if (r.trap) begin
+        same_trap = (r.pc == last_trap_pc) ? same_trap + 1 : 0;
+        last_trap_pc = r.pc;
+        if (same_trap >= 8) begin
+          reason = $sformatf("trap loop at pc 0x%h cause %0d", r.pc, r.cause);
+          done   = 1'b1;
+        end
+      end else if (prog.is_tohost_store(r)) begin
+        done = 1'b1;
+        pass = (r.st_data == 64'h1);
+        if (!pass) reason = $sformatf("fail code %0d", r.st_data >> 1);
+      end
+    end
+    if (!done) reason = "instruction limit reached";
+    log.close();
+    if (prog.perf_addr != 0) begin
+      $display("PERF %s %s", elf_path, wh_perf_report::format(mem, prog.perf_addr));
+    end
+    $display("RESULT %s %s model-only grouping=%s instret=%0d %s", pass ? "pass" : "fail",
+             elf_path, grouping, steps, reason);
+    if (!pass) $fatal(1);
+    $finish;
+  end
+endmodule

@@ -1,0 +1,79 @@
+/* Macros of the directed assembly programs. A program starts at _start in machine mode,
+   checks its results with CHECK (the failing check's number is the fail code) and ends with
+   PASS. wh_perf holds the figures a measuring program reports to the bench. */
+#ifndef WH_TEST_MACROS_H
+#define WH_TEST_MACROS_H
+
+#define TOHOST_BLOCK                 \
+  .section .tohost, "aw", @progbits; \
+  .balign 64;                        \
+  .globl tohost;                     \
+tohost:                              \
+  .dword 0;                          \
+  .balign 64;                        \
+  .globl fromhost;                   \
+fromhost:                            \
+  .dword 0;                          \
+  .text
+
+/* End the run with fail code `code` (0 passes). Uses t5 and t6. */
+#define EXIT_CODE(code)  \
+  li    t6, ((code) << 1) | 1; \
+  la    t5, tohost;    \
+  sd    t6, 0(t5);     \
+1000:                  \
+  j     1000b
+
+#define PASS EXIT_CODE(0)
+
+/* Compare register `reg` with constant `val`; on a mismatch end with fail code `num`. */
+#define CHECK(num, reg, val) \
+  li    t6, val;             \
+  beq   reg, t6, 2000f;      \
+  li    t6, ((num) << 1) | 1; \
+  la    t5, tohost;          \
+  sd    t6, 0(t5);           \
+1001:                        \
+  j     1001b;               \
+2000:
+
+/* Figures a measuring program hands to the bench (printed by make perf). */
+#define WH_PERF_BLOCK          \
+  .section .data;              \
+  .balign 8;                   \
+  .globl wh_perf;              \
+wh_perf:                       \
+  .dword 0, 0, 0, 0, 0, 0, 0, 0; \
+  .text
+
+/* Start of a measured region: mhpmcounter3/4 count pairs formed and refused; the start
+   values are kept in s8..s11, which the measured code must not use. */
+#define PERF_BEGIN             \
+  li    t0, 9;                 \
+  csrw  mhpmevent3, t0;        \
+  li    t0, 10;                \
+  csrw  mhpmevent4, t0;        \
+  csrr  s8, mhpmcounter3;      \
+  csrr  s9, mhpmcounter4;      \
+  csrr  s10, minstret;         \
+  csrr  s11, mcycle
+
+/* End of the region: the deltas and `units` go to wh_perf[0..4]. Uses t0..t4. */
+#define PERF_END(units)        \
+  csrr  t0, mcycle;            \
+  csrr  t1, minstret;          \
+  csrr  t2, mhpmcounter3;      \
+  csrr  t3, mhpmcounter4;      \
+  la    t4, wh_perf;           \
+  sub   t0, t0, s11;           \
+  sd    t0, 0(t4);             \
+  sub   t1, t1, s10;           \
+  sd    t1, 8(t4);             \
+  sub   t2, t2, s8;            \
+  sd    t2, 16(t4);            \
+  sub   t3, t3, s9;            \
+  sd    t3, 24(t4);            \
+  li    t0, units;             \
+  sd    t0, 32(t4)
+
+#endif

@@ -1,0 +1,47 @@
+/* Measurement helpers of the C programs: the region between perf_begin() and perf_end() is
+   bracketed by reads of mcycle and minstret, with mhpmcounter3/4 programmed to count pairs
+   formed and pairs refused (wh_pkg event numbers 9 and 10). The deltas go into wh_perf, which
+   the bench prints after the run. */
+#ifndef WH_PERF_H
+#define WH_PERF_H
+
+#include <stdint.h>
+
+#define WH_EV_MOP_PAIRED 9
+#define WH_EV_MOP_REFUSED 10
+
+#define WH_READ_CSR(name)                          \
+  ({                                               \
+    uint64_t v_;                                   \
+    __asm__ volatile("csrr %0, " #name : "=r"(v_)); \
+    v_;                                            \
+  })
+
+#define WH_WRITE_CSR(name, v) __asm__ volatile("csrw " #name ", %0" ::"r"((uint64_t)(v)))
+
+volatile uint64_t wh_perf[8] __attribute__((aligned(64)));
+
+static uint64_t wh_perf_start[4];
+
+static inline void perf_begin(void) {
+  WH_WRITE_CSR(mhpmevent3, WH_EV_MOP_PAIRED);
+  WH_WRITE_CSR(mhpmevent4, WH_EV_MOP_REFUSED);
+  wh_perf_start[2] = WH_READ_CSR(mhpmcounter3);
+  wh_perf_start[3] = WH_READ_CSR(mhpmcounter4);
+  wh_perf_start[1] = WH_READ_CSR(minstret);
+  wh_perf_start[0] = WH_READ_CSR(mcycle);
+}
+
+static inline void perf_end(uint64_t units) {
+  uint64_t cycles = WH_READ_CSR(mcycle);
+  uint64_t instret = WH_READ_CSR(minstret);
+  uint64_t pairs = WH_READ_CSR(mhpmcounter3);
+  uint64_t refused = WH_READ_CSR(mhpmcounter4);
+  wh_perf[0] = cycles - wh_perf_start[0];
+  wh_perf[1] = instret - wh_perf_start[1];
+  wh_perf[2] = pairs - wh_perf_start[2];
+  wh_perf[3] = refused - wh_perf_start[3];
+  wh_perf[4] = units;
+}
+
+#endif
