@@ -1,0 +1,129 @@
+Rename and macro-op formation
+=============================
+
+``wh_rename`` (``rtl/rename/``) is stage D2. It maps the architectural registers of one decode
+group to physical registers, forms the macro-op pairs that decode marked, converts their
+dependences so that a pair waits on and broadcasts one tag, takes branch checkpoints, and writes
+the reorder buffer, the issue queue and the load and store queues in the same cycle, all or
+nothing for the part of the group it takes. The scheme follows "Macro-op Scheduling and
+Execution", chapter 6 (dependence conversion at rename, section 6.3).
+
+Interfaces
+----------
+
+========================  ===========================================================
+``decode_i``              ``wh_decode_if.rename``: the decode group, valid/ready
+``rob_o``                 ``wh_rob_alloc_if.rename``: one ROB entry per instruction
+``iq_o``                  ``wh_dispatch_if.rename``: one issue-queue entry per op or pair
+``lsq_o``                 ``wh_lsq_alloc_if.rename``: load and store queue allocation
+``commit_i``              ``wh_commit_if.sink``: frees, committed map, checkpoint release
+``flush_i``               ``wh_flush_if.sink``: ``br_kill`` restore, ``flush_all`` recovery
+``sched_wakeup_i``        ``wh_wakeup_if.sink`` (N=4): ALU0, ALU1, BRU, MUL tags
+``exec_wakeup_i``         ``wh_wakeup_if.sink`` (N=1): divider and CSR results
+``lsu_wakeup_i``          ``wh_wakeup_if.sink`` (N=2): load pipes
+``perf_o``                ``wh_perf_if.source``: EV_MOP_PAIRED, EV_RENAME_STALL,
+                          EV_ROB_FULL, EV_IQ_FULL, EV_LSQ_FULL
+========================  ===========================================================
+
+Submodules: ``wh_rename_map`` (speculative map, committed map, checkpoints),
+``wh_free_list`` (free-register FIFO), ``wh_busy_table`` (ready bit and wake tag per physical
+register), ``wh_ckpt_alloc`` (checkpoint allocation and release), ``wh_rename_group`` (the
+combinational rename of one group: intra-group dependences, pairs, indices).
+
+Structures and sizes
+--------------------
+
+==========================  ==================  ==================
+Structure                   vision-host         bringup-min
+==========================  ==================  ==================
+Group width (DecodeWidth)   4                   2
+Physical registers          128                 48
+Free list (FIFO, flops)     128 x 7             16 x 6
+Speculative/committed map   32 x 7 each         32 x 6 each
+Checkpoints                 16 x (32 x 7 + ptr) 4 x (32 x 6 + ptr)
+Wake-tag table              128 x 7             48 x 6
+Busy (ready) table          128 x 1             48 x 1
+==========================  ==================  ==================
+
+Physical register 0 is the permanent mapping of x0 and is never allocated. At reset
+architectural register r maps to physical register r, registers 32 and up are in the free
+list, and every register is ready. The checkpoint array holds 3,584 bits at vision-host, under
+the 4,096-bit limit for flop tables, so it is built from flops and restores in one cycle.
+
+Map table, wake tags and pairs
+------------------------------
+
+Each architectural register maps to the physical register its readers read. A second table,
+indexed by physical register, gives the wake tag a reader of that register waits on; it is
+written when the register is allocated. For an ordinary producer the wake tag is the register
+itself. For the head of a formed pair it is the pair's tag: the tail's register when the tail
+writes ``rd``, otherwise the head's register. So every later consumer of the head's result
+reads the head's register (written to the register file when the head executes) and waits on
+the pair's broadcast, until ``rd`` is redefined, and a restore of a checkpoint keeps the
+conversion because the wake tag belongs to the physical register, not to the map.
+
+The head's register is never broadcast. Its ready bit is set when the head commits (its
+value has been written by then). A source is ready at dispatch when the ready bit of its wake
+tag or of its register is set, or when one of the seven wakeup buses carries the wake tag in
+the dispatch cycle. The register test covers one hazard: the tail's register may be freed and
+allocated again while a map entry still names it as the wake tag of the head's register; that
+can only happen after the head committed, so the head's register is already ready.
+
+A pair is formed from a uop with ``mop_head`` and the uop ``mop_offset`` slots later when:
+both are taken in the same dispatch cycle, the later uop has ``mop_tail``, no branch that
+takes a checkpoint lies strictly between them, and the pair has at most ``IqSources`` (3)
+external sources (decode guarantees this; the checker asserts it). Otherwise both are
+dispatched as single ops. The pair is one ``iq_dispatch_t`` with ``is_pair`` set, in the slot
+of its head: ``src_tag`` holds the external sources of head and tail (the head-to-tail edge is
+excluded and marked in the tail's ``rs1_from_head`` / ``rs2_from_head``), ``dst_tag`` the pair
+tag. Both halves get their own ROB entry and, when they write ``rd``, their own register.
+
+Group handling and timing
+-------------------------
+
+Rename is one cycle. The part of the group taken in a cycle is a run of slots from the first
+slot not yet taken: it ends before the first serialising uop; a serialising uop (CSR,
+FENCE, FENCE.I, SFENCE.VMA, xRET, WFI as decode marks them) is taken alone, only while the ROB
+is empty (``commit_i.head_valid`` low), and after it nothing is taken until the ROB is empty
+again. ``decode_i.ready`` is high in the cycle the last slots of the group are taken. Outputs
+are compacted: output slot j carries the j-th taken instruction and ROB identifier
+``rob_o.tail_id + j``.
+
+The taken run is written only when the ROB and issue queue are ready, the load and store
+queues have enough free entries, the free list holds a register for every ``rd``, and enough
+checkpoints are free; otherwise nothing is written and the stall events count. Branches
+(conditional and JALR) take a checkpoint of the map after their own rename and of the free
+list head; JAL takes none. FU_SYS uops and uops with a fetch or decode exception get a ROB
+entry only (complete at dispatch), no register, no issue-queue entry.
+
+For SFENCE.VMA, which has no ``rd``, rename places the registers of ``rs1`` and ``rs2`` in
+the ROB record's ``rd_preg`` and ``old_preg`` fields (``rd_valid`` clear), so that commit can
+read the address and ASID filters from the register file.
+
+Flush behaviour
+---------------
+
+``br_kill``: no group is taken; the speculative map and the free-list head are restored from
+checkpoint ``br_ckpt`` at the end of the cycle; checkpoints of branches younger than
+``br_rob_id`` are released. ``flush_all`` (wins over ``br_kill``): the speculative map is
+replaced by the committed map including this cycle's commits, the free-list head returns to
+the committed head (every speculatively allocated register is free again), every checkpoint
+is released, the partial-group state and the serialisation wait are cleared.
+
+Commit: for each retiring instruction with ``rd_valid`` the committed map takes ``rd_preg``,
+``old_preg`` is pushed at the free-list tail, the committed head advances, and the ready bit of
+``rd_preg`` is set. A retiring branch's checkpoint is released.
+
+Performance events
+------------------
+
+EV_MOP_PAIRED (pairs dispatched), EV_RENAME_STALL (cycles with a valid group that takes
+nothing because of a resource; serialisation waits are not counted), EV_ROB_FULL, EV_IQ_FULL,
+EV_LSQ_FULL (cycles stalled by that resource).
+
+Not built yet
+-------------
+
+Speculative load wakeup with replay does not touch rename (ready bits are set by the load
+pipes' non-speculative wakeups). Decode is trusted to mark only legal pair kinds; rename
+checks sources, split and intervening branches only.

@@ -1,0 +1,917 @@
+// Unit test of wh_rename. Random decode groups (ALU ops, branches, JAL/JALR, loads, stores,
+// serialising CSR and FENCE uops, decode exceptions, marked macro-op pairs) against random
+// backpressure from the ROB, issue queue and load/store queues, random commits, branch kills
+// and full flushes. The bench plays the ROB, the scheduler (it broadcasts each entry's
+// destination tag some cycles after dispatch) and the LSU. A model written from the unit's
+// specification keeps the speculative and committed maps, the wake tag of every
+// architectural register, checkpoints, the set of free registers and the ready bits, and
+// checks every dispatched instruction and issue-queue entry, the all-or-nothing take of each
+// run, serialisation, and at the end that no register leaked.
+module tb_rename;
+  import wh_pkg::*;
+  import wh_cfg_pkg::*;
+
+  localparam int unsigned Cycles = 40000;
+  localparam int unsigned Watchdog = 200000;
+  localparam int unsigned DW = DecodeWidth;
+  localparam int unsigned CW = CommitWidth;
+  localparam int unsigned NumWake = 7;
+
+  logic clk;
+  logic rst;
+
+  wh_decode_if dec ();
+  wh_rob_alloc_if rob ();
+  wh_dispatch_if iq ();
+  wh_lsq_alloc_if lsq ();
+  wh_commit_if cm ();
+  wh_flush_if fl ();
+  wh_wakeup_if #(.N(4)) sw ();
+  wh_wakeup_if #(.N(1)) ew ();
+  wh_wakeup_if #(.N(2)) lw ();
+  wh_perf_if pf ();
+
+  wh_rename dut (
+      .clk_i         (clk),
+      .rst_i         (rst),
+      .decode_i      (dec),
+      .rob_o         (rob),
+      .iq_o          (iq),
+      .lsq_o         (lsq),
+      .commit_i      (cm),
+      .flush_i       (fl),
+      .sched_wakeup_i(sw),
+      .exec_wakeup_i (ew),
+      .lsu_wakeup_i  (lw),
+      .perf_o        (pf)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // ------------------------------------------------------------------------------------
+  // Model state
+  // ------------------------------------------------------------------------------------
+  typedef struct {
+    rob_id_t id;
+    logic    rd_valid;
+    areg_t   rd;
+    preg_t   rd_preg;
+    preg_t   old_preg;
+    logic    has_ckpt;
+    ckpt_t   ckpt;
+    logic    is_load;
+    logic    is_store;
+    logic    done;
+    logic    serialize;
+  } mrob_t;
+
+  typedef struct {
+    int unsigned due;
+    rob_id_t     id;         // ROB identifier of the entry (pair: the head)
+    rob_id_t     tail_id;    // pair: the tail
+    logic        is_pair;
+    logic        dst_valid;
+    preg_t       dst_tag;
+    logic        sent;       // completion happened (tag broadcast when dst_valid)
+  } pend_t;
+
+  mrob_t       rob_q         [       $];
+  pend_t       pend_q        [       $];
+  preg_t       m_map         [      32];
+  preg_t       m_tag         [      32];
+  preg_t       m_cmap        [      32];
+  logic        m_free        [PhysRegs];
+  logic        m_ready       [PhysRegs];
+  preg_t       ck_map        [int]      [32];
+  preg_t       ck_tag        [int]      [32];
+  rob_id_t     m_tail;
+  lq_idx_t     lq_head;
+  int unsigned lq_count;
+  sq_idx_t     sq_head;
+  int unsigned sq_count;
+  logic        m_serial_wait;
+  int unsigned cycle;
+  int unsigned errors;
+  int unsigned n_insts;
+  int unsigned n_pairs;
+  int unsigned n_kills;
+  int unsigned n_flushes;
+  int unsigned n_commits;
+  int unsigned n_serial;
+  int unsigned n_stalls;
+  logic        draining;
+
+  // Current decode group and how many of its slots were already taken.
+  uop_t        grp           [      DW];
+  int unsigned grp_n;
+  int unsigned grp_start;
+
+  function automatic rob_id_t id_add(rob_id_t id, int unsigned off);
+    rob_id_t     r;
+    int unsigned s;
+    s = int'(id.idx) + off;
+    r = id;
+    if (s >= RobEntries) begin
+      r.idx  = RobIdxWidth'(s - RobEntries);
+      r.wrap = !id.wrap;
+    end else begin
+      r.idx = RobIdxWidth'(s);
+    end
+    return r;
+  endfunction
+
+  function automatic int unsigned count_free();
+    int unsigned n;
+    n = 0;
+    for (int p = 0; p < PhysRegs; p++) n += int'(m_free[p]);
+    return n;
+  endfunction
+
+  function automatic int unsigned ckpts_busy();
+    int unsigned n;
+    n = 0;
+    foreach (rob_q[i]) n += int'(rob_q[i].has_ckpt);
+    return n;
+  endfunction
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, msg);
+  endfunction
+
+  // ------------------------------------------------------------------------------------
+  // Stimulus
+  // ------------------------------------------------------------------------------------
+  function automatic areg_t rnd_reg();
+    return areg_t'($urandom_range(0, 7));
+  endfunction
+
+  function automatic uop_t rnd_uop(int unsigned slot);
+    uop_t        u;
+    int unsigned k;
+    u       = '0;
+    u.pc    = 64'h8000_0000 + 64'(cycle * 16 + slot * 4);
+    u.instr = $urandom();
+    u.fu    = FU_ALU;
+    u.op    = OP_ADD;
+    u.rs1   = rnd_reg();
+    u.rs2   = rnd_reg();
+    u.rd    = rnd_reg();
+    k       = $urandom_range(0, 99);
+    if (k < 55) begin
+      u.fu       = FU_ALU;
+      u.src2_imm = $urandom_range(0, 2) == 0;
+    end else if (k < 65) begin
+      u.fu = FU_BRU;
+      u.op = OP_BEQ;
+      u.rd = '0;
+    end else if (k < 68) begin
+      u.fu  = FU_BRU;
+      u.op  = OP_JAL;
+      u.rs1 = '0;
+      u.rs2 = '0;
+    end else if (k < 71) begin
+      u.fu  = FU_BRU;
+      u.op  = OP_JALR;
+      u.rs2 = '0;
+    end else if (k < 81) begin
+      u.fu  = FU_LD;
+      u.op  = OP_LOAD;
+      u.rs2 = '0;
+    end else if (k < 90) begin
+      u.fu = FU_ST;
+      u.op = OP_STORE;
+      u.rd = '0;
+    end else if (k < 93) begin
+      u.fu = FU_MUL;
+      u.op = OP_MUL;
+    end else if (k < 95) begin
+      u.fu        = FU_CSR;
+      u.op        = OP_CSRRW;
+      u.rs2       = '0;
+      u.serialize = 1'b1;
+    end else if (k < 97) begin
+      u.fu        = FU_SYS;
+      u.op        = OP_FENCE;
+      u.rs1       = '0;
+      u.rs2       = '0;
+      u.rd        = '0;
+      u.serialize = 1'($urandom_range(0, 1));
+    end else if (k < 98) begin
+      u.exc_valid = 1'b1;
+      u.exc_cause = EXC_ILLEGAL_INSTR;
+    end
+    if (u.fu == FU_ALU && u.src2_imm) u.rs2 = '0;
+    u.rs1_valid = (u.rs1 != 0);
+    u.rs2_valid = (u.rs2 != 0);
+    u.rd_valid  = (u.rd != 0);
+    return u;
+  endfunction
+
+  function automatic logic tail_kind(uop_t u);
+    return !u.exc_valid && ((u.fu == FU_ALU) || (u.fu == FU_ST) ||
+                            ((u.fu == FU_BRU) && (u.op == OP_BEQ)));
+  endfunction
+
+  task automatic new_group();
+    grp_n     = $urandom_range(1, DW);
+    grp_start = 0;
+    for (int j = 0; j < DW; j++) grp[j] = rnd_uop(j);
+    // Mark pairs: an ALU head with rd and a later tail of a legal kind that reads it.
+    for (int h = 0; h < int'(grp_n) - 1; h++) begin
+      if (grp[h].fu == FU_ALU && !grp[h].exc_valid && grp[h].rd_valid && !grp[h].mop_tail &&
+          !grp[h].mop_head && $urandom_range(
+              0, 99
+          ) < 60) begin
+        int t;
+        t = $urandom_range(h + 1, grp_n - 1);
+        if (t - h < int'(MopScope) && tail_kind(
+                grp[t]
+            ) && !grp[t].mop_tail && !grp[t].mop_head) begin
+          grp[h].mop_head   = 1'b1;
+          grp[h].mop_offset = MopOffsetWidth'(t - h);
+          grp[t].mop_tail   = 1'b1;
+          if ($urandom_range(0, 3) != 0) begin
+            grp[t].rs1       = grp[h].rd;
+            grp[t].rs1_valid = 1'b1;
+          end
+        end
+      end
+    end
+  endtask
+
+  // ------------------------------------------------------------------------------------
+  // Expected behaviour of one cycle
+  // ------------------------------------------------------------------------------------
+  // Cycle inputs chosen by the bench
+  logic                      kill_c;
+  rob_id_t                   kill_id_c;
+  ckpt_t                     kill_ckpt_c;
+  logic                      flush_c;
+  int unsigned               ncommit_c;
+  wakeup_t     [NumWake-1:0] wake_c;
+  logic                      rob_ready_c;
+  logic                      head_valid_c;
+  logic                      iq_ready_c;
+
+  function automatic logic woken_now(preg_t t);
+    for (int w = 0; w < NumWake; w++) if (wake_c[w].valid && wake_c[w].tag == t) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic logic need_iq(uop_t u);
+    return !u.exc_valid && u.fu != FU_SYS;
+  endfunction
+
+  function automatic logic need_ckpt(uop_t u);
+    return need_iq(u) && u.fu == FU_BRU && u.op != OP_JAL;
+  endfunction
+
+  // Check one taken run against the model and update the model.
+  task automatic take_run(int unsigned n);
+    uop_t        u;
+    logic        formed  [DW];
+    int          tail_of [DW];
+    preg_t       prs     [DW] [2];
+    preg_t       pair_tag[DW];
+    int unsigned loads;
+    int unsigned stores;
+    int unsigned iq_slot;
+    // Pair formation from the specification.
+    for (int j = 0; j < DW; j++) begin
+      formed[j]  = 1'b0;
+      tail_of[j] = -1;
+    end
+    for (int h = 0; h < int'(n); h++) begin
+      uop_t hu;
+      int   t;
+      hu = grp[grp_start+h];
+      t  = h + int'(hu.mop_offset);
+      if (hu.mop_head && hu.mop_offset != 0 && t < int'(n) && grp[grp_start+t].mop_tail && need_iq(
+              hu
+          ) && need_iq(
+              grp[grp_start+t]
+          )) begin
+        logic brk;
+        brk = 1'b0;
+        for (int m = h + 1; m < t; m++) brk |= need_ckpt(grp[grp_start+m]);
+        if (!brk && ext_sources(h, t) <= IqSources) begin
+          formed[h]  = 1'b1;
+          tail_of[h] = t;
+        end
+      end
+    end
+    loads  = 0;
+    stores = 0;
+    for (int j = 0; j < int'(n); j++) begin
+      rob_alloc_t e;
+      exec_uop_t  x;
+      logic       is_tail;
+      int         head_of;
+      u       = grp[grp_start+j];
+      e       = rob.entry[j];
+      is_tail = 1'b0;
+      head_of = -1;
+      for (int h = 0; h < j; h++) begin
+        if (formed[h] && tail_of[h] == j) begin
+          is_tail = 1'b1;
+          head_of = h;
+        end
+      end
+      if (!rob.valid[j]) fail($sformatf("slot %0d of the run not written to the ROB", j));
+      if (e.pc != u.pc) fail($sformatf("slot %0d ROB pc mismatch", j));
+      if (e.rd_valid != (u.rd_valid && need_iq(u))) fail("ROB rd_valid mismatch");
+      if (e.has_ckpt != need_ckpt(u)) fail("ROB has_ckpt mismatch");
+      if (e.is_load != (need_iq(u) && u.fu == FU_LD)) fail("ROB is_load mismatch");
+      if (e.is_store != (need_iq(u) && u.fu == FU_ST)) fail("ROB is_store mismatch");
+      // Source registers read the map before this instruction's own write.
+      prs[j][0] = u.rs1_valid ? m_map[u.rs1] : '0;
+      prs[j][1] = u.rs2_valid ? m_map[u.rs2] : '0;
+      // Destination: a free register, previous mapping from the model.
+      if (e.rd_valid) begin
+        if (e.rd_preg == 0 || !m_free[e.rd_preg])
+          fail($sformatf("allocated p%0d is not free", e.rd_preg));
+        if (e.old_preg != m_map[u.rd])
+          fail($sformatf("old_preg p%0d expected p%0d (x%0d)", e.old_preg, m_map[u.rd], u.rd));
+        m_free[e.rd_preg] = 1'b0;
+      end
+      if (e.mop_head != formed[j]) fail($sformatf("slot %0d mop_head expected %0d", j, formed[j]));
+      if (e.mop_tail != is_tail) fail($sformatf("slot %0d mop_tail expected %0d", j, is_tail));
+      // Issue-queue entry.
+      if (need_iq(u)) begin
+        x = is_tail ? iq.entry[head_of].tail : iq.entry[j].head;
+        if (is_tail) begin
+          if (iq.valid[j]) fail("pair tail has its own issue-queue entry");
+        end else begin
+          if (!iq.valid[j]) fail($sformatf("slot %0d has no issue-queue entry", j));
+          if (iq.entry[j].is_pair != formed[j]) fail("is_pair mismatch");
+        end
+        if (u.rs1_valid && x.rs1_preg != prs[j][0]) fail("rs1_preg mismatch");
+        if (u.rs2_valid && x.rs2_preg != prs[j][1]) fail("rs2_preg mismatch");
+        if (x.rob_id != id_add(m_tail, j)) fail("exec rob_id mismatch");
+        if (x.rd_valid != e.rd_valid || (e.rd_valid && x.rd_preg != e.rd_preg))
+          fail("exec rd mismatch");
+        if (u.fu == FU_LD && x.lq_idx != LqIdxWidth'((lq_head + lq_count + loads) % LqEntries))
+          fail("lq_idx mismatch");
+        if ((u.fu == FU_LD || u.fu == FU_ST) &&
+            x.sq_idx != SqIdxWidth'((sq_head + sq_count + stores) % SqEntries))
+          fail("sq_idx mismatch");
+        if (is_tail) begin
+          logic fh1;
+          logic fh2;
+          fh1 = u.rs1_valid && rob.entry[head_of].rd_valid &&
+                prs[j][0] == rob.entry[head_of].rd_preg;
+          fh2 = u.rs2_valid && rob.entry[head_of].rd_valid &&
+                prs[j][1] == rob.entry[head_of].rd_preg;
+          if (x.rs1_from_head != fh1 || x.rs2_from_head != fh2) fail("from_head mismatch");
+        end
+        if (u.fu == FU_LD) loads++;
+        if (u.fu == FU_ST) stores++;
+      end else if (iq.valid[j]) begin
+        fail("uop without execution got an issue-queue entry");
+      end
+      // Map update after the instruction; a pair head's readers wait on the pair tag.
+      if (formed[j]) begin
+        int t;
+        t           = tail_of[j];
+        pair_tag[j] = rob.entry[t].rd_valid ? rob.entry[t].rd_preg : e.rd_preg;
+      end
+      if (e.rd_valid) begin
+        m_map[u.rd]        = e.rd_preg;
+        m_tag[u.rd]        = formed[j] ? pair_tag[j] : e.rd_preg;
+        m_ready[e.rd_preg] = 1'b0;
+      end
+      if (need_ckpt(u)) begin
+        int key;
+        key = int'(id_add(m_tail, j).idx);
+        for (int r = 0; r < 32; r++) begin
+          ck_map[key][r] = m_map[r];
+          ck_tag[key][r] = m_tag[r];
+        end
+      end
+      rob_q.push_back('{id: id_add(m_tail, j), rd_valid: e.rd_valid, rd: u.rd,
+                      rd_preg: e.rd_preg, old_preg: e.old_preg, has_ckpt: e.has_ckpt,
+                      ckpt: e.ckpt, is_load: e.is_load, is_store: e.is_store, done: !need_iq(u),
+                      serialize: u.serialize});
+      if (e.has_ckpt) begin
+        foreach (rob_q[i]) begin
+          if (i < rob_q.size() - 1 && rob_q[i].has_ckpt && rob_q[i].ckpt == e.ckpt)
+            fail($sformatf("checkpoint %0d allocated twice", e.ckpt));
+        end
+      end
+    end
+    if (rob.valid[n] === 1'b1 && n < DW) fail("ROB written beyond the run");
+    // Issue-queue sources and destinations, with the tags of the model (checked after the
+    // whole run, from the per-slot maps captured above).
+    n_insts += n;
+  endtask
+
+  // Sources of the issue-queue entries of a run, checked against the model maps as they
+  // were before the run (m_map_pre / m_tag_pre, updated slot by slot here).
+  task automatic check_sources(int unsigned n, preg_t map_pre[32], preg_t tag_pre[32],
+                               logic ready_pre[PhysRegs]);
+    preg_t mp [      32];
+    preg_t mt [      32];
+    logic  rdy[PhysRegs];
+    mp  = map_pre;
+    mt  = tag_pre;
+    rdy = ready_pre;
+    for (int j = 0; j < int'(n); j++) begin
+      uop_t       u;
+      rob_alloc_t e;
+      u = grp[grp_start+j];
+      e = rob.entry[j];
+      if (iq.valid[j]) begin
+        iq_dispatch_t d;
+        preg_t        want_tag [$];
+        logic         want_rdy [$];
+        logic         want_val [$];
+        preg_t        seen_preg[$];
+        uop_t         us       [2];
+        int           ns;
+        d     = iq.entry[j];
+        us[0] = u;
+        ns    = 1;
+        if (d.is_pair) begin
+          us[1] = grp[grp_start + j + int'(u.mop_offset)];
+          ns    = 2;
+        end
+        for (int k = 0; k < ns; k++) begin
+          for (int s = 0; s < 2; s++) begin
+            logic  v;
+            areg_t a;
+            preg_t p;
+            logic  dup;
+            v = (s == 0) ? us[k].rs1_valid : us[k].rs2_valid;
+            a = (s == 0) ? us[k].rs1 : us[k].rs2;
+            if (!v) begin
+              // A single op keeps its sources in place: rs1 in entry 0, rs2 in entry 1.
+              if (!d.is_pair) begin
+                want_tag.push_back('0);
+                want_rdy.push_back(1'b1);
+                want_val.push_back(1'b0);
+              end
+              continue;
+            end
+            // The tail's read of the head's result is internal to the pair.
+            if (k == 1 && e.rd_valid && a == u.rd) begin
+              logic between;
+              between = 1'b0;
+              for (int m = j + 1; m < j + int'(u.mop_offset); m++)
+              between |= grp[grp_start+m].rd_valid && need_iq(
+                  grp[grp_start+m]
+              ) && grp[grp_start+m].rd == a;
+              if (!between) continue;
+            end
+            p   = (k == 1) ? tail_view_map(j, int'(u.mop_offset), a, mp) : mp[a];
+            dup = 1'b0;
+            if (d.is_pair) foreach (seen_preg[i]) dup |= (seen_preg[i] == p);
+            if (dup) continue;
+            seen_preg.push_back(p);
+            want_tag.push_back((k == 1) ? tail_view_tag(j, int'(u.mop_offset), a, mt) : mt[a]);
+            want_val.push_back(1'b1);
+            want_rdy.push_back(1'b0);
+            want_rdy[$] = rdy[want_tag[$]] || rdy[p] || woken_now(want_tag[$]);
+            // A source written earlier in the run is not ready.
+            for (int m = 0; m < ((k == 1) ? j + int'(u.mop_offset) : j); m++)
+            if (rob.entry[m].rd_valid && rob.entry[m].rd_preg == p) want_rdy[$] = 1'b0;
+          end
+        end
+        for (int s = 0; s < IqSources; s++) begin
+          logic v_exp;
+          v_exp = (s < want_tag.size()) && want_val[s];
+          if (d.src_valid[s] != v_exp)
+            fail($sformatf("slot %0d source %0d valid %0d expected %0d", j, s, d.src_valid[s], v_exp
+                 ));
+          else if (v_exp) begin
+            if (d.src_ready[s] != want_rdy[s]) begin
+              fail($sformatf(
+                   "slot %0d source %0d ready %0d expected %0d", j, s, d.src_ready[s], want_rdy[s]
+                   ));
+            end
+            if (!d.src_ready[s] && d.src_tag[s] != want_tag[s])
+              fail($sformatf(
+                   "slot %0d source %0d tag p%0d expected p%0d", j, s, d.src_tag[s], want_tag[s]));
+          end
+        end
+        // Destination tag of the entry.
+        if (d.is_pair) begin
+          rob_alloc_t te;
+          te = rob.entry[j+int'(u.mop_offset)];
+          if (d.dst_valid != (e.rd_valid || te.rd_valid)) fail("pair dst_valid mismatch");
+          if (te.rd_valid && d.dst_tag != te.rd_preg) fail("pair tag is not the tail's");
+          if (!te.rd_valid && e.rd_valid && d.dst_tag != e.rd_preg)
+            fail("pair tag is not the head's");
+          n_pairs++;
+        end else begin
+          if (d.dst_valid != e.rd_valid) fail("dst_valid mismatch");
+          if (e.rd_valid && d.dst_tag != e.rd_preg) fail("dst_tag mismatch");
+        end
+      end
+      if (e.rd_valid) begin
+        mp[u.rd]       = e.rd_preg;
+        mt[u.rd]       = e.mop_head ? pair_dst(j) : e.rd_preg;
+        rdy[e.rd_preg] = 1'b0;
+      end
+    end
+  endtask
+
+  // Distinct external sources of a candidate pair (head h, tail t) of the present run, from
+  // the model map at the start of the run and the registers the run allocates.
+  function automatic int unsigned ext_sources(int h, int t);
+    preg_t seen[$];
+    int    ks[2];
+    ks[0] = h;
+    ks[1] = t;
+    for (int k = 0; k < 2; k++) begin
+      uop_t u;
+      u = grp[grp_start+ks[k]];
+      for (int s = 0; s < 2; s++) begin
+        logic  v;
+        areg_t a;
+        preg_t p;
+        logic  dup;
+        v = (s == 0) ? u.rs1_valid : u.rs2_valid;
+        a = (s == 0) ? u.rs1 : u.rs2;
+        if (!v) continue;
+        p = tail_view_map(0, ks[k], a, m_map);
+        if (k == 1 && rob.entry[h].rd_valid && p == rob.entry[h].rd_preg) continue;
+        dup = 1'b0;
+        foreach (seen[i]) dup |= (seen[i] == p);
+        if (!dup) seen.push_back(p);
+      end
+    end
+    return seen.size();
+  endfunction
+
+  function automatic preg_t pair_dst(int j);
+    int t;
+    t = j + int'(grp[grp_start+j].mop_offset);
+    return rob.entry[t].rd_valid ? rob.entry[t].rd_preg : rob.entry[j].rd_preg;
+  endfunction
+
+  // Map and tag a pair's tail sees for register a: the map before the run updated with the
+  // slots before the tail.
+  function automatic preg_t tail_view_map(int h, int off, areg_t a, preg_t mp[32]);
+    preg_t p;
+    p = mp[a];
+    for (int m = h; m < h + off; m++)
+    if (rob.entry[m].rd_valid && grp[grp_start+m].rd == a) p = rob.entry[m].rd_preg;
+    return p;
+  endfunction
+
+  function automatic preg_t tail_view_tag(int h, int off, areg_t a, preg_t mt[32]);
+    preg_t p;
+    p = mt[a];
+    for (int m = h; m < h + off; m++)
+    if (rob.entry[m].rd_valid && grp[grp_start+m].rd == a)
+      p = rob.entry[m].mop_head ? pair_dst(m) : rob.entry[m].rd_preg;
+    return p;
+  endfunction
+
+  // ------------------------------------------------------------------------------------
+  // Main loop
+  // ------------------------------------------------------------------------------------
+  task automatic drive_inputs();
+    int unsigned ncand;
+    // Decode group
+    for (int j = 0; j < DW; j++) begin
+      dec.valid[j] = (j < int'(grp_n)) && !draining;
+      dec.uop[j]   = grp[j];
+    end
+    // ROB, IQ, LSQ
+    rob_ready_c = (rob_q.size() + DW <= RobEntries) && ($urandom_range(0, 9) != 0);
+    iq_ready_c  = $urandom_range(0, 7) != 0;
+    rob.ready   = rob_ready_c;
+    rob.tail_id = m_tail;
+    iq.ready    = iq_ready_c;
+    lsq.lq_tail = LqIdxWidth'((lq_head + lq_count) % LqEntries);
+    lsq.sq_tail = SqIdxWidth'((sq_head + sq_count) % SqEntries);
+    lsq.lq_free = (LqIdxWidth + 1)'(LqEntries - lq_count);
+    lsq.sq_free = (SqIdxWidth + 1)'(SqEntries - sq_count);
+    // Commits: oldest done entries, at most CW, none in the cycle of a flush decision later
+    ncommit_c   = 0;
+    if ($urandom_range(0, 3) != 0) begin
+      while (ncommit_c < CW && ncommit_c < rob_q.size() && rob_q[ncommit_c].done) ncommit_c++;
+      ncommit_c = $urandom_range(0, ncommit_c);
+    end
+    cm.valid      = '0;
+    cm.rd_valid   = '0;
+    cm.has_ckpt   = '0;
+    cm.is_load    = '0;
+    cm.is_store   = '0;
+    cm.rd         = '0;
+    cm.rd_preg    = '0;
+    cm.old_preg   = '0;
+    cm.ckpt       = '0;
+    cm.ftq_idx    = '0;
+    cm.head_valid = rob_q.size() != 0;
+    head_valid_c  = cm.head_valid;
+    cm.head_id    = (rob_q.size() != 0) ? rob_q[0].id : m_tail;
+    for (int k = 0; k < int'(ncommit_c); k++) begin
+      cm.valid[k]    = 1'b1;
+      cm.rd_valid[k] = rob_q[k].rd_valid;
+      cm.rd[k]       = rob_q[k].rd;
+      cm.rd_preg[k]  = rob_q[k].rd_preg;
+      cm.old_preg[k] = rob_q[k].old_preg;
+      cm.has_ckpt[k] = rob_q[k].has_ckpt;
+      cm.ckpt[k]     = rob_q[k].ckpt;
+      cm.is_load[k]  = rob_q[k].is_load;
+      cm.is_store[k] = rob_q[k].is_store;
+    end
+    // Kill: a random uncommitted branch; flush: rare
+    kill_c  = 1'b0;
+    flush_c = ($urandom_range(0, 199) == 0);
+    ncand   = 0;
+    foreach (rob_q[i]) if (i >= int'(ncommit_c) && rob_q[i].has_ckpt) ncand++;
+    if (ncand != 0 && $urandom_range(0, 24) == 0) begin
+      int pick;
+      pick = $urandom_range(0, ncand - 1);
+      foreach (rob_q[i]) begin
+        if (i >= int'(ncommit_c) && rob_q[i].has_ckpt) begin
+          if (pick == 0) begin
+            kill_c      = 1'b1;
+            kill_id_c   = rob_q[i].id;
+            kill_ckpt_c = rob_q[i].ckpt;
+          end
+          pick--;
+        end
+      end
+    end
+    fl.br_kill = kill_c;
+    fl.br_rob_id = kill_c ? kill_id_c : '0;
+    fl.br_ckpt = kill_c ? kill_ckpt_c : '0;
+    fl.flush_all = flush_c;
+    // Wakeups: due entries of the pending list
+    wake_c = '0;
+    begin
+      int w;
+      w = 0;
+      foreach (pend_q[i]) begin
+        pend_q[i].sent = 1'b0;
+        if (pend_q[i].due <= cycle && w < NumWake) begin
+          pend_q[i].sent = 1'b1;
+          if (pend_q[i].dst_valid) begin
+            wake_c[w].valid = 1'b1;
+            wake_c[w].tag   = pend_q[i].dst_tag;
+            w++;
+          end
+        end
+      end
+    end
+    sw.bus = wake_c[3:0];
+    ew.bus = wake_c[4];
+    lw.bus = wake_c[6:5];
+  endtask
+
+  function automatic int unsigned expected_run();
+    int unsigned n;
+    n = 0;
+    for (int j = int'(grp_start); j < int'(grp_n); j++) begin
+      if (grp[j].serialize && n != 0) break;
+      n++;
+      if (grp[j].serialize) break;
+    end
+    return n;
+  endfunction
+
+  task automatic model_cycle();
+    int unsigned n;
+    logic        exp_fire;
+    int unsigned nrd;
+    int unsigned nld;
+    int unsigned nst;
+    int unsigned nck;
+    logic        anyiq;
+    preg_t       map_pre  [      32];
+    preg_t       tag_pre  [      32];
+    logic        ready_pre[PhysRegs];
+    // Expected take of the run
+    n     = draining ? 0 : expected_run();
+    nrd   = 0;
+    nld   = 0;
+    nst   = 0;
+    nck   = 0;
+    anyiq = 1'b0;
+    for (int j = 0; j < int'(n); j++) begin
+      uop_t u;
+      u = grp[grp_start+j];
+      nrd += int'(need_iq(u) && u.rd_valid);
+      nld += int'(need_iq(u) && u.fu == FU_LD);
+      nst += int'(need_iq(u) && u.fu == FU_ST);
+      nck += int'(need_ckpt(u));
+      anyiq |= need_iq(u);
+    end
+    exp_fire = (n != 0) && !kill_c && !flush_c && !m_serial_wait && rob_ready_c &&
+               (iq_ready_c || !anyiq) && (nld <= LqEntries - lq_count) &&
+               (nst <= SqEntries - sq_count) && (nrd <= count_free()) &&
+               (nck <= BranchCkpts - ckpts_busy()) &&
+               !(grp[grp_start].serialize && rob_q.size() != 0);
+    if ((rob.valid != '0) != exp_fire)
+      fail($sformatf(
+           "run of %0d: dispatch %0d expected %0d (free %0d need %0d)",
+           n,
+           rob.valid != '0,
+           exp_fire,
+           count_free(),
+           nrd
+           ));
+    if (dut.i_free_list.free_count_o != count_free())
+      fail($sformatf(
+           "free list holds %0d registers, model %0d", dut.i_free_list.free_count_o, count_free()));
+    // Every wakeup bus value of this cycle readies its tag (after the dispatch check).
+    map_pre   = m_map;
+    tag_pre   = m_tag;
+    ready_pre = m_ready;
+    if (exp_fire && (rob.valid != '0)) begin
+      if (dec.ready != (grp_start + n == grp_n)) fail("decode ready mismatch");
+      take_run(n);
+      check_sources(n, map_pre, tag_pre, ready_pre);
+      // Pending completions of the new issue-queue entries
+      for (int j = 0; j < int'(n); j++) begin
+        if (iq.valid[j]) begin
+          pend_t p;
+          p.due       = cycle + $urandom_range(1, 12);
+          p.id        = iq.entry[j].head.rob_id;
+          p.is_pair   = iq.entry[j].is_pair;
+          p.tail_id   = iq.entry[j].tail.rob_id;
+          p.dst_valid = iq.entry[j].dst_valid;
+          p.dst_tag   = iq.entry[j].dst_tag;
+          p.sent      = 1'b0;
+          pend_q.push_back(p);
+        end
+        if (grp[grp_start+j].serialize) begin
+          m_serial_wait = 1'b1;
+          n_serial++;
+        end
+        if (need_iq(grp[grp_start+j]) && grp[grp_start+j].fu == FU_LD) lq_count++;
+        if (need_iq(grp[grp_start+j]) && grp[grp_start+j].fu == FU_ST) sq_count++;
+      end
+      m_tail    = id_add(m_tail, n);
+      grp_start = grp_start + n;
+      if (grp_start == grp_n) new_group();
+    end else begin
+      if (dec.ready) fail("decode ready without dispatch");
+      if (n != 0 && !kill_c && !flush_c && !m_serial_wait) n_stalls++;
+    end
+    // Wakeups
+    for (int w = 0; w < NumWake; w++) if (wake_c[w].valid) m_ready[wake_c[w].tag] = 1'b1;
+    for (int i = pend_q.size() - 1; i >= 0; i--) begin
+      if (pend_q[i].sent) begin
+        foreach (rob_q[k]) begin
+          if (rob_q[k].id == pend_q[i].id || (pend_q[i].is_pair && rob_q[k].id ==
+                                              pend_q[i].tail_id))
+            rob_q[k].done = 1'b1;
+        end
+        pend_q.delete(i);
+      end
+    end
+    // Commits
+    for (int k = 0; k < int'(ncommit_c); k++) begin
+      mrob_t c;
+      c = rob_q.pop_front();
+      if (c.rd_valid) begin
+        m_cmap[c.rd]       = c.rd_preg;
+        m_free[c.old_preg] = 1'b1;
+        m_ready[c.rd_preg] = 1'b1;
+      end
+      if (c.is_load) begin
+        lq_head = LqIdxWidth'((lq_head + 1) % LqEntries);
+        lq_count--;
+      end
+      if (c.is_store) begin
+        sq_head = SqIdxWidth'((sq_head + 1) % SqEntries);
+        sq_count--;
+      end
+      if (c.has_ckpt) begin
+        ck_map.delete(int'(c.id.idx));
+        ck_tag.delete(int'(c.id.idx));
+      end
+      n_commits++;
+    end
+    if (m_serial_wait && !head_valid_c && !(exp_fire && rob.valid != '0)) begin
+      m_serial_wait = 1'b0;
+    end
+    // Recovery
+    if (flush_c) begin
+      foreach (rob_q[i]) if (rob_q[i].rd_valid) m_free[rob_q[i].rd_preg] = 1'b1;
+      rob_q.delete();
+      pend_q.delete();
+      ck_map.delete();
+      ck_tag.delete();
+      for (int r = 0; r < 32; r++) begin
+        m_map[r] = m_cmap[r];
+        m_tag[r] = m_cmap[r];
+      end
+      m_tail        = id_add(m_tail, 0);
+      lq_count      = 0;
+      sq_count      = 0;
+      m_serial_wait = 1'b0;
+      new_group();
+      n_flushes++;
+    end else if (kill_c) begin
+      int key;
+      key = int'(kill_id_c.idx);
+      while (rob_q.size() != 0 && rob_younger(
+          rob_q[$].id, kill_id_c
+      )) begin
+        mrob_t y;
+        y = rob_q.pop_back();
+        if (y.rd_valid) m_free[y.rd_preg] = 1'b1;
+        if (y.is_load) lq_count--;
+        if (y.is_store) sq_count--;
+        if (y.has_ckpt) begin
+          ck_map.delete(int'(y.id.idx));
+          ck_tag.delete(int'(y.id.idx));
+        end
+      end
+      for (int i = pend_q.size() - 1; i >= 0; i--)
+      if (rob_younger(pend_q[i].id, kill_id_c)) pend_q.delete(i);
+      for (int r = 0; r < 32; r++) begin
+        m_map[r] = ck_map[key][r];
+        m_tag[r] = ck_tag[key][r];
+      end
+      m_tail = id_add(kill_id_c, 1);
+      new_group();
+      n_kills++;
+    end
+  endtask
+
+  initial begin
+    int unsigned seed;
+    seed = 32'h5eed_0001;
+    void'($urandom(seed));
+    errors    = 0;
+    n_insts   = 0;
+    n_pairs   = 0;
+    n_kills   = 0;
+    n_flushes = 0;
+    n_commits = 0;
+    n_serial  = 0;
+    n_stalls  = 0;
+    cycle     = 0;
+    draining  = 1'b0;
+    for (int r = 0; r < 32; r++) begin
+      m_map[r]  = preg_t'(r);
+      m_tag[r]  = preg_t'(r);
+      m_cmap[r] = preg_t'(r);
+    end
+    for (int p = 0; p < PhysRegs; p++) begin
+      m_free[p]  = p >= 32;
+      m_ready[p] = 1'b1;
+    end
+    m_tail        = '0;
+    lq_head       = '0;
+    sq_head       = '0;
+    lq_count      = 0;
+    sq_count      = 0;
+    m_serial_wait = 1'b0;
+    new_group();
+    rst = 1'b1;
+    kill_c = 1'b0;
+    flush_c = 1'b0;
+    wake_c = '0;
+    ncommit_c = 0;
+    drive_inputs();
+    dec.valid = '0;
+    cm.valid = '0;
+    fl.br_kill = 1'b0;
+    fl.flush_all = 1'b0;
+    repeat (3) @(posedge clk);
+    rst <= 1'b0;
+    while (cycle < Cycles + 2000) begin
+      @(posedge clk);
+      #1;
+      cycle++;
+      draining = cycle >= Cycles;
+      drive_inputs();
+      @(negedge clk);
+      model_cycle();
+      if (cycle > Watchdog) break;
+    end
+    // After the drain every register is back: commit everything, then check the free count.
+    @(posedge clk);
+    #1;
+    if (rob_q.size() != 0) fail($sformatf("%0d instructions never committed", rob_q.size()));
+    if (count_free() != PhysRegs - 32) fail("model leaked registers");
+    if (dut.i_free_list.free_count_o != PhysRegs - 32)
+      fail($sformatf(
+           "free list holds %0d registers after the drain, expected %0d",
+           dut.i_free_list.free_count_o,
+           PhysRegs - 32
+           ));
+    if (errors == 0 && n_pairs > 500 && n_kills > 100 && n_flushes > 20 && n_serial > 50) begin
+      $display("PASS rename insts %0d pairs %0d kills %0d flushes %0d serial %0d stalls %0d",
+               n_insts, n_pairs, n_kills, n_flushes, n_serial, n_stalls);
+      $finish;
+    end else begin
+      $display("FAIL rename errors %0d insts %0d pairs %0d kills %0d flushes %0d serial %0d",
+               errors, n_insts, n_pairs, n_kills, n_flushes, n_serial);
+      $fatal(1);
+    end
+  end
+
+endmodule

@@ -1,0 +1,505 @@
+// Rename and dispatch (stage D2): maps a decode group to physical registers, forms macro-op
+// pairs with dependence conversion, takes branch checkpoints and writes the ROB, the issue
+// queue and the load/store queues in the same cycle, all or nothing for the run it takes.
+// Latency: one cycle, decode group in, writes out in the same cycle (the receivers register
+// them). Handshake: decode_i.ready is high in the cycle the last slots of the group are
+// taken. A run ends before a serialising uop; a serialising uop is taken alone into an empty
+// ROB, and nothing is taken after it until the ROB is empty again.
+// Recovery: br_kill restores checkpoint br_ckpt, flush_all the committed map, both at the end
+// of the cycle; nothing is taken in either cycle.
+module wh_rename
+  import wh_pkg::*;
+  import wh_cfg_pkg::*;
+(
+    input logic                  clk_i,
+    input logic                  rst_i,
+          wh_decode_if.rename    decode_i,        // decode group
+          wh_rob_alloc_if.rename rob_o,           // one ROB entry per instruction
+          wh_dispatch_if.rename  iq_o,            // one issue-queue entry per op or pair
+          wh_lsq_alloc_if.rename lsq_o,           // load and store queue allocation
+          wh_commit_if.sink      commit_i,        // frees, committed map, checkpoint release
+          wh_flush_if.sink       flush_i,         // branch kill and full flush
+          wh_wakeup_if.sink      sched_wakeup_i,  // N=4: ALU0, ALU1, BRU, MUL
+          wh_wakeup_if.sink      exec_wakeup_i,   // N=1: divider and CSR
+          wh_wakeup_if.sink      lsu_wakeup_i,    // N=2: load pipes
+          wh_perf_if.source      perf_o           // rename events
+);
+
+  localparam int unsigned NumWakeups = 7;
+  localparam int unsigned SlotWidth = (DecodeWidth > 1) ? $clog2(DecodeWidth) : 1;
+  localparam int unsigned CntWidth = $clog2(DecodeWidth + 1);
+  localparam int unsigned CommitCntW = $clog2(CommitWidth + 1);
+  localparam int unsigned FlPtrWidth = $clog2(PhysRegs - 32) + 1;
+
+  if (DecodeWidth < 1 || DecodeWidth > 8) begin : gen_width_check
+    $error("wh_rename: DecodeWidth must be 1..8");
+  end
+  if ((1 << SqIdxWidth) < SqEntries || (1 << LqIdxWidth) < LqEntries) begin : gen_lsq_check
+    $error("wh_rename: queue index widths too small");
+  end
+
+  // ROB identifier plus an offset below RobEntries, wrapping at RobEntries.
+  function automatic rob_id_t rob_id_add(rob_id_t id, int unsigned off);
+    rob_id_t r;
+    int unsigned sum;
+    sum = int'(id.idx) + off;
+    r   = id;
+    if (sum >= RobEntries) begin
+      r.idx  = RobIdxWidth'(sum - RobEntries);
+      r.wrap = !id.wrap;
+    end else begin
+      r.idx = RobIdxWidth'(sum);
+    end
+    return r;
+  endfunction
+
+  function automatic sq_idx_t sq_idx_add(sq_idx_t idx, int unsigned off);
+    int unsigned sum;
+    sum = int'(idx) + off;
+    return (sum >= SqEntries) ? SqIdxWidth'(sum - SqEntries) : SqIdxWidth'(sum);
+  endfunction
+
+  function automatic lq_idx_t lq_idx_add(lq_idx_t idx, int unsigned off);
+    int unsigned sum;
+    sum = int'(idx) + off;
+    return (sum >= LqEntries) ? LqIdxWidth'(sum - LqEntries) : LqIdxWidth'(sum);
+  endfunction
+
+  // ------------------------------------------------------------------------------------
+  // Group state: slots already taken from the present group, serialisation wait
+  // ------------------------------------------------------------------------------------
+  logic [   CntWidth-1:0] start_q;
+  logic [   CntWidth-1:0] start_d;
+  logic                   serial_wait_q;
+  logic                   serial_wait_d;
+
+  logic [DecodeWidth-1:0] s_valid;
+  uop_t [DecodeWidth-1:0] s_uop;
+  logic [DecodeWidth-1:0] ser;
+  logic [DecodeWidth-1:0] cand;
+  logic [DecodeWidth-1:0] take;
+  logic                   fire;
+  logic                   group_done;
+  logic [   CntWidth-1:0] n_take;
+
+  // Slots of the group not yet taken, moved down to slot 0.
+  always_comb begin
+    for (int j = 0; j < DecodeWidth; j++) begin
+      s_valid[j] = 1'b0;
+      s_uop[j]   = '0;
+      for (int k = 0; k < DecodeWidth; k++) begin
+        if (k == j + int'(start_q)) begin
+          s_valid[j] = decode_i.valid[k];
+          s_uop[j]   = decode_i.uop[k];
+        end
+      end
+      ser[j] = s_valid[j] && s_uop[j].serialize;
+    end
+  end
+
+  // The run: a prefix of valid slots, ending before a serialising uop unless it is first.
+  always_comb begin
+    logic run;
+    run = 1'b1;
+    for (int j = 0; j < DecodeWidth; j++) begin
+      run     = run && s_valid[j] && ((j == 0) || (!ser[j] && !ser[0]));
+      cand[j] = run;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------
+  // State submodules
+  // ------------------------------------------------------------------------------------
+  preg_t   [           31:0] spec_map;
+  logic    [   PhysRegs-1:0] preg_ready;
+  preg_t   [   PhysRegs-1:0] wake_tag;
+  preg_t   [DecodeWidth-1:0] free_preg;
+  logic    [ FlPtrWidth-1:0] free_count;
+  logic    [ FlPtrWidth-1:0] fl_head;
+  logic    [ FlPtrWidth-1:0] restore_head;
+  ckpt_t   [DecodeWidth-1:0] ckpt_free_idx;
+  logic    [    CkptWidth:0] ckpt_free_count;
+  wakeup_t [ NumWakeups-1:0] wakeups;
+
+  assign wakeups = {lsu_wakeup_i.bus, exec_wakeup_i.bus, sched_wakeup_i.bus};
+
+  logic kill;
+  logic flush;
+  assign flush = flush_i.flush_all;
+  assign kill  = flush_i.br_kill && !flush_i.flush_all;
+
+  // Commit-side updates
+  logic [CommitWidth-1:0] commit_rd;
+  logic [CommitWidth-1:0] commit_ckpt;
+  logic [ CommitCntW-1:0] commit_alloc_count;
+
+  always_comb begin
+    commit_alloc_count = '0;
+    for (int k = 0; k < CommitWidth; k++) begin
+      commit_rd[k]       = commit_i.valid[k] && commit_i.rd_valid[k];
+      commit_ckpt[k]     = commit_i.valid[k] && commit_i.has_ckpt[k];
+      commit_alloc_count = commit_alloc_count + CommitCntW'(commit_rd[k]);
+    end
+  end
+
+  // ------------------------------------------------------------------------------------
+  // Rename of the run
+  // ------------------------------------------------------------------------------------
+  logic  [DecodeWidth-1:0]                need_iq;
+  logic  [DecodeWidth-1:0]                alloc_rd;
+  logic  [DecodeWidth-1:0]                is_load;
+  logic  [DecodeWidth-1:0]                is_store;
+  logic  [DecodeWidth-1:0]                need_ckpt;
+  logic  [DecodeWidth-1:0][ CntWidth-1:0] alloc_pos;
+  preg_t [DecodeWidth-1:0]                rd_preg;
+  preg_t [DecodeWidth-1:0]                old_preg;
+  preg_t [DecodeWidth-1:0]                own_tag;
+  preg_t [DecodeWidth-1:0][          1:0] rs_preg;
+  logic  [DecodeWidth-1:0][          1:0] src_valid;
+  preg_t [DecodeWidth-1:0][          1:0] src_tag;
+  logic  [DecodeWidth-1:0][          1:0] src_ready;
+  logic  [DecodeWidth-1:0]                pair_head;
+  logic  [DecodeWidth-1:0][SlotWidth-1:0] pair_tail_idx;
+  logic  [DecodeWidth-1:0]                pair_tail;
+  logic  [DecodeWidth-1:0][          1:0] from_head;
+  logic  [DecodeWidth-1:0][IqSources-1:0] pair_src_valid;
+  preg_t [DecodeWidth-1:0][IqSources-1:0] pair_src_tag;
+  logic  [DecodeWidth-1:0][IqSources-1:0] pair_src_ready;
+
+  wh_rename_group #(
+      .NumWakeups(NumWakeups)
+  ) i_group (
+      .cand_i          (cand),
+      .uop_i           (s_uop),
+      .spec_map_i      (spec_map),
+      .ready_i         (preg_ready),
+      .wake_tag_i      (wake_tag),
+      .free_preg_i     (free_preg),
+      .wakeup_i        (wakeups),
+      .need_iq_o       (need_iq),
+      .alloc_rd_o      (alloc_rd),
+      .is_load_o       (is_load),
+      .is_store_o      (is_store),
+      .need_ckpt_o     (need_ckpt),
+      .alloc_pos_o     (alloc_pos),
+      .rd_preg_o       (rd_preg),
+      .old_preg_o      (old_preg),
+      .own_tag_o       (own_tag),
+      .rs_preg_o       (rs_preg),
+      .src_valid_o     (src_valid),
+      .src_tag_o       (src_tag),
+      .src_ready_o     (src_ready),
+      .pair_head_o     (pair_head),
+      .pair_tail_idx_o (pair_tail_idx),
+      .pair_tail_o     (pair_tail),
+      .from_head_o     (from_head),
+      .pair_src_valid_o(pair_src_valid),
+      .pair_src_tag_o  (pair_src_tag),
+      .pair_src_ready_o(pair_src_ready)
+  );
+
+  // ------------------------------------------------------------------------------------
+  // Resource check, all or nothing for the run
+  // ------------------------------------------------------------------------------------
+  logic [   CntWidth-1:0]               n_rd;
+  logic [   CntWidth-1:0]               n_load;
+  logic [   CntWidth-1:0]               n_store;
+  logic [   CntWidth-1:0]               n_ckpt;
+  logic [            2:0]               n_pairs;  // width of a performance-event increment
+  logic                                 any_iq;
+  logic                                 rob_ok;
+  logic                                 iq_ok;
+  logic                                 lq_ok;
+  logic                                 sq_ok;
+  logic                                 fl_ok;
+  logic                                 ckpt_ok;
+  logic                                 serial_ok;
+  logic                                 blocked;
+  logic                                 stall;
+  logic [DecodeWidth-1:0][CntWidth-1:0] load_pos;
+  logic [DecodeWidth-1:0][CntWidth-1:0] store_pos;
+  logic [DecodeWidth-1:0][CntWidth-1:0] ckpt_pos;
+
+  always_comb begin
+    n_rd    = '0;
+    n_load  = '0;
+    n_store = '0;
+    n_ckpt  = '0;
+    n_pairs = '0;
+    n_take  = '0;
+    any_iq  = 1'b0;
+    for (int j = 0; j < DecodeWidth; j++) begin
+      load_pos[j]  = n_load;
+      store_pos[j] = n_store;
+      ckpt_pos[j]  = n_ckpt;
+      if (cand[j]) begin
+        n_take  = n_take + 1'b1;
+        n_rd    = n_rd + CntWidth'(alloc_rd[j]);
+        n_load  = n_load + CntWidth'(is_load[j]);
+        n_store = n_store + CntWidth'(is_store[j]);
+        n_ckpt  = n_ckpt + CntWidth'(need_ckpt[j]);
+        n_pairs = n_pairs + 3'(pair_head[j]);
+        any_iq  = any_iq || need_iq[j];
+      end
+    end
+  end
+
+  assign rob_ok = rob_o.ready;
+  assign iq_ok = iq_o.ready || !any_iq;
+  assign lq_ok = (LqIdxWidth + 1)'(n_load) <= lsq_o.lq_free;
+  assign sq_ok = (SqIdxWidth + 1)'(n_store) <= lsq_o.sq_free;
+  assign fl_ok = FlPtrWidth'(n_rd) <= free_count;
+  assign ckpt_ok = (CkptWidth + 1)'(n_ckpt) <= ckpt_free_count;
+  assign serial_ok = !ser[0] || !commit_i.head_valid;
+  assign blocked = serial_wait_q || flush || kill || !serial_ok;
+  assign fire = s_valid[0] && !blocked && rob_ok && iq_ok && lq_ok && sq_ok && fl_ok && ckpt_ok;
+  assign take = cand & {DecodeWidth{fire}};
+  assign stall = s_valid[0] && !blocked && !fire;
+
+  assign group_done = fire && (cand == s_valid);
+  assign decode_i.ready = group_done;
+
+  always_comb begin
+    start_d = start_q;
+    if (flush || kill || group_done) begin
+      start_d = '0;
+    end else if (fire) begin
+      start_d = start_q + n_take;
+    end
+  end
+
+  // Set when a serialising uop is taken (the ROB is empty in that cycle and holds it in the
+  // next); cleared once the ROB has drained again.
+  always_comb begin
+    serial_wait_d = serial_wait_q;
+    if (flush) begin
+      serial_wait_d = 1'b0;
+    end else if (fire && ser[0]) begin
+      serial_wait_d = 1'b1;
+    end else if (!commit_i.head_valid) begin
+      serial_wait_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      start_q       <= '0;
+      serial_wait_q <= 1'b0;
+    end else begin
+      start_q       <= start_d;
+      serial_wait_q <= serial_wait_d;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------
+  // State updates
+  // ------------------------------------------------------------------------------------
+  logic    [DecodeWidth-1:0]                 map_we;
+  logic    [DecodeWidth-1:0]                 ckpt_we;
+  ckpt_t   [DecodeWidth-1:0]                 ckpt_idx;
+  logic    [DecodeWidth-1:0][FlPtrWidth-1:0] ckpt_head;
+  logic    [DecodeWidth-1:0]                 ckpt_alloc;
+  rob_id_t [DecodeWidth-1:0]                 ckpt_rob_id;
+  rob_id_t [DecodeWidth-1:0]                 slot_rob_id;
+  areg_t   [DecodeWidth-1:0]                 slot_rd;
+
+  always_comb begin
+    ckpt_alloc  = '0;
+    ckpt_rob_id = '0;
+    for (int j = 0; j < DecodeWidth; j++) begin
+      slot_rob_id[j] = rob_id_add(rob_o.tail_id, j);
+      slot_rd[j]     = s_uop[j].rd;
+      map_we[j]      = take[j] && alloc_rd[j];
+      ckpt_we[j]     = take[j] && need_ckpt[j];
+      ckpt_idx[j]    = ckpt_free_idx[ckpt_pos[j][SlotWidth-1:0]];
+      ckpt_head[j]   = fl_head + FlPtrWidth'(alloc_pos[j]) + FlPtrWidth'(alloc_rd[j]);
+      if (ckpt_we[j]) begin
+        ckpt_alloc[ckpt_pos[j][SlotWidth-1:0]]  = 1'b1;
+        ckpt_rob_id[ckpt_pos[j][SlotWidth-1:0]] = slot_rob_id[j];
+      end
+    end
+  end
+
+  wh_free_list i_free_list (
+      .clk_i               (clk_i),
+      .rst_i               (rst_i),
+      .alloc_preg_o        (free_preg),
+      .free_count_o        (free_count),
+      .alloc_en_i          (fire),
+      .alloc_count_i       (n_rd),
+      .head_o              (fl_head),
+      .restore_i           (kill),
+      .restore_head_i      (restore_head),
+      .flush_i             (flush),
+      .free_valid_i        (commit_rd),
+      .free_preg_i         (commit_i.old_preg),
+      .commit_alloc_count_i(commit_alloc_count)
+  );
+
+  wh_rename_map #(
+      .HeadWidth(FlPtrWidth)
+  ) i_map (
+      .clk_i         (clk_i),
+      .rst_i         (rst_i),
+      .spec_map_o    (spec_map),
+      .spec_we_i     (map_we),
+      .spec_areg_i   (slot_rd),
+      .spec_preg_i   (rd_preg),
+      .ckpt_we_i     (ckpt_we),
+      .ckpt_idx_i    (ckpt_idx),
+      .ckpt_head_i   (ckpt_head),
+      .restore_i     (kill),
+      .restore_ckpt_i(flush_i.br_ckpt),
+      .restore_head_o(restore_head),
+      .flush_i       (flush),
+      .commit_we_i   (commit_rd),
+      .commit_areg_i (commit_i.rd),
+      .commit_preg_i (commit_i.rd_preg)
+  );
+
+  wh_busy_table #(
+      .NumWakeups(NumWakeups)
+  ) i_busy (
+      .clk_i           (clk_i),
+      .rst_i           (rst_i),
+      .alloc_valid_i   (map_we),
+      .alloc_preg_i    (rd_preg),
+      .alloc_wake_tag_i(own_tag),
+      .wakeup_i        (wakeups),
+      .commit_valid_i  (commit_rd),
+      .commit_preg_i   (commit_i.rd_preg),
+      .ready_o         (preg_ready),
+      .wake_tag_o      (wake_tag)
+  );
+
+  wh_ckpt_alloc i_ckpt (
+      .clk_i         (clk_i),
+      .rst_i         (rst_i),
+      .alloc_idx_o   (ckpt_free_idx),
+      .free_count_o  (ckpt_free_count),
+      .alloc_i       (ckpt_alloc),
+      .alloc_rob_id_i(ckpt_rob_id),
+      .release_i     (commit_ckpt),
+      .release_idx_i (commit_i.ckpt),
+      .kill_i        (kill),
+      .kill_rob_id_i (flush_i.br_rob_id),
+      .flush_i       (flush)
+  );
+
+  // ------------------------------------------------------------------------------------
+  // Outputs
+  // ------------------------------------------------------------------------------------
+  exec_uop_t [DecodeWidth-1:0] eu;
+
+  always_comb begin
+    for (int j = 0; j < DecodeWidth; j++) begin
+      eu[j].pc            = s_uop[j].pc;
+      eu[j].is_rvc        = s_uop[j].is_rvc;
+      eu[j].fu            = s_uop[j].fu;
+      eu[j].op            = s_uop[j].op;
+      eu[j].is_word       = s_uop[j].is_word;
+      eu[j].mem_size      = s_uop[j].mem_size;
+      eu[j].mem_signed    = s_uop[j].mem_signed;
+      eu[j].aq            = s_uop[j].aq;
+      eu[j].rl            = s_uop[j].rl;
+      eu[j].src1_pc       = s_uop[j].src1_pc;
+      eu[j].src2_imm      = s_uop[j].src2_imm;
+      eu[j].imm           = s_uop[j].imm;
+      eu[j].rs1_valid     = src_valid[j][0];
+      eu[j].rs2_valid     = src_valid[j][1];
+      eu[j].rs1_preg      = rs_preg[j][0];
+      eu[j].rs2_preg      = rs_preg[j][1];
+      eu[j].rs1_from_head = from_head[j][0];
+      eu[j].rs2_from_head = from_head[j][1];
+      eu[j].rd_valid      = alloc_rd[j];
+      eu[j].rd_preg       = alloc_rd[j] ? rd_preg[j] : '0;
+      eu[j].rob_id        = slot_rob_id[j];
+      eu[j].lq_idx        = lq_idx_add(lsq_o.lq_tail, int'(load_pos[j]));
+      eu[j].sq_idx        = sq_idx_add(lsq_o.sq_tail, int'(store_pos[j]));
+      eu[j].ckpt          = ckpt_idx[j];
+      eu[j].br_kind       = s_uop[j].br_kind;
+      eu[j].pred_taken    = s_uop[j].pred_taken;
+      eu[j].pred_target   = s_uop[j].pred_target;
+      eu[j].ftq_idx       = s_uop[j].ftq_idx;
+    end
+  end
+
+  // Issue queue: an entry per op that executes, in its own slot; a pair in its head's slot.
+  always_comb begin
+    for (int j = 0; j < DecodeWidth; j++) begin
+      iq_o.valid[j]           = take[j] && need_iq[j] && !pair_tail[j];
+      iq_o.entry[j].is_pair   = pair_head[j];
+      iq_o.entry[j].head      = eu[j];
+      iq_o.entry[j].tail      = eu[pair_tail_idx[j]];
+      iq_o.entry[j].src_valid = '0;
+      iq_o.entry[j].src_tag   = '0;
+      iq_o.entry[j].src_ready = '0;
+      if (pair_head[j]) begin
+        iq_o.entry[j].src_valid = pair_src_valid[j];
+        iq_o.entry[j].src_tag   = pair_src_tag[j];
+        iq_o.entry[j].src_ready = pair_src_ready[j];
+        iq_o.entry[j].dst_valid = alloc_rd[j] || alloc_rd[pair_tail_idx[j]];
+      end else begin
+        for (int s = 0; s < 2; s++) begin
+          iq_o.entry[j].src_valid[s] = src_valid[j][s];
+          iq_o.entry[j].src_tag[s]   = src_tag[j][s];
+          iq_o.entry[j].src_ready[s] = src_ready[j][s];
+        end
+        iq_o.entry[j].dst_valid = alloc_rd[j];
+      end
+      iq_o.entry[j].dst_tag = own_tag[j];
+    end
+  end
+
+  // ROB: every taken instruction, contiguous from slot 0.
+  always_comb begin
+    for (int j = 0; j < DecodeWidth; j++) begin
+      rob_o.valid[j]          = take[j];
+      rob_o.entry[j].pc       = s_uop[j].pc;
+      rob_o.entry[j].instr    = s_uop[j].instr;
+      rob_o.entry[j].is_rvc   = s_uop[j].is_rvc;
+      rob_o.entry[j].fu       = s_uop[j].fu;
+      rob_o.entry[j].op       = s_uop[j].op;
+      rob_o.entry[j].rd_valid = alloc_rd[j];
+      rob_o.entry[j].rd       = s_uop[j].rd;
+      rob_o.entry[j].rd_preg  = rd_preg[j];
+      rob_o.entry[j].old_preg = old_preg[j];
+      // SFENCE.VMA has no rd: its rs1 and rs2 registers travel in these fields so that
+      // commit can read the address and ASID filters.
+      if ((s_uop[j].fu == FU_SYS) && (s_uop[j].op == OP_SFENCE_VMA)) begin
+        rob_o.entry[j].rd_preg  = spec_map[s_uop[j].instr[19:15]];
+        rob_o.entry[j].old_preg = spec_map[s_uop[j].instr[24:20]];
+      end
+      rob_o.entry[j].exc_valid = s_uop[j].exc_valid;
+      rob_o.entry[j].exc_cause = s_uop[j].exc_cause;
+      rob_o.entry[j].has_ckpt  = need_ckpt[j];
+      rob_o.entry[j].ckpt      = ckpt_idx[j];
+      rob_o.entry[j].ftq_idx   = s_uop[j].ftq_idx;
+      rob_o.entry[j].is_load   = is_load[j];
+      rob_o.entry[j].is_store  = is_store[j];
+      rob_o.entry[j].mop_head  = pair_head[j];
+      rob_o.entry[j].mop_tail  = pair_tail[j];
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < DecodeWidth; j++) begin
+      lsq_o.load_valid[j]  = take[j] && is_load[j];
+      lsq_o.store_valid[j] = take[j] && is_store[j];
+      lsq_o.rob_id[j]      = slot_rob_id[j];
+    end
+  end
+
+  // ------------------------------------------------------------------------------------
+  // Performance events
+  // ------------------------------------------------------------------------------------
+  always_comb begin
+    perf_o.inc                  = '0;
+    perf_o.inc[EV_MOP_PAIRED]   = fire ? n_pairs : 3'd0;
+    perf_o.inc[EV_RENAME_STALL] = 3'(stall);
+    perf_o.inc[EV_ROB_FULL]     = 3'(stall && !rob_ok);
+    perf_o.inc[EV_IQ_FULL]      = 3'(stall && !iq_ok);
+    perf_o.inc[EV_LSQ_FULL]     = 3'(stall && !(lq_ok && sq_ok));
+  end
+
+endmodule
