@@ -1,0 +1,7 @@
+rtl/dcache/wh_dcache_pkg.sv
+rtl/dcache/wh_dcache_amo.sv
+rtl/dcache/wh_dcache_load_pipe.sv
+rtl/dcache/wh_dcache_mshr.sv
+rtl/dcache/wh_dcache_wbb.sv
+rtl/dcache/wh_dcache_store.sv
+rtl/dcache/wh_dcache.sv

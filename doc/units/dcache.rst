@@ -1,0 +1,184 @@
+L1 data cache
+=============
+
+``wh_dcache`` (``rtl/dcache/``) is the L1 data cache: write-back, write-allocate, physically
+indexed and tagged, with 64-byte lines. It serves two load pipes and the page walkers through
+``wh_dc_load_if``, the in-order store port of the load-store unit through ``wh_dc_store_if``,
+and reaches the bus interface unit through ``wh_mem_if``. Its events go out on ``wh_perf_if``.
+
+Modules
+-------
+
+``wh_dcache``
+  Top: load-port and page-walker mapping onto the two load pipes, data banks, valid, dirty and
+  replacement state, bank arbitration, the line-install engine, the AR channel stage.
+``wh_dcache_load_pipe`` (two instances)
+  One load pipe: request register, its own copy of the tag array, tag compare, response
+  registers.
+``wh_dcache_mshr``
+  Miss status holding registers with their line buffers: lookup, merging, allocation, AR
+  requests, R-beat capture.
+``wh_dcache_wbb``
+  Write-back buffer and the AW/W/B engine, shared with device writes.
+``wh_dcache_store``
+  Store-port pipeline: committed stores with read-modify-write, AMO, LR/SC reservation,
+  device loads and stores.
+``wh_dcache_amo``
+  The AMO arithmetic on one 8-byte word.
+``wh_dcache_pkg``
+  Derived sizes, address fields and types.
+
+Structures and sizes
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Structure
+     - vision-host
+     - bringup-min
+   * - Capacity, ways, sets
+     - 32 KiB, 8, 64
+     - 4 KiB, 2, 32
+   * - Tag bits per way (40-bit physical address)
+     - 28
+     - 29
+   * - Tag array: three copies (pipe 0, pipe 1, store port), each one ``wh_ram_1p`` word per
+       set holding every way's tag
+     - 3 x 64 x 224 bits
+     - 3 x 32 x 58 bits
+   * - Data array: 8 ``wh_ram_1p`` banks, bank *b* holds 8-byte word *b* (address bits
+       [5:3]) of every line, addressed by {set, way}
+     - 8 x 512 x 64 bits
+     - 8 x 64 x 64 bits
+   * - Valid, dirty, replacement pointer (flops)
+     - 512 + 512 + 192 bits
+     - 64 + 64 + 32 bits
+   * - MSHRs, each with a 64-byte line buffer (flops)
+     - 8
+     - 2
+   * - Write-back buffer entries, 64 bytes each (flops)
+     - 4
+     - 2
+
+One way is at most 4 KiB (checked at elaboration), so the set index lies in the page offset
+and is the same in the virtual and the physical address.
+
+Load pipes
+----------
+
+A request in cycle T (the port has no ready) is answered in T+2 (``wh_dc_load_if``):
+
+* T: the pipe registers the address and reads its copy of the tag array.
+* T+1: tag compare against the valid bits, hit way; on a hit the data bank of the access is
+  read at {set, way}; on a miss the MSHRs are searched and, without a match, one is
+  allocated.
+* T+2: the response: ``resp_hit`` with the 8-byte word from the bank, ``resp_miss`` with the
+  MSHR, ``resp_nack``, or ``resp_err`` (with ``resp_hit``) when the line's refill failed.
+
+``kill`` in T+1 suppresses the response; a miss allocated in that cycle still completes into
+the array. The page-walker port has no pipe of its own: its request takes pipe 1 when load
+port 1 is idle in T, else pipe 0 when load port 0 is idle, else it is answered with a nack.
+
+A load is answered with a nack when
+
+* both pipes request words in the same bank and not the same 8-byte word (pipe 1 is refused;
+  a request for the same word shares the read): ``EV_BANK_CONFLICT``;
+* the line-install engine writes the tag arrays in T or uses the banks in T+1;
+* the store port holds the load's bank in T+1 (its read or its write of a read-modify-write);
+* it misses and no MSHR is free or matches (``EV_MSHR_FULL`` counts the cycles in which no
+  MSHR is free).
+
+Hits proceed under misses. The per-bank address multiplexer is steered by registered state
+only (install state, the store port's state and bank, the pipes' bank fields), so the tag
+compare in T+1 drives the bank enables and not the multiplexer select.
+
+Misses, MSHRs and refills
+-------------------------
+
+An MSHR holds a line address, a 2-bit beat count, an error flag and a 64-byte line buffer. Its
+states: free, waiting to send AR, receiving data, full (waiting for the install engine), and
+failed. A miss whose line matches a live MSHR is merged into it (secondary miss) and the
+response names that MSHR; two pipes (or a pipe and the store port) missing on the same line in
+one cycle share one new MSHR.
+
+An MSHR requests its line with ``ar_len`` 3, ``ar_size`` 4, ``ar_cacheable`` 1 and its own
+index as ``ar_tag``, once no write-back buffer entry holds the same line (a refill waits for
+the write-back of that line to finish, so memory is never read before the dirty copy reached
+it). AR requests pass through a one-entry register, so the channel payload is stable while
+``ar_valid`` is high. R beats are written into the line buffer of the MSHR named by
+``r_tag``; beats of different tags may interleave.
+
+The install engine takes one full MSHR at a time, in two cycles:
+
+* X: choose the victim way (the first invalid way of the set, else the set's round-robin
+  pointer), read the store port's tag copy and all 8 banks of the victim.
+* X+1: a valid dirty victim goes to the write-back buffer (``EV_WRITEBACK``); the line buffer
+  is written into the 8 banks, the new tag into all three tag copies, the way is marked valid
+  and clean, the LR reservation is cleared if it names the victim, and ``refill_valid`` /
+  ``refill_mshr`` pulse on all three load ports. The MSHR is freed.
+
+The engine starts only when the store port is not using the arrays and, for a dirty victim,
+a write-back buffer entry is free; while an MSHR is full the store port accepts no new request,
+so installs are not starved. A request made in the cycle after ``refill_valid`` sees the
+line.
+
+If any beat of a refill carries ``r_err``, the line is not installed: ``refill_valid`` pulses
+and the MSHR enters the failed state. The next lookup of that line, from a load pipe or the
+store port, is answered with ``resp_err`` and frees the MSHR; a failed MSHR is also reclaimed
+by an allocation when no MSHR is free, so nothing waits on it forever.
+
+Write-back buffer
+-----------------
+
+Victims wait in the write-back buffer until they are written with one AW (``aw_len`` 3,
+``aw_size`` 4, ``aw_tag`` = entry index) and four W beats; an entry is freed by its B
+response. One AW/W burst is sent at a time (AW first, then its W beats), device writes
+included. A B error on a write-back cannot be reported to an instruction and is dropped.
+Hazards: a refill of a line still in the buffer waits until its B returns; a load to a line
+being evicted is answered with a nack in the two install cycles and then misses.
+
+Store port
+----------
+
+One request is in service at a time (``req_ready`` low while busy). A cacheable request is
+looked up in the store port's tag copy:
+
+* cycle A: accept, tag read;
+* A+1: compare; on a hit the bank of the word is read; a store responds here;
+* A+2: a store writes the merged word (the RAM macros have no write mask, so a store of fewer
+  than 8 bytes is a read-modify-write of its 8-byte word in this pipeline) and sets the dirty
+  bit; the next request may be accepted in this cycle, so stores drain at one per two cycles;
+* AMO, LR, SC and store-port loads capture the old word in A+2 and, in A+3, write the AMO
+  result (or the SC data), set or clear the reservation, and respond with the old word (SC:
+  0 on success, 1 on failure).
+
+A miss allocates or merges an MSHR (write-allocate) and waits for its ``refill_valid``, then
+repeats the lookup; when no MSHR is free it waits for one to free. A failed refill answers the
+request with ``resp_err``.
+
+LR sets a reservation on its line; SC succeeds only while the reservation holds and clears it
+in either case; any store or AMO to the line and the eviction of the line clear it. An SC
+without a reservation fails in A+1 without touching the arrays.
+
+Uncached requests go to the bus as single transfers in the request's size at its address:
+device loads with ``ar_len`` 0 and ``ar_cacheable`` 0 (``ar_tag`` 8), device stores with one
+AW and one W beat (``aw_tag`` 8, strobes from ``req_mask``). Bus errors come back on
+``resp_err``. An uncached AMO, LR or SC is answered with ``resp_err`` (an access fault).
+
+Performance events
+------------------
+
+``EV_DCACHE_MISS`` (load-pipe and store-port lookups that miss), ``EV_MSHR_FULL`` (cycles with
+no free MSHR), ``EV_BANK_CONFLICT`` (pipe-1 refusals for a bank conflict), ``EV_WRITEBACK``
+(dirty victims written back).
+
+Not built yet
+-------------
+
+* A next-line stream prefetcher (the streaming-miss target needs it, see the architecture
+  document); no MSHR is allocated ahead of demand.
+* FENCE.I does not clean the data cache: code written by stores becomes visible to
+  instruction fetch only after its lines are evicted.
+* Store throughput is one per two cycles; full 8-byte stores could skip the read.
+* Device accesses and a store-port miss are served one at a time.

@@ -1,0 +1,189 @@
+Execute and bypass
+==================
+
+The execute block ``wh_exec`` holds the physical register file, the write-back bypass network,
+two ALU lanes with waiting stations for macro-op pairs, the branch unit, the multiply/divide
+unit with the CSR port, and the register-read stage of the two memory ports. It receives the
+operations that the scheduler selected on its six issue ports and reports results to the ROB,
+the scheduler, fetch and the load-store unit. The macro-op execution datapath follows
+"Macro-op Scheduling and Execution", section 6.6.1 (sequencing the two instructions of a pair
+through one issue slot) and section 8.2.8 (waiting station and local forwarding).
+
+Interfaces
+----------
+
+============================  ===============================================================
+``issue_i`` (wh_issue_if)     operations in their register-read stage, one per port; a pair on
+                              ALU0/ALU1 as head in ``uop`` and tail in ``tail``;
+                              ``port_block`` back to the scheduler
+``agu_o`` (wh_agu_if)         memory operations with their operands to the LSU: MEM0/MEM1 in
+                              their register-read stage on slots 0/1, store tails on slot 0
+``ldwb_i`` (wh_regwrite_if)   two load write-back ports from the LSU
+``complete_o`` (N=4)          completions of ALU0, ALU1, BRU, MDU
+``wakeup_o`` (N=1)            tag broadcast of the divider and the CSR port
+``flush_o`` (branch)          ``br_kill``, ``br_rob_id``, ``br_ckpt`` out; ``flush_all`` in
+``redirect_o``                mispredict redirect to fetch
+``bp_update_o``               predictor training, one per cycle
+``csr_o`` (wh_csr_if.exec)    CSR read and write request to the CSR file
+``trace_rd_i`` (N=CommitWidth)  commit-trace register reads, same cycle
+``perf_o``                    ``EV_BR_RESOLVED``, ``EV_BR_MISPREDICT``
+============================  ===============================================================
+
+Pipeline and timing
+-------------------
+
+For an operation selected in cycle S:
+
+=====  ======================================================================================
+S+1    RR: register-file read, bypass from the write-back registers, PC-relative target
+       (pc + imm), link (pc + 2 or pc + 4) and the predicted-target compare of a conditional
+       branch or JAL. Memory operations leave on ``agu_o`` in this cycle.
+S+2    EX: second bypass compare against the write-back registers, ALU, branch resolution,
+       CSR request, multiplier stage 1, divider operand capture.
+S+3    WB: result register; register-file write at the end of the cycle; ``complete_o``.
+       A mispredict resolved in S+2 drives ``flush_o.br_kill`` and ``redirect_o`` here.
+=====  ======================================================================================
+
+Bypass sources are the write-back registers of ALU0, ALU1, BRU and MDU and the two
+``ldwb_i`` ports (valid in the cycle they write). Each operand is compared by physical register
+number in RR and again in EX; the EX compare catches values that appear one cycle after RR,
+such as the tail of a pair that a consumer selected two cycles after the pair's select.
+Memory operations have no EX stage in this block, so their RR stage also forwards the result
+of a pair tail that is in a lane's EX stage in the same cycle (the only producer whose value
+is not yet in a write-back register two cycles after its broadcast).
+
+An operand whose ``rsN_valid`` is clear reads as zero.
+
+Pairs and waiting stations
+--------------------------
+
+A pair on lane k arrives with ``is_pair[k]``: the head in ``uop[k]``, the tail in ``tail[k]``.
+
+=====  ======================================================================================
+S+1    head in RR; the tail is held in the lane's waiting station
+S+2    head in EX; the tail reads its external operands on the lane's read ports (the
+       scheduler gives the lane nothing in S+1, so its RR stage is free)
+S+3    head in WB; tail in EX with the head's result forwarded from the lane's own
+       write-back register (``rs1_from_head``/``rs2_from_head``)
+S+4    tail in WB
+=====  ======================================================================================
+
+Head and tail write the register file and complete separately on the lane's completion port,
+in S+3 and S+4. A tail may be:
+
+* an ALU operation;
+* a branch: the lane resolves it like the branch unit and takes part in the mispredict
+  arbitration in S+3, so its ``br_kill`` is driven in S+4; the tail's mispredict kills only
+  operations younger than the tail, never its head;
+* a store: the lane computes nothing; it sends the store on ``agu_o`` slot 0 in S+3 with
+  ``rs1_data`` and ``rs2_data`` taken through the EX bypass (the head's result for an operand
+  marked ``from_head``). The scheduler keeps MEM0 free in that cycle. The LSU completes the
+  store.
+
+The BRU port uses the same lane module without the ALU and without the waiting station.
+
+Branch unit
+-----------
+
+BEQ, BNE, BLT, BGE, BLTU, BGEU, JAL and JALR. The target of a conditional branch and of JAL is
+pc + imm (computed in RR); JALR's is (rs1 + imm) with bit 0 cleared (computed in EX). JAL and
+JALR write the link pc + 2 (compressed) or pc + 4. A resolution mispredicts when the direction
+differs from ``pred_taken`` or, for a taken branch, the target differs from ``pred_target``.
+The redirect PC is the target when taken and the fall-through otherwise.
+
+Up to three branches resolve per cycle (the BRU and a branch tail in each lane). The oldest
+mispredict among them (``rob_younger``) is registered and in the next cycle drives
+``flush_o.br_kill`` with the branch's ``rob_id`` and ``ckpt`` and ``redirect_o`` with the
+correct next PC, ``ftq_idx``, direction and kind. ``redirect_o`` and ``bp_update_o`` are
+suppressed in a cycle with ``flush_all``. ``bp_update_o`` carries one resolution per cycle:
+the oldest mispredict if there is one, otherwise the first correctly predicted branch in the
+order BRU, ALU0, ALU1; other correctly predicted branches of that cycle are not trained.
+
+The redirect ``kind`` is ``BR_COND`` for conditional branches; for jumps it is the uop's
+``br_kind`` as decode wrote it, or ``BR_JUMP`` (JAL) and ``BR_INDIR`` (JALR) when that is
+``BR_NONE``.
+
+Multiply/divide unit and CSR port
+---------------------------------
+
+Port MDU has its own RR and EX stages like the lanes. From EX it feeds:
+
+Multiplier (``wh_mul``)
+  Fully pipelined, one operation per cycle: EX1 (S+2) forms sixteen 16x16 partial products
+  of the unsigned operands and, for the signed forms, two correction rows and a constant;
+  EX2 (S+3) reduces the 19 rows with a carry-save tree to two; EX3 (S+4) does the final
+  128-bit add and selects the low word (MUL, MULW sign-extended) or the high word (MULH,
+  MULHSU, MULHU). The MDU write-back register takes the result in S+5. The scheduler
+  broadcasts the tag in S+3.
+
+Divider (``wh_div``)
+  Iterative radix 2, one quotient bit per cycle. After capture it takes the magnitudes (one
+  cycle), then normalises the dividend by its leading-zero count, so the loop runs only for
+  the dividend's significant bits (one cycle); a zero divisor, a zero dividend or a divisor
+  larger than the dividend finish without iterating. A final cycle applies the signs. Word
+  forms run on the sign- or zero-extended low words and sign-extend bit 31 of the result.
+  Division by zero gives all ones and the dividend as remainder; the most negative value
+  divided by -1 gives the dividend and remainder 0 (both follow from the magnitude algorithm
+  and the zero-divisor rule). When the result is ready and the multiplier has no result
+  entering write-back, the divider broadcasts ``wakeup_o`` in cycle X and the MDU write-back
+  register holds it in X+1. ``issue_i.port_block[3]`` is high while a divide is in RR, in EX,
+  or in the divider, so nothing else issues on MDU.
+
+CSR port
+  A FU_CSR operation sends ``csr_o`` in EX (S+2): ``op``, ``addr`` = ``imm[11:0]``,
+  ``wdata`` = rs1 value, or the zero-extended uimm ``imm[16:12]`` when ``src2_imm`` is set
+  (CSRRWI, CSRRSI, CSRRCI). ``write`` is set for CSRRW/CSRRWI, and for the set and clear
+  forms when the source register is not x0 (``rs1_valid``) or the uimm is not zero. Decode
+  packs ``imm`` as {15'b0, uimm, csr}. ``wakeup_o`` broadcasts rd in S+2 and the read value
+  is in write-back in S+3. An illegal access completes with ``EXC_ILLEGAL_INSTR`` and
+  ``exc_tval`` zero; the ROB holds the instruction bits.
+
+The MDU write-back register has one source per cycle: a CSR operation executes with an empty
+ROB (no multiply or divide in flight), and the divider waits for a cycle without a multiplier
+result.
+
+Register file
+-------------
+
+``wh_prf`` holds ``PhysRegs`` 64-bit registers (128 in vision-host, 48 in bringup-min) as a
+flop array with 15 combinational read ports (two each for ALU0, ALU1, BRU, MDU, MEM0, one for
+MEM1, ``CommitWidth`` for the trace) and six write ports (ALU0, ALU1, BRU, MDU, two loads),
+written at the end of the cycle. It is not behind the RAM wrappers: the one- and two-port
+wrappers cannot provide this number of ports in one cycle, and ``trace_rd_i`` requires a
+same-cycle read. Rename guarantees that no two write ports write the same register in a
+cycle.
+
+Flush behaviour
+---------------
+
+In the cycle ``br_kill`` is high, every operation of this block that is strictly younger than
+``br_rob_id`` is removed from RR, the waiting stations, EX, WB (no register write, no
+completion), the multiplier stages and the divider; with ``flush_all`` everything is removed.
+A branch killed in EX takes no part in the mispredict arbitration, and a mispredict that
+resolves in a cycle with ``flush_all`` is dropped. A memory operation or store tail killed in
+that cycle is not sent on ``agu_o``.
+
+Performance events
+------------------
+
+``EV_BR_RESOLVED`` counts the branches resolved per cycle (0 to 3, including wrong-path
+branches not yet killed); ``EV_BR_MISPREDICT`` counts the mispredicts that drive ``br_kill``.
+Both are counted in the cycle after resolution.
+
+Assumptions on other units
+--------------------------
+
+* The scheduler never presents an operation killed by ``br_kill`` in an earlier cycle; as a
+  defence, RR also drops operations younger than the previous cycle's ``br_kill``.
+* The scheduler selects nothing for an ALU lane in the cycle after a pair's select, keeps
+  MEM0 free when a store tail uses ``agu_o`` slot 0, and issues at most one store tail per
+  cycle.
+* Pair heads are ALU operations; pair tails are ALU operations, branches or stores.
+* Stores, loads and AMOs complete through the LSU.
+
+Not built yet
+-------------
+
+* Speculative load wakeup and replay: the load write-back ports are used as given; no replay
+  kill of operations in RR or EX.
+* Training of more than one correctly predicted branch per cycle.

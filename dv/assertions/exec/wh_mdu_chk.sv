@@ -1,0 +1,28 @@
+// Checker for wh_mdu, bound by module type: the write-back register has at most one source
+// per cycle, the scheduler honours port_block, a divide's result enters write-back the cycle
+// after its tag broadcast, and a CSR operation never meets a multiply or divide in flight.
+module wh_mdu_chk (
+    input logic clk_i,
+    input logic rst_i,
+    input logic issue_valid_i,
+    input logic port_block_o,
+    input logic ex_is_csr,
+    input logic mul_valid,
+    input logic mul_busy,
+    input logic div_accept,
+    input logic div_busy,
+    input logic wb_valid_q
+);
+
+  MduWbOneSource_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) $onehot0(
+      {ex_is_csr, mul_valid, div_accept}
+  ));
+  MduPortBlockHonoured_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) port_block_o |=> !issue_valid_i);
+  MduDivWbAfterWakeup_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) div_accept |=> wb_valid_q);
+  MduCsrAlone_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) ex_is_csr |-> !mul_busy && !div_busy);
+
+endmodule

@@ -1,0 +1,504 @@
+// Unit bench of wh_dcache: random loads on both load ports and the walker port, and a random
+// stream of stores, AMOs, LR/SC and device accesses on the store port, against a
+// byte-accurate reference memory (tb_dcache_ref_pkg) and a bus model with random latency,
+// out-of-order completion, back-pressure and error windows (tb_mem_slave). The footprint maps
+// many lines onto a few sets, so victims, write-backs and refills of written-back lines are
+// frequent. After the random phase every word the bench touched is loaded again and checked.
+// Prints one PASS or FAIL line; a cycle watchdog ends a hung run.
+module tb;
+  import wh_pkg::*;
+  import wh_cfg_pkg::*;
+  import tb_dcache_ref_pkg::*;
+
+  localparam int unsigned Seed = 7;
+  localparam int unsigned RandomCycles = 30000;
+  localparam int unsigned Watchdog = 400000;
+
+  logic clk;
+  logic rst;
+
+  wh_dc_load_if ld0 ();
+  wh_dc_load_if ld1 ();
+  wh_dc_load_if ptw ();
+  wh_dc_store_if st ();
+  wh_mem_if mem ();
+  wh_perf_if perf ();
+
+  wh_dcache dut (
+      .clk_i (clk),
+      .rst_i (rst),
+      .ld0_i (ld0),
+      .ld1_i (ld1),
+      .ptw_i (ptw),
+      .st_i  (st),
+      .mem_o (mem),
+      .perf_o(perf)
+  );
+
+  tb_mem_slave u_mem (
+      .clk_i(clk),
+      .rst_i(rst),
+      .mem  (mem)
+  );
+
+  logic                  enable;
+  logic                  sweep;
+  longint unsigned       sweep_addr;
+  logic            [2:0] sweep_take;
+  logic            [2:0] idle;
+  int unsigned           hits       [3];
+  int unsigned           misses     [3];
+  int unsigned           merges     [3];
+  int unsigned           nacks      [3];
+  int unsigned           errs       [3];
+
+  tb_load_driver #(
+      .Port(0),
+      .KillPct(5),
+      .IssuePct(60)
+  ) u_drv0 (
+      .clk_i(clk),
+      .rst_i(rst),
+      .port(ld0),
+      .enable_i(enable),
+      .sweep_i(sweep),
+      .sweep_addr_i(sweep_addr),
+      .sweep_take_o(sweep_take[0]),
+      .idle_o(idle[0]),
+      .hits_o(hits[0]),
+      .misses_o(misses[0]),
+      .merges_o(merges[0]),
+      .nacks_o(nacks[0]),
+      .errs_o(errs[0])
+  );
+  tb_load_driver #(
+      .Port(1),
+      .KillPct(5),
+      .IssuePct(60)
+  ) u_drv1 (
+      .clk_i(clk),
+      .rst_i(rst),
+      .port(ld1),
+      .enable_i(enable),
+      .sweep_i(1'b0),
+      .sweep_addr_i(64'd0),
+      .sweep_take_o(sweep_take[1]),
+      .idle_o(idle[1]),
+      .hits_o(hits[1]),
+      .misses_o(misses[1]),
+      .merges_o(merges[1]),
+      .nacks_o(nacks[1]),
+      .errs_o(errs[1])
+  );
+  tb_load_driver #(
+      .Port(2),
+      .KillPct(0),
+      .IssuePct(15)
+  ) u_drv2 (
+      .clk_i(clk),
+      .rst_i(rst),
+      .port(ptw),
+      .enable_i(enable),
+      .sweep_i(1'b0),
+      .sweep_addr_i(64'd0),
+      .sweep_take_o(sweep_take[2]),
+      .idle_o(idle[2]),
+      .hits_o(hits[2]),
+      .misses_o(misses[2]),
+      .merges_o(merges[2]),
+      .nacks_o(nacks[2]),
+      .errs_o(errs[2])
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Store-port driver and its checks
+  // ---------------------------------------------------------------------------------------
+  typedef enum int {
+    SD_IDLE,
+    SD_REQ,
+    SD_WAIT
+  } sd_state_e;
+
+  sd_state_e              sd_state;
+  int unsigned            now;
+  int unsigned            sd_gap;
+  int unsigned            sd_start;
+  longint unsigned        sd_addr;
+  op_e                    sd_op;
+  mem_size_e              sd_size;
+  logic            [63:0] sd_wdata;
+  logic            [ 7:0] sd_mask;
+  logic                   sd_uncached;
+  logic                   sd_lr_pending;  // an SC to the LR's address follows
+  longint unsigned        sd_lr_addr;
+  bit                     resv_valid;
+  longint unsigned        resv_line;
+  int unsigned            n_store;
+  int unsigned            n_amo;
+  int unsigned            n_sc_ok;
+  int unsigned            n_sc_fail;
+  int unsigned            n_dev;
+  int unsigned            n_st_err;
+  longint unsigned        touched                                             [$];
+  int unsigned            ev_miss;
+  int unsigned            ev_mshr_full;
+  int unsigned            ev_conflict;
+  int unsigned            ev_wb;
+
+  function automatic logic [63:0] amo_model(op_e op, mem_size_e size, logic hi, logic [63:0] old,
+                                            logic [63:0] src);
+    logic signed [63:0] a;
+    logic signed [63:0] b;
+    logic [63:0] r;
+    if (size == MEM_W) begin
+      a = hi ? {{32{old[63]}}, old[63:32]} : {{32{old[31]}}, old[31:0]};
+      b = hi ? {{32{src[63]}}, src[63:32]} : {{32{src[31]}}, src[31:0]};
+    end else begin
+      a = old;
+      b = src;
+    end
+    unique case (op)
+      OP_AMOADD: r = a + b;
+      OP_AMOXOR: r = a ^ b;
+      OP_AMOAND: r = a & b;
+      OP_AMOOR: r = a | b;
+      OP_AMOMIN: r = (a < b) ? a : b;
+      OP_AMOMAX: r = (a > b) ? a : b;
+      OP_AMOMINU:
+      r = (size == MEM_W) ? ((a[31:0] < b[31:0]) ? a : b) : (($unsigned(a) < $unsigned(b)) ? a : b);
+      OP_AMOMAXU:
+      r = (size == MEM_W) ? ((a[31:0] > b[31:0]) ? a : b) : (($unsigned(a) > $unsigned(b)) ? a : b);
+      default: r = b;
+    endcase
+    if (size == MEM_W) begin
+      r = {r[31:0], r[31:0]};
+    end
+    return r;
+  endfunction
+
+  function automatic logic [7:0] size_mask(mem_size_e size, longint unsigned a);
+    unique case (size)
+      MEM_B:   return 8'h01 << a[2:0];
+      MEM_H:   return 8'h03 << a[2:0];
+      MEM_W:   return 8'h0f << a[2:0];
+      default: return 8'hff;
+    endcase
+  endfunction
+
+  function automatic longint unsigned cache_addr(int unsigned pick);
+    int unsigned sets = DcacheBytes / (DcacheWays * 64);
+    if (pick < 4) begin
+      return ErrMemLo + longint'($urandom_range(255));
+    end else if (pick < 15) begin
+      return 64'h8000_0000 + longint'($urandom_range(65535));
+    end
+    return 64'h8000_0000 + longint'($urandom_range(
+        DcacheWays + DcacheWays / 2 - 1
+    ) * sets * 64) + longint'($urandom_range(
+        3
+    ) * 64) + longint'($urandom_range(
+        63
+    ));
+  endfunction
+
+  // Choose the next store-port request
+  task automatic pick_request();
+    int unsigned     kind = $urandom_range(99);
+    longint unsigned a;
+    sd_uncached = 1'b0;
+    sd_wdata    = {$urandom(), $urandom()};
+    if (sd_lr_pending) begin
+      sd_op         = OP_SC;
+      a             = ($urandom_range(99) < 85) ? sd_lr_addr : cache_addr($urandom_range(99));
+      sd_size       = ($urandom_range(1) != 0) ? MEM_D : MEM_W;
+      sd_lr_pending = 1'b0;
+    end else if (kind < 55) begin
+      sd_op   = OP_STORE;
+      a       = cache_addr($urandom_range(99));
+      sd_size = mem_size_e'($urandom_range(3));
+    end else if (kind < 67) begin
+      op_e amo_ops[9] = '{
+          OP_AMOSWAP,
+          OP_AMOADD,
+          OP_AMOXOR,
+          OP_AMOAND,
+          OP_AMOOR,
+          OP_AMOMIN,
+          OP_AMOMAX,
+          OP_AMOMINU,
+          OP_AMOMAXU
+      };
+      sd_op   = amo_ops[$urandom_range(8)];
+      a       = cache_addr($urandom_range(99));
+      sd_size = ($urandom_range(1) != 0) ? MEM_D : MEM_W;
+    end else if (kind < 77) begin
+      sd_op         = OP_LR;
+      a             = cache_addr($urandom_range(99));
+      sd_size       = ($urandom_range(1) != 0) ? MEM_D : MEM_W;
+      sd_lr_pending = 1'b1;
+    end else if (kind < 80) begin
+      sd_op   = OP_SC;
+      a       = cache_addr($urandom_range(99));
+      sd_size = MEM_D;
+    end else if (kind < 90) begin
+      sd_op = OP_STORE;
+      sd_uncached = 1'b1;
+      a = (($urandom_range(9) == 0) ? ErrDevLo : 64'h1000_1000) + longint'($urandom_range(127));
+      sd_size = mem_size_e'($urandom_range(3));
+    end else begin
+      sd_op = OP_LOAD;
+      sd_uncached = 1'b1;
+      a = (($urandom_range(9) == 0) ? ErrDevLo : 64'h1000_1000) + longint'($urandom_range(127));
+      sd_size = mem_size_e'($urandom_range(3));
+    end
+    // Natural alignment
+    a = (a >> sd_size) << sd_size;
+    if (sd_op == OP_LR) begin
+      sd_lr_addr = a;
+    end
+    sd_addr = a;
+    sd_mask = size_mask(sd_size, a);
+  endtask
+
+  // Check a response observed for cycle r
+  task automatic check_response(int unsigned r);
+    longint unsigned w = sd_addr >> 3;
+    longint unsigned line = sd_addr >> 6;
+    logic [63:0] old = word_now(w);
+    logic [63:0] expect_mask_bits;
+    bit err_expected = is_err(sd_addr);
+    for (int i = 0; i < 8; i++) begin
+      expect_mask_bits[8*i+:8] = {8{sd_mask[i]}};
+    end
+    if ((sd_op == OP_SC) && !(resv_valid && (resv_line == line))) begin
+      // An SC without a reservation fails without any access
+      err_expected = 1'b0;
+    end
+    if (sd_uncached && (sd_op != OP_LOAD) && (sd_op != OP_STORE)) begin
+      err_expected = 1'b1;
+    end
+    if (st.resp_err != err_expected) begin
+      $fatal(1, "FAIL dcache: store port %s %h err %0d expected %0d", sd_op.name(), sd_addr,
+             st.resp_err, err_expected);
+    end
+    if (st.resp_err) begin
+      n_st_err++;
+      return;
+    end
+    unique case (sd_op)
+      OP_STORE: begin
+        write(w, r, sd_wdata, sd_mask);
+        if (!sd_uncached && resv_valid && (resv_line == line)) begin
+          resv_valid = 1'b0;
+        end
+        if (sd_uncached) begin
+          n_dev++;
+        end else begin
+          n_store++;
+        end
+      end
+      OP_LOAD: begin
+        if ((st.resp_rdata & expect_mask_bits) != (old & expect_mask_bits)) begin
+          $fatal(1, "FAIL dcache: device load %h got %h expected %h", sd_addr, st.resp_rdata, old);
+        end
+        n_dev++;
+      end
+      OP_LR: begin
+        if (st.resp_rdata != old) begin
+          $fatal(1, "FAIL dcache: LR %h got %h expected %h", sd_addr, st.resp_rdata, old);
+        end
+        resv_valid = 1'b1;
+        resv_line  = line;
+      end
+      OP_SC: begin
+        if (st.resp_rdata == 64'd0) begin
+          if (!(resv_valid && (resv_line == line))) begin
+            $fatal(1, "FAIL dcache: SC %h succeeded without a reservation", sd_addr);
+          end
+          write(w, r, sd_wdata, sd_mask);
+          n_sc_ok++;
+        end else if (st.resp_rdata == 64'd1) begin
+          n_sc_fail++;
+        end else begin
+          $fatal(1, "FAIL dcache: SC result %h", st.resp_rdata);
+        end
+        resv_valid = 1'b0;
+      end
+      default: begin
+        if (st.resp_rdata != old) begin
+          $fatal(1, "FAIL dcache: %s %h old value %h expected %h", sd_op.name(), sd_addr,
+                 st.resp_rdata, old);
+        end
+        write(w, r, amo_model(sd_op, sd_size, sd_addr[2], old, sd_wdata), sd_mask);
+        if (resv_valid && (resv_line == line)) begin
+          resv_valid = 1'b0;
+        end
+        n_amo++;
+      end
+    endcase
+    if (!sd_uncached) begin
+      touched.push_back(w);
+    end
+  endtask
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      sd_state     <= SD_IDLE;
+      st.req_valid <= 1'b0;
+      now          <= 0;
+      sd_gap       <= 0;
+      sd_lr_pending = 1'b0;
+      resv_valid    = 1'b0;
+      n_store   <= 0;
+      n_amo     <= 0;
+      n_sc_ok   <= 0;
+      n_sc_fail <= 0;
+      n_dev     <= 0;
+      n_st_err  <= 0;
+    end else begin
+      now <= now + 1;
+      unique case (sd_state)
+        SD_IDLE: begin
+          if (st.resp_valid) begin
+            $fatal(1, "FAIL dcache: store port response without a request");
+          end
+          if ((enable || sd_lr_pending) && (sd_gap == 0)) begin
+            pick_request();
+            st.req_valid <= 1'b1;
+            st.req_op <= sd_op;
+            st.req_uncached <= sd_uncached;
+            st.req_paddr <= paddr_t'(sd_addr);
+            st.req_size <= sd_size;
+            st.req_wdata    <= (sd_size == MEM_D) ? sd_wdata :
+                               ((sd_size == MEM_W) ? {2{sd_wdata[31:0]}} :
+                               ((sd_size == MEM_H) ? {4{sd_wdata[15:0]}} : {8{sd_wdata[7:0]}}));
+            sd_wdata = (sd_size == MEM_D) ? sd_wdata :
+                       ((sd_size == MEM_W) ? {2{sd_wdata[31:0]}} :
+                       ((sd_size == MEM_H) ? {4{sd_wdata[15:0]}} : {8{sd_wdata[7:0]}}));
+            st.req_mask <= sd_mask;
+            sd_state    <= SD_REQ;
+          end else if (sd_gap > 0) begin
+            sd_gap <= sd_gap - 1;
+          end
+        end
+        SD_REQ: begin
+          if (st.resp_valid) begin
+            $fatal(1, "FAIL dcache: store port response in the cycle of acceptance");
+          end
+          if (st.req_ready) begin
+            st.req_valid <= 1'b0;
+            sd_state     <= SD_WAIT;
+            sd_start     <= now;
+          end
+        end
+        SD_WAIT: begin
+          if (st.resp_valid) begin
+            check_response(now);
+            sd_state <= SD_IDLE;
+            sd_gap   <= ($urandom_range(3) == 0) ? $urandom_range(6) : 0;
+          end else if (now - sd_start > 20000) begin
+            $fatal(1, "FAIL dcache: store port request %s %h never answered", sd_op.name(),
+                   sd_addr);
+          end
+        end
+        default: sd_state <= SD_IDLE;
+      endcase
+    end
+  end
+
+  // Event counts
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ev_miss      <= 0;
+      ev_mshr_full <= 0;
+      ev_conflict  <= 0;
+      ev_wb        <= 0;
+    end else begin
+      ev_miss      <= ev_miss + perf.inc[EV_DCACHE_MISS];
+      ev_mshr_full <= ev_mshr_full + perf.inc[EV_MSHR_FULL];
+      ev_conflict  <= ev_conflict + perf.inc[EV_BANK_CONFLICT];
+      ev_wb        <= ev_wb + perf.inc[EV_WRITEBACK];
+    end
+  end
+
+  // Sweep address
+  int unsigned sweep_idx;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      sweep_idx <= 0;
+    end else if (sweep_take[0]) begin
+      sweep_idx <= sweep_idx + 1;
+    end
+  end
+  always_comb begin
+    sweep_addr = (sweep_idx < touched.size()) ? (touched[sweep_idx] << 3) : 64'h8000_0000;
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------------------
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    int unsigned t;
+    void'($urandom(Seed));
+    rst    = 1'b1;
+    enable = 1'b0;
+    sweep  = 1'b0;
+    repeat (5) @(posedge clk);
+    rst <= 1'b0;
+    enable <= 1'b1;
+    repeat (RandomCycles) @(posedge clk);
+    enable <= 1'b0;
+    t = 0;
+    while (!((&idle) && (sd_state == SD_IDLE) && !sd_lr_pending)) begin
+      @(posedge clk);
+      t++;
+      if (t > 20000) begin
+        $display("ptw retry %0d wait %0d mshr %0d; mshr states %p wbb %p ins %0d st %0d",
+                 u_drv2.retry_q.size(), u_drv2.wait_q.size(),
+                 (u_drv2.wait_q.size() > 0) ? u_drv2.wait_q[0].mshr : -1, dut.u_mshr.state_q,
+                 dut.u_wbb.state_q, dut.ins_state_q, dut.u_store.state_q);
+        $fatal(1, "FAIL dcache: traffic did not drain (idle %b store %0d)", idle, sd_state);
+      end
+    end
+    sweep <= 1'b1;
+    t = 0;
+    while (sweep_idx < touched.size()) begin
+      @(posedge clk);
+      t++;
+      if (t > 40 * (touched.size() + 100)) begin
+        $fatal(1, "FAIL dcache: sweep did not finish");
+      end
+    end
+    sweep <= 1'b0;
+    repeat (20) @(posedge clk);
+    while (!(&idle)) begin
+      @(posedge clk);
+    end
+    $write("dcache %0d ways %0d KiB: loads hit %0d/%0d/%0d miss %0d merge %0d nack %0d", DcacheWays,
+           DcacheBytes / 1024, hits[0], hits[1], hits[2], misses[0] + misses[1] + misses[2],
+           merges[0] + merges[1] + merges[2], nacks[0] + nacks[1] + nacks[2]);
+    $write(" err %0d; stores %0d amo %0d sc %0d/%0d dev %0d err %0d;", errs[0] + errs[1] + errs[2],
+           n_store, n_amo, n_sc_ok, n_sc_fail, n_dev, n_st_err);
+    $display(" writebacks %0d conflicts %0d mshr-full cycles %0d; swept %0d words", ev_wb,
+             ev_conflict, ev_mshr_full, touched.size());
+    if ((ev_wb == 0) || (ev_conflict == 0) || (ev_miss == 0) || (n_sc_ok == 0) ||
+        (n_sc_fail == 0) || (n_amo == 0) || (n_dev == 0) || (n_st_err == 0) ||
+        ((errs[0] + errs[1]) == 0) || ((merges[0] + merges[1]) == 0) || (hits[2] == 0)) begin
+      $fatal(1, "FAIL dcache: a feature was not exercised (counts above)");
+    end
+    $display("PASS dcache %0d ways %0d KiB, %0d random cycles, every load and store checked",
+             DcacheWays, DcacheBytes / 1024, RandomCycles);
+    $finish;
+  end
+
+  initial begin
+    #(longint'(Watchdog) * 10);
+    $fatal(1, "FAIL dcache: watchdog after %0d cycles", Watchdog);
+  end
+
+endmodule

@@ -1,0 +1,84 @@
+// Reference model of the data-cache bench: the architectural memory as seen by the ports.
+//
+// Every 8-byte word keeps the history of values written through the store port, each with
+// the cycle of its response. A load requested in cycle T must return the value of the last
+// write answered before T; a write answered in T or T+1 overlaps the load (the cache may
+// order it either way), so its value is accepted too. Memory starts from init_byte().
+package tb_dcache_ref_pkg;
+
+  typedef struct {
+    int unsigned     r;
+    longint unsigned value;
+  } wr_t;
+
+  wr_t hist[longint unsigned][$];
+
+  // Error windows: a cacheable range of four lines and a device range of one line.
+  localparam longint unsigned ErrMemLo = 64'h8010_0000;
+  localparam longint unsigned ErrMemHi = 64'h8010_00ff;
+  localparam longint unsigned ErrDevLo = 64'h1000_0000;
+  localparam longint unsigned ErrDevHi = 64'h1000_003f;
+
+  function automatic byte unsigned init_byte(longint unsigned a);
+    return byte'((a * 37) ^ (a >> 8) ^ 64'h5a);
+  endfunction
+
+  function automatic bit is_err(longint unsigned a);
+    return ((a >= ErrMemLo) && (a <= ErrMemHi)) || ((a >= ErrDevLo) && (a <= ErrDevHi));
+  endfunction
+
+  function automatic longint unsigned init_word(longint unsigned w);
+    longint unsigned v = 0;
+    for (int i = 0; i < 8; i++) begin
+      v[8*i+:8] = init_byte(w * 8 + longint'(i));
+    end
+    return v;
+  endfunction
+
+  // Value of word w seen by a load requested in cycle t
+  function automatic longint unsigned word_at(longint unsigned w, int unsigned t);
+    longint unsigned v = init_word(w);
+    if (hist.exists(w)) begin
+      foreach (hist[w][i]) begin
+        if (hist[w][i].r < t) begin
+          v = hist[w][i].value;
+        end
+      end
+    end
+    return v;
+  endfunction
+
+  function automatic longint unsigned word_now(longint unsigned w);
+    return word_at(w, 32'hffff_ffff);
+  endfunction
+
+  function automatic bit word_ok(longint unsigned w, int unsigned t, longint unsigned v);
+    if (word_at(w, t) == v) begin
+      return 1'b1;
+    end
+    if (hist.exists(w)) begin
+      foreach (hist[w][i]) begin
+        if ((hist[w][i].r >= t) && (hist[w][i].r <= t + 1) && (hist[w][i].value == v)) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Write bytes of word w selected by mask, answered in cycle r
+  function automatic void write(longint unsigned w, int unsigned r, longint unsigned data,
+                                logic [7:0] mask);
+    wr_t e;
+    longint unsigned v = word_now(w);
+    for (int i = 0; i < 8; i++) begin
+      if (mask[i]) begin
+        v[8*i+:8] = data[8*i+:8];
+      end
+    end
+    e.r     = r;
+    e.value = v;
+    hist[w].push_back(e);
+  endfunction
+
+endpackage

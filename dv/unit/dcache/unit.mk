@@ -1,0 +1,17 @@
+# Unit bench of the L1 data cache, both configurations.
+DCACHE_TB_SRCS := dv/unit/dcache/tb_dcache_ref_pkg.sv dv/unit/dcache/tb_mem_slave.sv \
+                  dv/unit/dcache/tb_load_driver.sv dv/unit/dcache/tb_dcache.sv
+
+.PHONY: test-dcache $(addprefix test-dcache-,$(CONFIGS))
+UNIT_TESTS += test-dcache
+
+test-dcache: $(addprefix test-dcache-,$(CONFIGS))
+
+$(addprefix test-dcache-,$(CONFIGS)): test-dcache-%:
+	$(VERILATOR) --binary --timing --assert -Wno-fatal --build-jobs 2 --top-module tb \
+	  -Mdir $(BUILD)/dcache-$* $(CONFIG_DEFINES_$*) \
+	  -f rtl/common/common.f -f rtl/interfaces/interfaces.f -f rtl/dcache/dcache.f \
+	  $(wildcard dv/assertions/dcache/*.sv) $(DCACHE_TB_SRCS) -o Vtb > $(BUILD)/dcache-$*.build.log 2>&1 \
+	  || { tail -n 30 $(BUILD)/dcache-$*.build.log; exit 1; }
+	$(BUILD)/dcache-$*/Vtb | tee $(BUILD)/dcache-$*.log
+	grep -q '^PASS dcache' $(BUILD)/dcache-$*.log

@@ -1,0 +1,623 @@
+// L1 data cache: 64-byte lines, write-back, write-allocate, physically indexed and tagged.
+//
+// Load ports (wh_dc_load_if): request T, tag read T, compare and bank read T+1, response T+2
+// (hit, miss with MSHR, nack, error); the page-walker port borrows an idle load pipe. Eight
+// data banks hold one 8-byte word of each line; two pipes proceed in one cycle unless they
+// address different words of one bank (pipe 1 is refused). Store port (wh_dc_store_if):
+// valid/ready, one request at a time; see wh_dcache_store. Misses go to the MSHRs; the
+// install engine writes a refilled line in two cycles (victim read, then line write), moves a
+// dirty victim to the write-back buffer and pulses refill_valid on all load ports in the
+// second. Bus side (wh_mem_if): AR through a one-entry register, R by tag, AW/W/B from the
+// write-back buffer's engine.
+module wh_dcache
+  import wh_pkg::*;
+  import wh_cfg_pkg::*;
+  import wh_dcache_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_i,
+    wh_dc_load_if.dcache ld0_i,  // load pipe 0
+    wh_dc_load_if.dcache ld1_i,  // load pipe 1
+    wh_dc_load_if.dcache ptw_i,  // page walkers: lowest priority, may be refused
+    wh_dc_store_if.dcache st_i,  // in-order port of the load-store unit
+    wh_mem_if.client mem_o,  // refills, write-backs, device transfers
+    wh_perf_if.source perf_o  // EV_DCACHE_MISS, EV_MSHR_FULL, EV_BANK_CONFLICT, EV_WRITEBACK
+);
+
+  // ---------------------------------------------------------------------------------------
+  // Parameter checks
+  // ---------------------------------------------------------------------------------------
+  if ((DcacheWays < 2) || ((DcacheWays & (DcacheWays - 1)) != 0)) begin : gen_ways_check
+    $error("wh_dcache: DcacheWays must be a power of two of at least 2");
+  end
+  if ((DcSets < 2) || ((DcSets & (DcSets - 1)) != 0) || (DcSets * LineBytes > 4096))
+  begin : gen_sets_check
+    $error("wh_dcache: the set count must be a power of two and one way at most 4 KiB");
+  end
+  if ((DcacheMshrs < 1) || (DcacheMshrs > 8)) begin : gen_mshr_check
+    $error("wh_dcache: DcacheMshrs must be 1..8 (bus tags 0..7)");
+  end
+  if ((DcacheWbEntries < 1) || (DcacheWbEntries > 8)) begin : gen_wb_check
+    $error("wh_dcache: DcacheWbEntries must be 1..8 (bus tags 0..7)");
+  end
+  if ((DcBeats != 4) || (DcBanks != 8)) begin : gen_bus_check
+    $error("wh_dcache: expects 64-byte lines on a 128-bit bus");
+  end
+
+  localparam int unsigned P = DcLoadPipes;
+
+  typedef enum logic [1:0] {
+    INS_IDLE  = 2'd0,
+    INS_READ  = 2'd1,  // victim tag and data read
+    INS_WRITE = 2'd2   // line and tag written, victim pushed, refill pulse
+  } ins_state_e;
+
+  // ---------------------------------------------------------------------------------------
+  // Declarations
+  // ---------------------------------------------------------------------------------------
+  // Load ports mapped onto the pipes
+  logic          [              P-1:0]                 pipe_req;
+  paddr_t        [              P-1:0]                 pipe_paddr;
+  logic          [              P-1:0]                 pipe_src;  // 1: the request is the walker's
+  logic          [              P-1:0]                 pipe_nack_t;  // refused in T
+  logic                                                ptw_on0;
+  logic                                                ptw_on1;
+  logic                                                ptw_refused;
+  logic          [                1:0]                 ptw_refused_q;
+  logic                                                conflict;
+  // Pipe lookup stage
+  logic          [              P-1:0]                 s1_valid;
+  paddr_t        [              P-1:0]                 s1_paddr;
+  logic          [              P-1:0]                 s1_src;
+  logic          [              P-1:0]                 s1_early_nack;
+  logic          [              P-1:0][DcacheWays-1:0] s1_way_valid;
+  logic          [              P-1:0]                 s1_hit;
+  dc_way_t       [              P-1:0]                 s1_way;
+  logic          [              P-1:0]                 s1_kill;
+  logic          [              P-1:0]                 s1_nack;
+  logic          [              P-1:0]                 s1_bank_busy;
+  logic          [              P-1:0]                 s1_read;
+  // Pipe responses
+  logic          [              P-1:0]                 r_valid;
+  logic          [              P-1:0]                 r_src;
+  logic          [              P-1:0]                 r_hit;
+  logic          [              P-1:0]                 r_miss;
+  logic          [              P-1:0]                 r_nack;
+  logic          [              P-1:0]                 r_err;
+  dc_mshr_id_t   [              P-1:0]                 r_mshr;
+  dc_bank_t      [              P-1:0]                 r_bank;
+  logic          [              P-1:0][          63:0] r_data;
+  // Valid, dirty, replacement
+  logic          [         DcSets-1:0][DcacheWays-1:0] valid_q;
+  logic          [         DcSets-1:0][DcacheWays-1:0] dirty_q;
+  dc_way_t       [         DcSets-1:0]                 repl_q;
+  // Tag arrays
+  logic                                                tag_we;
+  dc_set_t                                             tag_wset;
+  dc_tag_row_t                                         tag_wdata;
+  logic                                                st_tag_en;
+  dc_set_t                                             st_tag_addr;
+  dc_tag_row_t                                         st_tag_rdata;
+  // Data banks
+  logic          [        DcBanks-1:0]                 bank_en;
+  logic          [        DcBanks-1:0]                 bank_we;
+  dc_bank_addr_t [        DcBanks-1:0]                 bank_addr;
+  logic          [        DcBanks-1:0][          63:0] bank_wdata;
+  logic          [        DcBanks-1:0][          63:0] bank_rdata;
+  // Store port
+  logic                                                st_arr_busy;
+  logic                                                st_tag_re;
+  dc_set_t                                             st_tag_set;
+  dc_set_t                                             st_set;
+  logic                                                st_bank_busy;
+  dc_bank_t                                            st_bank;
+  dc_bank_addr_t                                       st_bank_addr;
+  logic                                                st_bank_re;
+  logic                                                st_bank_we;
+  logic          [               63:0]                 st_bank_wdata;
+  logic                                                st_dirty_we;
+  logic                                                st_miss;
+  logic                                                dev_ar_valid;
+  logic                                                dev_ar_taken;
+  logic                                                dev_r_valid;
+  logic                                                dev_aw_req;
+  logic                                                dev_sent;
+  logic                                                dev_b;
+  logic                                                dev_b_err;
+  paddr_t                                              dev_paddr;
+  mem_size_e                                           dev_size;
+  logic          [               63:0]                 dev_wdata;
+  logic          [                7:0]                 dev_mask;
+  // MSHRs
+  logic          [      DcLookups-1:0]                 lk_valid;
+  dc_line_addr_t [      DcLookups-1:0]                 lk_line;
+  logic          [      DcLookups-1:0]                 lk_ok;
+  logic          [      DcLookups-1:0]                 lk_err;
+  logic          [      DcLookups-1:0]                 lk_full;
+  dc_mshr_id_t   [      DcLookups-1:0]                 lk_mshr;
+  logic                                                mshr_any_free;
+  logic                                                mshr_store_wait;
+  logic                                                mshr_ar_valid;
+  dc_line_addr_t                                       mshr_ar_line;
+  dc_mshr_id_t                                         mshr_ar_id;
+  logic                                                mshr_ar_taken;
+  logic                                                mshr_r_valid;
+  logic                                                fill_valid;
+  dc_mshr_id_t                                         fill_mshr;
+  dc_mshr_id_t                                         fill_sel;
+  dc_line_addr_t                                       fill_line;
+  dc_line_t                                            fill_data;
+  logic                                                fill_err;
+  logic                                                fill_done;
+  logic                                                fill_fail;
+  // Write-back buffer
+  logic                                                wbb_push;
+  dc_line_addr_t                                       wbb_push_line;
+  dc_line_t                                            wbb_push_data;
+  logic                                                wbb_free;
+  logic          [DcacheWbEntries-1:0]                 wbb_busy;
+  dc_line_addr_t [DcacheWbEntries-1:0]                 wbb_line;
+  // Install engine
+  ins_state_e                                          ins_state_q;
+  ins_state_e                                          ins_state_d;
+  dc_mshr_id_t                                         ins_mshr_q;
+  dc_set_t                                             ins_set_q;
+  dc_way_t                                             ins_way_q;
+  logic                                                ins_victim_valid_q;
+  logic                                                ins_victim_dirty_q;
+  logic                                                ins_busy;
+  logic                                                ins_block;
+  logic                                                ins_start;
+  dc_set_t                                             fill_set;
+  dc_way_t                                             victim_way;
+  logic                                                victim_valid;
+  logic                                                victim_dirty;
+  dc_line_addr_t                                       evict_line;
+  logic                                                refill_valid;
+  dc_mshr_id_t                                         refill_mshr;
+  // AR stage
+  logic                                                ar_valid_q;
+  logic                                                ar_load;
+  paddr_t                                              ar_addr_q;
+  logic          [                7:0]                 ar_len_q;
+  logic          [                2:0]                 ar_size_q;
+  logic                                                ar_cacheable_q;
+  logic          [                3:0]                 ar_tag_q;
+
+  // ---------------------------------------------------------------------------------------
+  // Load ports onto the pipes. The walker takes pipe 1 when load port 1 is idle, else pipe 0
+  // when load port 0 is idle, else it is refused. Pipe 1 is refused when both pipes address
+  // different words of one bank.
+  // ---------------------------------------------------------------------------------------
+  assign ptw_on1 = ptw_i.req_valid && !ld1_i.req_valid;
+  assign ptw_on0 = ptw_i.req_valid && ld1_i.req_valid && !ld0_i.req_valid;
+  assign ptw_refused = ptw_i.req_valid && ld1_i.req_valid && ld0_i.req_valid;
+
+  assign pipe_req[0] = ld0_i.req_valid || ptw_on0;
+  assign pipe_paddr[0] = ld0_i.req_valid ? ld0_i.req_paddr : ptw_i.req_paddr;
+  assign pipe_src[0] = !ld0_i.req_valid;
+  assign pipe_req[1] = ld1_i.req_valid || ptw_on1;
+  assign pipe_paddr[1] = ld1_i.req_valid ? ld1_i.req_paddr : ptw_i.req_paddr;
+  assign pipe_src[1] = !ld1_i.req_valid;
+
+  // Same bank, different 8-byte word
+  assign conflict = pipe_req[0] && pipe_req[1] &&
+      (pipe_paddr[0][DcWordBits+:DcBankBits] == pipe_paddr[1][DcWordBits+:DcBankBits]) &&
+      (pipe_paddr[0][PAddrWidth-1:DcWordBits] != pipe_paddr[1][PAddrWidth-1:DcWordBits]);
+
+  // A tag write in T replaces the tag read of every pipe.
+  assign pipe_nack_t[0] = tag_we;
+  assign pipe_nack_t[1] = tag_we || conflict;
+
+  for (genvar p = 0; p < P; p++) begin : gen_pipe
+    wh_dcache_load_pipe u_pipe (
+        .clk_i          (clk_i),
+        .rst_i          (rst_i),
+        .req_valid_i    (pipe_req[p]),
+        .req_paddr_i    (pipe_paddr[p]),
+        .req_src_i      (pipe_src[p]),
+        .req_nack_i     (pipe_nack_t[p]),
+        .tag_we_i       (tag_we),
+        .tag_wset_i     (tag_wset),
+        .tag_wdata_i    (tag_wdata),
+        .s1_valid_o     (s1_valid[p]),
+        .s1_paddr_o     (s1_paddr[p]),
+        .s1_src_o       (s1_src[p]),
+        .s1_early_nack_o(s1_early_nack[p]),
+        .s1_way_valid_i (s1_way_valid[p]),
+        .s1_hit_o       (s1_hit[p]),
+        .s1_way_o       (s1_way[p]),
+        .s1_kill_i      (s1_kill[p]),
+        .s1_nack_i      (s1_nack[p]),
+        .s1_miss_i      (lk_ok[p]),
+        .s1_err_i       (lk_err[p]),
+        .s1_mshr_i      (lk_mshr[p]),
+        .resp_valid_o   (r_valid[p]),
+        .resp_src_o     (r_src[p]),
+        .resp_hit_o     (r_hit[p]),
+        .resp_miss_o    (r_miss[p]),
+        .resp_nack_o    (r_nack[p]),
+        .resp_err_o     (r_err[p]),
+        .resp_mshr_o    (r_mshr[p]),
+        .resp_bank_o    (r_bank[p])
+    );
+
+    // Lookup stage: outcome of the pipe in T+1
+    assign s1_way_valid[p] = valid_q[s1_paddr[p][DcOffsetBits+:DcIndexBits]];
+    assign s1_bank_busy[p] = ins_busy ||
+                             (st_bank_busy && (st_bank == s1_paddr[p][DcWordBits+:DcBankBits]));
+    assign s1_read[p] = s1_valid[p] && s1_hit[p] && !s1_early_nack[p] && !s1_bank_busy[p];
+    assign lk_valid[p] = s1_valid[p] && !s1_hit[p] && !s1_early_nack[p] && !ins_busy;
+    assign lk_line[p] = s1_paddr[p][PAddrWidth-1:DcOffsetBits];
+    assign s1_nack[p]      = s1_early_nack[p] || (s1_hit[p] && s1_bank_busy[p]) ||
+                             (!s1_hit[p] && ins_busy) || lk_full[p];
+    assign r_data[p] = bank_rdata[r_bank[p]];
+  end
+
+  assign s1_kill[0] = s1_src[0] ? ptw_i.kill : ld0_i.kill;
+  assign s1_kill[1] = s1_src[1] ? ptw_i.kill : ld1_i.kill;
+
+  // Responses to the ports
+  assign ld0_i.resp_valid = r_valid[0] && !r_src[0];
+  assign ld0_i.resp_hit = r_hit[0];
+  assign ld0_i.resp_miss = r_miss[0];
+  assign ld0_i.resp_nack = r_nack[0];
+  assign ld0_i.resp_err = r_err[0];
+  assign ld0_i.resp_data = r_data[0];
+  assign ld0_i.resp_mshr = r_mshr[0];
+  assign ld1_i.resp_valid = r_valid[1] && !r_src[1];
+  assign ld1_i.resp_hit = r_hit[1];
+  assign ld1_i.resp_miss = r_miss[1];
+  assign ld1_i.resp_nack = r_nack[1];
+  assign ld1_i.resp_err = r_err[1];
+  assign ld1_i.resp_data = r_data[1];
+  assign ld1_i.resp_mshr = r_mshr[1];
+
+  always_comb begin
+    ptw_i.resp_valid = ptw_refused_q[1];
+    ptw_i.resp_hit   = 1'b0;
+    ptw_i.resp_miss  = 1'b0;
+    ptw_i.resp_nack  = ptw_refused_q[1];
+    ptw_i.resp_err   = 1'b0;
+    ptw_i.resp_data  = r_data[1];
+    ptw_i.resp_mshr  = r_mshr[1];
+    for (int p = 0; p < P; p++) begin
+      if (r_valid[p] && r_src[p]) begin
+        ptw_i.resp_valid = 1'b1;
+        ptw_i.resp_hit   = r_hit[p];
+        ptw_i.resp_miss  = r_miss[p];
+        ptw_i.resp_nack  = r_nack[p];
+        ptw_i.resp_err   = r_err[p];
+        ptw_i.resp_data  = r_data[p];
+        ptw_i.resp_mshr  = r_mshr[p];
+      end
+    end
+  end
+
+  assign ld0_i.refill_valid = refill_valid;
+  assign ld0_i.refill_mshr  = refill_mshr;
+  assign ld1_i.refill_valid = refill_valid;
+  assign ld1_i.refill_mshr  = refill_mshr;
+  assign ptw_i.refill_valid = refill_valid;
+  assign ptw_i.refill_mshr  = refill_mshr;
+
+  // ---------------------------------------------------------------------------------------
+  // Store port and its tag copy (shared with the install engine's victim read)
+  // ---------------------------------------------------------------------------------------
+  wh_dcache_store u_store (
+      .clk_i          (clk_i),
+      .rst_i          (rst_i),
+      .st_i           (st_i),
+      .ins_block_i    (ins_block),
+      .arr_busy_o     (st_arr_busy),
+      .tag_re_o       (st_tag_re),
+      .tag_set_o      (st_tag_set),
+      .tag_rdata_i    (st_tag_rdata),
+      .set_o          (st_set),
+      .way_valid_i    (valid_q[st_set]),
+      .bank_busy_o    (st_bank_busy),
+      .bank_o         (st_bank),
+      .bank_addr_o    (st_bank_addr),
+      .bank_re_o      (st_bank_re),
+      .bank_we_o      (st_bank_we),
+      .bank_wdata_o   (st_bank_wdata),
+      .bank_rdata_i   (bank_rdata[st_bank]),
+      .dirty_we_o     (st_dirty_we),
+      .lk_valid_o     (lk_valid[DcLookupStore]),
+      .lk_line_o      (lk_line[DcLookupStore]),
+      .lk_ok_i        (lk_ok[DcLookupStore]),
+      .lk_err_i       (lk_err[DcLookupStore]),
+      .lk_full_i      (lk_full[DcLookupStore]),
+      .lk_mshr_i      (lk_mshr[DcLookupStore]),
+      .mshr_any_free_i(mshr_any_free),
+      .mshr_wait_o    (mshr_store_wait),
+      .refill_valid_i (refill_valid),
+      .refill_mshr_i  (refill_mshr),
+      .evict_valid_i  ((ins_state_q == INS_WRITE) && ins_victim_valid_q),
+      .evict_line_i   (evict_line),
+      .dev_ar_valid_o (dev_ar_valid),
+      .dev_ar_taken_i (dev_ar_taken),
+      .dev_r_valid_i  (dev_r_valid),
+      .dev_r_data_i   (mem_o.r_data),
+      .dev_r_err_i    (mem_o.r_err),
+      .dev_aw_req_o   (dev_aw_req),
+      .dev_sent_i     (dev_sent),
+      .dev_b_i        (dev_b),
+      .dev_b_err_i    (dev_b_err),
+      .dev_paddr_o    (dev_paddr),
+      .dev_size_o     (dev_size),
+      .dev_wdata_o    (dev_wdata),
+      .dev_mask_o     (dev_mask),
+      .miss_o         (st_miss)
+  );
+
+  assign st_tag_en   = st_tag_re || (ins_state_q == INS_READ) || tag_we;
+  assign st_tag_addr = tag_we ? tag_wset : ((ins_state_q == INS_READ) ? ins_set_q : st_tag_set);
+
+  wh_ram_1p #(
+      .Width($bits(dc_tag_row_t)),
+      .Depth(DcSets)
+  ) u_st_tag_ram (
+      .clk_i  (clk_i),
+      .en_i   (st_tag_en),
+      .we_i   (tag_we),
+      .addr_i (st_tag_addr),
+      .wdata_i(tag_wdata),
+      .rdata_o(st_tag_rdata)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Data banks. Owner per cycle: the install engine (all banks), else the store port (its
+  // bank), else load pipe 0, else load pipe 1. The multiplexer selects use registered state
+  // only; a pipe whose bank is taken is refused (s1_nack).
+  // ---------------------------------------------------------------------------------------
+  for (genvar b = 0; b < DcBanks; b++) begin : gen_bank
+    logic st_owns;
+    logic p0_owns;
+    logic p1_owns;
+
+    assign st_owns = st_bank_busy && (st_bank == dc_bank_t'(b));
+    assign p0_owns = s1_valid[0] && (s1_paddr[0][DcWordBits+:DcBankBits] == dc_bank_t'(b));
+    assign p1_owns = s1_valid[1] && (s1_paddr[1][DcWordBits+:DcBankBits] == dc_bank_t'(b));
+
+    always_comb begin
+      bank_we[b]    = 1'b0;
+      bank_wdata[b] = st_bank_wdata;
+      if (ins_busy) begin
+        bank_en[b]    = 1'b1;
+        bank_we[b]    = (ins_state_q == INS_WRITE);
+        bank_addr[b]  = {ins_set_q, ins_way_q};
+        bank_wdata[b] = fill_data[64*b+:64];
+      end else if (st_owns) begin
+        bank_en[b]   = st_bank_re || st_bank_we;
+        bank_we[b]   = st_bank_we;
+        bank_addr[b] = st_bank_addr;
+      end else if (p0_owns) begin
+        bank_en[b]   = s1_read[0] || (p1_owns && s1_read[1]);
+        bank_addr[b] = {s1_paddr[0][DcOffsetBits+:DcIndexBits], s1_way[0]};
+      end else begin
+        bank_en[b]   = p1_owns && s1_read[1];
+        bank_addr[b] = {s1_paddr[1][DcOffsetBits+:DcIndexBits], s1_way[1]};
+      end
+    end
+
+    wh_ram_1p #(
+        .Width(64),
+        .Depth(DcBankDepth)
+    ) u_bank (
+        .clk_i  (clk_i),
+        .en_i   (bank_en[b]),
+        .we_i   (bank_we[b]),
+        .addr_i (bank_addr[b]),
+        .wdata_i(bank_wdata[b]),
+        .rdata_o(bank_rdata[b])
+    );
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // MSHRs and write-back buffer
+  // ---------------------------------------------------------------------------------------
+  assign mshr_r_valid = mem_o.r_valid && (mem_o.r_tag != DcDeviceTag);
+  assign dev_r_valid  = mem_o.r_valid && (mem_o.r_tag == DcDeviceTag);
+
+  wh_dcache_mshr u_mshr (
+      .clk_i       (clk_i),
+      .rst_i       (rst_i),
+      .lk_valid_i  (lk_valid),
+      .lk_line_i   (lk_line),
+      .lk_ok_o     (lk_ok),
+      .lk_err_o    (lk_err),
+      .lk_full_o   (lk_full),
+      .lk_mshr_o   (lk_mshr),
+      .any_free_o  (mshr_any_free),
+      .store_wait_i(mshr_store_wait),
+      .wbb_busy_i  (wbb_busy),
+      .wbb_line_i  (wbb_line),
+      .ar_valid_o  (mshr_ar_valid),
+      .ar_line_o   (mshr_ar_line),
+      .ar_mshr_o   (mshr_ar_id),
+      .ar_taken_i  (mshr_ar_taken),
+      .r_valid_i   (mshr_r_valid),
+      .r_mshr_i    (dc_mshr_id_t'(mem_o.r_tag)),
+      .r_data_i    (mem_o.r_data),
+      .r_err_i     (mem_o.r_err),
+      .r_last_i    (mem_o.r_last),
+      .fill_valid_o(fill_valid),
+      .fill_mshr_o (fill_mshr),
+      .fill_sel_i  (fill_sel),
+      .fill_line_o (fill_line),
+      .fill_data_o (fill_data),
+      .fill_err_o  (fill_err),
+      .fill_done_i (fill_done),
+      .fill_fail_i (fill_fail)
+  );
+
+  wh_dcache_wbb u_wbb (
+      .clk_i      (clk_i),
+      .rst_i      (rst_i),
+      .push_i     (wbb_push),
+      .push_line_i(wbb_push_line),
+      .push_data_i(wbb_push_data),
+      .free_o     (wbb_free),
+      .busy_o     (wbb_busy),
+      .line_o     (wbb_line),
+      .dev_req_i  (dev_aw_req),
+      .dev_paddr_i(dev_paddr),
+      .dev_size_i (dev_size),
+      .dev_wdata_i(dev_wdata),
+      .dev_mask_i (dev_mask),
+      .dev_sent_o (dev_sent),
+      .dev_b_o    (dev_b),
+      .dev_b_err_o(dev_b_err),
+      .mem_o      (mem_o)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Install engine
+  // ---------------------------------------------------------------------------------------
+  assign fill_sel  = (ins_state_q == INS_IDLE) ? fill_mshr : ins_mshr_q;
+  assign fill_set  = fill_line[DcIndexBits-1:0];
+  assign ins_busy  = (ins_state_q != INS_IDLE);
+  assign ins_block = fill_valid || ins_busy;
+
+  // Victim: the first invalid way of the set, else its round-robin pointer.
+  always_comb begin
+    victim_way = repl_q[fill_set];
+    for (int w = DcacheWays - 1; w >= 0; w--) begin
+      if (!valid_q[fill_set][w]) begin
+        victim_way = dc_way_t'(w);
+      end
+    end
+  end
+
+  assign victim_valid = valid_q[fill_set][victim_way];
+  assign victim_dirty = victim_valid && dirty_q[fill_set][victim_way];
+  assign ins_start    = (ins_state_q == INS_IDLE) && fill_valid && !fill_err && !st_arr_busy &&
+                        (!victim_dirty || wbb_free);
+  assign fill_fail = (ins_state_q == INS_IDLE) && fill_valid && fill_err;
+  assign fill_done = (ins_state_q == INS_WRITE);
+
+  always_comb begin
+    ins_state_d = ins_state_q;
+    unique case (ins_state_q)
+      INS_IDLE:  ins_state_d = ins_start ? INS_READ : INS_IDLE;
+      INS_READ:  ins_state_d = INS_WRITE;
+      INS_WRITE: ins_state_d = INS_IDLE;
+      default:   ins_state_d = INS_IDLE;
+    endcase
+  end
+
+  // Tag row with the victim way replaced (the other ways from the victim read)
+  always_comb begin
+    tag_wdata            = st_tag_rdata;
+    tag_wdata[ins_way_q] = fill_line[DcLineBits-1-:DcTagBits];
+  end
+
+  assign tag_we        = (ins_state_q == INS_WRITE);
+  assign tag_wset      = ins_set_q;
+  assign evict_line    = {st_tag_rdata[ins_way_q], ins_set_q};
+  assign wbb_push      = (ins_state_q == INS_WRITE) && ins_victim_dirty_q;
+  assign wbb_push_line = evict_line;
+  always_comb begin
+    for (int b = 0; b < DcBanks; b++) begin
+      wbb_push_data[64*b+:64] = bank_rdata[b];
+    end
+  end
+
+  // refill_valid: the line is in the array (or its refill failed) from the next cycle on.
+  assign refill_valid = fill_done || fill_fail;
+  assign refill_mshr  = fill_sel;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      ins_state_q <= INS_IDLE;
+    end else begin
+      ins_state_q <= ins_state_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ins_start) begin
+      ins_mshr_q         <= fill_mshr;
+      ins_set_q          <= fill_set;
+      ins_way_q          <= victim_way;
+      ins_victim_valid_q <= victim_valid;
+      ins_victim_dirty_q <= victim_dirty;
+    end
+  end
+
+  // Valid, dirty and replacement state
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      valid_q <= '0;
+      dirty_q <= '0;
+      repl_q  <= '0;
+    end else if (ins_state_q == INS_WRITE) begin
+      valid_q[ins_set_q][ins_way_q] <= 1'b1;
+      dirty_q[ins_set_q][ins_way_q] <= 1'b0;
+      repl_q[ins_set_q]             <= repl_q[ins_set_q] + 1'b1;
+    end else if (st_dirty_we) begin
+      dirty_q[st_set][st_bank_addr[DcWayBits-1:0]] <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // AR stage: one registered request, device access first
+  // ---------------------------------------------------------------------------------------
+  assign ar_load       = !ar_valid_q || mem_o.ar_ready;
+  assign dev_ar_taken  = ar_load && dev_ar_valid;
+  assign mshr_ar_taken = ar_load && !dev_ar_valid && mshr_ar_valid;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      ar_valid_q <= 1'b0;
+    end else if (ar_load) begin
+      ar_valid_q <= dev_ar_valid || mshr_ar_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dev_ar_taken) begin
+      ar_addr_q      <= dev_paddr;
+      ar_len_q       <= 8'd0;
+      ar_size_q      <= {1'b0, dev_size};
+      ar_cacheable_q <= 1'b0;
+      ar_tag_q       <= DcDeviceTag;
+    end else if (mshr_ar_taken) begin
+      ar_addr_q      <= {mshr_ar_line, {DcOffsetBits{1'b0}}};
+      ar_len_q       <= DcLineLen;
+      ar_size_q      <= DcLineSize;
+      ar_cacheable_q <= 1'b1;
+      ar_tag_q       <= 4'(mshr_ar_id);
+    end
+  end
+
+  assign mem_o.ar_valid     = ar_valid_q;
+  assign mem_o.ar_addr      = ar_addr_q;
+  assign mem_o.ar_len       = ar_len_q;
+  assign mem_o.ar_size      = ar_size_q;
+  assign mem_o.ar_cacheable = ar_cacheable_q;
+  assign mem_o.ar_instr     = 1'b0;
+  assign mem_o.ar_priv      = 1'b0;
+  assign mem_o.ar_tag       = ar_tag_q;
+
+  // ---------------------------------------------------------------------------------------
+  // Performance events
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    perf_o.inc                   = '0;
+    perf_o.inc[EV_DCACHE_MISS]   = 3'(lk_valid[0]) + 3'(lk_valid[1]) + 3'(st_miss);
+    perf_o.inc[EV_MSHR_FULL]     = 3'(!mshr_any_free);
+    perf_o.inc[EV_BANK_CONFLICT] = 3'(conflict);
+    perf_o.inc[EV_WRITEBACK]     = 3'(wbb_push);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      ptw_refused_q <= '0;
+    end else begin
+      ptw_refused_q <= {ptw_refused_q[0], ptw_refused};
+    end
+  end
+
+endmodule

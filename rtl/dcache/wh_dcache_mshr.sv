@@ -1,0 +1,259 @@
+// Miss status holding registers of the L1 data cache, each with a 64-byte line buffer.
+//
+// Lookup (combinational, in the lookup cycle of a load pipe or the store port): a miss whose
+// line matches a live MSHR merges into it; a match on a failed MSHR returns lk_err_o and
+// frees it; otherwise a free MSHR is allocated (requesters in order 0, 1, 2; a later
+// requester missing on a line allocated by an earlier one in the same cycle shares it). With
+// no free MSHR a failed one is reclaimed; with neither, lk_full_o. While store_wait_i is
+// high the load pipes may merge but not allocate, so a waiting store gets the next MSHR.
+// AR: the lowest MSHR waiting to request, whose line is not in the write-back buffer, offers
+// ar_valid_o; ar_taken_i accepts it. R beats (r_valid_i for an MSHR tag) fill the line
+// buffer in order; the last beat makes the MSHR full. The install engine takes the lowest
+// full MSHR (fill_mshr_o), reads it through fill_sel_i, then frees it (fill_done_i) or marks
+// it failed (fill_fail_i).
+module wh_dcache_mshr
+  import wh_pkg::*;
+  import wh_cfg_pkg::*;
+  import wh_dcache_pkg::*;
+(
+    input  logic                                clk_i,
+    input  logic                                rst_i,
+    // Lookup and allocation
+    input  logic          [      DcLookups-1:0] lk_valid_i,
+    input  dc_line_addr_t [      DcLookups-1:0] lk_line_i,
+    output logic          [      DcLookups-1:0] lk_ok_o,
+    output logic          [      DcLookups-1:0] lk_err_o,
+    output logic          [      DcLookups-1:0] lk_full_o,
+    output dc_mshr_id_t   [      DcLookups-1:0] lk_mshr_o,
+    output logic                                any_free_o,
+    input  logic                                store_wait_i,  // store port waits for an MSHR
+    // Write-back buffer contents, for the refill hazard
+    input  logic          [DcacheWbEntries-1:0] wbb_busy_i,
+    input  dc_line_addr_t [DcacheWbEntries-1:0] wbb_line_i,
+    // AR request
+    output logic                                ar_valid_o,
+    output dc_line_addr_t                       ar_line_o,
+    output dc_mshr_id_t                         ar_mshr_o,
+    input  logic                                ar_taken_i,
+    // R beats
+    input  logic                                r_valid_i,
+    input  dc_mshr_id_t                         r_mshr_i,
+    input  logic          [   AxiDataWidth-1:0] r_data_i,
+    input  logic                                r_err_i,
+    input  logic                                r_last_i,
+    // Install engine
+    output logic                                fill_valid_o,
+    output dc_mshr_id_t                         fill_mshr_o,
+    input  dc_mshr_id_t                         fill_sel_i,    // MSHR the engine reads
+    output dc_line_addr_t                       fill_line_o,
+    output dc_line_t                            fill_data_o,
+    output logic                                fill_err_o,
+    input  logic                                fill_done_i,   // fill_sel_i installed: free it
+    input  logic                                fill_fail_i    // fill_sel_i failed
+);
+
+  typedef enum logic [2:0] {
+    MSHR_FREE = 3'd0,
+    MSHR_AR   = 3'd1,  // waiting to send its AR
+    MSHR_DATA = 3'd2,  // AR sent, beats arriving
+    MSHR_FULL = 3'd3,  // line complete, waiting for the install engine
+    MSHR_FAIL = 3'd4   // refill failed; answers the next lookup of the line with an error
+  } mshr_state_e;
+
+  localparam int unsigned N = DcacheMshrs;
+
+  mshr_state_e   [        N-1:0]        state_q;
+  mshr_state_e   [        N-1:0]        state_d;
+  dc_line_addr_t [        N-1:0]        line_q;
+  dc_beat_t      [        N-1:0]        beat_q;
+  logic          [        N-1:0]        err_q;
+  dc_line_t      [        N-1:0]        data_q;
+
+  logic          [        N-1:0]        live;
+  logic          [        N-1:0]        failed;
+  logic          [        N-1:0]        free;
+  logic          [        N-1:0]        ar_ok;
+  logic          [        N-1:0]        full;
+  logic          [        N-1:0]        alloc_set;  // allocated this cycle
+  logic          [        N-1:0]        fail_freed;  // failed MSHRs answered this cycle
+  logic          [DcLookups-1:0][N-1:0] alloc_onehot;
+  dc_line_addr_t [        N-1:0]        alloc_line;
+
+  function automatic logic [N-1:0] lowest(logic [N-1:0] v);
+    return v & (~v + 1'b1);
+  endfunction
+
+  function automatic dc_mshr_id_t enc(logic [N-1:0] oh);
+    dc_mshr_id_t id = '0;
+    for (int i = 0; i < N; i++) begin
+      if (oh[i]) begin
+        id = id | dc_mshr_id_t'(i);
+      end
+    end
+    return id;
+  endfunction
+
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      live[i]   = (state_q[i] == MSHR_AR) || (state_q[i] == MSHR_DATA) || (state_q[i] == MSHR_FULL);
+      failed[i] = (state_q[i] == MSHR_FAIL);
+      free[i]   = (state_q[i] == MSHR_FREE);
+      full[i]   = (state_q[i] == MSHR_FULL);
+    end
+  end
+
+  assign any_free_o = (|free) || (|failed);
+
+  // Lookup and allocation, requesters in fixed order
+  always_comb begin
+    logic [N-1:0] avail;
+    logic [N-1:0] m_live;
+    logic [N-1:0] m_fail;
+    logic [N-1:0] m_new;
+    avail        = (|free) ? free : failed;
+    alloc_set    = '0;
+    fail_freed   = '0;
+    alloc_onehot = '0;
+    alloc_line   = line_q;
+    lk_ok_o      = '0;
+    lk_err_o     = '0;
+    lk_full_o    = '0;
+    lk_mshr_o    = '0;
+    for (int r = 0; r < DcLookups; r++) begin
+      for (int i = 0; i < N; i++) begin
+        m_live[i] = live[i] && (line_q[i] == lk_line_i[r]);
+        m_fail[i] = failed[i] && !alloc_set[i] && (line_q[i] == lk_line_i[r]);
+        m_new[i]  = alloc_set[i] && (alloc_line[i] == lk_line_i[r]);
+      end
+      if (lk_valid_i[r]) begin
+        if (|m_live) begin
+          lk_ok_o[r]   = 1'b1;
+          lk_mshr_o[r] = enc(m_live);
+        end else if (|m_new) begin
+          lk_ok_o[r]   = 1'b1;
+          lk_mshr_o[r] = enc(m_new);
+        end else if (|m_fail) begin
+          lk_err_o[r] = 1'b1;
+          fail_freed  = fail_freed | m_fail;
+          avail       = avail & ~m_fail;
+        end else if ((|avail) && (!store_wait_i || (r == DcLookupStore))) begin
+          alloc_onehot[r] = lowest(avail);
+          lk_ok_o[r]      = 1'b1;
+          lk_mshr_o[r]    = enc(alloc_onehot[r]);
+          alloc_set       = alloc_set | alloc_onehot[r];
+          avail           = avail & ~alloc_onehot[r];
+          for (int i = 0; i < N; i++) begin
+            if (alloc_onehot[r][i]) begin
+              alloc_line[i] = lk_line_i[r];
+            end
+          end
+        end else begin
+          lk_full_o[r] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // AR request: lowest MSHR waiting to send whose line is not being written back
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      logic in_wbb;
+      in_wbb = 1'b0;
+      for (int j = 0; j < DcacheWbEntries; j++) begin
+        in_wbb = in_wbb || (wbb_busy_i[j] && (wbb_line_i[j] == line_q[i]));
+      end
+      ar_ok[i] = (state_q[i] == MSHR_AR) && !in_wbb;
+    end
+  end
+
+  assign ar_valid_o = |ar_ok;
+  assign ar_mshr_o = enc(lowest(ar_ok));
+  assign ar_line_o = line_q[ar_mshr_o];
+
+  // Install engine view: lowest full MSHR
+  assign fill_valid_o = |full;
+  assign fill_mshr_o = enc(lowest(full));
+  assign fill_line_o = line_q[fill_sel_i];
+  assign fill_data_o = data_q[fill_sel_i];
+  assign fill_err_o = err_q[fill_sel_i];
+
+  // Next state per MSHR
+  always_comb begin
+    state_d = state_q;
+    for (int i = 0; i < N; i++) begin
+      unique case (state_q[i])
+        MSHR_FREE, MSHR_FAIL: begin
+          if (alloc_set[i]) begin
+            state_d[i] = MSHR_AR;
+          end else if (fail_freed[i]) begin
+            state_d[i] = MSHR_FREE;
+          end
+        end
+        MSHR_AR: begin
+          if (ar_taken_i && (ar_mshr_o == dc_mshr_id_t'(i))) begin
+            state_d[i] = MSHR_DATA;
+          end
+        end
+        MSHR_DATA: begin
+          if (r_valid_i && r_last_i && (r_mshr_i == dc_mshr_id_t'(i))) begin
+            state_d[i] = MSHR_FULL;
+          end
+        end
+        MSHR_FULL: begin
+          if (fill_sel_i == dc_mshr_id_t'(i)) begin
+            if (fill_done_i) begin
+              state_d[i] = MSHR_FREE;
+            end else if (fill_fail_i) begin
+              state_d[i] = MSHR_FAIL;
+            end
+          end
+        end
+        default: state_d[i] = MSHR_FREE;
+      endcase
+    end
+  end
+
+  // Control state
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      state_q <= {N{MSHR_FREE}};
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      beat_q <= '0;
+      err_q  <= '0;
+    end else begin
+      for (int i = 0; i < N; i++) begin
+        if (alloc_set[i]) begin
+          beat_q[i] <= '0;
+          err_q[i]  <= 1'b0;
+        end else if (r_valid_i && (r_mshr_i == dc_mshr_id_t'(i))) begin
+          beat_q[i] <= beat_q[i] + 1'b1;
+          err_q[i]  <= err_q[i] || r_err_i;
+        end
+      end
+    end
+  end
+
+  // Datapath: line addresses and line buffers
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < N; i++) begin
+      if (alloc_set[i]) begin
+        line_q[i] <= alloc_line[i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < N; i++) begin
+      if (r_valid_i && (r_mshr_i == dc_mshr_id_t'(i))) begin
+        data_q[i][beat_q[i]*AxiDataWidth+:AxiDataWidth] <= r_data_i;
+      end
+    end
+  end
+
+endmodule
