@@ -5,6 +5,7 @@ COMMON_SRCS := $(shell cat rtl/common/common.f) $(shell cat dv/assertions/common
 COMMON_ASAP7_SRCS := $(shell cat rtl/common/asap7/common_asap7.f) \
   $(shell cat rtl/common/asap7/models/models.f)
 COMMON_VFLAGS := --binary --timing --assert -Wno-fatal --build-jobs 2 -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique \
   --timescale 1ns/1ps
 
 .PHONY: test-common
@@ -18,5 +19,5 @@ test-common:
 	  verilator $(COMMON_VFLAGS) -Mdir $(BUILD)/common/$$tb --top-module $$tb \
 	    $$srcs dv/unit/common/$$tb*.sv > $(BUILD)/common/$$tb.build.log 2>&1 || \
 	    { echo "FAIL common $$tb: build failed, see $(BUILD)/common/$$tb.build.log"; exit 1; }; \
-	  $(BUILD)/common/$$tb/V$$tb || { echo "FAIL common $$tb"; exit 1; }; \
+	  $(BUILD)/common/$$tb/V$$tb +verilator+rand+reset+2 +verilator+seed+7 || { echo "FAIL common $$tb"; exit 1; }; \
 	done; echo "PASS common"

@@ -1,0 +1,147 @@
+Bus interface unit
+==================
+
+``wh_biu`` connects the two L1 caches to the core's AXI4 master port. It arbitrates their
+requests, gives each request a free AXI ID, carries every channel across from the core clock
+(``clk_i``, 400 MHz) to the AXI system clock (``sys_clk_i``, 250 MHz) through an asynchronous
+FIFO, and routes read data and write responses back to the client by ID.
+
+Interfaces
+----------
+
+* ``icache_i`` (``wh_mem_if.biu``): client 0, the instruction cache.
+* ``dcache_i`` (``wh_mem_if.biu``): client 1, the data cache.
+* ``perf_o`` (``wh_perf_if.source``): ``EV_AXI_READ_BEAT`` (one per R beat delivered to a
+  client) and ``EV_AXI_WRITE_BEAT`` (one per W beat taken from a client), in the core domain.
+* Flat AXI4 master ports ``axi_*`` in the ``sys_clk_i`` domain: 3-bit IDs, 40-bit addresses,
+  128-bit data.
+
+Clock domains and reset
+-----------------------
+
+Everything on the client side runs on ``clk_i`` with ``rst_i``; the AXI side runs on
+``sys_clk_i`` with ``sys_rst_i``. Both resets are synchronous to their clocks. The only
+crossings are the five ``wh_async_fifo`` instances; no other signal crosses. The integrator
+asserts both resets together (each through a ``wh_rst_sync`` of one source) and holds them for
+at least three cycles of the slower clock, so both halves of every FIFO start empty. Resetting
+one side alone while traffic is in flight is not supported.
+
+Structure
+---------
+
+``wh_biu`` (top: client signals into arrays, the five FIFOs, the AXI port)
+  ``wh_biu_read`` (core domain): AR arbitration, read ID table, R routing.
+  ``wh_biu_write`` (core domain): AW arbitration, W ordering, write ID table, B routing.
+  ``wh_biu_id_table`` (one per direction): 8 entries of {busy, client, tag}.
+  ``wh_biu_pkg``: the channel records and the AXI encodings.
+
+Read path
+~~~~~~~~~
+
+1. A ``wh_rr_arb`` picks one of the clients with ``ar_valid``. The grant is accepted
+   (``ar_ready`` to that client) in the same cycle when the read ID table has a free ID and the
+   AR FIFO has room. The lowest free ID is taken, marked busy and records the client and its
+   tag. The arbiter's pointer moves only on an accepted grant.
+2. The AR record (ID, address, length, size, AxCACHE, AxPROT) enters the AR FIFO; on the AXI
+   side the FIFO's output drives ``axi_ar_*`` directly (``axi_ar_valid_o`` is the FIFO's
+   ``rd_valid_o``, so it never depends on ``axi_ar_ready_i`` and holds until the handshake).
+3. The R FIFO takes every beat the slave offers while it has room (``axi_r_ready_o`` is its
+   ``wr_ready_o``). On the core side a beat is popped every cycle one is present; the ID table
+   names the client and tag, and the beat is registered into that client's ``r_valid`` with
+   ``r_data``, ``r_last``, ``r_tag`` and ``r_err``: one cycle from the pop to the client. The
+   ID is freed with the last beat. Clients always accept R (they reserved space with the
+   request), so nothing stalls on the core side.
+
+Beats of different IDs may interleave, as AXI4 allows for reads: each beat carries its tag,
+and a client must count beats per tag.
+
+Write path
+~~~~~~~~~~
+
+1. AW is arbitrated the same way with the write ID table. An accepted AW also enters a small
+   order FIFO (``wh_fifo``, 4 entries) that records the client; AW waits when it is full.
+2. W beats are taken only from the client at the head of the order FIFO (``w_ready`` to that
+   client while the W FIFO has room), and the head is removed with the beat that has
+   ``w_last``. W beats therefore cross in the order of their AWs, as AXI4 requires; a client's
+   W beats may be offered before or after its AW is accepted, but are taken after it. A client
+   must not wait for ``w_ready`` before offering AW.
+3. The B FIFO takes every response (``axi_b_ready_o`` is its ``wr_ready_o``); on the core side
+   it is routed and registered like R, and frees the ID.
+
+AXI attributes
+~~~~~~~~~~~~~~
+
+=============  =======================  ======================================================
+Field          Value                    Reason
+=============  =======================  ======================================================
+AxBURST        ``2'b01`` INCR           lines are 4 beats of 16 bytes from the line base;
+                                        a device access is one beat
+AxCACHE        ``4'b1111`` cacheable    write-back, read- and write-allocate
+               ``4'b0000`` device       device non-bufferable: the response comes from the
+                                        end point, no merging, no prefetch
+AxPROT         ``{instr, 0, priv}``     [0] privileged access, [1] 0 (no security extension:
+                                        every access is secure), [2] instruction fetch
+AxLOCK         0                        no exclusive accesses; LR/SC and AMOs are performed
+                                        in the data cache
+AxLEN, AxSIZE  from the client          ``len`` = beats - 1, ``size`` = log2 bytes per beat
+=============  =======================  ======================================================
+
+Errors
+~~~~~~
+
+``RRESP`` and ``BRESP`` of SLVERR (``2'b10``) or DECERR (``2'b11``) set ``r_err`` on that beat
+or ``b_err`` on the response. A beat with an error is delivered like any other (all beats of
+a burst are delivered, and the ID is freed by the last), so an error is never dropped and
+never leaves an ID busy. EXOKAY cannot occur, since AxLOCK is 0, and is treated as OKAY.
+
+Throughput and FIFO depths
+--------------------------
+
+=========  ==========  =====  =============================================================
+FIFO       Direction   Depth  Sizing
+=========  ==========  =====  =============================================================
+AR         core -> sys  4     one request per core cycle at most, drained at one per sys
+                              cycle; 8 IDs bound the requests in flight
+AW         core -> sys  4     as AR
+W          core -> sys  8     a write-back line (4 beats) per 4 sys cycles at full rate
+R          sys -> core  8     one beat per sys cycle sustained (the pointer round trip is
+                              about 4 sys plus 4 core cycles, under 8 sys cycles)
+B          sys -> core  4     one response per line written
+=========  ==========  =====  =============================================================
+
+At 250 MHz the R channel carries one 16-byte beat per 4 ns, 10 bytes per core cycle; the R FIFO
+of 8 entries sustains that rate (the common-cell bench measures 1.0 transfer per sys cycle at
+250 to 400 MHz). Streaming refills need at least 4 bytes per core cycle: with 8 IDs (8 line
+reads in flight) and a memory that answers 100 core cycles after the AR handshake, 8 lines
+of 64 bytes return every 100 + 7 (4 beats at 250 MHz) + about 8 (the crossings and the
+registers) core cycles, about 4.4 bytes per core cycle. The unit bench measures it.
+
+Latency (core cycles, 400 / 250 MHz): a client's AR accepted in cycle T is in the AR FIFO at
+T+1 and reaches ``axi_ar_valid_o`` after 2 to 3 sys cycles of synchronization (about 5 to 8
+core cycles); an R beat accepted on AXI reaches the client 4 to 5 core cycles later.
+
+Flush behaviour
+---------------
+
+The BIU has no flush: a request accepted from a client always completes and its response is
+delivered. The caches drop responses they no longer need.
+
+Performance events
+------------------
+
+``EV_AXI_READ_BEAT``: R beats delivered. ``EV_AXI_WRITE_BEAT``: W beats taken from a client.
+
+Assertions
+----------
+
+``dv/assertions/biu/wh_biu_chk.sv``, bound to ``wh_biu``: on the AXI side, AR, AW and W keep
+valid and payload stable until ready, AxBURST is INCR and AxLOCK is 0; on the core side, at
+most one client's AR and AW is accepted per cycle, an ID is never allocated while busy, every
+R and B names a busy ID, a client's R and B never collide, and W beats per AW equal AxLEN + 1.
+
+Not built yet
+-------------
+
+* No QoS or region signals, no user signals (the port has none).
+* A read and a write to the same line are not ordered against each other by the BIU; the data
+  cache orders them (the write-back buffer's hazard checks).

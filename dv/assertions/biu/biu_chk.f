@@ -1,0 +1,4 @@
+dv/assertions/biu/wh_biu_chk.sv
+dv/assertions/biu/wh_biu_id_table_chk.sv
+dv/assertions/biu/wh_biu_write_chk.sv
+dv/assertions/biu/wh_biu_bind.sv

@@ -1,0 +1,58 @@
+// Binds the BIU checkers to every instance of their modules, by module type.
+module wh_biu_bind;
+
+  bind wh_biu wh_biu_chk i_wh_biu_chk (
+      .clk_i         (clk_i),
+      .rst_i         (rst_i),
+      .sys_clk_i     (sys_clk_i),
+      .sys_rst_i     (sys_rst_i),
+      .ar_ready      (ar_ready),
+      .aw_ready      (aw_ready),
+      .r_valid       (r_valid),
+      .b_valid       (b_valid),
+      .axi_aw_valid_o(axi_aw_valid_o),
+      .axi_aw_ready_i(axi_aw_ready_i),
+      .axi_aw_id_o   (axi_aw_id_o),
+      .axi_aw_addr_o (axi_aw_addr_o),
+      .axi_aw_len_o  (axi_aw_len_o),
+      .axi_aw_burst_o(axi_aw_burst_o),
+      .axi_aw_lock_o (axi_aw_lock_o),
+      .axi_w_valid_o (axi_w_valid_o),
+      .axi_w_ready_i (axi_w_ready_i),
+      .axi_w_data_o  (axi_w_data_o),
+      .axi_w_strb_o  (axi_w_strb_o),
+      .axi_w_last_o  (axi_w_last_o),
+      .axi_ar_valid_o(axi_ar_valid_o),
+      .axi_ar_ready_i(axi_ar_ready_i),
+      .axi_ar_id_o   (axi_ar_id_o),
+      .axi_ar_addr_o (axi_ar_addr_o),
+      .axi_ar_len_o  (axi_ar_len_o),
+      .axi_ar_burst_o(axi_ar_burst_o),
+      .axi_ar_lock_o (axi_ar_lock_o)
+  );
+
+  bind wh_biu_id_table wh_biu_id_table_chk #(
+      .NumIds (wh_biu_pkg::NumAxiIds),
+      .IdWidth(wh_cfg_pkg::AxiIdWidth)
+  ) i_wh_biu_id_table_chk (
+      .clk_i       (clk_i),
+      .rst_i       (rst_i),
+      .alloc_i     (alloc_i),
+      .alloc_ok_o  (alloc_ok_o),
+      .alloc_id_o  (alloc_id_o),
+      .release_i   (release_i),
+      .release_id_i(release_id_i),
+      .busy_q      (busy_q)
+  );
+
+  bind wh_biu_write wh_biu_write_chk i_wh_biu_write_chk (
+      .clk_i      (clk_i),
+      .rst_i      (rst_i),
+      .accept     (accept),
+      .aw_len     (req_sel.len),
+      .w_take     (w_take),
+      .w_last     (w_push_data_o.last),
+      .order_valid(order_valid)
+  );
+
+endmodule

@@ -1,0 +1,262 @@
+// Unit bench of wh_biu: two client models against an AXI4 slave model on unrelated clocks.
+// Plusargs: +core_ps=<core clock period> +sys_ps=<system clock period> +txn=<per client>
+// +stream (line reads from one client, no backpressure, memory latency 100 core cycles from
+// the AR handshake to the first beat; the read rate must be at least 4 bytes per core cycle).
+// Checks: every byte read, every error flag, tags, beat counts, AXI attributes and ID use (in
+// the models), the final memory against the reference, and the BIU's beat counters.
+module tb_biu;
+
+  import wh_pkg::*;
+  import tb_biu_pkg::*;
+
+  localparam longint WatchdogCycles = 2_000_000;
+
+  logic                clk;
+  logic                rst;
+  logic                sys_clk;
+  logic                sys_rst;
+  longint              core_ps;
+  longint              sys_ps;
+  int unsigned         num_txn;
+  bit                  stream;
+  logic        [  1:0] done;
+  longint              first_ps         [2];
+  longint              last_ps          [2];
+  longint              bytes            [2];
+  longint              perf_read_beats;
+  longint              perf_write_beats;
+
+  logic                axi_aw_valid;
+  logic                axi_aw_ready;
+  logic        [  2:0] axi_aw_id;
+  logic        [ 39:0] axi_aw_addr;
+  logic        [  7:0] axi_aw_len;
+  logic        [  2:0] axi_aw_size;
+  logic        [  1:0] axi_aw_burst;
+  logic                axi_aw_lock;
+  logic        [  3:0] axi_aw_cache;
+  logic        [  2:0] axi_aw_prot;
+  logic                axi_w_valid;
+  logic                axi_w_ready;
+  logic        [127:0] axi_w_data;
+  logic        [ 15:0] axi_w_strb;
+  logic                axi_w_last;
+  logic                axi_b_valid;
+  logic                axi_b_ready;
+  logic        [  2:0] axi_b_id;
+  logic        [  1:0] axi_b_resp;
+  logic                axi_ar_valid;
+  logic                axi_ar_ready;
+  logic        [  2:0] axi_ar_id;
+  logic        [ 39:0] axi_ar_addr;
+  logic        [  7:0] axi_ar_len;
+  logic        [  2:0] axi_ar_size;
+  logic        [  1:0] axi_ar_burst;
+  logic                axi_ar_lock;
+  logic        [  3:0] axi_ar_cache;
+  logic        [  2:0] axi_ar_prot;
+  logic                axi_r_valid;
+  logic                axi_r_ready;
+  logic        [  2:0] axi_r_id;
+  logic        [127:0] axi_r_data;
+  logic        [  1:0] axi_r_resp;
+  logic                axi_r_last;
+
+  wh_mem_if icache_mem ();
+  wh_mem_if dcache_mem ();
+  wh_perf_if perf ();
+
+  wh_biu dut (
+      .clk_i         (clk),
+      .rst_i         (rst),
+      .sys_clk_i     (sys_clk),
+      .sys_rst_i     (sys_rst),
+      .icache_i      (icache_mem),
+      .dcache_i      (dcache_mem),
+      .perf_o        (perf),
+      .axi_aw_valid_o(axi_aw_valid),
+      .axi_aw_ready_i(axi_aw_ready),
+      .axi_aw_id_o   (axi_aw_id),
+      .axi_aw_addr_o (axi_aw_addr),
+      .axi_aw_len_o  (axi_aw_len),
+      .axi_aw_size_o (axi_aw_size),
+      .axi_aw_burst_o(axi_aw_burst),
+      .axi_aw_lock_o (axi_aw_lock),
+      .axi_aw_cache_o(axi_aw_cache),
+      .axi_aw_prot_o (axi_aw_prot),
+      .axi_w_valid_o (axi_w_valid),
+      .axi_w_ready_i (axi_w_ready),
+      .axi_w_data_o  (axi_w_data),
+      .axi_w_strb_o  (axi_w_strb),
+      .axi_w_last_o  (axi_w_last),
+      .axi_b_valid_i (axi_b_valid),
+      .axi_b_ready_o (axi_b_ready),
+      .axi_b_id_i    (axi_b_id),
+      .axi_b_resp_i  (axi_b_resp),
+      .axi_ar_valid_o(axi_ar_valid),
+      .axi_ar_ready_i(axi_ar_ready),
+      .axi_ar_id_o   (axi_ar_id),
+      .axi_ar_addr_o (axi_ar_addr),
+      .axi_ar_len_o  (axi_ar_len),
+      .axi_ar_size_o (axi_ar_size),
+      .axi_ar_burst_o(axi_ar_burst),
+      .axi_ar_lock_o (axi_ar_lock),
+      .axi_ar_cache_o(axi_ar_cache),
+      .axi_ar_prot_o (axi_ar_prot),
+      .axi_r_valid_i (axi_r_valid),
+      .axi_r_ready_o (axi_r_ready),
+      .axi_r_id_i    (axi_r_id),
+      .axi_r_data_i  (axi_r_data),
+      .axi_r_resp_i  (axi_r_resp),
+      .axi_r_last_i  (axi_r_last)
+  );
+
+  tb_biu_client #(
+      .ClientId(0),
+      .Instr   (1'b1)
+  ) i_icache (
+      .clk_i          (clk),
+      .rst_i          (rst),
+      .num_txn_i      (stream ? 0 : num_txn),
+      .stream_i       (1'b0),
+      .done_o         (done[0]),
+      .first_beat_ps_o(first_ps[0]),
+      .last_beat_ps_o (last_ps[0]),
+      .stream_bytes_o (bytes[0]),
+      .mem            (icache_mem)
+  );
+
+  tb_biu_client #(
+      .ClientId(1),
+      .Instr   (1'b0)
+  ) i_dcache (
+      .clk_i          (clk),
+      .rst_i          (rst),
+      .num_txn_i      (num_txn),
+      .stream_i       (stream),
+      .done_o         (done[1]),
+      .first_beat_ps_o(first_ps[1]),
+      .last_beat_ps_o (last_ps[1]),
+      .stream_bytes_o (bytes[1]),
+      .mem            (dcache_mem)
+  );
+
+  tb_biu_axi_slave i_slave (
+      .clk_i       (sys_clk),
+      .rst_i       (sys_rst),
+      .stream_i    (stream),
+      .latency_ps_i(100 * core_ps),
+      .aw_valid_i  (axi_aw_valid),
+      .aw_ready_o  (axi_aw_ready),
+      .aw_id_i     (axi_aw_id),
+      .aw_addr_i   (axi_aw_addr),
+      .aw_len_i    (axi_aw_len),
+      .aw_size_i   (axi_aw_size),
+      .aw_burst_i  (axi_aw_burst),
+      .aw_lock_i   (axi_aw_lock),
+      .aw_cache_i  (axi_aw_cache),
+      .aw_prot_i   (axi_aw_prot),
+      .w_valid_i   (axi_w_valid),
+      .w_ready_o   (axi_w_ready),
+      .w_data_i    (axi_w_data),
+      .w_strb_i    (axi_w_strb),
+      .w_last_i    (axi_w_last),
+      .b_valid_o   (axi_b_valid),
+      .b_ready_i   (axi_b_ready),
+      .b_id_o      (axi_b_id),
+      .b_resp_o    (axi_b_resp),
+      .ar_valid_i  (axi_ar_valid),
+      .ar_ready_o  (axi_ar_ready),
+      .ar_id_i     (axi_ar_id),
+      .ar_addr_i   (axi_ar_addr),
+      .ar_len_i    (axi_ar_len),
+      .ar_size_i   (axi_ar_size),
+      .ar_burst_i  (axi_ar_burst),
+      .ar_lock_i   (axi_ar_lock),
+      .ar_cache_i  (axi_ar_cache),
+      .ar_prot_i   (axi_ar_prot),
+      .r_valid_o   (axi_r_valid),
+      .r_ready_i   (axi_r_ready),
+      .r_id_o      (axi_r_id),
+      .r_data_o    (axi_r_data),
+      .r_resp_o    (axi_r_resp),
+      .r_last_o    (axi_r_last)
+  );
+
+  initial begin
+    if (!$value$plusargs("core_ps=%d", core_ps)) core_ps = 2500;
+    if (!$value$plusargs("sys_ps=%d", sys_ps)) sys_ps = 4000;
+    if (!$value$plusargs("txn=%d", num_txn)) num_txn = 3000;
+    stream = $test$plusargs("stream");
+    if (stream && !$value$plusargs("txn=%d", num_txn)) num_txn = 400;
+  end
+
+  initial begin
+    clk = 1'b0;
+    #1ps;
+    forever #(core_ps * 1ps / 2) clk = !clk;
+  end
+
+  initial begin
+    sys_clk = 1'b0;
+    #(sys_ps * 1ps / 3);
+    forever #(sys_ps * 1ps / 2) sys_clk = !sys_clk;
+  end
+
+  // Both resets together, held for several cycles of the slower clock.
+  initial begin
+    rst = 1'b1;
+    sys_rst = 1'b1;
+    #(10 * (core_ps > sys_ps ? core_ps : sys_ps) * 1ps);
+    @(posedge clk);
+    rst <= 1'b0;
+    @(posedge sys_clk);
+    sys_rst <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      perf_read_beats += longint'(perf.inc[EV_AXI_READ_BEAT]);
+      perf_write_beats += longint'(perf.inc[EV_AXI_WRITE_BEAT]);
+    end
+  end
+
+  initial begin
+    longint cycles;
+    perf_read_beats = 0;
+    perf_write_beats = 0;
+    cycles = 0;
+    wait (!rst);
+    while (!(&done) && cycles < WatchdogCycles) begin
+      @(posedge clk);
+      cycles++;
+    end
+    repeat (20) @(posedge clk);
+    i_slave.compare_memory();
+    if (!(&done)) fail($sformatf("watchdog: not done after %0d cycles", cycles));
+    if (perf_read_beats != read_beats) begin
+      fail($sformatf("EV_AXI_READ_BEAT counted %0d, clients saw %0d", perf_read_beats, read_beats));
+    end
+    if (perf_write_beats != write_beats) begin
+      fail($sformatf(
+           "EV_AXI_WRITE_BEAT counted %0d, clients sent %0d", perf_write_beats, write_beats));
+    end
+    if (stream) begin
+      real rate;
+      rate = real'(bytes[1]) * real'(core_ps) / real'(last_ps[1] - first_ps[1]);
+      $display("tb_biu stream: %0d bytes, %0.2f bytes per core cycle", bytes[1], rate);
+      if (rate < 4.0) fail($sformatf("stream rate %0.2f below 4 bytes per core cycle", rate));
+    end else if (errors_seen == 0) begin
+      fail("no injected error was seen");
+    end
+    if (errors == 0) begin
+      $display("PASS biu core %0d ps sys %0d ps %0s: %0d reads %0d writes %0d error responses",
+               core_ps, sys_ps, stream ? "stream" : "random", reads_done, writes_done, errors_seen);
+      $finish;
+    end else begin
+      $display("FAIL biu core %0d ps sys %0d ps: %0d errors", core_ps, sys_ps, errors);
+      $fatal(1);
+    end
+  end
+
+endmodule

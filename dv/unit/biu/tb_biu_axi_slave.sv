@@ -1,0 +1,255 @@
+// AXI4 slave model of the BIU bench (system clock). Random ready on AR, AW and W; each read
+// waits a random latency (or a fixed one in stream mode, counted from the AR handshake to the
+// first beat), then its beats are sent interleaved with other ready reads in random order, so
+// IDs complete out of order; B responses are reordered the same way. Responses follow the
+// error-injection rule; a write with an error response leaves memory unchanged. Checks the
+// master side: attributes of every request, IDs unique while in flight, W beats per AW.
+module tb_biu_axi_slave (
+    input  logic           clk_i,
+    input  logic           rst_i,
+    input  bit             stream_i,      // no backpressure, fixed latency
+    input  longint         latency_ps_i,  // stream mode latency
+    // AXI4 slave port
+    input  logic           aw_valid_i,
+    output logic           aw_ready_o,
+    input  logic   [  2:0] aw_id_i,
+    input  logic   [ 39:0] aw_addr_i,
+    input  logic   [  7:0] aw_len_i,
+    input  logic   [  2:0] aw_size_i,
+    input  logic   [  1:0] aw_burst_i,
+    input  logic           aw_lock_i,
+    input  logic   [  3:0] aw_cache_i,
+    input  logic   [  2:0] aw_prot_i,
+    input  logic           w_valid_i,
+    output logic           w_ready_o,
+    input  logic   [127:0] w_data_i,
+    input  logic   [ 15:0] w_strb_i,
+    input  logic           w_last_i,
+    output logic           b_valid_o,
+    input  logic           b_ready_i,
+    output logic   [  2:0] b_id_o,
+    output logic   [  1:0] b_resp_o,
+    input  logic           ar_valid_i,
+    output logic           ar_ready_o,
+    input  logic   [  2:0] ar_id_i,
+    input  logic   [ 39:0] ar_addr_i,
+    input  logic   [  7:0] ar_len_i,
+    input  logic   [  2:0] ar_size_i,
+    input  logic   [  1:0] ar_burst_i,
+    input  logic           ar_lock_i,
+    input  logic   [  3:0] ar_cache_i,
+    input  logic   [  2:0] ar_prot_i,
+    output logic           r_valid_o,
+    input  logic           r_ready_i,
+    output logic   [  2:0] r_id_o,
+    output logic   [127:0] r_data_o,
+    output logic   [  1:0] r_resp_o,
+    output logic           r_last_o
+);
+
+  import tb_biu_pkg::*;
+
+  typedef struct {
+    logic [2:0]  id;
+    addr_t       addr;
+    int unsigned len;
+    int unsigned beat;
+    longint      ready_ps;
+    logic [1:0]  resp;      // writes: the B response
+  } burst_t;
+
+  logic   [  7:0] mem                                                          [addr_t];
+  burst_t         reads                                                        [     $];
+  burst_t         aws                                                          [     $];
+  burst_t         bs                                                           [     $];
+  logic   [127:0] w_data_q                                                     [     $];
+  logic   [ 15:0] w_strb_q                                                     [     $];
+  bit             w_last_q                                                     [     $];
+  bit             rd_id_busy                                                   [     8];
+  bit             wr_id_busy                                                   [     8];
+  int             r_sel;  // index in reads of the beat on R, -1 when R is idle
+  int             b_sel;
+
+  function automatic logic [7:0] mem_read(addr_t addr);
+    return mem.exists(addr) ? mem[addr] : init_byte(addr);
+  endfunction
+
+  function automatic longint latency();
+    return stream_i ? latency_ps_i : longint'($urandom_range(60)) * 1000;
+  endfunction
+
+  // The attributes the client asked for, and the fixed ones.
+  function automatic void check_attr(string ch, addr_t addr, logic [1:0] burst, logic lock,
+                                     logic [3:0] cache, logic [2:0] prot, logic [7:0] len,
+                                     logic [2:0] size);
+    logic [2:0] attr;
+    attr = line_attr[line_of(addr)];
+    if (burst != 2'b01) fail($sformatf("%s %h: burst %b", ch, addr, burst));
+    if (lock != 1'b0) fail($sformatf("%s %h: lock set", ch, addr));
+    if (cache != (attr[2] ? 4'b1111 : 4'b0000)) fail($sformatf("%s %h: cache %b", ch, addr, cache));
+    if (prot != {attr[1], 1'b0, attr[0]})
+      fail($sformatf("%s %h: prot %b, expected %b", ch, addr, prot, {attr[1], 1'b0, attr[0]}));
+    if (attr[2] && (len != 8'd3 || size != 3'd4 || addr[5:0] != 0)) begin
+      fail($sformatf("%s %h: line burst len %0d size %0d", ch, addr, len, size));
+    end
+  endfunction
+
+  initial begin
+    aw_ready_o = 1'b0;
+    w_ready_o = 1'b0;
+    ar_ready_o = 1'b0;
+    b_valid_o = 1'b0;
+    r_valid_o = 1'b0;
+    b_id_o = '0;
+    b_resp_o = '0;
+    r_id_o = '0;
+    r_data_o = '0;
+    r_resp_o = '0;
+    r_last_o = 1'b0;
+    r_sel = -1;
+    b_sel = -1;
+    foreach (rd_id_busy[i]) rd_id_busy[i] = 1'b0;
+    foreach (wr_id_busy[i]) wr_id_busy[i] = 1'b0;
+  end
+
+  // Requests and write data
+  always @(posedge clk_i) begin
+    if (!rst_i) begin
+      if (ar_valid_i && ar_ready_o) begin
+        burst_t r;
+        check_attr("AR", ar_addr_i, ar_burst_i, ar_lock_i, ar_cache_i, ar_prot_i, ar_len_i,
+                   ar_size_i);
+        if (rd_id_busy[ar_id_i]) fail($sformatf("AR ID %0d reused while in flight", ar_id_i));
+        rd_id_busy[ar_id_i] = 1'b1;
+        r.id = ar_id_i;
+        r.addr = ar_addr_i;
+        r.len = ar_len_i;
+        r.beat = 0;
+        r.ready_ps = $time / 1ps + latency();
+        r.resp = '0;
+        reads.push_back(r);
+      end
+      if (aw_valid_i && aw_ready_o) begin
+        burst_t a;
+        check_attr("AW", aw_addr_i, aw_burst_i, aw_lock_i, aw_cache_i, aw_prot_i, aw_len_i,
+                   aw_size_i);
+        if (wr_id_busy[aw_id_i]) fail($sformatf("AW ID %0d reused while in flight", aw_id_i));
+        wr_id_busy[aw_id_i] = 1'b1;
+        a.id = aw_id_i;
+        a.addr = aw_addr_i;
+        a.len = aw_len_i;
+        a.beat = 0;
+        a.ready_ps = 0;
+        a.resp = inject_resp(aw_addr_i, 0, aw_len_i, 1'b1);
+        aws.push_back(a);
+      end
+      if (w_valid_i && w_ready_o) begin
+        w_data_q.push_back(w_data_i);
+        w_strb_q.push_back(w_strb_i);
+        w_last_q.push_back(w_last_i);
+      end
+      // A write completes when its AW and all its beats are here (W follows AW order).
+      while (aws.size() > 0 && w_data_q.size() > aws[0].len) begin
+        burst_t a;
+        a = aws.pop_front();
+        for (int unsigned b = 0; b <= a.len; b++) begin
+          logic [127:0] d;
+          logic [ 15:0] s;
+          bit           l;
+          d = w_data_q.pop_front();
+          s = w_strb_q.pop_front();
+          l = w_last_q.pop_front();
+          if (l != (b == a.len))
+            fail($sformatf("W last %0b on beat %0d of %0d for %h", l, b, a.len + 1, a.addr));
+          if (a.resp == RespOkay) begin
+            for (int unsigned i = 0; i < 16; i++) begin
+              if (s[i]) mem[{a.addr[39:4], 4'b0}+addr_t'(16*b+i)] = d[8*i+:8];
+            end
+          end
+        end
+        a.ready_ps = $time / 1ps + latency();
+        bs.push_back(a);
+      end
+      ar_ready_o <= stream_i || ($urandom_range(99) < 60);
+      aw_ready_o <= stream_i || ($urandom_range(99) < 60);
+      w_ready_o  <= stream_i || ($urandom_range(99) < 70);
+    end
+  end
+
+  // Read data: a beat stays on R until accepted; the next beat is drawn from every read whose
+  // latency has passed.
+  always @(posedge clk_i) begin
+    if (!rst_i) begin
+      if (r_valid_o && r_ready_i) begin
+        reads[r_sel].beat++;
+        if (reads[r_sel].beat > reads[r_sel].len) begin
+          rd_id_busy[reads[r_sel].id] = 1'b0;
+          reads.delete(r_sel);
+        end
+        r_sel = -1;
+      end
+      if (r_sel < 0) begin
+        int eligible[$];
+        eligible.delete();
+        foreach (reads[i]) begin
+          if (reads[i].ready_ps <= $time / 1ps) eligible.push_back(i);
+        end
+        if (eligible.size() > 0 && (stream_i || $urandom_range(99) < 80)) begin
+          // Stream mode keeps beats of one burst together, oldest first.
+          r_sel = stream_i ? eligible[0] : eligible[$urandom_range(eligible.size()-1)];
+        end
+      end
+      if (r_sel >= 0) begin
+        burst_t r;
+        addr_t  base;
+        r = reads[r_sel];
+        base = {r.addr[39:4], 4'b0} + addr_t'(16 * r.beat);
+        r_valid_o <= 1'b1;
+        r_id_o <= r.id;
+        r_last_o <= (r.beat == r.len);
+        r_resp_o <= inject_resp(r.addr, r.beat, r.len, 1'b0);
+        for (int unsigned i = 0; i < 16; i++) r_data_o[8*i+:8] <= mem_read(base + addr_t'(i));
+      end else begin
+        r_valid_o <= 1'b0;
+      end
+    end
+  end
+
+  // Write responses, reordered
+  always @(posedge clk_i) begin
+    if (!rst_i) begin
+      if (b_valid_o && b_ready_i) begin
+        wr_id_busy[bs[b_sel].id] = 1'b0;
+        bs.delete(b_sel);
+        b_sel = -1;
+      end
+      if (b_sel < 0) begin
+        int eligible[$];
+        eligible.delete();
+        foreach (bs[i]) begin
+          if (bs[i].ready_ps <= $time / 1ps) eligible.push_back(i);
+        end
+        if (eligible.size() > 0 && (stream_i || $urandom_range(99) < 80)) begin
+          b_sel = eligible[$urandom_range(eligible.size()-1)];
+        end
+      end
+      if (b_sel >= 0) begin
+        b_valid_o <= 1'b1;
+        b_id_o <= bs[b_sel].id;
+        b_resp_o <= bs[b_sel].resp;
+      end else begin
+        b_valid_o <= 1'b0;
+      end
+    end
+  end
+
+  // Final check: every byte the slave holds equals the reference memory.
+  function automatic void compare_memory();
+    foreach (mem[a]) begin
+      if (mem[a] !== ref_read(a)) begin
+        fail($sformatf("memory %h holds %h, reference %h", a, mem[a], ref_read(a)));
+      end
+    end
+  endfunction
+
+endmodule

@@ -1,0 +1,122 @@
+// BIU read path, core clock domain: AR arbitration and ID allocation, R routing.
+// Latency: a client's AR is accepted combinationally (ar_ready_o) and enters the AR FIFO at
+// the next edge; an R beat popped from the R FIFO in cycle T is presented to its client from
+// registers in T+1.
+// Handshakes: AR valid/ready per client; the grant of the round-robin arbiter is accepted
+// when an ID is free and the AR FIFO has room. R is popped whenever present (clients always
+// accept R), routed by the ID table, and the ID is freed with the last beat.
+module wh_biu_read
+  import wh_biu_pkg::*;
+(
+    input  logic                         clk_i,
+    input  logic                         rst_i,
+    // Client AR requests
+    input  logic        [NumClients-1:0] ar_valid_i,
+    input  biu_req_t                     ar_req_i       [NumClients],
+    output logic        [NumClients-1:0] ar_ready_o,
+    // AR FIFO push side
+    output logic                         ar_push_valid_o,
+    input  logic                         ar_push_ready_i,
+    output biu_ax_t                      ar_push_data_o,
+    // R FIFO pop side
+    input  logic                         r_pop_valid_i,
+    output logic                         r_pop_ready_o,
+    input  biu_r_t                       r_pop_data_i,
+    // R beats to the clients (the beat is shared, the valid is per client)
+    output logic        [NumClients-1:0] r_valid_o,
+    output biu_r_beat_t                  r_beat_o,
+    // Performance event: an R beat delivered this cycle
+    output logic                         read_beat_o
+);
+
+  logic        [NumClients-1:0] gnt;
+  logic                         accept;
+  logic                         id_ok;
+  axi_id_t                      alloc_id;
+  biu_req_t                     req_sel;
+  client_t                      req_client;
+  client_t                      r_client;
+  tag_t                         r_tag;
+  logic                         r_pop;
+  logic        [NumClients-1:0] r_valid_q;
+  logic        [NumClients-1:0] r_valid_d;
+  biu_r_beat_t                  r_beat_q;
+  biu_r_beat_t                  r_beat_d;
+
+  // AR arbitration and ID allocation
+  wh_rr_arb #(
+      .N(NumClients)
+  ) i_ar_arb (
+      .clk_i    (clk_i),
+      .rst_i    (rst_i),
+      .req_i    (ar_valid_i),
+      .gnt_o    (gnt),
+      .advance_i(accept)
+  );
+
+  wh_onehot_mux #(
+      .T(biu_req_t),
+      .N(NumClients)
+  ) i_ar_mux (
+      .sel_i (gnt),
+      .data_i(ar_req_i),
+      .data_o(req_sel)
+  );
+
+  assign req_client      = client_of_grant(gnt);
+
+  assign accept          = (|gnt) && id_ok && ar_push_ready_i;
+  assign ar_ready_o      = accept ? gnt : '0;
+  assign ar_push_valid_o = (|gnt) && id_ok;
+  assign ar_push_data_o  = biu_ax_from_req(req_sel, alloc_id);
+
+  wh_biu_id_table i_ids (
+      .clk_i          (clk_i),
+      .rst_i          (rst_i),
+      .alloc_i        (accept),
+      .alloc_client_i (req_client),
+      .alloc_tag_i    (req_sel.tag),
+      .alloc_ok_o     (id_ok),
+      .alloc_id_o     (alloc_id),
+      .lookup_id_i    (r_pop_data_i.id),
+      .lookup_client_o(r_client),
+      .lookup_tag_o   (r_tag),
+      .release_i      (r_pop && r_pop_data_i.last),
+      .release_id_i   (r_pop_data_i.id)
+  );
+
+  // R routing. A beat whose ID is not in flight is a slave protocol error; it is still
+  // delivered (to the client the stale table entry names) and the checker flags it.
+  assign r_pop_ready_o = 1'b1;
+  assign r_pop         = r_pop_valid_i;
+
+  always_comb begin
+    r_valid_d = '0;
+    if (r_pop) begin
+      r_valid_d[r_client] = 1'b1;
+    end
+    r_beat_d.data = r_pop_data_i.data;
+    r_beat_d.last = r_pop_data_i.last;
+    r_beat_d.err  = axi_resp_is_error(r_pop_data_i.resp);
+    r_beat_d.tag  = r_tag;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      r_valid_q <= '0;
+    end else begin
+      r_valid_q <= r_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_pop) begin
+      r_beat_q <= r_beat_d;
+    end
+  end
+
+  assign r_valid_o   = r_valid_q;
+  assign r_beat_o    = r_beat_q;
+  assign read_beat_o = |r_valid_q;
+
+endmodule
