@@ -1,0 +1,222 @@
+Decode and macro-op detection
+=============================
+
+Function
+--------
+
+The decode unit takes up to ``FetchWidth`` instructions a cycle from fetch, expands compressed
+(RVC) instructions to their 32-bit equivalents, decodes RV64IMAC with Zicsr and Zifencei into
+``wh_pkg::uop_t``, flags every reserved or unsupported encoding as an illegal instruction,
+corrects two kinds of fetch prediction that decode can see, and marks macro-op pairs inside the
+group from the MOP pointer table. Off the critical path, the MOP detector examines the decoded
+stream and trains the pointer table. The macro-op scheme as a whole is described in the
+macro-op section of this documentation; this section covers what the decode unit builds.
+
+Modules
+-------
+
+=====================  =======================================================================
+``wh_decode``          Unit top: D1 stage, output register, redirect, lookup address, events.
+``wh_decode_pkg``      Local types: detector record, tracked block-address bits, table sizes.
+``wh_rvc_expand``      Combinational RVC to 32-bit expansion with reserved-encoding detection.
+``wh_instr_decode``    Combinational 32-bit decoder producing the ``uop_t`` decode fields.
+``wh_mop_table``       MOP pointer table: two banks in ``wh_ram_2p``, valid bits in flops.
+``wh_mop_form``        Formation check of one group (pairs inside the group).
+``wh_mop_detect``      Detector: dependence stage, evaluation window, block assembly.
+=====================  =======================================================================
+
+Interfaces
+----------
+
+* ``wh_fetch_if.decode`` (``fetch_i``): the group from fetch; valid/ready on the group.
+* ``wh_decode_if.decode`` (``decode_o``): the registered D1 output; valid/ready on the group.
+* ``wh_redirect_if.source`` (``redirect_o``): decode correction of a fetch prediction.
+* ``wh_flush_if.sink`` (``flush_i``): ``br_kill`` or ``flush_all`` drop everything decode holds.
+* ``wh_ctrl_if.sink`` (``ctrl_i``): ``grouping_off`` and the ``fence_i`` invalidation pulse.
+* ``wh_perf_if.source`` (``perf_o``): ``EV_DECODE_REDIRECT``, ``EV_MOP_REFUSED``,
+  ``EV_MOP_REF_CYCLE``, ``EV_MOP_REF_LASTARR``, ``EV_MOP_REF_SPLIT``; all other events are zero.
+
+Pipeline and timing
+-------------------
+
+D1 is one stage. In the cycle a group is on ``fetch_i`` and ``fetch_i.ready`` is high, it is
+expanded, decoded, checked for redirects and for pairs, and written into the output register
+at the clock edge. ``fetch_i.ready`` is high when the output register is empty or is being
+taken by rename (``decode_o.ready``), and no decode redirect is being sent.
+
+* Output: ``decode_o`` is a register; the group stays until ``decode_o.ready``.
+* Redirect: decided in D1 for the oldest slot that needs one, registered with the group and
+  sent as a one-cycle pulse in the next cycle, whether or not rename takes the group then. In
+  that cycle ``fetch_i.ready`` is low and the group on ``fetch_i`` is dropped (fetch drops it
+  as well because it is redirected). The slots younger than the redirecting slot are dropped in
+  D1. A ``br_kill`` or ``flush_all`` in the pulse cycle suppresses the pulse.
+* Kill: ``br_kill`` and ``flush_all`` clear the output register and the pending redirect, and
+  the group on ``fetch_i`` in that cycle is not taken. Everything in decode is younger than any
+  instruction in execute, so ``br_rob_id`` is not needed.
+* Events are registered: they appear one cycle after the cycle that caused them.
+
+Decode rules
+------------
+
+* ``instr`` keeps the original bits; a compressed instruction is in ``[15:0]`` with
+  ``[31:16]`` zero. ``is_rvc`` is set for 2-byte instructions.
+* x0 as a source clears ``rs*_valid``; x0 as a destination clears ``rd_valid``.
+* ``imm`` is the sign-extended 32-bit immediate of the format (I, S, B, U, J). Shifts by an
+  immediate carry the shift amount alone in ``imm[5:0]``. AMO, LR and SC carry zero.
+* ``src2_imm`` is set when operand B is the immediate: I-type ALU, LUI, AUIPC, JAL, JALR,
+  loads and stores (address generation adds ``imm`` to rs1; the store data is rs2).
+  ``src1_pc`` is set for AUIPC and JAL (operand A is the PC).
+* CSR instructions: ``fu = FU_CSR``, ``op`` is ``OP_CSRRW``, ``OP_CSRRS`` or ``OP_CSRRC`` for
+  both the register and the immediate forms, ``imm = {20'b0, csr_addr[11:0]}``, ``rd`` as
+  encoded. Register form: ``src2_imm = 0``, ``rs1`` the source register, ``rs1_valid`` when
+  rs1 is not x0. Immediate form: ``src2_imm = 1``, the 5-bit zero-extended uimm is in the
+  ``rs1`` field, ``rs1_valid = 0``. The CSR file decides "no write" from the ``rs1`` field
+  being zero (CSRRS/CSRRC and their immediate forms) and "no read" from ``rd`` being x0
+  (CSRRW/CSRRWI), as the privileged specification requires.
+* ``serialize`` is set for CSR instructions, FENCE.I, SFENCE.VMA, MRET, SRET, DRET and WFI.
+  FENCE, ECALL and EBREAK are ``FU_SYS`` without ``serialize``; ECALL and EBREAK carry no
+  exception from decode: the ROB raises their cause at commit (it knows the privilege and the
+  debug state).
+* SFENCE.VMA reads rs1 (address) and rs2 (ASID).
+* ``br_kind``: conditional branches ``BR_COND``; JAL ``BR_CALL`` when rd is x1 or x5, else
+  ``BR_JUMP``; JALR ``BR_CALL`` when rd is x1 or x5, else ``BR_RET`` when rs1 is x1 or x5,
+  else ``BR_INDIR`` (the return-address-stack hints of the unprivileged specification).
+* Illegal: every encoding that is not an instruction of RV64IMAC, Zicsr or Zifencei:
+  unsupported opcodes (F, D, V, 48-bit and longer), unused funct3/funct7 values, shifts whose
+  shamt is out of range (RV64 ``*W`` shifts with ``shamt[5]`` set), JALR with a nonzero funct3,
+  LR with a nonzero rs2, SYSTEM encodings other than the listed ones, and reserved RVC
+  encodings: the all-zero parcel, C.ADDI4SPN with a zero immediate, C.ADDIW/C.LWSP/C.LDSP with
+  rd x0, C.ADDI16SP/C.LUI with a zero immediate, C.JR with rs1 x0, the reserved C.SUBW/C.ADDW
+  neighbours, and the compressed floating-point loads and stores. RVC HINT encodings are
+  legal and decode as their expansion. An illegal instruction gets ``exc_valid`` with
+  ``EXC_ILLEGAL_INSTR``, ``fu = FU_SYS``, ``op = OP_FENCE`` and no register operands.
+* A fetch exception (``exc_valid`` in the fetch slot) passes through and takes precedence over
+  decoding; the instruction bits are not decoded.
+
+Decode redirect
+---------------
+
+For the oldest valid slot of the group that matches one of the cases below, ``redirect_o`` is
+sent, and every younger slot of the group is dropped:
+
+(a) Fetch predicted taken on an instruction that is not a branch or jump: redirect to its
+    fall-through address, ``taken = 0``, ``kind = BR_NONE``. The uop leaves with
+    ``pred_taken`` cleared.
+(b) A JAL that fetch did not predict taken to its target: redirect to the JAL target (``pc +
+    imm``), ``taken = 1``, ``kind`` the JAL's ``br_kind``. The uop leaves with ``pred_taken``
+    set and ``pred_target`` the JAL target, so the branch unit finds it correctly predicted.
+
+Slots with an exception (fetch or illegal) never redirect. ``ftq_idx`` is the slot's.
+
+MOP pointer table
+-----------------
+
+* ``MopTableEntries`` entries (512 vision-host, 64 bringup-min) in two banks selected by bit 0
+  of the fetch-block address (``pc[4]``); each bank is a ``wh_ram_2p`` of
+  ``MopTableEntries / 2`` words of ``MopTagWidth + FetchParcels * 4`` bits (10-bit partial tag
+  and eight 4-bit ``mop_ptr_t``: 42 bits). Valid bits (one per entry) are flops.
+* Index: the block-address bits above the bank bit; tag: the next ``MopTagWidth`` bits. A false
+  tag match is harmless: formation re-verifies every pair.
+* Lookup: the RAM is synchronous, so the read for the group decoded in cycle t is started in
+  cycle t-1 from a predicted block address b, and both banks are read: one returns block b,
+  the other block b+1. The prediction is: if a group is taken in t-1, the block of the address
+  that follows it (the decode redirect target, else the predicted target of a predicted-taken
+  last slot, else the fall-through of the last slot); else if a group is waiting on
+  ``fetch_i``, that group's block; else the last prediction made. In cycle t a slot whose block
+  is b or b+1 gets the pointer of its parcel (``pc[3:1]``) from that entry; other slots get no
+  pointer. The first group after a pipeline flush and a group that does not start where the
+  previous one predicted therefore see no pointers (lost pairing, not an error).
+* Write: the detector writes whole entries (tag and all eight pointers), one per cycle, through
+  the write port; a read and a write of the same word in a cycle return the old word.
+* ``ctrl_i.fence_i`` clears every valid bit.
+
+MOP formation (D1)
+------------------
+
+For each valid slot i in order whose pointer has a nonzero offset k: the pair (i, i+k) is
+formed when all of the following hold, else it is not formed:
+
+1. Slot i+k is a valid slot of this group (after the redirect drop); else the pair is refused
+   as ``MOP_REFUSE_SPLIT`` (counted in ``EV_MOP_REF_SPLIT`` and ``EV_MOP_REFUSED``).
+2. The slots between have exactly ``ctrl`` predicted-taken control transfers (conditional
+   branches with ``pred_taken``, or JAL) and no JALR; else refused as ``MOP_REFUSE_PATH``
+   (counted in ``EV_MOP_REFUSED``).
+3. Re-verification (the table may be stale): slot i is a head candidate, slot i+k a tail
+   candidate reading slot i's rd in an allowed operand, no slot between writes that rd or the
+   tail's other source, and no slot between serialises or has an exception. A failure here is
+   a stale pointer: not formed and not counted.
+4. Slot i is not already the tail of an older pair and slot i+k is not already a tail.
+
+The head gets ``mop_head = 1`` and ``mop_offset = k``, the tail ``mop_tail = 1``. Instructions
+between the head and the tail stay in the group; pairs may interleave (a slot between may head
+or end another pair) but a uop is in at most one pair. With ``grouping_off`` no pair is formed
+and nothing is counted.
+
+Rule 3 guarantees deadlock freedom even for stale pointers: the tail's sources are produced by
+the head or by instructions older than the head, so every wait edge between schedulable units
+points to a unit whose oldest instruction is older.
+
+MOP detector
+------------
+
+Input: the uops leaving ``decode_o`` (valid and ready, no kill). Candidate heads: ``FU_ALU``
+with ``rd_valid`` and no exception. Candidate tails: ``FU_ALU``; conditional branches; stores
+(``OP_STORE``) whose base rs1 is the head's rd. Long-latency producers: loads, LR, AMO, SC,
+multiply, divide.
+
+Stage 1 (dependence): for each entering uop and each valid source, the distance (1 to
+``MopScope - 1``) to the nearest older uop in the stream that writes that register, and whether
+that producer is long-latency; zero when no producer lies within the scope.
+
+Stage 2 (evaluation window of ``MopScope - 1 + DecodeWidth`` records): a uop is evaluated as a
+head once ``MopScope - 1`` younger uops are present, oldest first, up to ``DecodeWidth`` a
+cycle. For head h the tail is the nearest t = h+k (k = 1..7) that is a tail candidate reading
+h's rd at distance k (so h's rd is not overwritten between), is not already claimed as a tail,
+and has no serialising or excepting uop between. Then, in this order:
+
+* Path: a JALR between, or more than one taken control transfer between: refused
+  (``EV_MOP_REFUSED``).
+* Cycle: the tail's other source is produced between h and t, and some uop between reads h's
+  rd (the head has an outgoing edge before the tail and the tail an incoming one, the heuristic
+  of "Macro-op Scheduling and Execution" (Kim), section 6.3.1): ``MOP_REFUSE_CYCLE``.
+* Last-arriving: the tail's other source is produced between h and t without such an edge, or
+  by a long-latency uop within the scope before h: ``MOP_REFUSE_LAST_ARR``.
+* Otherwise the pair is accepted: pointer ``{ctrl, k}`` with ``ctrl`` set when one taken
+  control transfer lies between; t is claimed and will not be a head.
+
+A pair never has more than three external sources (head rs1, head rs2, the tail's other
+source), so the ``IqSources`` filter holds by construction; this is checked at elaboration.
+
+Stage 3 (block assembly): evaluated uops, in order, fill the entry of their fetch block
+(pointer or zero at their parcel). When a uop of another block arrives, the finished entry is
+written to the table (one write a cycle; a second block finished in the same cycle is not
+written). Parcels not seen on a pass through a block are written as zero.
+
+Flush, fence and grouping
+-------------------------
+
+* ``br_kill`` / ``flush_all``: output register, pending redirect and detector window and
+  assembly are cleared (the next instructions do not follow the old ones). Heads within
+  ``MopScope - 1`` instructions of the flush are not trained.
+* ``fence_i``: table valid bits, detector state and the pending write are cleared.
+* ``grouping_off``: no pairs formed, no table writes, no refusals counted.
+
+Structures per configuration
+----------------------------
+
+=============================  ==================  =================
+Structure                      vision-host         bringup-min
+=============================  ==================  =================
+Decode slots                   4                   2
+MOP table entries (banks)      512 (2 x 256)       64 (2 x 32)
+MOP table bits per bank        256 x 42            32 x 42
+Detector window records        11                  9
+=============================  ==================  =================
+
+Not built yet
+-------------
+
+* Pairs whose tail is in the next group (the reference's pending-tail insertion).
+* Deleting pointers on observed last-arriving operands at execute (the reference filters at
+  execution time; here the filter is static, at detection).
+* Training of heads cut off by a flush; merging partial passes through a block.

@@ -1,0 +1,605 @@
+// Unit bench of wh_decode. Two phases on fixed seeds:
+//   random words: every RV64IMAC, Zicsr, Zifencei and RVC class from encoding templates, fully
+//     random 32-bit and 16-bit words, the all-zero parcel, fetch faults and random fetch
+//     predictions (decode redirects);
+//   loop programs: random programs with dependence chains run many times, so the detector
+//     trains the MOP table and formation pairs instructions; program switches at the same
+//     address leave stale pointers; grouping_off, fence_i, flushes, fetch bubbles and rename
+//     backpressure are applied at random.
+// Every group on decode_o is compared with the decoder and macro-op models, every table write
+// with the detector model, the redirect pulse with the expected correction, and the event
+// totals with the models' counts. Prints one PASS or FAIL line.
+module tb;
+  import wh_cfg_pkg::*;
+  import wh_pkg::*;
+  import wh_decode_pkg::*;
+  import tb_decode_pkg::*;
+
+  localparam int unsigned W = DecodeWidth;
+  localparam int unsigned WatchdogCycles = 400000;
+
+  logic clk;
+  logic rst;
+
+  wh_fetch_if fetch_if ();
+  wh_decode_if decode_if ();
+  wh_redirect_if redirect_if ();
+  wh_flush_if flush_if ();
+  wh_ctrl_if ctrl_if ();
+  wh_perf_if perf_if ();
+
+  wh_decode_bind u_bind ();
+
+  wh_decode u_dut (
+      .clk_i     (clk),
+      .rst_i     (rst),
+      .fetch_i   (fetch_if),
+      .decode_o  (decode_if),
+      .redirect_o(redirect_if),
+      .flush_i   (flush_if),
+      .ctrl_i    (ctrl_if),
+      .perf_o    (perf_if)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Bench state
+  // ---------------------------------------------------------------------------------------
+  typedef struct {
+    int   n;
+    uop_t u[W];
+  } group_t;
+
+  typedef struct {
+    int   cycle;
+    uop_t us[$];
+  } arrival_t;
+
+  typedef struct {
+    int        cycle;
+    blk_t      blk;
+    mop_ptrs_t ptrs;
+  } write_t;
+
+  tb_decode_model                  dm;
+  tb_mop_model                     mm;
+  tb_prog                          prog;
+
+  group_t                          exp_q                                          [            $];
+  arrival_t                        arrivals                                       [            $];
+  write_t                          exp_wr                                         [            $];
+
+  int                              cycle;
+  int                              errors;
+  int                              groups_checked;
+  int                              uops_checked;
+  int                              pairs_seen;
+  int                              redirects_expected;
+  int                              illegal_seen;
+  int                              rvc_seen;
+  longint                          ev_total                                       [NumPerfEvents];
+
+  // Expected redirect of the group taken in the previous cycle.
+  bit                              redir_pending;
+  xlen_t                           redir_pc;
+  bit                              redir_taken;
+  br_kind_e                        redir_kind;
+  ftq_idx_t                        redir_ftq;
+
+  // Lookup issued in the previous cycle, for the group decoded in this cycle.
+  blk_t                            look_blk;
+  bit                              look_hit                                       [            2];
+  mop_ptrs_t                       look_ptrs                                      [            2];
+  blk_t                            expect_blk;
+
+  // Fetch driver.
+  bit                              phase_prog;
+  bit                              grp_pending;
+  logic           [FetchWidth-1:0] grp_valid;
+  fetch_slot_t    [FetchWidth-1:0] grp_slot;
+  xlen_t                           rand_pc;
+  int                              ready_pct;
+  int                              bubble_pct;
+  int                              kill_pct;
+  bit                              grouping_off_req;  // applied at the next drive
+
+  function void fail(string msg);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, msg);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Stimulus: random-word groups
+  // ---------------------------------------------------------------------------------------
+  function automatic bit [31:0] random_word(output bit rvc);
+    int r;
+    r   = $urandom_range(99);
+    rvc = 0;
+    if (r < 45) begin
+      return dm.random_of($urandom_range(dm.pats.size() - 1));
+    end else if (r < 60) begin
+      bit [31:0] w;
+      w = $urandom();
+      w[1:0] = 2'b11;
+      return w;
+    end else if (r < 97) begin
+      bit [15:0] c;
+      c   = 16'($urandom());
+      rvc = 1;
+      if (c[1:0] == 2'b11) c[1:0] = 2'($urandom_range(2));
+      return {16'($urandom()), c};
+    end else begin
+      rvc = 1;
+      return {16'($urandom()), 16'h0000};
+    end
+  endfunction
+
+  function automatic void random_group();
+    int n;
+    n = $urandom_range(W, 1);
+    grp_valid = '0;
+    grp_slot = '0;
+    for (int s = 0; s < n; s++) begin
+      bit        rvc;
+      bit [31:0] w;
+      w                     = random_word(rvc);
+      grp_valid[s]          = 1'b1;
+      grp_slot[s].pc        = rand_pc;
+      grp_slot[s].instr     = w;
+      grp_slot[s].is_rvc    = rvc;
+      grp_slot[s].ftq_idx   = ftq_idx_t'($urandom());
+      grp_slot[s].pred_kind = br_kind_e'($urandom_range(5));
+      if ($urandom_range(49) == 0) begin
+        grp_slot[s].exc_valid = 1'b1;
+        grp_slot[s].exc_cause = $urandom_range(1) ? EXC_INSTR_PAGE_FAULT : EXC_INSTR_ACCESS;
+      end
+      if ($urandom_range(9) == 0) begin
+        uop_t u;
+        u = dm.decode_slot(grp_slot[s]);
+        grp_slot[s].pred_taken = 1'b1;
+        grp_slot[s].pred_target = ($urandom_range(1) && u.op == OP_JAL) ?
+            dm.jal_target(u) : {32'h0, $urandom()} & ~64'h1;
+      end
+      rand_pc += rvc ? 2 : 4;
+      if (grp_slot[s].pred_taken) begin
+        rand_pc = grp_slot[s].pred_target;
+        break;
+      end
+    end
+  endfunction
+
+  function automatic void new_group();
+    if (phase_prog) begin
+      prog.next_group(grp_valid, grp_slot, $urandom_range(W, 1));
+    end else begin
+      random_group();
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Expected decode of a group taken in this cycle
+  // ---------------------------------------------------------------------------------------
+  function automatic void expect_group(output group_t g, output bit redir, output xlen_t rpc,
+                                       output bit rtaken, output br_kind_e rkind,
+                                       output ftq_idx_t rftq, output blk_t next_blk);
+    mop_ptr_t ptrs    [W];
+    int       n_split;
+    int       n_path;
+    g.n    = 0;
+    redir  = 0;
+    rpc    = '0;
+    rtaken = 0;
+    rkind  = BR_NONE;
+    rftq   = '0;
+    for (int s = 0; s < W; s++) begin
+      g.u[s]  = '0;
+      ptrs[s] = '0;
+    end
+    for (int s = 0; s < W; s++) begin
+      uop_t u;
+      bit   need_ft;
+      bit   need_jal;
+      if (!grp_valid[s]) break;
+      u = dm.decode_slot(grp_slot[s]);
+      need_ft = !u.exc_valid && u.pred_taken && u.br_kind == BR_NONE;
+      need_jal = !u.exc_valid && u.op == OP_JAL &&
+          !(u.pred_taken && u.pred_target == dm.jal_target(u));
+      if (need_ft) begin
+        redir        = 1;
+        rpc          = dm.fall_through(u);
+        rkind        = BR_NONE;
+        u.pred_taken = 0;
+      end
+      if (need_jal) begin
+        redir         = 1;
+        rpc           = dm.jal_target(u);
+        rtaken        = 1;
+        rkind         = u.br_kind;
+        u.pred_taken  = 1;
+        u.pred_target = rpc;
+      end
+      rftq   = grp_slot[s].ftq_idx;
+      g.u[s] = u;
+      g.n++;
+      if (redir) break;
+    end
+    // Pointers from the lookup issued in the previous cycle.
+    for (int s = 0; s < g.n; s++) begin
+      blk_t b;
+      b = tb_mop_model::blk_of(g.u[s].pc);
+      for (int k = 0; k < 2; k++) begin
+        blk_t lb;
+        lb = k ? blk_t'(look_blk + 1'b1) : look_blk;
+        if (b == lb && look_hit[k]) ptrs[s] = look_ptrs[k][g.u[s].pc[3:1]];
+      end
+    end
+    mm.form(g.u, g.n, ptrs, ctrl_if.grouping_off, g.u, n_split, n_path);
+    mm.n_split += n_split;
+    mm.n_form_path += n_path;
+    // Block expected to follow the group.
+    begin
+      uop_t  l;
+      xlen_t npc;
+      l = g.u[g.n-1];
+      if (l.op == OP_JAL && !l.exc_valid) npc = dm.jal_target(l);
+      else if (l.pred_taken && l.br_kind != BR_NONE) npc = l.pred_target;
+      else npc = dm.fall_through(l);
+      next_blk = tb_mop_model::blk_of(npc);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // One cycle: drive at the falling edge, check and update the models before the rising edge
+  // ---------------------------------------------------------------------------------------
+  task automatic run_cycle(bit allow_fetch, bit do_kill, bit do_flush_all, bit do_fence);
+    bit       in_fire;
+    bit       out_fire;
+    bit       kill;
+    bit       clear;
+    bit       goff;
+    group_t   g;
+    bit       redir;
+    xlen_t    rpc;
+    bit       rtaken;
+    br_kind_e rkind;
+    ftq_idx_t rftq;
+    blk_t     nblk;
+    @(negedge clk);
+    cycle++;
+    // Drive. In a redirect pulse cycle fetch shows a group that both sides drop.
+    if (redir_pending) begin
+      fetch_slot_t [FetchWidth-1:0] junk;
+      for (int s = 0; s < W; s++) begin
+        junk[s]        = '0;
+        junk[s].pc     = {32'h8000_0000, $urandom()} & ~64'h1;
+        junk[s].instr  = $urandom();
+        junk[s].is_rvc = 1'($urandom_range(1));
+      end
+      fetch_if.valid = '1;
+      fetch_if.slot  = junk;
+    end else begin
+      if (!grp_pending && allow_fetch && $urandom_range(99) >= bubble_pct) begin
+        new_group();
+        grp_pending = 1;
+      end
+      fetch_if.valid = grp_pending ? grp_valid : '0;
+      fetch_if.slot  = grp_slot;
+    end
+    decode_if.ready = ($urandom_range(99) < ready_pct);
+    flush_if.br_kill   = do_kill;
+    flush_if.br_rob_id = '0;
+    flush_if.br_ckpt   = '0;
+    flush_if.flush_all = do_flush_all;
+    ctrl_if.fence_i    = do_fence;
+    ctrl_if.grouping_off = grouping_off_req;
+    #1;
+    kill     = do_kill || do_flush_all;
+    clear    = kill || do_fence;
+    goff     = ctrl_if.grouping_off;
+    in_fire  = grp_pending && fetch_if.valid[0] && fetch_if.ready && !kill;
+    out_fire = (decode_if.valid != '0) && decode_if.ready;
+
+    // Redirect pulse.
+    if (redirect_if.valid !== (redir_pending && !kill)) begin
+      fail($sformatf("redirect valid %b, expected %b", redirect_if.valid, redir_pending && !kill));
+    end else if (redirect_if.valid) begin
+      if (redirect_if.pc !== redir_pc || redirect_if.taken !== redir_taken ||
+          redirect_if.kind !== redir_kind || redirect_if.ftq_idx !== redir_ftq) begin
+        fail($sformatf(
+             "redirect pc %h taken %b kind %s, expected %h %b %s",
+             redirect_if.pc,
+             redirect_if.taken,
+             redirect_if.kind.name(),
+             redir_pc,
+             redir_taken,
+             redir_kind.name()
+             ));
+      end
+      if (fetch_if.ready) fail("fetch ready during the redirect pulse");
+    end
+    if (redir_pending && !kill) redirects_expected++;
+
+    // Output group.
+    if (kill) begin
+      exp_q.delete();
+    end else if (out_fire) begin
+      if (exp_q.size() == 0) begin
+        fail("decode_o valid without an expected group");
+      end else begin
+        group_t e;
+        e = exp_q.pop_front();
+        for (int s = 0; s < W; s++) begin
+          if (decode_if.valid[s] !== (s < e.n)) begin
+            fail($sformatf("slot %0d valid %b, expected %b", s, decode_if.valid[s], s < e.n));
+          end else if (s < e.n) begin
+            string m;
+            uop_t  got;
+            got = decode_if.uop[s];
+            m   = dm.compare(e.u[s], got);
+            if (got.mop_head !== e.u[s].mop_head || got.mop_tail !== e.u[s].mop_tail ||
+                (e.u[s].mop_head && got.mop_offset !== e.u[s].mop_offset)) begin
+              m = {
+                m,
+                $sformatf(
+                    " pairing (head %b/%b off %0d/%0d tail %b/%b)",
+                    got.mop_head,
+                    e.u[s].mop_head,
+                    got.mop_offset,
+                    e.u[s].mop_offset,
+                    got.mop_tail,
+                    e.u[s].mop_tail
+                )
+              };
+            end
+            if (m != "") begin
+              fail($sformatf("slot %0d pc %h instr %h:%s", s, e.u[s].pc, e.u[s].instr, m));
+            end
+            uops_checked++;
+            if (e.u[s].mop_head) pairs_seen++;
+            if (e.u[s].exc_valid) illegal_seen++;
+            if (e.u[s].is_rvc) rvc_seen++;
+          end
+        end
+        groups_checked++;
+      end
+    end
+
+    // Detector model: arrivals reach the evaluation stage two cycles after leaving decode.
+    if (clear) begin
+      mm.clear();
+      arrivals.delete();
+    end else if (arrivals.size() != 0 && arrivals[0].cycle == cycle) begin
+      arrival_t  a;
+      blk_t      wb;
+      mop_ptrs_t wp;
+      a = arrivals.pop_front();
+      if (mm.arrive(a.us, !goff, wb, wp)) begin
+        exp_wr.push_back('{cycle: cycle + 1, blk: wb, ptrs: wp});
+      end
+    end
+    if (out_fire && !clear) begin
+      arrival_t a;
+      a.cycle = cycle + 2;
+      for (int s = 0; s < W; s++) begin
+        if (decode_if.valid[s]) a.us.push_back(decode_if.uop[s]);
+      end
+      arrivals.push_back(a);
+    end
+
+    // Group taken from fetch.
+    redir_pending = 0;
+    if (in_fire) begin
+      expect_group(g, redir, rpc, rtaken, rkind, rftq, nblk);
+      exp_q.push_back(g);
+      redir_pending = redir;
+      redir_pc      = rpc;
+      redir_taken   = rtaken;
+      redir_kind    = rkind;
+      redir_ftq     = rftq;
+    end
+
+    // Lookup for the next cycle, from the table as it is before this cycle's write.
+    begin
+      blk_t lb;
+      if (in_fire) lb = nblk;
+      else if (fetch_if.valid[0]) lb = tb_mop_model::blk_of(fetch_if.slot[0].pc);
+      else lb = expect_blk;
+      if (in_fire) expect_blk = nblk;
+      look_blk = lb;
+      for (int k = 0; k < 2; k++) begin
+        look_hit[k] = mm.table_read(k ? blk_t'(lb + 1'b1) : lb, look_ptrs[k]) && !do_fence;
+      end
+    end
+
+    // Table write of this cycle.
+    if (exp_wr.size() != 0 && exp_wr[0].cycle == cycle) begin
+      write_t w;
+      w = exp_wr.pop_front();
+      if (u_dut.det_wr !== 1'b1) begin
+        fail("expected a MOP table write");
+      end else if (u_dut.det_wr_blk !== w.blk || u_dut.det_wr_ptrs !== w.ptrs) begin
+        fail($sformatf(
+             "table write blk %h ptrs %h, expected %h %h",
+             u_dut.det_wr_blk,
+             u_dut.det_wr_ptrs,
+             w.blk,
+             w.ptrs
+             ));
+      end
+      mm.table_write(w.blk, w.ptrs);
+    end else if (u_dut.det_wr === 1'b1) begin
+      fail($sformatf("unexpected MOP table write blk %h", u_dut.det_wr_blk));
+    end
+    if (do_fence) mm.table_invalidate();
+
+    // Events.
+    for (int ev = 0; ev < int'(NumPerfEvents); ev++) begin
+      ev_total[ev] += perf_if.inc[ev];
+    end
+
+    // Fetch driver after the edge.
+    if (kill) begin
+      grp_pending = 0;
+      if (phase_prog) prog.idx = $urandom_range(prog.insts.size() - 1);
+    end else if (redirect_if.valid) begin
+      grp_pending = 0;  // dropped by both sides
+    end else if (in_fire) begin
+      grp_pending = 0;
+      if (redir) begin
+        if (phase_prog) prog.idx = prog.index_of(rpc);
+        else rand_pc = rpc;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Test sequence
+  // ---------------------------------------------------------------------------------------
+  task automatic reset_dut();
+    rst = 1'b1;
+    fetch_if.valid = '0;
+    fetch_if.slot = '0;
+    decode_if.ready = 1'b0;
+    flush_if.br_kill = 1'b0;
+    flush_if.flush_all = 1'b0;
+    ctrl_if.fence_i = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst = 1'b0;
+    mm.clear();
+    mm.table_invalidate();
+    exp_q.delete();
+    arrivals.delete();
+    exp_wr.delete();
+    redir_pending = 0;
+    look_hit[0]   = 0;
+    look_hit[1]   = 0;
+    grp_pending   = 0;
+  endtask
+
+  task automatic drain();
+    for (int i = 0; i < 12; i++) begin
+      ready_pct = 100;
+      run_cycle(0, 0, 0, 0);
+    end
+  endtask
+
+  task automatic phase_words(int cycles);
+    phase_prog = 0;
+    rand_pc    = 64'h8000_0000;
+    for (int i = 0; i < cycles; i++) begin
+      int r;
+      r = $urandom_range(999);
+      ready_pct = (i % 3000 < 1500) ? 100 : 60;
+      bubble_pct = 10;
+      if (i % 997 == 0) grouping_off_req = !grouping_off_req;
+      run_cycle(1, r < 8, r == 8, r == 9);
+    end
+  endtask
+
+  task automatic phase_programs(int progs, int cycles_each);
+    phase_prog = 1;
+    for (int p = 0; p < progs; p++) begin
+      xlen_t b;
+      // Half of the programs reuse the previous address: the table then holds stale pointers.
+      b = (p % 2 == 1) ? prog.base :
+          64'h8000_0000 + 64'(($urandom_range(15)) * 16 + 2 * ($urandom_range(3)));
+      prog.build(b, $urandom_range(40, 8), (p % 3 == 0) ? 3 : 6);
+      grouping_off_req = 1'b0;
+      for (int i = 0; i < cycles_each; i++) begin
+        int r;
+        bit fence;
+        r = $urandom_range(999);
+        ready_pct = (i % 1000 < 700) ? 100 : 70;
+        bubble_pct = (i % 1000 < 500) ? 0 : 20;
+        kill_pct = 2;
+        if (i % 1500 == 1200) grouping_off_req = 1'b1;
+        if (i % 1500 == 1350) grouping_off_req = 1'b0;
+        fence = (i % 1700 == 1000);
+        run_cycle(1, r < kill_pct, r == 999 || fence, 1'b0);
+        if (fence) run_cycle(1, 0, 0, 1);
+      end
+    end
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    groups_checked = 0;
+    uops_checked = 0;
+    pairs_seen = 0;
+    redirects_expected = 0;
+    illegal_seen = 0;
+    rvc_seen = 0;
+    foreach (ev_total[i]) ev_total[i] = 0;
+    void'($urandom(32'h5eed_dec0));
+    dm = new();
+    mm = new();
+    prog = new();
+    ctrl_if.grouping_off = 1'b0;
+    grouping_off_req = 1'b0;
+    ctrl_if.priv = PRIV_M;
+    ctrl_if.ld_st_priv = PRIV_M;
+    ctrl_if.satp = '0;
+    ctrl_if.sum = 1'b0;
+    ctrl_if.mxr = 1'b0;
+    ctrl_if.sfence_vma = 1'b0;
+    ctrl_if.sfence_use_vaddr = 1'b0;
+    ctrl_if.sfence_vaddr = '0;
+    ctrl_if.sfence_use_asid = 1'b0;
+    ctrl_if.sfence_asid = '0;
+    reset_dut();
+    phase_words(30000);
+    drain();
+    phase_programs(16, 6000);
+    drain();
+    check_totals();
+    if (errors == 0) begin
+      $display("PASS decode W=%0d groups=%0d uops=%0d pairs=%0d redirects=%0d illegal=%0d rvc=%0d",
+               W, groups_checked, uops_checked, pairs_seen, redirects_expected, illegal_seen,
+               rvc_seen);
+    end else begin
+      $display("FAIL decode: %0d errors", errors);
+    end
+    $finish;
+  end
+
+  task automatic check_totals();
+    int refused;
+    refused = mm.n_split + mm.n_form_path + mm.n_cycle + mm.n_lastarr + mm.n_path;
+    $display("decode: formed %0d trained %0d split %0d path %0d/%0d cycle %0d lastarr %0d",
+             pairs_seen, mm.n_pairs_trained, mm.n_split, mm.n_form_path, mm.n_path, mm.n_cycle,
+             mm.n_lastarr);
+    if (ev_total[EV_DECODE_REDIRECT] != redirects_expected) fail("EV_DECODE_REDIRECT total");
+    if (ev_total[EV_MOP_REF_SPLIT] != mm.n_split) fail("EV_MOP_REF_SPLIT total");
+    if (ev_total[EV_MOP_REF_CYCLE] != mm.n_cycle) fail("EV_MOP_REF_CYCLE total");
+    if (ev_total[EV_MOP_REF_LASTARR] != mm.n_lastarr) fail("EV_MOP_REF_LASTARR total");
+    if (ev_total[EV_MOP_REFUSED] != refused) begin
+      fail($sformatf("EV_MOP_REFUSED total %0d, expected %0d", ev_total[EV_MOP_REFUSED], refused));
+    end
+    for (int ev = 0; ev < int'(NumPerfEvents); ev++) begin
+      if (!(ev inside {EV_DECODE_REDIRECT, EV_MOP_REFUSED, EV_MOP_REF_CYCLE, EV_MOP_REF_LASTARR,
+                       EV_MOP_REF_SPLIT}) && ev_total[ev] != 0) begin
+        fail($sformatf("event %0d counted by decode", ev));
+      end
+    end
+    // The run must have exercised what it checks.
+    if (pairs_seen < 100) fail("too few pairs formed");
+    if (mm.n_cycle == 0 || mm.n_lastarr == 0 || mm.n_split == 0 || mm.n_path == 0) begin
+      fail("a refusal reason was never exercised");
+    end
+    if (redirects_expected < 50) fail("too few decode redirects");
+  endtask
+
+  // Watchdog.
+  initial begin
+    #(WatchdogCycles * 10);
+    $display("FAIL decode: watchdog at cycle %0d", cycle);
+    $finish;
+  end
+
+endmodule

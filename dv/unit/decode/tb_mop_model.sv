@@ -1,0 +1,296 @@
+// Reference model of macro-op detection, the MOP pointer table and formation, written from the
+// decode unit specification: the detector searches the decoded stream directly (no distance
+// encoding), the table is an associative array of whole entries, formation re-checks each
+// pointer against the group.
+class tb_mop_model;
+
+  typedef struct {
+    blk_t blk;
+    int   parcel;
+    uop_t u;
+    bit   claimed;
+  } inst_t;
+
+  typedef struct {
+    bit                   valid;
+    bit [MopTagWidth-1:0] tag;
+    mop_ptrs_t            ptrs;
+  } entry_t;
+
+  // Detector state since the last clear.
+  inst_t     stream          [$];
+  int        next_eval;
+  bit        cur_vld;
+  blk_t      cur_blk;
+  int        cur_parcel;
+  mop_ptrs_t cur_ptrs;
+
+  // Table mirror, keyed by {bank, index}.
+  entry_t    table_q[int];
+
+  // Refusal totals.
+  int        n_cycle;
+  int        n_lastarr;
+  int        n_path;
+  int        n_split;
+  int        n_form_path;
+  int        n_pairs_formed;
+  int        n_pairs_trained;
+
+  function new();
+    clear();
+    n_cycle = 0;
+    n_lastarr = 0;
+    n_path = 0;
+    n_split = 0;
+    n_form_path = 0;
+    n_pairs_formed = 0;
+    n_pairs_trained = 0;
+  endfunction
+
+  function void clear();
+    stream.delete();
+    next_eval = 0;
+    cur_vld   = 0;
+  endfunction
+
+  static function blk_t blk_of(xlen_t pc);
+    return blk_t'(pc[BlkLsb+:BlkWidth]);
+  endfunction
+
+  static function bit is_head_cand(uop_t u);
+    return u.fu == FU_ALU && u.rd_valid && !u.exc_valid;
+  endfunction
+
+  static function bit is_long(uop_t u);
+    return u.fu inside {FU_LD, FU_MUL, FU_DIV} || (u.fu == FU_ST && u.op != OP_STORE);
+  endfunction
+
+  static function bit is_taken(uop_t u);
+    return u.op == OP_JAL || (u.br_kind == BR_COND && u.pred_taken);
+  endfunction
+
+  static function bit is_brk(uop_t u);
+    return u.serialize || u.exc_valid;
+  endfunction
+
+  static function bit writes(uop_t u, areg_t r);
+    return u.rd_valid && u.rd == r;
+  endfunction
+
+  // Whether `t` may be the tail of head register `r` (operand rules only).
+  static function bit tail_reads(uop_t t, areg_t r);
+    bit s1;
+    bit s2;
+    s1 = t.rs1_valid && t.rs1 == r;
+    s2 = t.rs2_valid && t.rs2 == r;
+    if (t.exc_valid) return 0;
+    if (t.fu == FU_ALU || (t.fu == FU_BRU && t.br_kind == BR_COND)) return s1 || s2;
+    if (t.fu == FU_ST && t.op == OP_STORE) return s1;
+    return 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Detector: evaluate head h of the stream. Returns the pointer (offset 0: none).
+  // ---------------------------------------------------------------------------------------
+  function mop_ptr_t eval_head(int h, bit train);
+    mop_ptr_t ptr;
+    uop_t     hu;
+    int       t;
+    ptr = '0;
+    hu  = stream[h].u;
+    if (!is_head_cand(hu) || stream[h].claimed) return ptr;
+    t = -1;
+    for (int k = 1; k < MopScope; k++) begin
+      bit blocked;
+      bit clob;
+      blocked = 0;
+      clob    = 0;
+      for (int m = h + 1; m < h + k; m++) begin
+        if (is_brk(stream[m].u)) blocked = 1;
+        if (writes(stream[m].u, hu.rd)) clob = 1;
+      end
+      if (blocked || clob) break;
+      if (!stream[h+k].claimed && tail_reads(stream[h+k].u, hu.rd)) begin
+        t = h + k;
+        break;
+      end
+    end
+    if (t < 0) return ptr;
+    begin
+      uop_t tu;
+      int   n_taken;
+      bit   indir;
+      bit   head_out;
+      bit   ext_between;
+      bit   ext_long;
+      tu       = stream[t].u;
+      n_taken  = 0;
+      indir    = 0;
+      head_out = 0;
+      for (int m = h + 1; m < t; m++) begin
+        uop_t mu;
+        mu = stream[m].u;
+        if (is_taken(mu)) n_taken++;
+        if (mu.op == OP_JALR) indir = 1;
+        if ((mu.rs1_valid && mu.rs1 == hu.rd) || (mu.rs2_valid && mu.rs2 == hu.rd)) head_out = 1;
+      end
+      ext_between = 0;
+      ext_long    = 0;
+      for (int src = 0; src < 2; src++) begin
+        bit    v;
+        areg_t r;
+        v = src ? tu.rs2_valid : tu.rs1_valid;
+        r = src ? tu.rs2 : tu.rs1;
+        if (v && r != hu.rd) begin
+          // Nearest older writer within the scope of the tail.
+          for (int m = t - 1; m >= 0 && m >= t - int'(MopScope) + 1; m--) begin
+            if (writes(stream[m].u, r)) begin
+              if (m > h) ext_between = 1;
+              else if (is_long(stream[m].u)) ext_long = 1;
+              break;
+            end
+          end
+        end
+      end
+      if (indir || n_taken > 1) begin
+        if (train) n_path++;
+      end else if (ext_between && head_out) begin
+        if (train) n_cycle++;
+      end else if (ext_between || ext_long) begin
+        if (train) n_lastarr++;
+      end else begin
+        ptr.ctrl = (n_taken == 1);
+        ptr.offset = MopOffsetWidth'(t - h);
+        stream[t].claimed = 1;
+        if (train) n_pairs_trained++;
+      end
+    end
+    return ptr;
+  endfunction
+
+  // A group arrives at the detector's evaluation stage. Returns 1 and the entry when a table
+  // write results (written in the next cycle).
+  function bit arrive(uop_t us[$], bit train, output blk_t wblk, output mop_ptrs_t wptrs);
+    bit emitted;
+    emitted = 0;
+    wblk    = '0;
+    wptrs   = '0;
+    foreach (us[i]) begin
+      inst_t e;
+      e.blk     = blk_of(us[i].pc);
+      e.parcel  = int'(us[i].pc[3:1]);
+      e.u       = us[i];
+      e.claimed = 0;
+      stream.push_back(e);
+    end
+    while (next_eval + int'(MopScope) - 1 < stream.size()) begin
+      mop_ptr_t p;
+      int       h;
+      h = next_eval;
+      p = eval_head(h, train);
+      if (!(cur_vld && cur_blk == stream[h].blk && stream[h].parcel > cur_parcel)) begin
+        if (cur_vld && !emitted) begin
+          emitted = 1;
+          wblk    = cur_blk;
+          wptrs   = cur_ptrs;
+        end
+        cur_ptrs = '0;
+      end
+      cur_vld    = 1;
+      cur_blk    = stream[h].blk;
+      cur_parcel = stream[h].parcel;
+      cur_ptrs[stream[h].parcel] = p;
+      next_eval++;
+    end
+    // Records older than the scope of every future tail are no longer needed.
+    while (next_eval > int'(MopScope) + 2) begin
+      void'(stream.pop_front());
+      next_eval--;
+    end
+    return emitted && train;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Table mirror
+  // ---------------------------------------------------------------------------------------
+  static function int key_of(blk_t b);
+    return int'({b.idx, b.bank});
+  endfunction
+
+  function void table_write(blk_t b, mop_ptrs_t ptrs);
+    entry_t e;
+    e.valid = 1;
+    e.tag = b.tag;
+    e.ptrs = ptrs;
+    table_q[key_of(b)] = e;
+  endfunction
+
+  function void table_invalidate();
+    table_q.delete();
+  endfunction
+
+  // Entry of block b if present and tagged b.
+  function bit table_read(blk_t b, output mop_ptrs_t ptrs);
+    ptrs = '0;
+    if (!table_q.exists(key_of(b))) return 0;
+    if (!table_q[key_of(b)].valid || table_q[key_of(b)].tag != b.tag) return 0;
+    ptrs = table_q[key_of(b)].ptrs;
+    return 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Formation of one group (uops after the redirect drop; n valid slots).
+  // ---------------------------------------------------------------------------------------
+  function void form(input uop_t us_in[DecodeWidth], input int n, input mop_ptr_t ptrs[DecodeWidth],
+                     input bit grouping_off, output uop_t us[DecodeWidth], output int n_split_g,
+                     output int n_path_g);
+    bit claimed[DecodeWidth];
+    us = us_in;
+    n_split_g = 0;
+    n_path_g = 0;
+    for (int i = 0; i < DecodeWidth; i++) begin
+      claimed[i] = 0;
+      us[i].mop_head = 0;
+      us[i].mop_offset = 0;
+      us[i].mop_tail = 0;
+    end
+    if (grouping_off) return;
+    for (int h = 0; h < n; h++) begin
+      int t;
+      if (ptrs[h].offset == 0 || claimed[h] || !is_head_cand(us[h])) continue;
+      t = h + int'(ptrs[h].offset);
+      if (t >= n) begin
+        n_split_g++;
+        continue;
+      end
+      begin
+        int n_taken;
+        bit indir;
+        bit ok;
+        n_taken = 0;
+        indir   = 0;
+        ok      = tail_reads(us[t], us[h].rd);
+        for (int m = h + 1; m < t; m++) begin
+          if (is_taken(us[m])) n_taken++;
+          if (us[m].op == OP_JALR) indir = 1;
+          if (is_brk(us[m])) ok = 0;
+          if (writes(us[m], us[h].rd)) ok = 0;
+          if (us[t].rs1_valid && us[t].rs1 != us[h].rd && writes(us[m], us[t].rs1)) ok = 0;
+          if (us[t].rs2_valid && us[t].rs2 != us[h].rd && writes(us[m], us[t].rs2)) ok = 0;
+        end
+        if (indir || n_taken > 1 || (n_taken == 1) != ptrs[h].ctrl) begin
+          n_path_g++;
+          continue;
+        end
+        if (ok && !claimed[t]) begin
+          us[h].mop_head   = 1;
+          us[h].mop_offset = MopOffsetWidth'(t - h);
+          us[t].mop_tail   = 1;
+          claimed[t]       = 1;
+        end
+      end
+    end
+  endfunction
+
+endclass

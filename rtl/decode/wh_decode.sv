@@ -1,0 +1,403 @@
+// Decode unit: stage D1 between fetch and rename, with the MOP pointer table lookup, the MOP
+// formation check of the group and, off the critical path, the MOP detector that trains the
+// table.
+// Latency: one stage. A group on fetch_i is taken when fetch_i.ready is high and written into
+// the decode_o register at the clock edge; decode_o holds it until decode_o.ready (valid/ready
+// on the whole group). fetch_i.ready is high when that register is empty or being taken and no
+// decode redirect is being sent.
+// Redirect: decided in D1 for the oldest slot that needs it (younger slots are dropped),
+// registered, and sent on redirect_o as a one-cycle pulse in the next cycle; the fetch group
+// of that cycle is not taken. br_kill or flush_all clears the register, the pending redirect
+// and the detector, and the fetch group of that cycle is not taken.
+// MOP table: read in the cycle before a group is decoded at a predicted block address (see
+// the unit specification); ctrl_i.fence_i invalidates it, ctrl_i.grouping_off stops pairing
+// and training. Events are registered except EV_DECODE_REDIRECT, counted with the pulse.
+module wh_decode
+  import wh_cfg_pkg::*;
+  import wh_pkg::*;
+  import wh_decode_pkg::*;
+(
+    input logic                 clk_i,
+    input logic                 rst_i,
+          wh_fetch_if.decode    fetch_i,     // group from fetch
+          wh_decode_if.decode   decode_o,    // decoded group to rename
+          wh_redirect_if.source redirect_o,  // decode correction of a fetch prediction
+          wh_flush_if.sink      flush_i,     // br_kill or flush_all: drop everything held
+          wh_ctrl_if.sink       ctrl_i,      // grouping_off, fence_i (invalidate the MOP table)
+          wh_perf_if.source     perf_o       // redirect and MOP refusal events
+);
+
+  localparam int unsigned Slots = DecodeWidth;
+
+  if (FetchWidth != DecodeWidth) begin : gen_param_check
+    $error("wh_decode: FetchWidth must equal DecodeWidth");
+  end
+
+  logic kill;
+  assign kill = flush_i.br_kill || flush_i.flush_all;
+
+  // ---------------------------------------------------------------------------------------
+  // Expansion and decode of each slot
+  // ---------------------------------------------------------------------------------------
+  uop_t  [Slots-1:0] dec_uop;  // decoded, before redirect correction and pairing
+  xlen_t [Slots-1:0] fall_pc;  // address of the next sequential instruction
+  xlen_t [Slots-1:0] jal_target;
+  logic  [Slots-1:0] is_jal;
+
+  // Offset of a JAL or C.J taken straight from the raw bits, in parallel with decode.
+  function automatic logic [31:0] jal_offset(logic [31:2] raw, logic rvc);
+    logic [31:0] off;
+    if (rvc) begin
+      off = {{21{raw[12]}}, raw[8], raw[10:9], raw[6], raw[7], raw[2], raw[11], raw[5:3], 1'b0};
+    end else begin
+      off = {{12{raw[31]}}, raw[19:12], raw[20], raw[30:21], 1'b0};
+    end
+    return off;
+  endfunction
+
+  for (genvar s = 0; s < Slots; s++) begin : gen_slot
+    fetch_slot_t        fs;
+    logic        [31:0] expanded;
+    logic               rvc_illegal;
+    logic        [31:0] word;
+    uop_t               base;
+    logic               base_illegal;
+
+    assign fs = fetch_i.slot[s];
+
+    // The BTB's kind is not needed: decode classifies the instruction itself.
+    logic unused_pred_kind;
+    assign unused_pred_kind = ^fs.pred_kind;
+
+    wh_rvc_expand i_rvc_expand (
+        .instr_i  (fs.instr[15:0]),
+        .instr_o  (expanded),
+        .illegal_o(rvc_illegal)
+    );
+
+    assign word = fs.is_rvc ? expanded : fs.instr;
+
+    wh_instr_decode i_instr_decode (
+        .instr_i  (word),
+        .uop_o    (base),
+        .illegal_o(base_illegal)
+    );
+
+    // An instruction that cannot execute (fetch fault, reserved RVC encoding) leaves as an
+    // exception with no operands; the fetch cause takes precedence.
+    logic exc_any;
+    assign exc_any = fs.exc_valid || base_illegal || (fs.is_rvc && rvc_illegal);
+
+    always_comb begin
+      if (exc_any) begin
+        dec_uop[s]           = '0;
+        dec_uop[s].fu        = FU_SYS;
+        dec_uop[s].op        = OP_FENCE;
+        dec_uop[s].exc_valid = 1'b1;
+        dec_uop[s].exc_cause = fs.exc_valid ? fs.exc_cause : EXC_ILLEGAL_INSTR;
+      end else begin
+        dec_uop[s] = base;
+      end
+      dec_uop[s].pc          = fs.pc;
+      dec_uop[s].instr       = fs.is_rvc ? {16'b0, fs.instr[15:0]} : fs.instr;
+      dec_uop[s].is_rvc      = fs.is_rvc;
+      dec_uop[s].pred_taken  = fs.pred_taken;
+      dec_uop[s].pred_target = fs.pred_target;
+      dec_uop[s].ftq_idx     = fs.ftq_idx;
+    end
+
+    assign fall_pc[s]    = fs.pc + (fs.is_rvc ? xlen_t'(2) : xlen_t'(4));
+    assign jal_target[s] = fs.pc + sext32(jal_offset(fs.instr[31:2], fs.is_rvc));
+    assign is_jal[s]     = (dec_uop[s].op == OP_JAL) && !dec_uop[s].exc_valid;
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Decode redirect: the oldest slot that needs one; younger slots are dropped.
+  // ---------------------------------------------------------------------------------------
+  logic     [Slots-1:0] need_ft;  // predicted taken on a non-control instruction
+  logic     [Slots-1:0] need_jal;  // JAL not predicted taken to its target
+  logic     [Slots-1:0] keep;
+  logic                 redir;
+  xlen_t                redir_pc;
+  logic                 redir_taken;
+  br_kind_e             redir_kind;
+  ftq_idx_t             redir_ftq;
+  uop_t     [Slots-1:0] fix_uop;  // decoded with the prediction as corrected by decode
+
+  always_comb begin
+    for (int unsigned s = 0; s < Slots; s++) begin
+      need_ft[s]  = fetch_i.valid[s] && !dec_uop[s].exc_valid && fetch_i.slot[s].pred_taken &&
+                    (dec_uop[s].br_kind == BR_NONE);
+      need_jal[s] = fetch_i.valid[s] && is_jal[s] && !(fetch_i.slot[s].pred_taken &&
+                    fetch_i.slot[s].pred_target == jal_target[s]);
+    end
+  end
+
+  always_comb begin
+    keep        = fetch_i.valid;
+    redir       = 1'b0;
+    redir_pc    = fall_pc[0];
+    redir_taken = 1'b0;
+    redir_kind  = BR_NONE;
+    redir_ftq   = fetch_i.slot[0].ftq_idx;
+    fix_uop     = dec_uop;
+    for (int unsigned s = 0; s < Slots; s++) begin
+      if (redir) begin
+        keep[s] = 1'b0;
+      end else if (need_ft[s] || need_jal[s]) begin
+        redir                  = 1'b1;
+        redir_pc               = need_jal[s] ? jal_target[s] : fall_pc[s];
+        redir_taken            = need_jal[s];
+        redir_kind             = dec_uop[s].br_kind;
+        redir_ftq              = fetch_i.slot[s].ftq_idx;
+        fix_uop[s].pred_taken  = need_jal[s];
+        fix_uop[s].pred_target = need_jal[s] ? jal_target[s] : fetch_i.slot[s].pred_target;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Handshakes and kills
+  // ---------------------------------------------------------------------------------------
+  logic [Slots-1:0] out_valid_q;
+  uop_t [Slots-1:0] out_uop_q;
+  logic             redir_q;
+  logic             out_fire;
+  logic             in_fire;
+
+  assign out_fire      = (out_valid_q != '0) && decode_o.ready;
+  assign fetch_i.ready = ((out_valid_q == '0) || decode_o.ready) && !redir_q;
+  assign in_fire       = fetch_i.valid[0] && fetch_i.ready && !kill;
+
+  // ---------------------------------------------------------------------------------------
+  // MOP table lookup for the next group, at the block that is expected to follow
+  // ---------------------------------------------------------------------------------------
+  blk_t next_blk;  // block after the last slot kept, on the corrected predicted path
+  blk_t expect_blk_q;
+  blk_t lookup_blk;
+
+  always_comb begin
+    next_blk = blk_t'(fall_pc[0][BlkLsb+:BlkWidth]);
+    for (int unsigned s = 0; s < Slots; s++) begin
+      if (keep[s]) begin
+        if (is_jal[s]) begin
+          next_blk = blk_t'(jal_target[s][BlkLsb+:BlkWidth]);
+        end else if (fix_uop[s].pred_taken && dec_uop[s].br_kind != BR_NONE) begin
+          next_blk = blk_t'(fetch_i.slot[s].pred_target[BlkLsb+:BlkWidth]);
+        end else begin
+          next_blk = blk_t'(fall_pc[s][BlkLsb+:BlkWidth]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (in_fire) begin
+      lookup_blk = next_blk;
+    end else if (fetch_i.valid[0]) begin
+      lookup_blk = blk_t'(fetch_i.slot[0].pc[BlkLsb+:BlkWidth]);
+    end else begin
+      lookup_blk = expect_blk_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_fire) begin
+      expect_blk_q <= next_blk;
+    end
+  end
+
+  blk_t      [Slots-1:0] slot_blk;
+  parcel_t   [Slots-1:0] slot_parcel;
+  mop_ptr_t  [Slots-1:0] slot_ptr;
+  logic                  det_wr;
+  blk_t                  det_wr_blk;
+  mop_ptrs_t             det_wr_ptrs;
+
+  always_comb begin
+    for (int unsigned s = 0; s < Slots; s++) begin
+      slot_blk[s]    = blk_t'(fetch_i.slot[s].pc[BlkLsb+:BlkWidth]);
+      slot_parcel[s] = fetch_i.slot[s].pc[ParcelLsb+:ParcelIdxWidth];
+    end
+  end
+
+  wh_mop_table #(
+      .Slots(Slots)
+  ) i_mop_table (
+      .clk_i        (clk_i),
+      .rst_i        (rst_i),
+      .lookup_i     (1'b1),
+      .lookup_blk_i (lookup_blk),
+      .slot_blk_i   (slot_blk),
+      .slot_parcel_i(slot_parcel),
+      .slot_ptr_o   (slot_ptr),
+      .wr_i         (det_wr),
+      .wr_blk_i     (det_wr_blk),
+      .wr_ptrs_i    (det_wr_ptrs),
+      .inval_i      (ctrl_i.fence_i)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Formation check of the group
+  // ---------------------------------------------------------------------------------------
+  logic [Slots-1:0]                     mop_head;
+  logic [Slots-1:0][MopOffsetWidth-1:0] mop_offset;
+  logic [Slots-1:0]                     mop_tail;
+  logic [Slots-1:0]                     refuse_split;
+  logic [Slots-1:0]                     refuse_path;
+
+  wh_mop_form #(
+      .Slots(Slots)
+  ) i_mop_form (
+      .valid_i       (keep),
+      .uop_i         (fix_uop),
+      .ptr_i         (slot_ptr),
+      .grouping_off_i(ctrl_i.grouping_off),
+      .mop_head_o    (mop_head),
+      .mop_offset_o  (mop_offset),
+      .mop_tail_o    (mop_tail),
+      .refuse_split_o(refuse_split),
+      .refuse_path_o (refuse_path)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Output register and redirect register
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    if (rst_i || kill) begin
+      out_valid_q <= '0;
+    end else if (in_fire) begin
+      out_valid_q <= keep;
+    end else if (decode_o.ready) begin
+      out_valid_q <= '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_fire) begin
+      for (int unsigned s = 0; s < Slots; s++) begin
+        out_uop_q[s]            <= fix_uop[s];
+        out_uop_q[s].mop_head   <= mop_head[s];
+        out_uop_q[s].mop_offset <= mop_offset[s];
+        out_uop_q[s].mop_tail   <= mop_tail[s];
+      end
+    end
+  end
+
+  assign decode_o.valid = out_valid_q;
+  assign decode_o.uop   = out_uop_q;
+
+  xlen_t    redir_pc_q;
+  logic     redir_taken_q;
+  br_kind_e redir_kind_q;
+  ftq_idx_t redir_ftq_q;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i || kill) begin
+      redir_q <= 1'b0;
+    end else begin
+      redir_q <= in_fire && redir;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_fire && redir) begin
+      redir_pc_q    <= redir_pc;
+      redir_taken_q <= redir_taken;
+      redir_kind_q  <= redir_kind;
+      redir_ftq_q   <= redir_ftq;
+    end
+  end
+
+  assign redirect_o.valid   = redir_q && !kill;
+  assign redirect_o.pc      = redir_pc_q;
+  assign redirect_o.ftq_idx = redir_ftq_q;
+  assign redirect_o.taken   = redir_taken_q;
+  assign redirect_o.kind    = redir_kind_q;
+
+  // ---------------------------------------------------------------------------------------
+  // MOP detector, fed by the groups rename takes
+  // ---------------------------------------------------------------------------------------
+  logic [Slots-1:0] det_in_valid;
+  logic [      2:0] det_ref_cycle;
+  logic [      2:0] det_ref_lastarr;
+  logic [      2:0] det_ref_path;
+
+  assign det_in_valid = (out_fire && !kill) ? out_valid_q : '0;
+
+  wh_mop_detect #(
+      .Slots(Slots)
+  ) i_mop_detect (
+      .clk_i        (clk_i),
+      .rst_i        (rst_i),
+      .in_valid_i   (det_in_valid),
+      .in_uop_i     (out_uop_q),
+      .clear_i      (kill || ctrl_i.fence_i),
+      .train_i      (!ctrl_i.grouping_off),
+      .wr_o         (det_wr),
+      .wr_blk_o     (det_wr_blk),
+      .wr_ptrs_o    (det_wr_ptrs),
+      .ref_cycle_o  (det_ref_cycle),
+      .ref_lastarr_o(det_ref_lastarr),
+      .ref_path_o   (det_ref_path)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Performance events
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned PendWidth = 4;
+
+  logic [          2:0] split_cnt_q;
+  logic [          2:0] path_cnt_q;
+  logic [          2:0] split_cnt_d;
+  logic [          2:0] path_cnt_d;
+  logic [PendWidth-1:0] refused_pend_q;
+  logic [PendWidth-1:0] refused_pend_d;
+  logic [  PendWidth:0] refused_total;
+  logic [          2:0] refused_out;
+
+  always_comb begin
+    split_cnt_d = '0;
+    path_cnt_d  = '0;
+    for (int unsigned s = 0; s < Slots; s++) begin
+      split_cnt_d = split_cnt_d + 3'(refuse_split[s] && in_fire);
+      path_cnt_d  = path_cnt_d + 3'(refuse_path[s] && in_fire);
+    end
+  end
+
+  // EV_MOP_REFUSED can exceed the 3-bit increment in one cycle (formation and detector);
+  // the excess is carried into later cycles.
+  always_comb begin
+    refused_total = (PendWidth+1)'(refused_pend_q) + (PendWidth+1)'(split_cnt_q) +
+                    (PendWidth+1)'(path_cnt_q) + (PendWidth+1)'(det_ref_cycle) +
+                    (PendWidth+1)'(det_ref_lastarr) + (PendWidth+1)'(det_ref_path);
+    refused_out = (refused_total > 7) ? 3'd7 : refused_total[2:0];
+    if (refused_total - (PendWidth + 1)'(refused_out) > (PendWidth + 1)'({PendWidth{1'b1}})) begin
+      refused_pend_d = '1;
+    end else begin
+      refused_pend_d = PendWidth'(refused_total - (PendWidth + 1)'(refused_out));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      split_cnt_q    <= '0;
+      path_cnt_q     <= '0;
+      refused_pend_q <= '0;
+    end else begin
+      split_cnt_q    <= split_cnt_d;
+      path_cnt_q     <= path_cnt_d;
+      refused_pend_q <= refused_pend_d;
+    end
+  end
+
+  always_comb begin
+    perf_o.inc                     = '0;
+    perf_o.inc[EV_DECODE_REDIRECT] = {2'b0, redirect_o.valid};
+    perf_o.inc[EV_MOP_REFUSED]     = refused_out;
+    perf_o.inc[EV_MOP_REF_CYCLE]   = det_ref_cycle;
+    perf_o.inc[EV_MOP_REF_LASTARR] = det_ref_lastarr;
+    perf_o.inc[EV_MOP_REF_SPLIT]   = split_cnt_q;
+  end
+
+endmodule

@@ -1,0 +1,115 @@
+// MOP formation check of one decode group ("Macro-op Scheduling and Execution" (Kim), section
+// 6.4.1): for each slot, oldest first, with a pointer from the MOP table, marks the pair
+// (head, head + offset) when the tail is a valid slot of the same group, the predicted path
+// between matches the pointer's control bit, and the pair still satisfies the pairing rules
+// (the table may be stale). A uop is in at most one pair.
+// Combinational, no handshake; the caller registers the result with the group. Refusals are
+// reported per slot: split (tail outside the group) and path (control bit mismatch).
+module wh_mop_form
+  import wh_cfg_pkg::*;
+  import wh_pkg::*;
+#(
+    parameter int unsigned Slots = DecodeWidth
+) (
+    input  logic     [Slots-1:0]                     valid_i,
+    input  uop_t     [Slots-1:0]                     uop_i,
+    input  mop_ptr_t [Slots-1:0]                     ptr_i,
+    input  logic                                     grouping_off_i,
+    output logic     [Slots-1:0]                     mop_head_o,
+    output logic     [Slots-1:0][MopOffsetWidth-1:0] mop_offset_o,
+    output logic     [Slots-1:0]                     mop_tail_o,
+    output logic     [Slots-1:0]                     refuse_split_o,
+    output logic     [Slots-1:0]                     refuse_path_o
+);
+
+  // Per-slot classification.
+  logic [Slots-1:0] head_cand;
+  logic [Slots-1:0] tail_any;
+  logic [Slots-1:0] tail_st;
+  logic [Slots-1:0] taken;
+  logic [Slots-1:0] indirect;
+  logic [Slots-1:0] brk;
+
+  always_comb begin
+    for (int unsigned s = 0; s < Slots; s++) begin
+      head_cand[s] = (uop_i[s].fu == FU_ALU) && uop_i[s].rd_valid && !uop_i[s].exc_valid;
+      tail_any[s]  = !uop_i[s].exc_valid && ((uop_i[s].fu == FU_ALU) ||
+                     (uop_i[s].fu == FU_BRU && uop_i[s].br_kind == BR_COND));
+      tail_st[s] = !uop_i[s].exc_valid && (uop_i[s].fu == FU_ST) && (uop_i[s].op == OP_STORE);
+      taken[s] = (uop_i[s].op == OP_JAL) || (uop_i[s].br_kind == BR_COND && uop_i[s].pred_taken);
+      indirect[s] = (uop_i[s].op == OP_JALR);
+      brk[s] = uop_i[s].serialize || uop_i[s].exc_valid;
+    end
+  end
+
+  // Pair checks for every head slot h and tail slot t > h in the group.
+  logic [Slots-1:0][Slots-1:0] pair_ok;  // pairing rules hold
+  logic [Slots-1:0][Slots-1:0] path_ok;  // predicted path matches the control bit
+
+  always_comb begin
+    for (int unsigned h = 0; h < Slots; h++) begin
+      for (int unsigned t = 0; t < Slots; t++) begin
+        logic  link1;
+        logic  link2;
+        logic  ext1;
+        logic  ext2;
+        logic  clobber;
+        logic  stop;
+        logic  many_taken;
+        logic  one_taken;
+        areg_t hrd;
+        hrd        = uop_i[h].rd;
+        link1      = uop_i[t].rs1_valid && (uop_i[t].rs1 == hrd);
+        link2      = uop_i[t].rs2_valid && (uop_i[t].rs2 == hrd);
+        ext1       = uop_i[t].rs1_valid && !link1;
+        ext2       = uop_i[t].rs2_valid && !link2;
+        clobber    = 1'b0;
+        stop       = 1'b0;
+        many_taken = 1'b0;
+        one_taken  = 1'b0;
+        for (int unsigned m = h + 1; m < t; m++) begin
+          clobber = clobber || (uop_i[m].rd_valid && ((uop_i[m].rd == hrd) ||
+                    (ext1 && uop_i[m].rd == uop_i[t].rs1) ||
+                    (ext2 && uop_i[m].rd == uop_i[t].rs2)));
+          stop = stop || brk[m];
+          many_taken = many_taken || (one_taken && taken[m]) || indirect[m];
+          one_taken = one_taken || taken[m];
+        end
+        pair_ok[h][t] = (t > h) && head_cand[h] && !clobber && !stop &&
+                        ((tail_any[t] && (link1 || link2)) || (tail_st[t] && link1));
+        path_ok[h][t] = !many_taken && (one_taken == ptr_i[h].ctrl);
+      end
+    end
+  end
+
+  // Serial selection, oldest head first; tails claimed by older heads are not reused.
+  always_comb begin
+    logic [Slots-1:0] claimed;
+    claimed        = '0;
+    mop_head_o     = '0;
+    mop_offset_o   = '0;
+    mop_tail_o     = '0;
+    refuse_split_o = '0;
+    refuse_path_o  = '0;
+    for (int unsigned h = 0; h < Slots; h++) begin
+      int unsigned t;
+      t = h + int'(ptr_i[h].offset);
+      if (valid_i[h] && !grouping_off_i && ptr_i[h].offset != '0 && !claimed[h] &&
+          head_cand[h]) begin
+        if (t >= Slots) begin
+          refuse_split_o[h] = 1'b1;
+        end else if (!valid_i[t]) begin
+          refuse_split_o[h] = 1'b1;
+        end else if (!path_ok[h][t]) begin
+          refuse_path_o[h] = 1'b1;
+        end else if (pair_ok[h][t] && !claimed[t]) begin
+          mop_head_o[h]   = 1'b1;
+          mop_offset_o[h] = ptr_i[h].offset;
+          claimed[t]      = 1'b1;
+        end
+      end
+    end
+    mop_tail_o = claimed;
+  end
+
+endmodule
