@@ -1,0 +1,277 @@
+// Dispatch generator of the scheduler bench: plays rename. It draws random dependence graphs of
+// single ops and pairs (or one dependence chain), allocates tags and ROB identifiers, and sets
+// the source ready bits the way rename's busy table does.
+class sched_gen;
+  sched_model m;
+  int mode;  // MODE_* below
+  int unsigned remaining;  // entries still to dispatch in this phase
+  int unsigned disp_pct = 70;
+  sched_op chain[$];  // chain ops in program order (chain modes)
+  bit gap_rob[rob_id_t];  // ROB identifiers between a pair's head and tail
+
+  localparam int ModeRandom = 0;
+  localparam int ModeChainAlu = 1;
+  localparam int ModeChainPair = 2;
+
+  function new(sched_model m);
+    this.m = m;
+  endfunction
+
+  function void start(int mode, int unsigned n);
+    this.mode = mode;
+    remaining = n;
+    chain.delete();
+    m.pool_drop_all();
+    m.pool_size = (mode == ModeRandom) ? 6 : 1;
+  endfunction
+
+  function op_e rand_op(fu_e fu);
+    unique case (fu)
+      FU_ALU:  return op_e'($urandom_range(int'(OP_ADD), int'(OP_AUIPC)));
+      FU_BRU:  return op_e'($urandom_range(int'(OP_BEQ), int'(OP_JALR)));
+      FU_MUL:  return op_e'($urandom_range(int'(OP_MUL), int'(OP_MULHU)));
+      FU_DIV:  return op_e'($urandom_range(int'(OP_DIV), int'(OP_REMU)));
+      FU_LD:   return OP_LOAD;
+      FU_ST:   return op_e'($urandom_range(int'(OP_STORE), int'(OP_AMOMAXU)));
+      FU_CSR:  return op_e'($urandom_range(int'(OP_CSRRW), int'(OP_CSRRC)));
+      default: return OP_FENCE;
+    endcase
+  endfunction
+
+  // A renamed micro-op with random payload fields.
+  function exec_uop_t rand_uop(fu_e fu, rob_id_t rob_id);
+    exec_uop_t u;
+    u             = '0;
+    u.pc          = {$urandom, $urandom} & ~64'h1;
+    u.is_rvc      = 1'($urandom);
+    u.fu          = fu;
+    u.op          = rand_op(fu);
+    u.is_word     = 1'($urandom);
+    u.mem_size    = mem_size_e'($urandom);
+    u.imm         = $urandom;
+    u.src2_imm    = 1'($urandom);
+    u.rob_id      = rob_id;
+    u.lq_idx      = lq_idx_t'($urandom);
+    u.sq_idx      = sq_idx_t'($urandom);
+    u.ckpt        = ckpt_t'($urandom);
+    u.pred_target = {$urandom, $urandom};
+    u.ftq_idx     = ftq_idx_t'($urandom);
+    return u;
+  endfunction
+
+  function preg_t pick_source();
+    if (m.pool.size() > 0 && ($urandom % 100) < 75) begin
+      // Prefer recent producers: dependence chains.
+      int unsigned k = $urandom % m.pool.size();
+      int unsigned j = $urandom % m.pool.size();
+      return m.pool[(k>j)?k : j];
+    end
+    return preg_t'($urandom % ArchTags);
+  endfunction
+
+  function void set_sources(sched_op op, int unsigned n);
+    bit same_cycle = 1'($urandom);
+    for (int s = 0; s < IqSources; s++) begin
+      op.ent.src_valid[s] = (s < n);
+      op.ent.src_tag[s] = (s < n) ? pick_source() : preg_t'($urandom);
+      op.ent.src_ready[s] = (s < n) ? m.tag_ready_at_dispatch(op.ent.src_tag[s], same_cycle) :
+          1'($urandom);
+    end
+    op.ent.head.rs1_valid = op.ent.src_valid[0];
+    op.ent.head.rs1_preg  = op.ent.src_tag[0];
+    op.ent.head.rs2_valid = op.ent.src_valid[1];
+    op.ent.head.rs2_preg  = op.ent.src_tag[1];
+  endfunction
+
+  // Builds one entry of the given kind at ROB identifier rob (a pair spans rob..rob+span).
+  function sched_op build(int kind, rob_id_t rob, int unsigned span);
+    sched_op op = new(m.next_uid++);
+    fu_e fu;
+    int unsigned nsrc;
+    bit dst;
+    op.ent = '0;
+    unique case (kind)
+      0: begin
+        fu   = FU_ALU;
+        nsrc = $urandom % 3;
+        dst  = ($urandom % 10) != 0;
+      end
+      1: begin
+        fu   = FU_BRU;
+        nsrc = 1 + $urandom % 2;
+        dst  = ($urandom % 10) < 3;
+      end
+      2: begin
+        fu   = FU_MUL;
+        nsrc = 2;
+        dst  = 1;
+      end
+      3: begin
+        fu   = FU_DIV;
+        nsrc = 2;
+        dst  = 1;
+      end
+      4: begin
+        fu   = FU_CSR;
+        nsrc = 1;
+        dst  = 1;
+      end
+      5: begin
+        fu   = FU_LD;
+        nsrc = 1;
+        dst  = 1;
+      end
+      6: begin
+        fu   = FU_ST;
+        nsrc = 2;
+        dst  = ($urandom % 10) == 0;
+      end
+      default: begin
+        fu   = FU_ALU;
+        nsrc = 1 + $urandom % 3;
+        dst  = 1;
+      end  // pair
+    endcase
+    op.ent.is_pair = (kind == 7);
+    op.ent.head = rand_uop(fu, rob);
+    op.last_rob_id = rob;
+    if (op.ent.is_pair) begin
+      fu_e tail_fu;
+      int unsigned tail_kind = $urandom % 4;
+      unique case (tail_kind)
+        0: tail_fu = FU_BRU;
+        1: tail_fu = FU_ST;
+        default: tail_fu = FU_ALU;
+      endcase
+      op.last_rob_id = rob_inc(rob, span);
+      op.ent.tail = rand_uop(tail_fu, op.last_rob_id);
+      if (tail_fu == FU_BRU) op.ent.tail.op = op_e'($urandom_range(int'(OP_BEQ), int'(OP_BGEU)));
+      if (tail_fu == FU_ST) op.ent.tail.op = OP_STORE;
+      op.ent.tail.rs1_from_head = 1'b1;
+      op.st_pair = (tail_fu == FU_ST);
+    end else begin
+      op.ent.tail = rand_uop(FU_ALU, rob);  // not used by the scheduler; must not matter
+    end
+    set_sources(op, nsrc);
+    op.ent.dst_valid = dst;
+    if (dst) begin
+      op.ent.dst_tag = m.alloc_tag();
+      op.ent.head.rd_valid = 1'b1;
+      op.ent.head.rd_preg = op.ent.dst_tag;
+    end
+    // Port class and broadcast kind from the specification.
+    op.is_div = (fu == FU_DIV) && !op.ent.is_pair;
+    if (op.ent.is_pair) begin
+      op.pclass = CLS_ALU;
+      op.bcast  = BC_L1;
+    end else begin
+      unique case (fu)
+        FU_ALU: begin
+          op.pclass = CLS_ALU;
+          op.bcast  = dst ? BC_L1 : BC_NONE;
+        end
+        FU_BRU: begin
+          op.pclass = CLS_BRU;
+          op.bcast  = dst ? BC_L1 : BC_NONE;
+        end
+        FU_MUL: begin
+          op.pclass = CLS_MDU;
+          op.bcast  = BC_L3;
+        end
+        FU_DIV: begin
+          op.pclass = CLS_MDU;
+          op.bcast  = BC_DIV;
+        end
+        FU_CSR: begin
+          op.pclass = CLS_MDU;
+          op.bcast  = BC_CSR;
+        end
+        FU_LD: begin
+          op.pclass = CLS_LD;
+          op.bcast  = BC_MEM;
+        end
+        default: begin
+          op.pclass = CLS_ST;
+          op.bcast  = dst ? BC_MEM : BC_NONE;
+        end
+      endcase
+    end
+    return op;
+  endfunction
+
+  function int rand_kind();
+    int unsigned r = $urandom % 100;
+    if (r < 32) return 0;  // ALU
+    if (r < 42) return 1;  // BRU
+    if (r < 50) return 2;  // MUL
+    if (r < 53) return 3;  // DIV
+    if (r < 54) return 4;  // CSR
+    if (r < 68) return 5;  // load
+    if (r < 76) return 6;  // store
+    return 7;  // pair
+  endfunction
+
+  // The entries presented on the dispatch slots this cycle (empty slots are null).
+  function void next_group(bit ready, output sched_op slots[DecodeWidth]);
+    int unsigned n;
+    foreach (slots[w]) slots[w] = null;
+    if (!ready || remaining == 0) return;
+    if (m.window() + 3 * DecodeWidth + 2 >= RobEntries) return;
+    if (($urandom % 100) >= disp_pct) return;
+    n = 1 + $urandom % DecodeWidth;
+    for (int unsigned w = 0; w < n && remaining > 0; w++) begin
+      sched_op op;
+      int kind;
+      if (m.free_tags.size() < 2) break;
+      kind = (mode == ModeChainAlu) ? 0 : (mode == ModeChainPair) ? 7 : rand_kind();
+      if (mode != ModeRandom) begin
+        op = build(kind, m.next_rob, 1);
+        // One source: the previous op of the chain.
+        op.ent.src_valid = 3'b001;
+        op.ent.src_tag[0] = (m.pool.size() > 0) ? m.pool[$] : preg_t'(0);
+        op.ent.src_ready[0] = m.tag_ready_at_dispatch(op.ent.src_tag[0], 1'b1);
+        op.ent.head.rs1_preg = op.ent.src_tag[0];
+        if (!op.ent.dst_valid) begin
+          op.ent.dst_valid = 1'b1;
+          op.ent.dst_tag = m.alloc_tag();
+          op.bcast = BC_L1;
+        end
+        chain.push_back(op);
+        m.next_rob = rob_inc(m.next_rob, op.ent.is_pair ? 2 : 1);
+      end else if (kind == 7 && w + 1 < n && ($urandom % 4) == 0) begin
+        // Pair with one instruction between head and tail, in the next slot.
+        sched_op mid;
+        rob_id_t head_rob = m.next_rob;
+        op = build(7, head_rob, 2);
+        mid = build(0, rob_inc(head_rob, 1), 1);
+        gap_rob[rob_inc(head_rob, 1)] = 1'b1;
+        slots[w] = op;
+        w++;
+        remaining--;
+        op = mid;
+        m.next_rob = rob_inc(head_rob, 3);
+        if (slots[w-1].ent.dst_valid) m.pool_push(slots[w-1].ent.dst_tag);
+      end else begin
+        op = build(kind, m.next_rob, 1);
+        m.next_rob = rob_inc(m.next_rob, op.ent.is_pair ? 2 : 1);
+      end
+      if (op.ent.dst_valid) m.pool_push(op.ent.dst_tag);
+      slots[w] = op;
+      remaining--;
+    end
+  endfunction
+
+  // A mispredicting branch for a kill: the last instruction of a random op in flight, never an
+  // instruction between a pair's head and tail.
+  function bit pick_branch(output rob_id_t br);
+    sched_op cand[$];
+    foreach (m.rob_q[i]) begin
+      if (!m.rob_q[i].killed && !gap_rob.exists(m.rob_q[i].ent.head.rob_id)) begin
+        cand.push_back(m.rob_q[i]);
+      end
+    end
+    if (cand.size() == 0) return 0;
+    br = cand[$urandom%cand.size()].last_rob_id;
+    return 1;
+  endfunction
+endclass

@@ -1,0 +1,449 @@
+// Reference model and scoreboard of the scheduler, written from its specification: the timing
+// of the wakeup/select loop, the port rules, the broadcast latencies and the kills. It also
+// plays the execution units that broadcast for themselves (divider, CSR port, load pipes) and
+// keeps the physical-register tags the way rename would.
+class sched_model;
+  longint cycle;
+  int unsigned errors;
+  string first_error;
+
+  // Entries held by the queue (dispatched, neither selected nor killed), oldest first.
+  sched_op iq[$];
+  // Every op in flight in program order, for the ROB window and kills.
+  sched_op rob_q[$];
+  sched_op by_uid[int unsigned];
+  // Ops selected in the previous cycle (register-read stage now) and in this cycle.
+  sched_op rr_cur[NumPorts];
+  sched_op rr_next[NumPorts];
+  // Port blocks the scheduler derives from its own selects.
+  bit pair_prev[2];
+  bit st_pair_prev1;
+  bit st_pair_prev2;
+  bit div_prev;
+  // Divider busy: port_block[MDU] driven while cycle <= div_busy_until.
+  longint div_busy_until = -1;
+  int unsigned div_uid;
+
+  // Broadcasts expected from the scheduler, and those the bench drives as execution units.
+  bcast_rec_t own_bc[$];
+  bcast_rec_t ext_bc[$];
+
+  // Tags: cycle of the producer's broadcast (Pending until then), consumers not yet selected,
+  // still eligible as a source for new ops, producer finished (broadcast or killed).
+  longint tag_bcast[PhysRegs];
+  int tag_refs[PhysRegs];
+  bit tag_live[PhysRegs];
+  bit tag_used[PhysRegs];
+  bit tag_done[PhysRegs];
+  preg_t free_tags[$];
+  preg_t pool[$];  // recent producers, sources of new ops
+  int unsigned pool_size = 6;
+
+  rob_id_t next_rob;
+  int unsigned next_uid;
+  // Statistics
+  int unsigned issued;
+  int unsigned dispatched;
+  int unsigned killed_ops;
+  int unsigned kills;
+  int unsigned flushes;
+  int unsigned last_issue_cycle;
+  // Random blocking of the ports by the units (percent per cycle)
+  int unsigned block_pct = 0;
+  int unsigned miss_pct = 20;
+
+  function new();
+    reset();
+  endfunction
+
+  function void reset();
+    iq.delete();
+    rob_q.delete();
+    by_uid.delete();
+    own_bc.delete();
+    ext_bc.delete();
+    free_tags.delete();
+    pool.delete();
+    foreach (rr_cur[p]) begin
+      rr_cur[p]  = null;
+      rr_next[p] = null;
+    end
+    pair_prev      = '{0, 0};
+    st_pair_prev1  = 0;
+    st_pair_prev2  = 0;
+    div_prev       = 0;
+    div_busy_until = -1;
+    for (int t = 0; t < PhysRegs; t++) begin
+      tag_refs[t]  = 0;
+      tag_live[t]  = 0;
+      tag_done[t]  = 1;
+      tag_used[t]  = (t < ArchTags);
+      tag_bcast[t] = -1000;
+      if (t >= ArchTags) free_tags.push_back(preg_t'(t));
+    end
+    next_rob = '0;
+  endfunction
+
+  function void error(string msg);
+    errors++;
+    if (errors == 1) first_error = $sformatf("cycle %0d: %s", cycle, msg);
+    if (errors <= 10) $display("ERROR cycle %0d: %s", cycle, msg);
+  endfunction
+
+  function bit kill_hits(rob_id_t id, bit br_kill, rob_id_t br_rob_id, bit flush_all);
+    return flush_all || (br_kill && rob_younger(id, br_rob_id));
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Tags
+  // ---------------------------------------------------------------------------------------
+  function bit can_alloc();
+    return free_tags.size() > 0;
+  endfunction
+
+  function preg_t alloc_tag();
+    preg_t t = free_tags.pop_front();
+    tag_used[t]  = 1;
+    tag_done[t]  = 0;
+    tag_live[t]  = 0;
+    tag_refs[t]  = 0;
+    tag_bcast[t] = Pending;
+    return t;
+  endfunction
+
+  function void pool_push(preg_t t);
+    pool.push_back(t);
+    tag_live[t] = 1;
+    if (pool.size() > pool_size) begin
+      preg_t old = pool.pop_front();
+      tag_live[old] = 0;
+    end
+  endfunction
+
+  function void pool_drop_all();
+    foreach (pool[i]) tag_live[pool[i]] = 0;
+    pool.delete();
+  endfunction
+
+  // Ready for a consumer dispatched now: broadcast in an earlier cycle, or (optionally, as the
+  // busy table's same-cycle bypass does) in this one.
+  function bit tag_ready_at_dispatch(preg_t t, bit same_cycle);
+    if (tag_bcast[t] == Pending) return 0;
+    return (tag_bcast[t] < cycle) || (same_cycle && tag_bcast[t] == cycle);
+  endfunction
+
+  function void free_finished_tags();
+    for (int t = ArchTags; t < PhysRegs; t++) begin
+      if (tag_used[t] && tag_done[t] && !tag_live[t] && tag_refs[t] == 0) begin
+        tag_used[t] = 0;
+        free_tags.push_back(preg_t'(t));
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Execution units of the bench: the external broadcasts of this cycle.
+  // ---------------------------------------------------------------------------------------
+  function void ext_wakeups(output wakeup_t exec_bus, output wakeup_t [1:0] lsu_bus);
+    exec_bus = '0;
+    lsu_bus  = '0;
+    for (int i = ext_bc.size() - 1; i >= 0; i--) begin
+      if (ext_bc[i].cycle == cycle) begin
+        if (ext_bc[i].bus == 0) begin
+          exec_bus = '{valid: 1'b1, tag: ext_bc[i].tag};
+        end else begin
+          lsu_bus[ext_bc[i].bus-1] = '{valid: 1'b1, tag: ext_bc[i].tag};
+        end
+        tag_bcast[ext_bc[i].tag] = cycle;
+        tag_done[ext_bc[i].tag]  = 1;
+        ext_bc.delete(i);
+      end
+    end
+  endfunction
+
+  function bit ext_bus_free(int bus, longint c);
+    foreach (ext_bc[i]) if (ext_bc[i].bus == bus && ext_bc[i].cycle == c) return 0;
+    return 1;
+  endfunction
+
+  function void schedule_ext(int bus, longint c, sched_op op);
+    while (!ext_bus_free(bus, c)) c++;
+    ext_bc.push_back('{cycle: c, bus: bus, tag: op.ent.dst_tag, uid: op.uid});
+    if (bus == 0 && op.is_div) div_busy_until = c;
+  endfunction
+
+  // Port blocks requested by the units this cycle: the divider while busy, random others.
+  function logic [NumPorts-1:0] unit_port_block();
+    logic [NumPorts-1:0] blk = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (block_pct != 0 && ($urandom % 100) < block_pct) blk[p] = 1'b1;
+    end
+    if (cycle <= div_busy_until) blk[PortMdu] = 1'b1;
+    return blk;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Checks of this cycle's outputs, before the kills of this cycle are applied to the model.
+  // ---------------------------------------------------------------------------------------
+  function void check_outputs(
+      logic [NumPorts-1:0] iss_valid, exec_uop_t iss_uop[NumPorts], logic [1:0] iss_pair,
+      exec_uop_t iss_tail[2], wakeup_t own_bus[OwnBuses], bit br_kill, rob_id_t br_rob_id,
+      bit flush_all, int unsigned ev_issued, int unsigned ev_full, bit ready);
+    int unsigned n_rr = 0;
+    wakeup_t exp_bus[OwnBuses];
+    // Register-read stage: the ops selected last cycle, unless killed now.
+    for (int p = 0; p < NumPorts; p++) begin
+      sched_op op = rr_cur[p];
+      bit exp_valid = (op != null) && !kill_hits(op.ent.head.rob_id, br_kill, br_rob_id, flush_all);
+      if (op != null) n_rr++;
+      if (iss_valid[p] !== exp_valid) begin
+        error($sformatf(
+              "port %0d issue valid %0b, expected %0b (%s)",
+              p,
+              iss_valid[p],
+              exp_valid,
+              (op != null) ? op.describe() : "none selected"
+              ));
+      end else if (exp_valid) begin
+        if (iss_uop[p] !== op.ent.head) begin
+          error($sformatf(
+                "port %0d payload differs for %s (got rob %0d)",
+                p,
+                op.describe(),
+                iss_uop[p].rob_id.idx
+                ));
+        end
+        if (p < 2) begin
+          if (iss_pair[p] !== op.ent.is_pair) begin
+            error($sformatf("port %0d is_pair %0b for %s", p, iss_pair[p], op.describe()));
+          end else if (op.ent.is_pair && iss_tail[p] !== op.ent.tail) begin
+            error($sformatf("port %0d tail payload differs for %s", p, op.describe()));
+          end
+        end
+      end
+      if (iss_valid[p] === 1'b1 && op != null) issued++;
+    end
+    if (ev_issued != n_rr) error($sformatf("EV_ISSUED %0d, expected %0d", ev_issued, n_rr));
+    if (ev_full != 32'(!ready)) error($sformatf("EV_IQ_FULL %0d with ready %0b", ev_full, ready));
+    // The scheduler's own broadcasts of this cycle.
+    foreach (exp_bus[b]) exp_bus[b] = '0;
+    for (int i = own_bc.size() - 1; i >= 0; i--) begin
+      if (own_bc[i].cycle == cycle) begin
+        exp_bus[own_bc[i].bus]   = '{valid: 1'b1, tag: own_bc[i].tag};
+        tag_bcast[own_bc[i].tag] = cycle;
+        tag_done[own_bc[i].tag]  = 1;
+        own_bc.delete(i);
+      end
+    end
+    for (int b = 0; b < OwnBuses; b++) begin
+      if (own_bus[b].valid !== exp_bus[b].valid ||
+          (exp_bus[b].valid && own_bus[b].tag !== exp_bus[b].tag)) begin
+        error($sformatf(
+              "wakeup bus %0d: %0b/%0d, expected %0b/%0d",
+              b,
+              own_bus[b].valid,
+              own_bus[b].tag,
+              exp_bus[b].valid,
+              exp_bus[b].tag
+              ));
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Kills of this cycle.
+  // ---------------------------------------------------------------------------------------
+  function void kill_op(sched_op op);
+    op.killed = 1;
+    killed_ops++;
+    if (op.sel_cycle < 0) begin
+      for (int s = 0; s < IqSources; s++) begin
+        if (op.ent.src_valid[s]) tag_refs[op.ent.src_tag[s]]--;
+      end
+    end
+    if (op.ent.dst_valid) begin
+      tag_done[op.ent.dst_tag] = 1;
+      tag_live[op.ent.dst_tag] = 0;
+    end
+    if (op.is_div && op.uid == div_uid) div_busy_until = -1;
+  endfunction
+
+  function void apply_kill(bit br_kill, rob_id_t br_rob_id, bit flush_all);
+    if (!br_kill && !flush_all) return;
+    if (flush_all) flushes++;
+    else kills++;
+    foreach (rob_q[i]) begin
+      if (!rob_q[i].killed && kill_hits(
+              rob_q[i].ent.head.rob_id, br_kill, br_rob_id, flush_all
+          )) begin
+        kill_op(rob_q[i]);
+      end
+    end
+    for (int i = iq.size() - 1; i >= 0; i--) if (iq[i].killed) iq.delete(i);
+    // Broadcasts after this cycle of killed ops do not happen.
+    for (int i = own_bc.size() - 1; i >= 0; i--) begin
+      if (own_bc[i].cycle > cycle && by_uid[own_bc[i].uid].killed) own_bc.delete(i);
+    end
+    for (int i = ext_bc.size() - 1; i >= 0; i--) begin
+      if (ext_bc[i].cycle > cycle && by_uid[ext_bc[i].uid].killed) ext_bc.delete(i);
+    end
+    for (int i = pool.size() - 1; i >= 0; i--) begin
+      if (!tag_live[pool[i]]) pool.delete(i);
+    end
+    // Rename restarts after the youngest surviving instruction.
+    if (!flush_all) next_rob = rob_inc(br_rob_id, 1);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Select of this cycle, from the ready state at the end of the previous cycle.
+  // ---------------------------------------------------------------------------------------
+  function bit op_ready(sched_op op);
+    if (op.disp_cycle >= cycle) return 0;
+    for (int s = 0; s < IqSources; s++) begin
+      if (op.ent.src_valid[s] && !op.ent.src_ready[s]) begin
+        longint b = tag_bcast[op.ent.src_tag[s]];
+        if (b == Pending || b >= cycle) return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  // Oldest candidate of a class, excluding one op.
+  function sched_op oldest_of(sched_op cand[$], sched_op exclude);
+    sched_op best = null;
+    foreach (cand[i]) begin
+      if (cand[i] == exclude) continue;
+      if (best == null || rob_younger(best.ent.head.rob_id, cand[i].ent.head.rob_id)) begin
+        best = cand[i];
+      end
+    end
+    return best;
+  endfunction
+
+  function void select(logic [NumPorts-1:0] unit_block);
+    sched_op alu[$];
+    sched_op bru[$];
+    sched_op mdu[$];
+    sched_op ld[$];
+    sched_op mem[$];
+    sched_op a1;
+    sched_op a2;
+    sched_op m0;
+    logic [NumPorts-1:0] blk = unit_block;
+    blk[0] |= pair_prev[0];
+    blk[1] |= pair_prev[1];
+    blk[PortMem0] |= st_pair_prev2;
+    blk[PortMdu] |= div_prev;
+    foreach (rr_next[p]) rr_next[p] = null;
+    foreach (iq[i]) begin
+      if (!op_ready(iq[i])) continue;
+      case (iq[i].pclass)
+        CLS_ALU: alu.push_back(iq[i]);
+        CLS_BRU: bru.push_back(iq[i]);
+        CLS_MDU: mdu.push_back(iq[i]);
+        CLS_LD: begin
+          ld.push_back(iq[i]);
+          mem.push_back(iq[i]);
+        end
+        default: mem.push_back(iq[i]);
+      endcase
+    end
+    a1 = oldest_of(alu, null);
+    a2 = (a1 != null) ? oldest_of(alu, a1) : null;
+    if (!blk[0]) begin
+      rr_next[0] = a1;
+      if (!blk[1] && !(a1 != null && a2 != null && a1.st_pair && a2.st_pair)) rr_next[1] = a2;
+    end else if (!blk[1]) begin
+      rr_next[1] = a1;
+    end
+    if (!blk[2]) rr_next[2] = oldest_of(bru, null);
+    if (!blk[PortMdu]) rr_next[PortMdu] = oldest_of(mdu, null);
+    m0 = blk[PortMem0] ? null : oldest_of(mem, null);
+    rr_next[PortMem0] = m0;
+    if (!blk[PortMem1]) rr_next[PortMem1] = oldest_of(ld, m0);
+    // Record the selects and what they cause.
+    st_pair_prev2 = st_pair_prev1;
+    st_pair_prev1 = 0;
+    div_prev = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      sched_op op = rr_next[p];
+      if (p < 2) pair_prev[p] = (op != null) && op.ent.is_pair;
+      if (op == null) continue;
+      op.sel_cycle = cycle;
+      op.sel_port = p;
+      last_issue_cycle = 32'(cycle);
+      for (int s = 0; s < IqSources; s++) begin
+        if (op.ent.src_valid[s]) tag_refs[op.ent.src_tag[s]]--;
+      end
+      for (int i = iq.size() - 1; i >= 0; i--) if (iq[i] == op) iq.delete(i);
+      if (op.st_pair) st_pair_prev1 = 1;
+      if (op.is_div) begin
+        div_prev = 1;
+        div_uid  = op.uid;
+      end
+      case (op.bcast)
+        BC_L1: own_bc.push_back('{cycle: cycle + 1, bus: p, tag: op.ent.dst_tag, uid: op.uid});
+        BC_L3:
+        own_bc.push_back('{cycle: cycle + 3, bus: PortMdu, tag: op.ent.dst_tag, uid: op.uid});
+        BC_DIV: begin
+          div_busy_until = Pending;  // until the result is scheduled below
+          schedule_ext(0, cycle + 3 + longint'($urandom_range(0, 15)), op);
+        end
+        BC_CSR: schedule_ext(0, cycle + 2, op);
+        BC_MEM: begin
+          longint lat = 4;
+          if (($urandom % 100) < miss_pct) lat += 1 + longint'($urandom_range(0, 23));
+          schedule_ext(p - PortMem0 + 1, cycle + lat, op);
+        end
+        default: ;
+      endcase
+      if (op.bcast == BC_NONE && op.ent.dst_valid) tag_done[op.ent.dst_tag] = 1;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Dispatch of this cycle: the entries the scheduler writes.
+  // ---------------------------------------------------------------------------------------
+  function void dispatch(sched_op op, bit written);
+    if (!written) begin
+      if (op.ent.dst_valid) begin
+        tag_done[op.ent.dst_tag] = 1;
+        tag_live[op.ent.dst_tag] = 0;
+        for (int i = pool.size() - 1; i >= 0; i--) if (pool[i] == op.ent.dst_tag) pool.delete(i);
+      end
+      return;
+    end
+    op.disp_cycle = cycle;
+    dispatched++;
+    for (int s = 0; s < IqSources; s++) begin
+      if (op.ent.src_valid[s]) tag_refs[op.ent.src_tag[s]]++;
+    end
+    iq.push_back(op);
+    rob_q.push_back(op);
+    by_uid[op.uid] = op;
+  endfunction
+
+  // End of cycle: the register-read stage advances, finished ops leave the ROB window.
+  function void end_cycle();
+    foreach (rr_cur[p]) rr_cur[p] = rr_next[p];
+    while (rob_q.size() > 0) begin
+      sched_op op = rob_q[0];
+      bit done = op.killed || (op.sel_cycle >= 0 && (!op.ent.dst_valid ||
+                                                     tag_done[op.ent.dst_tag]));
+      if (!done) break;
+      void'(rob_q.pop_front());
+      by_uid.delete(op.uid);
+    end
+    free_finished_tags();
+    cycle++;
+  endfunction
+
+  function int unsigned window();
+    if (rob_q.size() == 0) return 0;
+    return rob_dist(rob_q[0].ent.head.rob_id, next_rob);
+  endfunction
+
+  function bit idle();
+    return iq.size() == 0 && rob_q.size() == 0 && own_bc.size() == 0 && ext_bc.size() == 0;
+  endfunction
+endclass

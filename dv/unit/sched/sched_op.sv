@@ -1,0 +1,31 @@
+// One issue-queue entry of the scheduler bench: what was dispatched and what happened to it.
+class sched_op;
+  int unsigned  uid;
+  iq_dispatch_t ent;  // dispatched entry (sources, destination, payload)
+  int           pclass;  // CLS_* below
+  int           bcast;  // BC_* below
+  bit           is_div;
+  bit           st_pair;  // pair whose tail is a store
+  rob_id_t      last_rob_id;  // tail's identifier for a pair, else the head's
+  longint       disp_cycle                                                     = -1;
+  longint       sel_cycle                                                      = -1;
+  int           sel_port                                                       = -1;
+  bit           killed;
+
+  function new(int unsigned uid);
+    this.uid = uid;
+  endfunction
+
+  function string describe();
+    return $sformatf(
+        "op%0d(rob %0d:%0d cls %0d pair %0d dst %0d/%0d)",
+        uid,
+        ent.head.rob_id.wrap,
+        ent.head.rob_id.idx,
+        pclass,
+        ent.is_pair,
+        ent.dst_valid,
+        ent.dst_tag
+    );
+  endfunction
+endclass

@@ -1,0 +1,251 @@
+// Scheduler unit bench. Plays rename (dispatch), the execution units (port blocks, divider,
+// CSR and load broadcasts) and the branch unit and ROB (br_kill, flush_all), and checks every
+// cycle's issue and wakeup outputs against the reference model. Phases: a chain of dependent
+// single ALU ops and a chain of pairs (throughput measured), random dependence graphs with
+// kills and port blocks, and a reset under traffic.
+module tb;
+  import wh_cfg_pkg::*;
+  import wh_pkg::*;
+  import sched_tb_pkg::*;
+
+  localparam longint Watchdog = 2000;  // cycles without progress before a deadlock is declared
+
+  logic clk = 1'b0;
+  logic rst;
+
+  wh_dispatch_if dispatch ();
+  wh_issue_if issue ();
+  wh_wakeup_if #(.N(4)) sched_wakeup ();
+  wh_wakeup_if #(.N(1)) exec_wakeup ();
+  wh_wakeup_if #(.N(2)) lsu_wakeup ();
+  wh_flush_if flush ();
+  wh_perf_if perf ();
+
+  wh_sched dut (
+      .clk_i        (clk),
+      .rst_i        (rst),
+      .dispatch_i   (dispatch),
+      .issue_o      (issue),
+      .wakeup_o     (sched_wakeup),
+      .exec_wakeup_i(exec_wakeup),
+      .lsu_wakeup_i (lsu_wakeup),
+      .flush_i      (flush),
+      .perf_o       (perf)
+  );
+
+  always #5 clk = ~clk;
+
+  sched_model m;
+  sched_gen gen;
+  int unsigned br_pct;
+  int unsigned flush_pct;
+  longint total_cycles;
+
+  function automatic iq_dispatch_t garbage_entry();
+    logic [$bits(iq_dispatch_t)-1:0] bits;
+    for (int i = 0; i < $bits(iq_dispatch_t); i++) bits[i] = 1'($urandom);
+    return iq_dispatch_t'(bits);
+  endfunction
+
+  // Inputs of this cycle: kill, port blocks, external wakeups, dispatch.
+  task automatic drive_inputs(output sched_op slots[DecodeWidth], output bit br_kill,
+                              output rob_id_t br_rob_id, output bit flush_all);
+    wakeup_t exec_bus;
+    wakeup_t [1:0] lsu_bus;
+    bit ready = dispatch.ready;
+    br_kill   = 1'b0;
+    flush_all = 1'b0;
+    br_rob_id = rob_id_t'($urandom);
+    if (flush_pct != 0 && ($urandom % 1000) < flush_pct) begin
+      flush_all = 1'b1;
+    end else if (br_pct != 0 && ($urandom % 1000) < br_pct) begin
+      br_kill = gen.pick_branch(br_rob_id);
+    end
+    flush.br_kill = br_kill;
+    flush.br_rob_id = br_rob_id;
+    flush.br_ckpt = '0;
+    flush.flush_all = flush_all;
+    issue.port_block = m.unit_port_block();
+    m.ext_wakeups(exec_bus, lsu_bus);
+    exec_wakeup.bus[0] = exec_bus;
+    lsu_wakeup.bus     = lsu_bus;
+    // The queue's ready depends only on its registered state: check it against the model.
+    if (ready !== ((IqEntries - m.iq.size()) >= DecodeWidth)) begin
+      m.error($sformatf("dispatch ready %0b with %0d entries held", ready, m.iq.size()));
+    end
+    gen.next_group(ready, slots);
+    for (int w = 0; w < DecodeWidth; w++) begin
+      if (slots[w] != null) begin
+        dispatch.valid[w] = 1'b1;
+        dispatch.entry[w] = slots[w].ent;
+      end else begin
+        // Without ready, a slot may show garbage with valid set: it must not be written.
+        dispatch.valid[w] = !ready && (($urandom % 4) == 0);
+        dispatch.entry[w] = garbage_entry();
+      end
+    end
+  endtask
+
+  task automatic step(input bit allow_reset);
+    sched_op slots[DecodeWidth];
+    bit br_kill;
+    bit flush_all;
+    rob_id_t br_rob_id;
+    exec_uop_t uops[NumPorts];
+    exec_uop_t tails[2];
+    wakeup_t own[OwnBuses];
+    bit ready;
+    @(posedge clk);
+    #1;
+    ready = dispatch.ready;
+    drive_inputs(slots, br_kill, br_rob_id, flush_all);
+    #1;
+    foreach (uops[p]) uops[p] = issue.uop[p];
+    foreach (tails[k]) tails[k] = issue.tail[k];
+    foreach (own[b]) own[b] = sched_wakeup.bus[b];
+    m.check_outputs(issue.valid, uops, issue.is_pair, tails, own, br_kill, br_rob_id, flush_all,
+                    32'(perf.inc[EV_ISSUED]), 32'(perf.inc[EV_IQ_FULL]), ready);
+    m.apply_kill(br_kill, br_rob_id, flush_all);
+    m.select(issue.port_block);
+    for (int w = 0; w < DecodeWidth; w++) begin
+      if (slots[w] != null) begin
+        m.dispatch(slots[w], ready && !m.kill_hits(
+                   slots[w].ent.head.rob_id, br_kill, br_rob_id, flush_all));
+      end
+    end
+    m.end_cycle();
+    total_cycles++;
+  endtask
+
+  // Runs until the generator is done and the model is idle; a deadlock check on issue progress.
+  task automatic run_phase(string name);
+    longint start = m.cycle;
+    while (gen.remaining > 0 || !m.idle()) begin
+      step(1'b0);
+      if (m.cycle - longint'(m.last_issue_cycle) > Watchdog && m.cycle - start > Watchdog) begin
+        m.error($sformatf(
+                "%s: no issue for %0d cycles with %0d entries held (deadlock)",
+                name,
+                Watchdog,
+                m.iq.size()
+                ));
+        break;
+      end
+      if (m.errors > 20) break;
+    end
+  endtask
+
+  // Reset for a few cycles; the model starts again from an empty queue.
+  task automatic apply_reset(int unsigned cycles);
+    rst = 1'b1;
+    dispatch.valid = '0;
+    flush.br_kill = 1'b0;
+    flush.flush_all = 1'b0;
+    issue.port_block = '0;
+    exec_wakeup.bus = '0;
+    lsu_wakeup.bus = '0;
+    repeat (cycles) @(posedge clk);
+    #1;
+    rst = 1'b0;
+    m.reset();
+    m.cycle = m.cycle + longint'(cycles);
+    m.last_issue_cycle = 32'(m.cycle);
+  endtask
+
+  // Mean select interval along the chain, in cycles per entry; -1 when an interval differs
+  // from `expect_interval`.
+  function automatic real chain_interval(longint expect_interval, output int unsigned bad);
+    longint first = gen.chain[0].sel_cycle;
+    longint last = gen.chain[$].sel_cycle;
+    bad = 0;
+    for (int i = 1; i < gen.chain.size(); i++) begin
+      if (gen.chain[i].sel_cycle - gen.chain[i-1].sel_cycle != expect_interval) bad++;
+    end
+    return real'(last - first) / real'(gen.chain.size() - 1);
+  endfunction
+
+  initial begin
+    real alu_interval;
+    real pair_interval;
+    int unsigned bad_alu;
+    int unsigned bad_pair;
+    int unsigned seed;
+    string cfg_name;
+    seed = 1;
+    cfg_name = (IqEntries == 48) ? "vision-host" : "bringup-min";
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    m = new();
+    gen = new(m);
+    br_pct = 0;
+    flush_pct = 0;
+    apply_reset(4);
+
+    // Chain of dependent single ALU ops: one select every two cycles.
+    gen.disp_pct = 100;
+    gen.start(sched_gen::ModeChainAlu, 200);
+    run_phase("alu chain");
+    alu_interval = chain_interval(2, bad_alu);
+    if (bad_alu != 0) m.error($sformatf("alu chain: %0d intervals not 2 cycles", bad_alu));
+
+    // Chain of pairs: one pair (two instructions) every two cycles.
+    gen.start(sched_gen::ModeChainPair, 200);
+    run_phase("pair chain");
+    pair_interval = chain_interval(2, bad_pair);
+    if (bad_pair != 0) m.error($sformatf("pair chain: %0d intervals not 2 cycles", bad_pair));
+
+    // Random dependence graphs: full queue, port blocks, misses.
+    m.block_pct  = 5;
+    gen.disp_pct = 90;
+    gen.start(sched_gen::ModeRandom, 6000);
+    run_phase("random");
+
+    // Random with kills and flushes, sparser dispatch.
+    br_pct = 15;
+    flush_pct = 3;
+    gen.disp_pct = 60;
+    gen.start(sched_gen::ModeRandom, 12000);
+    run_phase("random kills");
+
+    // Reset under traffic, then traffic again.
+    gen.start(sched_gen::ModeRandom, 300);
+    repeat (150) step(1'b0);
+    apply_reset(3);
+    gen.start(sched_gen::ModeRandom, 3000);
+    run_phase("after reset");
+
+    if (m.errors == 0) begin
+      string msg;
+      msg = $sformatf("PASS sched %s: %0d entries dispatched, %0d issued, ", cfg_name, m.dispatched,
+                      m.issued);
+      msg = {
+        msg,
+        $sformatf(
+            "%0d killed (%0d br_kill, %0d flush_all), %0d cycles; ",
+            m.killed_ops,
+            m.kills,
+            m.flushes,
+            total_cycles
+        )
+      };
+      msg = {
+        msg,
+        $sformatf(
+            "alu chain %0.2f cycles/op, pair chain %0.2f cycles/pair", alu_interval, pair_interval
+        )
+      };
+      $display("%s", msg);
+      $finish;
+    end else begin
+      $display("FAIL sched %s: %0d errors; first: %s", cfg_name, m.errors, m.first_error);
+      $fatal(1, "scheduler bench failed");
+    end
+  end
+
+  // Overall cycle watchdog.
+  initial begin
+    #(10 * 400000);
+    $display("FAIL sched: cycle limit reached");
+    $fatal(1, "cycle limit");
+  end
+endmodule

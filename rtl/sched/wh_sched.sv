@@ -1,0 +1,324 @@
+// Scheduler: unified issue queue (a macro-op pair is one entry), two-stage wakeup/select,
+// age-based select over six issue ports, payload read in the register-read stage.
+// Latency: a tag broadcast in cycle X readies consumers for select in X+1. An entry selected in
+// S is presented on issue_o in S+1 (register read). Its destination tag is broadcast on
+// wakeup_o[port] in S+1 (ALU, BRU, pairs) or on wakeup_o[3] in S+3 (multiply); divides, CSR
+// ops, loads and stores are broadcast by their units.
+// Handshakes: dispatch_i.ready is high when DecodeWidth entries are free; rename writes only
+// then. issue_o has no backpressure: issue_o.port_block[p] stops select on port p in the cycle
+// it is high. A pair selected on ALU lane k blocks lane k in S+1; a pair with a store tail
+// blocks MEM0 in S+2; a divide blocks MDU in S+1. br_kill removes entries and register-read
+// operations whose head is younger than br_rob_id; flush_all removes everything.
+module wh_sched
+  import wh_cfg_pkg::*;
+  import wh_pkg::*;
+  import wh_sched_pkg::*;
+(
+    input logic                clk_i,
+    input logic                rst_i,
+          wh_dispatch_if.sched dispatch_i,     // entries from rename
+          wh_issue_if.sched    issue_o,        // register-read stage, per port
+          wh_wakeup_if.source  wakeup_o,       // N=4: ALU0, ALU1, BRU, MDU (multiply)
+          wh_wakeup_if.sink    exec_wakeup_i,  // N=1: divider and CSR results
+          wh_wakeup_if.sink    lsu_wakeup_i,   // N=2: load pipes
+          wh_flush_if.sink     flush_i,        // br_kill, flush_all
+          wh_perf_if.source    perf_o          // EV_ISSUED, EV_IQ_FULL, EV_SCHED_REPLAY
+);
+
+  if (wakeup_o.N != SchedWakeups) begin : gen_wakeup_o_check
+    $error("wh_sched: wakeup_o must have %0d buses", SchedWakeups);
+  end
+  if (exec_wakeup_i.N != ExecWakeups) begin : gen_exec_check
+    $error("wh_sched: exec_wakeup_i must have %0d buses", ExecWakeups);
+  end
+  if (lsu_wakeup_i.N != LsuWakeups) begin : gen_lsu_check
+    $error("wh_sched: lsu_wakeup_i must have %0d buses", LsuWakeups);
+  end
+  if (IssuePorts != 6 || MulLatency != 3) begin : gen_port_check
+    $error("wh_sched: built for six issue ports and a multiply latency of three");
+  end
+
+  // Entry state
+  iq_vec_t valid;
+  logic [IqEntries-1:0][DecodeWidth-1:0] write_slot;
+  iq_mat_t older;
+  iq_vec_t req_alu;
+  iq_vec_t req_bru;
+  iq_vec_t req_mdu;
+  iq_vec_t req_ld;
+  iq_vec_t req_st;
+  iq_vec_t st_pair;
+  iq_vec_t is_pair;
+  iq_vec_t is_div;
+  preg_t [IqEntries-1:0] dst_tag;
+  bcast_e [IqEntries-1:0] bcast;
+  rob_id_t [IqEntries-1:0] rob_id;
+  iq_vec_t bcast_l1;
+  iq_vec_t bcast_l3;
+  // Allocation
+  iq_vec_t [DecodeWidth-1:0] alloc;
+  logic disp_ready;
+  // Select stage
+  logic [IssuePorts-1:0] block;
+  iq_vec_t [IssuePorts-1:0] grant;
+  logic [IssuePorts-1:0] grant_valid;
+  iq_vec_t grant_any;
+  wakeup_t [WakeupBuses-1:0] wakeup_all;
+  // Register-read stage (select registers)
+  logic [IssuePorts-1:0] rr_valid_q;
+  iq_vec_t [IssuePorts-1:0] rr_sel_q;
+  rob_id_t [IssuePorts-1:0] rr_rob_id_q;
+  logic [AluLanes-1:0] rr_pair_q;
+  logic [IssuePorts-1:0] rr_killed;
+  // Broadcast registers: latency 1 on ALU0, ALU1, BRU; multiply delay line on MDU
+  logic [PortBru:PortAlu0] bc_valid_q;
+  preg_t [PortBru:PortAlu0] bc_tag_q;
+  logic [MulLatency-1:0] mul_valid_q;  // [d]: multiply selected d+1 cycles ago
+  preg_t [MulLatency-1:0] mul_tag_q;
+  rob_id_t mul2_rob_id_q;
+  logic mul2_killed;
+  // Occupancy blocks
+  logic st_pair1_q;
+  logic st_pair2_q;
+  logic div_block_q;
+  exec_uop_t [IssuePorts-1:0] rd_head;
+  exec_uop_t [AluLanes-1:0] rd_tail;
+
+  function automatic logic killed(rob_id_t id, logic br_kill, rob_id_t br_rob_id, logic flush_all);
+    return flush_all | (br_kill & rob_younger(id, br_rob_id));
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Wakeup buses compared this cycle: the scheduler's own, then execute's, then the LSU's.
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned b = 0; b < SchedWakeups; b++) begin
+      wakeup_all[b] = wakeup_o.bus[b];
+    end
+    for (int unsigned b = 0; b < ExecWakeups; b++) begin
+      wakeup_all[SchedWakeups+b] = exec_wakeup_i.bus[b];
+    end
+    for (int unsigned b = 0; b < LsuWakeups; b++) begin
+      wakeup_all[SchedWakeups+ExecWakeups+b] = lsu_wakeup_i.bus[b];
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Entries, allocation, select, payload
+  // ---------------------------------------------------------------------------------------
+  wh_sched_alloc i_alloc (
+      .valid_i(valid),
+      .alloc_o(alloc),
+      .ready_o(disp_ready)
+  );
+
+  assign dispatch_i.ready = disp_ready;
+
+  wh_sched_iq i_iq (
+      .clk_i       (clk_i),
+      .rst_i       (rst_i),
+      .disp_valid_i(dispatch_i.valid),
+      .disp_entry_i(dispatch_i.entry),
+      .disp_ready_i(disp_ready),
+      .alloc_i     (alloc),
+      .wakeup_i    (wakeup_all),
+      .br_kill_i   (flush_i.br_kill),
+      .br_rob_id_i (flush_i.br_rob_id),
+      .flush_all_i (flush_i.flush_all),
+      .grant_i     (grant_any),
+      .valid_o     (valid),
+      .write_slot_o(write_slot),
+      .older_o     (older),
+      .req_alu_o   (req_alu),
+      .req_bru_o   (req_bru),
+      .req_mdu_o   (req_mdu),
+      .req_ld_o    (req_ld),
+      .req_st_o    (req_st),
+      .st_pair_o   (st_pair),
+      .is_pair_o   (is_pair),
+      .is_div_o    (is_div),
+      .dst_tag_o   (dst_tag),
+      .bcast_o     (bcast),
+      .rob_id_o    (rob_id)
+  );
+
+  // Port blocks of this cycle: the units' requests, lane occupancy by a pair selected in the
+  // previous cycle, agu slot 0 taken by a store-tail pair selected two cycles ago, and the
+  // cycle after a divide's select.
+  always_comb begin
+    block = issue_o.port_block;
+    for (int unsigned k = 0; k < AluLanes; k++) begin
+      block[k] = block[k] | (rr_valid_q[k] & rr_pair_q[k]);
+    end
+    block[PortMem0] = block[PortMem0] | st_pair2_q;
+    block[PortMdu]  = block[PortMdu] | div_block_q;
+  end
+
+  wh_sched_select i_select (
+      .req_alu_i(req_alu),
+      .req_bru_i(req_bru),
+      .req_mdu_i(req_mdu),
+      .req_ld_i (req_ld),
+      .req_st_i (req_st),
+      .st_pair_i(st_pair),
+      .older_i  (older),
+      .block_i  (block),
+      .grant_o  (grant)
+  );
+
+  always_comb begin
+    grant_any = '0;
+    for (int unsigned p = 0; p < IssuePorts; p++) begin
+      grant_valid[p] = |grant[p];
+      grant_any      = grant_any | grant[p];
+    end
+  end
+
+  wh_sched_payload i_payload (
+      .clk_i       (clk_i),
+      .disp_entry_i(dispatch_i.entry),
+      .write_slot_i(write_slot),
+      .rd_sel_i    (rr_sel_q),
+      .head_o      (rd_head),
+      .tail_o      (rd_tail)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Select registers: grant, the granted entry's ROB identifier, pair flag and broadcast tag.
+  // One-hot AND-OR reads of the entry fields.
+  // ---------------------------------------------------------------------------------------
+  function automatic preg_t sel_tag(iq_vec_t sel, preg_t [IqEntries-1:0] tags);
+    preg_t acc;
+    acc = '0;
+    for (int unsigned i = 0; i < IqEntries; i++) begin
+      acc = acc | ({PregWidth{sel[i]}} & tags[i]);
+    end
+    return acc;
+  endfunction
+
+  function automatic rob_id_t sel_rob_id(iq_vec_t sel, rob_id_t [IqEntries-1:0] ids);
+    rob_id_t acc;
+    acc = '0;
+    for (int unsigned i = 0; i < IqEntries; i++) begin
+      acc = acc | ({$bits(rob_id_t) {sel[i]}} & ids[i]);
+    end
+    return acc;
+  endfunction
+
+  always_comb begin
+    for (int unsigned i = 0; i < IqEntries; i++) begin
+      bcast_l1[i] = (bcast[i] == BC_L1);
+      bcast_l3[i] = (bcast[i] == BC_L3);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      rr_valid_q <= '0;
+      rr_pair_q  <= '0;
+    end else begin
+      rr_valid_q <= grant_valid;
+      for (int unsigned k = 0; k < AluLanes; k++) begin
+        rr_pair_q[k] <= |(grant[k] & is_pair);
+      end
+    end
+  end
+
+  for (genvar p = 0; p < IssuePorts; p++) begin : gen_rr
+    always_ff @(posedge clk_i) begin
+      if (grant_valid[p]) begin
+        rr_sel_q[p]    <= grant[p];
+        rr_rob_id_q[p] <= sel_rob_id(grant[p], rob_id);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Register-read stage outputs. An operation whose head is killed this cycle is not issued.
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned p = 0; p < IssuePorts; p++) begin
+      rr_killed[p] = killed(rr_rob_id_q[p], flush_i.br_kill, flush_i.br_rob_id, flush_i.flush_all);
+      issue_o.valid[p] = rr_valid_q[p] & ~rr_killed[p];
+    end
+    for (int unsigned k = 0; k < AluLanes; k++) begin
+      issue_o.is_pair[k] = rr_valid_q[k] & rr_pair_q[k];
+    end
+  end
+
+  assign issue_o.uop  = rd_head;
+  assign issue_o.tail = rd_tail;
+
+  // ---------------------------------------------------------------------------------------
+  // Broadcasts. Latency 1: the tag registered at select is on the bus in S+1. Multiply: the
+  // delay line drops an op killed in S+1 or S+2 and puts the tag on the bus in S+3.
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      bc_valid_q  <= '0;
+      mul_valid_q <= '0;
+    end else begin
+      for (int unsigned p = PortAlu0; p <= PortBru; p++) begin
+        bc_valid_q[p] <= |(grant[p] & bcast_l1);
+      end
+      mul_valid_q[0] <= |(grant[PortMdu] & bcast_l3);
+      mul_valid_q[1] <= mul_valid_q[0] & ~rr_killed[PortMdu];
+      mul_valid_q[2] <= mul_valid_q[1] & ~mul2_killed;
+    end
+  end
+
+  assign mul2_killed = killed(mul2_rob_id_q, flush_i.br_kill, flush_i.br_rob_id, flush_i.flush_all);
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned p = PortAlu0; p <= PortBru; p++) begin
+      if (grant_valid[p]) begin
+        bc_tag_q[p] <= sel_tag(grant[p], dst_tag);
+      end
+    end
+    if (grant_valid[PortMdu]) begin
+      mul_tag_q[0] <= sel_tag(grant[PortMdu], dst_tag);
+    end
+    if (mul_valid_q[0]) begin
+      mul_tag_q[1]  <= mul_tag_q[0];
+      mul2_rob_id_q <= rr_rob_id_q[PortMdu];
+    end
+    if (mul_valid_q[1]) begin
+      mul_tag_q[2] <= mul_tag_q[1];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = PortAlu0; p <= PortBru; p++) begin
+      wakeup_o.bus[p].valid = bc_valid_q[p];
+      wakeup_o.bus[p].tag   = bc_tag_q[p];
+    end
+    wakeup_o.bus[PortMdu].valid = mul_valid_q[MulLatency-1];
+    wakeup_o.bus[PortMdu].tag   = mul_tag_q[MulLatency-1];
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Occupancy blocks registered at select.
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      st_pair1_q  <= 1'b0;
+      st_pair2_q  <= 1'b0;
+      div_block_q <= 1'b0;
+    end else begin
+      st_pair1_q  <= |((grant[PortAlu0] | grant[PortAlu1]) & st_pair);
+      st_pair2_q  <= st_pair1_q;
+      div_block_q <= |(grant[PortMdu] & is_div);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Performance events
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    perf_o.inc = '0;
+    perf_o.inc[EV_ISSUED] = 3'($countones(rr_valid_q));
+    perf_o.inc[EV_IQ_FULL] = {2'b00, ~disp_ready};
+    perf_o.inc[EV_SCHED_REPLAY] = '0;
+  end
+
+endmodule

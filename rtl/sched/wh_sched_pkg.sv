@@ -1,0 +1,120 @@
+// Scheduler definitions: issue-port numbers, port and broadcast classes of an issue-queue
+// entry, and the oldest-first selection functions over the age matrix.
+package wh_sched_pkg;
+
+  import wh_cfg_pkg::*;
+  import wh_pkg::*;
+
+  // Issue ports (fixed by the architecture).
+  localparam int unsigned PortAlu0 = 0;
+  localparam int unsigned PortAlu1 = 1;
+  localparam int unsigned PortBru = 2;
+  localparam int unsigned PortMdu = 3;
+  localparam int unsigned PortMem0 = 4;
+  localparam int unsigned PortMem1 = 5;
+  localparam int unsigned AluLanes = 2;
+
+  // Wakeup buses: the scheduler's own (one per ALU0, ALU1, BRU, MDU), then execute, then LSU.
+  localparam int unsigned SchedWakeups = 4;
+  localparam int unsigned ExecWakeups = 1;
+  localparam int unsigned LsuWakeups = 2;
+  localparam int unsigned WakeupBuses = SchedWakeups + ExecWakeups + LsuWakeups;
+
+  // Multiplier broadcast latency from select.
+  localparam int unsigned MulLatency = 3;
+
+  typedef logic [IqEntries-1:0] iq_vec_t;
+  // iq_mat_t m: m[i][j] set when entry j is older than entry i.
+  typedef logic [IqEntries-1:0][IqEntries-1:0] iq_mat_t;
+
+  // Issue-port group an entry may be selected on.
+  typedef enum logic [2:0] {
+    PC_ALU = 3'd0,  // ALU0 or ALU1 (single-cycle ops and every pair)
+    PC_BRU = 3'd1,  // BRU
+    PC_MDU = 3'd2,  // MDU (multiply, divide, CSR)
+    PC_LD  = 3'd3,  // MEM0 or MEM1
+    PC_ST  = 3'd4   // MEM0 only (stores, AMOs, LR/SC)
+  } port_class_e;
+
+  // When the scheduler broadcasts an entry's destination tag.
+  typedef enum logic [1:0] {
+    BC_NONE = 2'd0,  // no destination, or the executing unit broadcasts it
+    BC_L1   = 2'd1,  // select + 1
+    BC_L3   = 2'd2   // select + MulLatency
+  } bcast_e;
+
+  function automatic port_class_e port_class_of(logic is_pair, fu_e head_fu);
+    port_class_e pc;
+    if (is_pair) begin
+      pc = PC_ALU;
+    end else begin
+      unique case (head_fu)
+        FU_ALU:  pc = PC_ALU;
+        FU_BRU:  pc = PC_BRU;
+        FU_LD:   pc = PC_LD;
+        FU_ST:   pc = PC_ST;
+        default: pc = PC_MDU;  // FU_MUL, FU_DIV, FU_CSR (FU_SYS never enters)
+      endcase
+    end
+    return pc;
+  endfunction
+
+  function automatic bcast_e bcast_of(logic dst_valid, logic is_pair, fu_e head_fu);
+    bcast_e bc;
+    if (!dst_valid) begin
+      bc = BC_NONE;
+    end else if (is_pair) begin
+      bc = BC_L1;
+    end else begin
+      unique case (head_fu)
+        FU_ALU, FU_BRU: bc = BC_L1;
+        FU_MUL:         bc = BC_L3;
+        default:        bc = BC_NONE;
+      endcase
+    end
+    return bc;
+  endfunction
+
+  // Set when v has two or more bits set: a balanced tree of (any, two-or-more) pairs, so the
+  // depth grows with log2 of the width.
+  function automatic logic two_or_more(iq_vec_t v);
+    iq_vec_t any_l;
+    iq_vec_t two_l;
+    int unsigned n;
+    any_l = v;
+    two_l = '0;
+    n = IqEntries;
+    while (n > 1) begin
+      for (int unsigned k = 0; k < IqEntries; k++) begin
+        if (2 * k + 1 < n) begin
+          two_l[k] = two_l[2*k] | two_l[2*k+1] | (any_l[2*k] & any_l[2*k+1]);
+          any_l[k] = any_l[2*k] | any_l[2*k+1];
+        end else if (2 * k < n) begin
+          two_l[k] = two_l[2*k];
+          any_l[k] = any_l[2*k];
+        end
+      end
+      n = (n >> 1) + (n & 1);
+    end
+    return two_l[0];
+  endfunction
+
+  // One-hot: the requesting entry with no older requesting entry.
+  function automatic iq_vec_t oldest(iq_vec_t req, iq_mat_t older);
+    iq_vec_t sel;
+    for (int unsigned i = 0; i < IqEntries; i++) begin
+      sel[i] = req[i] & ~|(req & older[i]);
+    end
+    return sel;
+  endfunction
+
+  // One-hot: the requesting entry with exactly one older requesting entry.
+  function automatic iq_vec_t second_oldest(iq_vec_t req, iq_mat_t older);
+    iq_vec_t sel;
+    for (int unsigned i = 0; i < IqEntries; i++) begin
+      sel[i] = req[i] & (|(req & older[i])) & ~two_or_more(req & older[i]);
+    end
+    return sel;
+  endfunction
+
+endpackage
