@@ -1,0 +1,213 @@
+Fetch and branch prediction
+===========================
+
+Function
+--------
+
+The fetch unit predicts the path of the program one 16-byte fetch block per cycle, records
+each predicted block in a fetch target queue (FTQ), requests the blocks from the L1
+instruction cache in FTQ order, cuts the returned bytes into instructions (16-bit RVC and
+32-bit, including a 32-bit instruction whose upper half lies in the next block) and delivers
+up to ``FetchWidth`` instructions a cycle to decode. It is steered by three redirect sources,
+trains its predictors from the branch unit, and frees FTQ entries as commit passes them.
+
+The predictor is decoupled from instruction fetch: prediction runs ahead of the I-cache while
+the FTQ has free entries, so a cache miss does not stop prediction and a prediction stall does
+not stop the delivery of blocks already predicted.
+
+Modules
+-------
+
+=====================  =======================================================================
+``wh_fetch``           Unit top: redirect priority, wiring, performance events.
+``wh_fetch_pkg``       Local types and sizes: FTQ records, BTB and history widths.
+``wh_fetch_bpu``       Predictor pipeline (P0 address, P1 result), next-PC select, global
+                       history, return stack pointer, training.
+``wh_fetch_btb``       Branch target buffer: one ``wh_ram_2p`` per way, valid bits in flops.
+``wh_fetch_bht``       gshare direction counters: eight ``wh_ram_2p`` banks, one per parcel.
+``wh_fetch_ras``       Return address stack with per-entry valid bits.
+``wh_fetch_ftq``       FTQ storage and its head, prediction and fetch pointers.
+``wh_fetch_ifu``       I-cache request side: ITLB, request credits, block queue.
+``wh_fetch_align``     Parcel aligner and the fetch buffer feeding ``wh_fetch_if``.
+=====================  =======================================================================
+
+Interfaces
+----------
+
+* ``wh_fetch_if.fetch`` (``fetch_o``): up to ``FetchWidth`` ``fetch_slot_t`` a cycle from the
+  fetch buffer, valid bits contiguous from slot 0, taken as a group when ``ready`` is high.
+* ``wh_icache_if.fetch`` (``icache_o``): one 16-byte block request a cycle; ``kill`` on every
+  redirect cancels the requests made before that cycle (the request made in the redirect cycle
+  itself is the first of the new path and is kept).
+* ``wh_tlb_if.req`` (``itlb_o``): translation of the block address in the request cycle.
+* ``wh_redirect_if.fetch``: ``commit_redirect_i`` > ``br_redirect_i`` > ``dec_redirect_i``
+  when several arrive in one cycle.
+* ``wh_bp_update_if.fetch`` (``bp_update_i``): one resolved control-flow instruction a cycle.
+* ``wh_commit_if.sink`` (``commit_i``): ``ftq_idx`` of retiring instructions.
+* ``wh_ctrl_if.sink`` (``ctrl_i``): not used by the current design (kept for privilege-based
+  fetch checks).
+* ``wh_perf_if.source`` (``perf_o``): ``EV_FETCH_BUBBLE`` (cycles in which decode was ready and
+  fetch offered nothing) and ``EV_ITLB_MISS`` (ITLB misses seen by a block request).
+
+Pipeline and timing
+-------------------
+
+============  ===============================================================================
+P0 / F0       Next-PC select: redirect, pending block, or the P1 prediction of the previous
+              block. BTB and BHT read addresses from it; FTQ entry allocated and its start
+              state (PC, global history, return stack pointer) written. If the fetch side has
+              caught up with prediction, the same PC is translated and requested from the
+              I-cache in this cycle (bypass).
+P1            BTB and BHT data for the block: hit ways, first taken slot, target (the return
+              stack top for a return). The prediction record is written into the FTQ; global
+              history and return stack are updated; the next block's PC feeds P0 in this same
+              cycle (one block per cycle, no bubble on a taken prediction).
+F1, F2        I-cache array read and hit/way select (``wh_icache``); response in F2 = T+2.
+F3            The response sits in the block queue; the aligner cuts up to ``FetchWidth``
+              instructions from the head block into the fetch buffer.
+D1            Decode reads the fetch buffer through ``wh_fetch_if``.
+============  ===============================================================================
+
+A redirect in cycle X requests the new block from the I-cache in X; its instructions are in
+the fetch buffer at the end of X+3 and seen by decode in X+4.
+
+The I-cache request comes from the FTQ entry at the fetch pointer when that entry was
+allocated in an earlier cycle, and from the P0 PC (bypass) when the fetch pointer equals the
+entry being allocated. A request is made only when the block queue has room for every
+response in flight (credits), because the I-cache has no response back-pressure.
+
+Structures and sizes
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Structure
+     - vision-host
+     - bringup-min
+   * - FTQ entries
+     - 16
+     - 8
+   * - BTB entries / ways (sets)
+     - 512 / 4 (128)
+     - 64 / 2 (32)
+   * - BTB entry in RAM: tag, kind, end slot, target bits [38:1]
+     - 28 + 3 + 3 + 38 bits
+     - 30 + 3 + 3 + 38 bits
+   * - Direction counters (banks x rows), global history bits
+     - 8 x 512, 9
+     - 8 x 64, 6
+   * - Return stack entries
+     - 16
+     - 8
+   * - Block queue (16-byte blocks) / fetch buffer (instructions)
+     - 4 / 8
+     - 4 / 4
+
+The BTB is indexed by the block address bits above the 16-byte offset and tagged with the
+remaining bits of a 39-bit virtual address. Each entry records one control-flow instruction of
+the block: its kind (``br_kind_e``), its target and its *end slot*, the parcel that holds its
+last 16 bits. A 32-bit branch that starts in parcel 7 is therefore recorded in the next block
+with end slot 0, which is where fetch must stop and turn. A lookup hits a way when the entry is
+valid, the tag matches and the end slot is at or after the block's start offset. Several ways
+may hit one block (one branch each).
+
+Direction prediction is gshare: the row index is the block address bits [4+H-1:4] XOR the
+global history (H bits); each row holds eight 2-bit counters, one per parcel, stored in eight
+banks so a training write touches one counter. A conditional hit is taken when its counter's
+upper bit is set; jumps, calls, returns and indirect jumps are always taken. The block ends at
+the first taken slot; without one it falls through to the next block.
+
+The global history holds one bit per fetch block that contained a predicted branch (a hit in
+range): 1 when the block ended with a taken branch, 0 otherwise. The FTQ entry keeps the
+history before its block; training recomputes the row from it, and a redirect restores it and
+shifts in the redirecting instruction's outcome when that instruction is a branch.
+
+The return stack is pushed when a block ends with a predicted call (return address: the parcel
+after the end slot) and popped when it ends with a predicted return, whose target is the stack
+top when that entry is valid (else the BTB target). The FTQ entry keeps the stack pointer
+before its block; a redirect restores it, then pushes for a call or pops for a return. The
+return address of a redirecting call comes from the FTQ entry's pre-decode record (below).
+
+FTQ
+---
+
+Each entry holds: block start PC (with its start offset), global history and return stack
+pointer before the block; the prediction (taken, end slot, kind, way, target, slots with a
+hit, the raw tag match and end slot of every way, and the eight counters read); and a
+pre-decode record written by the aligner (which parcels start a 32-bit instruction, and the
+end slot of the first call in the block). Pointers carry a wrap bit: head (oldest live entry),
+prediction pointer (next entry to allocate) and fetch pointer (next entry to request). Commit
+moves the head to the ``ftq_idx`` of its youngest retiring instruction, which frees every
+older entry. A redirect from entry X keeps X and moves the prediction and fetch pointers to
+X+1; the new path starts in X+1 in the same cycle.
+
+Training
+--------
+
+A ``bp_update`` names the branch PC and its FTQ entry. The branch's end slot follows from the
+entry's pre-decode record (32-bit start bit at the branch's parcel, or slot 0 when the branch
+started in the previous block). A taken branch writes the BTB way that already matched it, or
+else a way that matched nothing in the block (round-robin), or else the round-robin way; a
+not-taken conditional branch without an entry allocates none. A conditional branch writes its
+counter (the value read at prediction, incremented or decremented with saturation). After
+reset the counters are swept to weakly not-taken (one row per cycle); until the sweep ends,
+conditional hits are predicted not taken and training writes to the counters are dropped.
+
+Alignment
+---------
+
+The aligner works on a window of the head block: a saved lower half (from the previous block)
+followed by the eight parcels, from the start offset to the end slot (the taken slot, or 7).
+Each cycle it takes up to ``FetchWidth`` instructions from the window in order. A 32-bit
+instruction starting in parcel 7 of a block that falls through saves its lower half and
+continues with parcel 0 of the next block, which has the next FTQ entry; the instruction
+carries the later entry's ``ftq_idx``. The instruction that ends at a taken slot carries
+``pred_taken``, the kind and the target. Hits at other slots (not-taken conditional branches)
+carry ``pred_kind = BR_COND``.
+
+If a taken slot falls in the first half of a 32-bit instruction (possible only with a stale
+BTB entry, e.g. after the code changed), the instructions before it are delivered, the BTB way
+is invalidated, and fetch redirects itself to that instruction's PC in the next cycle (lowest
+redirect priority; the fetch buffer keeps the older instructions). A decode redirect of kind
+``BR_NONE`` (a taken prediction on a non-branch) also invalidates the predicting way.
+
+Faults
+------
+
+An ITLB page fault or access fault on a block stops requests; when every older response has
+arrived, a fault block enters the block queue and the aligner delivers one slot with
+``exc_valid`` at the next instruction's PC (``EXC_INSTR_PAGE_FAULT`` or ``EXC_INSTR_ACCESS``).
+An I-cache response with ``resp_fault`` gives ``EXC_INSTR_ACCESS`` in the same way. After a
+fault slot fetch delivers nothing until a redirect. A 32-bit instruction whose upper half is in
+a faulting block takes the fault at its own PC. An ITLB miss (``resp_hit`` low) holds the
+request until a hit.
+
+Flush behaviour
+---------------
+
+Any external redirect kills the I-cache requests in flight, empties the block queue, the fetch
+buffer and the saved half, drops the group on ``wh_fetch_if`` in that cycle, discards the P1
+prediction, restores history and return stack from the FTQ entry and starts P0 at the new PC.
+The self-redirect does the same except that the fetch buffer is kept.
+
+Synonyms and the cache index
+----------------------------
+
+``wh_icache_if`` carries only the physical address, so the I-cache is physically indexed and
+tagged, and has no synonyms even though a vision-host way is 8 KiB, larger than a 4 KiB page
+(index bit 12 is above the page offset). The translation is done in the request cycle and the
+I-cache registers the address before its array read, so the ITLB is never in series with the
+array access. A virtually indexed variant would take bit 12 from the virtual address; then one
+physical line could sit in two sets, and fence.i, refills and invalidations would have to
+search or forbid both; this is not built.
+
+Not built yet
+-------------
+
+* Delivery does not combine two blocks in one cycle: at most one block's instructions enter
+  the fetch buffer per cycle (the buffer itself merges blocks towards decode).
+* The return stack restores its pointer only; an entry overwritten on a wrong path stays
+  overwritten.
+* Instruction fetch from the device region is not refused (``resp_cacheable`` is ignored).
+* The trap value of a fault on the upper half of a straddling instruction is left to commit.

@@ -1,0 +1,518 @@
+// Fetch unit bench: wh_fetch against a random structured program. A simple I-cache model
+// (in-order answers from T+2, random extra latency, random faults, kill) and an identity ITLB
+// with random misses sit behind it; the bench plays decode, execute and commit: it checks
+// every correct-path instruction (PC, bits, length) against the reference model, redirects
+// on every misprediction after a random delay (branch or decode redirect, plus random commit
+// refetches and fault recoveries), sends one bp_update per cycle and commits in order.
+// At the end it checks training (loop, always-taken, jump and return misprediction rates in
+// the second half), the alignment cases seen, and the redirect-to-decode latency.
+module tb_fetch;
+  import wh_pkg::*;
+  import wh_cfg_pkg::*;
+  import tb_fetch_pkg::*;
+
+  localparam int unsigned Seed = 32'h2f6e_19a5;
+  localparam int unsigned TargetInstrs = 80000;
+  localparam int unsigned Watchdog = 2000;
+  // Program size: its branches fit the configuration's BTB, so training can be judged.
+`ifdef WH_CONFIG_BRINGUP_MIN
+  localparam int unsigned Leaves = 3;
+  localparam int unsigned Mids = 2;
+  localparam int unsigned MainSegments = 16;
+`else
+  localparam int unsigned Leaves = 6;
+  localparam int unsigned Mids = 4;
+  localparam int unsigned MainSegments = 60;
+`endif
+
+  typedef enum int {
+    R_BR,
+    R_DEC,
+    R_COM
+  } redir_src_e;
+
+  typedef struct {
+    bit              valid;
+    redir_src_e      src;
+    longint unsigned pc;
+    ftq_idx_t        ftq_idx;
+    bit              taken;
+    br_kind_e        kind;
+    longint unsigned due;
+  } redir_t;
+
+  typedef struct {
+    longint unsigned pc;
+    ftq_idx_t        ftq_idx;
+    br_kind_e        kind;
+    bit              taken;
+    longint unsigned target;
+    bit              mispredict;
+    longint unsigned seq;
+  } upd_t;
+
+  typedef struct {
+    ftq_idx_t        ftq_idx;
+    longint unsigned seq;
+    longint unsigned ready;
+  } cmt_t;
+
+  typedef struct {
+    longint unsigned addr;
+    longint unsigned due;
+    bit              fault;
+  } icreq_t;
+
+  logic  clk = 1'b0;
+  logic  rst = 1'b1;
+  xlen_t boot_addr;
+  logic  tlb_hit;
+
+  always #5 clk = ~clk;
+
+  wh_fetch_if fetch_if ();
+  wh_icache_if ic_if ();
+  wh_tlb_if itlb_if ();
+  wh_redirect_if br_if ();
+  wh_redirect_if dec_if ();
+  wh_redirect_if com_if ();
+  wh_bp_update_if upd_if ();
+  wh_commit_if commit_if ();
+  wh_ctrl_if ctrl_if ();
+  wh_perf_if perf_if ();
+
+  wh_fetch dut (
+      .clk_i            (clk),
+      .rst_i            (rst),
+      .boot_addr_i      (boot_addr),
+      .fetch_o          (fetch_if),
+      .icache_o         (ic_if),
+      .itlb_o           (itlb_if),
+      .br_redirect_i    (br_if),
+      .dec_redirect_i   (dec_if),
+      .commit_redirect_i(com_if),
+      .bp_update_i      (upd_if),
+      .commit_i         (commit_if),
+      .ctrl_i           (ctrl_if),
+      .perf_o           (perf_if)
+  );
+
+  // Identity translation with random misses.
+  assign itlb_if.resp_hit          = tlb_hit;
+  assign itlb_if.resp_paddr        = itlb_if.req_vaddr[PAddrWidth-1:0];
+  assign itlb_if.resp_page_fault   = 1'b0;
+  assign itlb_if.resp_access_fault = 1'b0;
+  assign itlb_if.resp_cacheable    = 1'b1;
+  assign itlb_if.refill            = 1'b0;
+
+  virtual wh_redirect_if br_vif = br_if;
+  virtual wh_redirect_if dec_vif = dec_if;
+  virtual wh_redirect_if com_vif = com_if;
+
+  fetch_program          prog;
+  fetch_ref_model        model;
+  int unsigned           rng = Seed;
+  longint unsigned       cycle = 0;
+  longint unsigned       expected_pc;
+  bit                    wrong_path = 1'b0;
+  redir_t                pend;
+  upd_t                  upd_q                  [          $];
+  cmt_t                  cmt_q                  [          $];
+  icreq_t                ic_q                   [          $];
+  longint unsigned       ic_last_due = 0;
+  longint unsigned       seq = 0;
+  longint unsigned       last_progress = 0;
+  int unsigned           errors = 0;
+  // Latency from a redirect to the first instruction offered
+  longint unsigned       redir_cycle = 0;
+  bit                    redir_watch = 1'b0;
+  longint unsigned       min_redir_lat = 1000;
+  // Statistics over the second half: [kind] counts and mispredictions
+  int unsigned           n_exec                 [string];
+  int unsigned           n_miss                 [string];
+  int unsigned           n_straddle = 0;
+  int unsigned           n_mid_taken = 0;
+  int unsigned           n_offset_entry = 0;
+  int unsigned           n_redirect             [redir_src_e];
+  int unsigned           n_faults = 0;
+  int unsigned           n_ret_hits = 0;
+  bit                    entered_by_jump = 1'b0;
+  bit                    patched = 1'b0;
+  int unsigned           n_patched = 0;
+  int unsigned           n_self = 0;
+
+  // Self-redirects of the aligner (stale BTB slot inside a 32-bit instruction), for coverage.
+  always @(posedge clk) begin
+    if (!rst && dut.u_align.self_q) n_self++;
+  end
+
+  function automatic int unsigned rnd(int unsigned n);
+    rng ^= rng << 13;
+    rng ^= rng >> 17;
+    rng ^= rng << 5;
+    return (n == 0) ? 0 : rng % n;
+  endfunction
+
+  function automatic void fail(string msg);
+    $display("ERROR @%0d: %s", cycle, msg);
+    errors++;
+    if (errors > 10) begin
+      $display("FAIL fetch: too many errors");
+      $fatal(1);
+    end
+  endfunction
+
+  function automatic string class_of(longint unsigned pc, br_kind_e kind);
+    int unsigned idx = int'((pc - fetch_program::Base) >> 1);
+    if (kind == BR_COND) begin
+      unique case (prog.beh_kind[idx])
+        fetch_program::BEH_LOOP:   return "loop";
+        fetch_program::BEH_ALWAYS: return "always";
+        fetch_program::BEH_NEVER:  return "never";
+        default:                   return "other";
+      endcase
+    end
+    if (kind == BR_RET) return "ret";
+    if (kind == BR_NONE) return "none";
+    return "jal";
+  endfunction
+
+  task automatic schedule(redir_src_e src, longint unsigned pc, ftq_idx_t idx, bit taken,
+                          br_kind_e kind, int unsigned delay);
+    pend.valid   = 1'b1;
+    pend.src     = src;
+    pend.pc      = pc;
+    pend.ftq_idx = idx;
+    pend.taken   = taken;
+    pend.kind    = kind;
+    pend.due     = cycle + delay;
+    wrong_path   = 1'b1;
+  endtask
+
+  // One correct-path slot.
+  task automatic check_slot(fetch_slot_t s);
+    bit              [15:0] lo;
+    bit                     is32;
+    bit              [31:0] exp_instr;
+    longint unsigned        next;
+    br_kind_e               kind;
+    bit                     taken;
+    longint unsigned        target;
+    bit                     ok;
+    longint unsigned        pred_next;
+    string                  cls;
+    if (s.pc != expected_pc) begin
+      fail($sformatf("pc %h, expected %h", s.pc, expected_pc));
+      return;
+    end
+    if (s.exc_valid) begin
+      if (s.exc_cause != EXC_INSTR_ACCESS) fail("fault cause");
+      n_faults++;
+      schedule(R_COM, s.pc, s.ftq_idx, 1'b0, BR_NONE, 2 + rnd(5));
+      return;
+    end
+    lo        = prog.parcel(s.pc);
+    is32      = (lo[1:0] == 2'b11);
+    exp_instr = is32 ? {prog.parcel(s.pc + 2), lo} : {16'h0, lo};
+    if (s.instr != exp_instr || s.is_rvc != !is32) begin
+      fail($sformatf("pc %h: instr %h rvc %0d, expected %h", s.pc, s.instr, s.is_rvc, exp_instr));
+    end
+    model.step(s.pc, next, kind, taken, target, ok);
+    if (!ok) fail("return with an empty call stack (bench program)");
+    pred_next = s.pred_taken ? s.pred_target : s.pc + (is32 ? 4 : 2);
+    seq++;
+    last_progress = cycle;
+    cmt_q.push_back('{ftq_idx: s.ftq_idx, seq: seq, ready: cycle + 3 + rnd(8)});
+    if (kind != BR_NONE) begin
+      upd_q.push_back('{pc: s.pc, ftq_idx: s.ftq_idx, kind: kind, taken: taken, target: target,
+                      mispredict: (pred_next != next), seq: seq});
+    end
+    // Coverage of the alignment cases.
+    if (is32 && s.pc[3:1] == 3'd7) n_straddle++;
+    if (s.pred_taken && pred_next == next && ((s.pc + (is32 ? 2 : 0)) & 14) != 14) begin
+      n_mid_taken++;
+    end
+    if (entered_by_jump && s.pc[3:1] != 0) n_offset_entry++;
+    entered_by_jump = taken;
+    if (seq > TargetInstrs / 2) begin
+      cls = class_of(s.pc, kind);
+      n_exec[cls] = n_exec.exists(cls) ? n_exec[cls] + 1 : 1;
+      if (pred_next != next) n_miss[cls] = n_miss.exists(cls) ? n_miss[cls] + 1 : 1;
+      if (kind == BR_RET && pred_next == next) n_ret_hits++;
+    end
+    if (pred_next != next) begin
+      if (kind == BR_NONE) begin
+        schedule(R_DEC, next, s.ftq_idx, 1'b0, BR_NONE, 1);
+      end else if ((kind == BR_JUMP || kind == BR_CALL) && rnd(2) == 0) begin
+        schedule(R_DEC, next, s.ftq_idx, 1'b1, kind, 1);
+      end else begin
+        schedule(R_BR, next, s.ftq_idx, taken, kind, 2 + rnd(7));
+      end
+    end else if (kind == BR_NONE && rnd(400) == 0) begin
+      schedule(R_COM, next, s.ftq_idx, 1'b0, BR_NONE, 1 + rnd(6));
+    end
+    expected_pc = next;
+  endtask
+
+  task automatic drive_redirect(wh_pkg::xlen_t pc, ftq_idx_t idx, bit taken, br_kind_e kind,
+                                redir_src_e src);
+    virtual wh_redirect_if vif = com_vif;
+    if (src == R_BR) vif = br_vif;
+    if (src == R_DEC) vif = dec_vif;
+    vif.valid   = 1'b1;
+    vif.pc      = pc;
+    vif.ftq_idx = idx;
+    vif.taken   = taken;
+    vif.kind    = kind;
+  endtask
+
+  // Inputs for this cycle; returns whether a redirect is driven.
+  task automatic drive_inputs(output bit redirected);
+    longint unsigned oldest_upd;
+    int unsigned     n;
+    redirected   = 1'b0;
+    br_if.valid  = 1'b0;
+    dec_if.valid = 1'b0;
+    com_if.valid = 1'b0;
+    if (pend.valid && pend.due <= cycle) begin
+      drive_redirect(pend.pc, pend.ftq_idx, pend.taken, pend.kind, pend.src);
+      // A lower-priority redirect in the same cycle must lose.
+      if (pend.src != R_DEC && rnd(4) == 0) begin
+        drive_redirect(64'h8000_0000 + 2 * rnd(4096), ftq_idx_t'(rnd(FtqEntries)), 1'b1, BR_COND,
+                       (pend.src == R_COM && rnd(2) == 0) ? R_BR : R_DEC);
+      end
+      // Once, a quarter into the run, the code changes under a commit redirect (which
+      // flushes everything fetched so far, as FENCE.I would).
+      if (pend.src == R_COM && !patched && seq > TargetInstrs / 4) begin
+        n_patched = prog.patch_code(pend.pc);
+        patched   = 1'b1;
+      end
+      n_redirect[pend.src] = n_redirect.exists(pend.src) ? n_redirect[pend.src] + 1 : 1;
+      pend.valid = 1'b0;
+      wrong_path = 1'b0;
+      expected_pc = pend.pc;
+      entered_by_jump = 1'b1;
+      redirected = 1'b1;
+      redir_cycle = cycle;
+      redir_watch = 1'b1;
+    end
+    // Training, one a cycle.
+    upd_if.valid = 1'b0;
+    if (upd_q.size() != 0 && rnd(5) != 0) begin
+      upd_t u = upd_q.pop_front();
+      upd_if.valid      = 1'b1;
+      upd_if.pc         = u.pc;
+      upd_if.ftq_idx    = u.ftq_idx;
+      upd_if.kind       = u.kind;
+      upd_if.taken      = u.taken;
+      upd_if.target     = u.target;
+      upd_if.mispredict = u.mispredict;
+    end
+    // Commit in order, never ahead of an instruction's training.
+    oldest_upd = (upd_q.size() != 0) ? upd_q[0].seq : 64'hffff_ffff_ffff_ffff;
+    commit_if.valid = '0;
+    n = 0;
+    while (n < CommitWidth && cmt_q.size() != 0 && cmt_q[0].ready <= cycle &&
+           cmt_q[0].seq < oldest_upd && rnd(
+        8
+    ) != 0) begin
+      cmt_t c = cmt_q.pop_front();
+      commit_if.valid[n]   = 1'b1;
+      commit_if.ftq_idx[n] = c.ftq_idx;
+      n++;
+    end
+    fetch_if.ready  = (rnd(100) < 85);
+    ic_if.req_ready = (rnd(100) < 80);
+    tlb_hit         = (rnd(100) < 95);
+  endtask
+
+  // I-cache model: answers in order from T+2, cancels on kill.
+  task automatic icache_model();
+    ic_if.resp_valid = 1'b0;
+    ic_if.resp_fault = 1'b0;
+    ic_if.resp_data  = '0;
+    if (ic_if.kill) begin
+      ic_q.delete();
+      ic_last_due = 0;
+    end else if (ic_q.size() != 0 && ic_q[0].due <= cycle) begin
+      icreq_t r = ic_q.pop_front();
+      ic_if.resp_valid = 1'b1;
+      ic_if.resp_fault = r.fault;
+      for (int k = 0; k < 8; k++) begin
+        ic_if.resp_data[16*k+:16] = r.fault ? 16'h0 : prog.parcel(r.addr + 2 * k);
+      end
+    end
+    if (ic_if.req_valid && ic_if.req_ready) begin
+      icreq_t r;
+      if (ic_if.req_paddr[3:0] != 0) fail("unaligned I-cache request");
+      r.addr = {24'h0, ic_if.req_paddr};
+      r.due  = cycle + 2;
+      if (ic_last_due + 1 > r.due) r.due = ic_last_due + 1;
+      if (rnd(10) == 0) r.due += 3 + rnd(18);
+      r.fault = (rnd(400) == 0);
+      ic_last_due = r.due;
+      ic_q.push_back(r);
+    end
+  endtask
+
+  task automatic consume();
+    bit seen_invalid = 1'b0;
+    for (int i = 0; i < FetchWidth; i++) begin
+      if (!fetch_if.valid[i]) seen_invalid = 1'b1;
+      else if (seen_invalid) fail("fetch valid bits not contiguous");
+    end
+    if (!fetch_if.ready) return;
+    for (int i = 0; i < FetchWidth; i++) begin
+      if (fetch_if.valid[i] && !wrong_path) check_slot(fetch_if.slot[i]);
+    end
+  endtask
+
+  function automatic real rate(string cls);
+    if (!n_exec.exists(cls) || n_exec[cls] == 0) return 0.0;
+    return (n_miss.exists(cls) ? real'(n_miss[cls]) : 0.0) / real'(n_exec[cls]);
+  endfunction
+
+  // Largest number of control-flow instructions that map to one BTB set (static count over
+  // the program, by the block of each instruction's last parcel).
+  function automatic int unsigned btb_set_load();
+    int unsigned     load                        [int unsigned];
+    int unsigned     worst = 0;
+    longint unsigned pc = fetch_program::Base;
+    int unsigned     sets = BtbEntries / BtbWays;
+    while (pc < prog.here()) begin
+      bit [15:0] lo = prog.parcel(pc);
+      bit [31:0] ins = {prog.parcel(pc + 2), lo};
+      bit is32 = (lo[1:0] == 2'b11);
+      bit        cf = is32 ? (ins[6:0] == 7'b1100011 || ins[6:0] == 7'b1101111 ||
+                              ins[6:0] == 7'b1100111) :
+                             ((lo[1:0] == 2'b01 && lo[15:13] >= 3'b101) || lo == 16'h8082);
+      if (cf) begin
+        int unsigned set = int'(((pc + (is32 ? 2 : 0)) >> 4) % sets);
+        load[set] = load.exists(set) ? load[set] + 1 : 1;
+        if (load[set] > worst) worst = load[set];
+      end
+      pc += is32 ? 4 : 2;
+    end
+    return worst;
+  endfunction
+
+  task automatic report();
+    bit ok = (errors == 0);
+    $display("  program %0d bytes; most control-flow instructions in one BTB set: %0d (ways %0d)",
+             prog.here() - fetch_program::Base, btb_set_load(), BtbWays);
+    foreach (n_exec[c]) begin
+      $display("  %-6s executed %6d mispredicted %5d (%.3f)", c, n_exec[c], n_miss.exists(c
+               ) ? n_miss[c] : 0, rate(c));
+    end
+    $display("  straddling %0d, taken mid-block %0d, entered at offset %0d, faults %0d",
+             n_straddle, n_mid_taken, n_offset_entry, n_faults);
+    $display("  code patch: %0d instructions changed; self-redirects %0d", n_patched, n_self);
+    if (n_patched == 0 || n_self == 0) begin
+      ok = 0;
+      $display("  the stale-BTB cases were not exercised");
+    end
+    $display("  redirects: branch %0d decode %0d commit %0d; min redirect-to-decode %0d",
+             n_redirect.exists(R_BR) ? n_redirect[R_BR] : 0, n_redirect.exists(R_DEC
+             ) ? n_redirect[R_DEC] : 0, n_redirect.exists(R_COM) ? n_redirect[R_COM] : 0,
+             min_redir_lat);
+    // Training: a trained loop branch misses at most at its exit (trip count >= 2 gives at
+    // most one miss in two, and loop trips here are 2..8 with history to help); branches that
+    // never change direction and direct jumps miss only on BTB replacement; returns hit the
+    // stack (call depth 2 < RasEntries).
+    if (rate("loop") > 0.34) begin
+      ok = 0;
+      $display("  loop branches not trained");
+    end
+    if (rate("always") > 0.05) begin
+      ok = 0;
+      $display("  always-taken not trained");
+    end
+    if (rate("never") > 0.05) begin
+      ok = 0;
+      $display("  never-taken mispredicted");
+    end
+    if (rate("jal") > 0.05) begin
+      ok = 0;
+      $display("  jumps not trained");
+    end
+    if (rate("ret") > 0.05) begin
+      ok = 0;
+      $display("  returns not predicted");
+    end
+    if (n_straddle == 0 || n_mid_taken == 0 || n_offset_entry == 0 || n_faults == 0) begin
+      ok = 0;
+      $display("  an alignment or fault case was not exercised");
+    end
+    if (!n_redirect.exists(R_BR) || !n_redirect.exists(R_DEC) || !n_redirect.exists(R_COM)) begin
+      ok = 0;
+      $display("  a redirect source was not exercised");
+    end
+    if (min_redir_lat != 4) begin
+      ok = 0;
+      $display("  redirect-to-decode latency %0d, specified 4", min_redir_lat);
+    end
+    if (ok)
+      $display(
+          "PASS fetch: %0d instructions in %0d cycles (FetchWidth %0d)", seq, cycle, FetchWidth
+      );
+    else begin
+      $display("FAIL fetch");
+      $fatal(1);
+    end
+  endtask
+
+  initial begin
+    // The first program from the fixed seed sequence whose branches fit the BTB sets.
+    for (int unsigned k = 0; k < 64; k++) begin
+      prog = new(Seed + k);
+      prog.generate_program(Leaves, Mids, MainSegments);
+      if (btb_set_load() <= BtbWays) break;
+    end
+    if (btb_set_load() > BtbWays) begin
+      $display("FAIL fetch: no bench program fits the BTB");
+      $fatal(1);
+    end
+    model             = new(prog, Seed ^ 32'h9e37_79b9);
+    boot_addr         = prog.entry;
+    expected_pc       = prog.entry;
+    pend.valid        = 1'b0;
+    fetch_if.ready    = 1'b0;
+    ic_if.req_ready   = 1'b0;
+    ic_if.resp_valid  = 1'b0;
+    ic_if.resp_data   = '0;
+    ic_if.resp_fault  = 1'b0;
+    tlb_hit           = 1'b1;
+    br_if.valid       = 1'b0;
+    dec_if.valid      = 1'b0;
+    com_if.valid      = 1'b0;
+    upd_if.valid      = 1'b0;
+    commit_if.valid   = '0;
+    commit_if.ftq_idx = '0;
+    ctrl_if.fence_i   = 1'b0;
+    repeat (4) @(negedge clk);
+    rst = 1'b0;
+    forever begin
+      bit redirected;
+      @(negedge clk);
+      cycle++;
+      drive_inputs(redirected);
+      #1;
+      icache_model();
+      #1;
+      if (redir_watch && fetch_if.valid[0] && !redirected) begin
+        if (cycle - redir_cycle < min_redir_lat) min_redir_lat = cycle - redir_cycle;
+        redir_watch = 1'b0;
+      end
+      if (!redirected) consume();
+      if (cycle - last_progress > Watchdog) begin
+        $display("FAIL fetch: no progress for %0d cycles at pc %h", Watchdog, expected_pc);
+        $fatal(1);
+      end
+      if (seq >= TargetInstrs) begin
+        report();
+        $finish;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,233 @@
+// Fetch unit: decoupled branch prediction (wh_fetch_bpu) into the fetch target queue
+// (wh_fetch_ftq), I-cache requests in FTQ order (wh_fetch_ifu), and the aligner with the fetch
+// buffer (wh_fetch_align) feeding decode.
+// Latency: a redirect in cycle X requests its block from the I-cache in X (response X+2); its
+// instructions are offered to decode from X+4. Prediction makes one block per cycle.
+// Redirects: commit > branch > decode > self-redirect (a stale BTB slot found by the
+// aligner), one per cycle; each kills the I-cache requests in flight and restarts prediction
+// from the named FTQ entry. Training: one bp_update a cycle. commit_i frees FTQ entries older
+// than the youngest retiring instruction's.
+module wh_fetch
+  import wh_pkg::*;
+  import wh_cfg_pkg::*;
+  import wh_fetch_pkg::*;
+(
+    input logic                 clk_i,
+    input logic                 rst_i,
+    input wh_pkg::xlen_t        boot_addr_i,        // reset PC
+          wh_fetch_if.fetch     fetch_o,            // to decode
+          wh_icache_if.fetch    icache_o,           // block requests
+          wh_tlb_if.req         itlb_o,             // block address translation
+          wh_redirect_if.fetch  br_redirect_i,      // branch mispredict (execute)
+          wh_redirect_if.fetch  dec_redirect_i,     // decode correction
+          wh_redirect_if.fetch  commit_redirect_i,  // trap, xRET, serialise (highest priority)
+          wh_bp_update_if.fetch bp_update_i,        // predictor training
+          wh_commit_if.sink     commit_i,           // frees FTQ entries
+          wh_ctrl_if.sink       ctrl_i,             // not used yet
+          wh_perf_if.source     perf_o              // EV_FETCH_BUBBLE, EV_ITLB_MISS
+);
+
+  redirect_t           redirect;
+  logic                redirect_inv;
+  logic                self_valid;
+  xlen_t               self_pc;
+  ftq_idx_t            self_idx;
+
+  // FTQ connections
+  logic                alloc_req;
+  ftq_start_t          alloc_rec;
+  logic                alloc;
+  ftq_idx_t            alloc_idx;
+  logic                pred_we;
+  ftq_idx_t            pred_idx;
+  ftq_pred_t           pred;
+  logic                dec_we;
+  ftq_idx_t            dec_idx;
+  ftq_decode_t         dec;
+  logic                if_valid;
+  logic                if_bypass;
+  ftq_idx_t            if_idx;
+  xlen_t               if_pc;
+  logic                if_adv;
+  ftq_start_t          ra_start;
+  ftq_pred_t           ra_pred;
+  ftq_start_t          rr_start;
+  ftq_pred_t           rr_pred;
+  ftq_decode_t         rr_dec;
+  ftq_start_t          ru_start;
+  ftq_pred_t           ru_pred;
+  ftq_decode_t         ru_dec;
+
+  // Block queue head
+  logic                bq_valid;
+  logic        [127:0] bq_data;
+  logic                bq_fault;
+  exc_cause_e          bq_cause;
+  ftq_idx_t            bq_idx;
+  logic                bq_pop;
+  logic                bubble;
+  logic                itlb_miss;
+
+  // ---------------------------------------------------------------------------------------
+  // Redirect priority
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    redirect     = '0;
+    redirect_inv = 1'b0;
+    if (commit_redirect_i.valid) begin
+      redirect.valid   = 1'b1;
+      redirect.pc      = commit_redirect_i.pc;
+      redirect.ftq_idx = commit_redirect_i.ftq_idx;
+      redirect.taken   = commit_redirect_i.taken;
+      redirect.kind    = commit_redirect_i.kind;
+    end else if (br_redirect_i.valid) begin
+      redirect.valid   = 1'b1;
+      redirect.pc      = br_redirect_i.pc;
+      redirect.ftq_idx = br_redirect_i.ftq_idx;
+      redirect.taken   = br_redirect_i.taken;
+      redirect.kind    = br_redirect_i.kind;
+    end else if (dec_redirect_i.valid) begin
+      redirect.valid   = 1'b1;
+      redirect.pc      = dec_redirect_i.pc;
+      redirect.ftq_idx = dec_redirect_i.ftq_idx;
+      redirect.taken   = dec_redirect_i.taken;
+      redirect.kind    = dec_redirect_i.kind;
+      // A taken prediction on a non-branch: the predicting BTB way is wrong.
+      redirect_inv     = (dec_redirect_i.kind == BR_NONE);
+    end else if (self_valid) begin
+      redirect.valid     = 1'b1;
+      redirect.pc        = self_pc;
+      redirect.ftq_idx   = self_idx;
+      redirect.kind      = BR_NONE;
+      redirect.keep_ibuf = 1'b1;
+      redirect_inv       = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Units
+  // ---------------------------------------------------------------------------------------
+  wh_fetch_bpu u_bpu (
+      .clk_i           (clk_i),
+      .rst_i           (rst_i),
+      .boot_addr_i     (boot_addr_i),
+      .redirect_i      (redirect),
+      .redirect_inv_i  (redirect_inv),
+      .rr_start_i      (rr_start),
+      .rr_pred_i       (rr_pred),
+      .rr_dec_i        (rr_dec),
+      .alloc_req_o     (alloc_req),
+      .alloc_rec_o     (alloc_rec),
+      .alloc_i         (alloc),
+      .alloc_idx_i     (alloc_idx),
+      .pred_we_o       (pred_we),
+      .pred_idx_o      (pred_idx),
+      .pred_o          (pred),
+      .upd_valid_i     (bp_update_i.valid),
+      .upd_pc_i        (bp_update_i.pc),
+      .upd_kind_i      (bp_update_i.kind),
+      .upd_taken_i     (bp_update_i.taken),
+      .upd_target_i    (bp_update_i.target),
+      .upd_mispredict_i(bp_update_i.mispredict),
+      .ru_start_i      (ru_start),
+      .ru_pred_i       (ru_pred),
+      .ru_dec_i        (ru_dec)
+  );
+
+  wh_fetch_ftq u_ftq (
+      .clk_i         (clk_i),
+      .rst_i         (rst_i),
+      .alloc_req_i   (alloc_req),
+      .alloc_rec_i   (alloc_rec),
+      .alloc_o       (alloc),
+      .alloc_idx_o   (alloc_idx),
+      .pred_we_i     (pred_we),
+      .pred_idx_i    (pred_idx),
+      .pred_i        (pred),
+      .dec_we_i      (dec_we),
+      .dec_idx_i     (dec_idx),
+      .dec_i         (dec),
+      .redirect_i    (redirect.valid),
+      .redirect_idx_i(redirect.ftq_idx),
+      .commit_valid_i(commit_i.valid),
+      .commit_idx_i  (commit_i.ftq_idx),
+      .if_valid_o    (if_valid),
+      .if_bypass_o   (if_bypass),
+      .if_idx_o      (if_idx),
+      .if_pc_o       (if_pc),
+      .if_adv_i      (if_adv),
+      .ra_idx_i      (bq_idx),
+      .ra_start_o    (ra_start),
+      .ra_pred_o     (ra_pred),
+      .rr_idx_i      (redirect.ftq_idx),
+      .rr_start_o    (rr_start),
+      .rr_pred_o     (rr_pred),
+      .rr_dec_o      (rr_dec),
+      .ru_idx_i      (bp_update_i.ftq_idx),
+      .ru_start_o    (ru_start),
+      .ru_pred_o     (ru_pred),
+      .ru_dec_o      (ru_dec)
+  );
+
+  wh_fetch_ifu u_ifu (
+      .clk_i         (clk_i),
+      .rst_i         (rst_i),
+      .redirect_i    (redirect.valid),
+      .redirect_idx_i(redirect.ftq_idx),
+      .if_valid_i    (if_valid),
+      .if_bypass_i   (if_bypass),
+      .if_pc_i       (if_pc),
+      .s0_pc_i       (alloc_rec.pc),
+      .if_adv_o      (if_adv),
+      .itlb_o        (itlb_o),
+      .icache_o      (icache_o),
+      .bq_valid_o    (bq_valid),
+      .bq_data_o     (bq_data),
+      .bq_fault_o    (bq_fault),
+      .bq_cause_o    (bq_cause),
+      .bq_idx_o      (bq_idx),
+      .bq_pop_i      (bq_pop),
+      .itlb_miss_o   (itlb_miss)
+  );
+
+  wh_fetch_align u_align (
+      .clk_i       (clk_i),
+      .rst_i       (rst_i),
+      .redirect_i  (redirect),
+      .bq_valid_i  (bq_valid),
+      .bq_data_i   (bq_data),
+      .bq_fault_i  (bq_fault),
+      .bq_cause_i  (bq_cause),
+      .bq_idx_i    (bq_idx),
+      .bq_pop_o    (bq_pop),
+      .ra_start_i  (ra_start),
+      .ra_pred_i   (ra_pred),
+      .dec_we_o    (dec_we),
+      .dec_idx_o   (dec_idx),
+      .dec_o       (dec),
+      .self_valid_o(self_valid),
+      .self_pc_o   (self_pc),
+      .self_idx_o  (self_idx),
+      .fetch_o     (fetch_o),
+      .bubble_o    (bubble)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Performance events
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    perf_o.inc                  = '0;
+    perf_o.inc[EV_FETCH_BUBBLE] = 3'(bubble);
+    perf_o.inc[EV_ITLB_MISS]    = 3'(itlb_miss);
+  end
+
+  logic unused_fetch;
+  assign unused_fetch = ^{if_idx, commit_i.rd_valid, commit_i.rd, commit_i.rd_preg,
+                          commit_i.old_preg, commit_i.has_ckpt, commit_i.ckpt, commit_i.is_load,
+                          commit_i.is_store, commit_i.head_id, commit_i.head_valid, ctrl_i.priv,
+                          ctrl_i.ld_st_priv, ctrl_i.satp, ctrl_i.sum, ctrl_i.mxr,
+                          ctrl_i.grouping_off, ctrl_i.fence_i, ctrl_i.sfence_vma,
+                          ctrl_i.sfence_use_vaddr, ctrl_i.sfence_vaddr, ctrl_i.sfence_use_asid,
+                          ctrl_i.sfence_asid};
+
+endmodule

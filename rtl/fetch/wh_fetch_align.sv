@@ -1,0 +1,316 @@
+// Fetch aligner and fetch buffer (F3). Cuts up to FetchWidth instructions a cycle from the
+// head block of the block queue, from its start offset (or a lower half saved from the
+// previous block) to its end slot, marks the instruction at a taken slot with the
+// prediction, records a pre-decode of what it delivered in the FTQ, and writes the fetch
+// buffer, whose first FetchWidth entries are offered to decode (wh_fetch_if).
+// Timing: a block at the queue head is cut in the cycle it is there, if the buffer has room
+// for FetchWidth more; its instructions are offered from the next cycle. Decode takes the
+// offered group when ready. A redirect empties the buffer and drops the offered group, except
+// the self-redirect, which keeps it. A taken slot inside a 32-bit instruction (stale BTB
+// entry) stops the aligner and raises a self-redirect to that instruction in the next cycle.
+// After a fault slot nothing is delivered until a redirect.
+module wh_fetch_align
+  import wh_pkg::*;
+  import wh_cfg_pkg::*;
+  import wh_fetch_pkg::*;
+(
+    input  logic                     clk_i,
+    input  logic                     rst_i,
+    input  redirect_t                redirect_i,
+    // Block queue head and its FTQ entry
+    input  logic                     bq_valid_i,
+    input  logic             [127:0] bq_data_i,
+    input  logic                     bq_fault_i,
+    input  exc_cause_e               bq_cause_i,
+    input  ftq_idx_t                 bq_idx_i,
+    output logic                     bq_pop_o,
+    input  ftq_start_t               ra_start_i,
+    input  ftq_pred_t                ra_pred_i,
+    // Pre-decode record
+    output logic                     dec_we_o,
+    output ftq_idx_t                 dec_idx_o,
+    output ftq_decode_t              dec_o,
+    // Self-redirect
+    output logic                     self_valid_o,
+    output xlen_t                    self_pc_o,
+    output ftq_idx_t                 self_idx_o,
+    // Decode
+           wh_fetch_if.fetch         fetch_o,
+    output logic                     bubble_o
+);
+
+  localparam int unsigned WinSize = FetchParcels + 1;  // saved half + the block's parcels
+  localparam int unsigned PosWidth = $clog2(WinSize + 2 * FetchWidth + 1);
+  localparam int unsigned IbufEntries = 2 * FetchWidth;
+  localparam int unsigned IbufPtrWidth = $clog2(IbufEntries);
+
+  typedef logic [PosWidth-1:0] pos_t;
+  typedef logic [IbufPtrWidth:0] ibuf_cnt_t;
+
+  // Aligner state
+  logic fresh_q;  // the head block has not been started
+  pos_t pos_q;  // next window index of a started block
+  logic half_valid_q;
+  logic [15:0] half_q;
+  xlen_t half_pc_q;
+  logic stopped_q;
+  logic self_q;
+  xlen_t self_pc_q;
+  ftq_idx_t self_idx_q;
+
+  // Fetch buffer
+  fetch_slot_t ibuf_q[IbufEntries];
+  logic [IbufPtrWidth-1:0] ibuf_rd_q;
+  logic [IbufPtrWidth-1:0] ibuf_wr_q;
+  ibuf_cnt_t ibuf_cnt_q;
+
+  // Cut of this cycle
+  logic [WinSize-1:0][15:0] win;
+  xlen_t base;
+  pos_t first;
+  pos_t last;
+  logic adv;
+  logic flush_all;
+  fetch_slot_t [FetchWidth-1:0] cut_slot;
+  logic [FetchWidth-1:0] cut_valid;
+  pos_t [FetchWidth-1:0] cut_st;
+  logic [FetchWidth-1:0] cut_is32;
+  pos_t end_st;
+  logic end_is32;
+  logic block_done;
+  logic straddle;
+  logic bad_slot;
+  ibuf_cnt_t push_n;
+  ibuf_cnt_t pop_n;
+
+  function automatic logic [15:0] win_at(logic [WinSize-1:0][15:0] w, pos_t k);
+    return (k < pos_t'(WinSize)) ? w[k] : 16'h0;
+  endfunction
+
+  // Window index to PC: index 0 is the saved half, index k the block's parcel k-1.
+  function automatic xlen_t win_pc(xlen_t blk, xlen_t hpc, pos_t k);
+    return (k == '0) ? hpc : blk + xlen_t'({k - 1'b1, 1'b0});
+  endfunction
+
+  // Calls as decode classifies them: JAL or JALR writing ra or t0, or C.JALR.
+  function automatic logic is_call(logic [15:0] instr, logic is32);
+    logic link;
+    link = (instr[11:7] == 5'd1) || (instr[11:7] == 5'd5);
+    if (is32) begin
+      return ((instr[6:0] == OPC_JAL) || (instr[6:0] == OPC_JALR)) && link;
+    end
+    return (instr[15:12] == 4'b1001) && (instr[11:7] != '0) && (instr[6:2] == '0) &&
+           (instr[1:0] == 2'b10);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Window and cut
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    win[0] = half_q;
+    for (int k = 0; k < FetchParcels; k++) begin
+      win[k+1] = bq_data_i[16*k+:16];
+    end
+  end
+
+  assign base = {ra_start_i.pc[XLEN-1:BlockOffWidth], {BlockOffWidth{1'b0}}};
+  assign first = !fresh_q ? pos_q : (half_valid_q ? '0 :
+                 pos_t'(ra_start_i.pc[BlockOffWidth-1:1]) + 1'b1);
+  assign last = pos_t'(ra_pred_i.end_slot) + 1'b1;
+
+  always_comb begin
+    pos_t st;
+    logic run;
+    logic is32;
+    st        = first;
+    run       = 1'b1;
+    cut_valid = '0;
+    cut_st    = '0;
+    cut_is32  = '0;
+    for (int i = 0; i < FetchWidth; i++) begin
+      is32 = (win_at(win, st) [1:0] == 2'b11);
+      if (run && (st <= last) && (!is32 || (st + 1'b1 <= last))) begin
+        cut_valid[i] = 1'b1;
+        cut_st[i]    = st;
+        cut_is32[i]  = is32;
+        st           = st + (is32 ? pos_t'(2) : pos_t'(1));
+      end else begin
+        run = 1'b0;
+      end
+    end
+    end_st   = st;
+    end_is32 = (win_at(win, st) [1:0] == 2'b11);
+  end
+
+  // The block ends when the cut passes its last parcel; a 32-bit start at the last parcel
+  // either continues in the next block (fall-through) or contradicts the taken slot.
+  assign block_done = (end_st > last);
+  assign straddle   = (end_st == last) && end_is32 && !ra_pred_i.taken;
+  assign bad_slot   = (end_st == last) && end_is32 && ra_pred_i.taken;
+
+  always_comb begin
+    for (int i = 0; i < FetchWidth; i++) begin
+      pos_t e;
+      e = cut_st[i] + pos_t'(cut_is32[i]);
+      cut_slot[i].pc = win_pc(base, half_pc_q, cut_st[i]);
+      cut_slot[i].instr = cut_is32[i] ?
+          {win_at(win, cut_st[i] + 1'b1), win_at(win, cut_st[i])} : {16'h0, win_at(win, cut_st[i])};
+      cut_slot[i].is_rvc = !cut_is32[i];
+      cut_slot[i].exc_valid = 1'b0;
+      cut_slot[i].exc_cause = EXC_INSTR_ACCESS;
+      cut_slot[i].ftq_idx = bq_idx_i;
+      if ((e == last) && ra_pred_i.taken) begin
+        cut_slot[i].pred_kind   = ra_pred_i.kind;
+        cut_slot[i].pred_taken  = 1'b1;
+        cut_slot[i].pred_target = ra_pred_i.target;
+      end else begin
+        cut_slot[i].pred_kind   = ra_pred_i.hit_slots[slot_t'(e-1'b1)] ? BR_COND : BR_NONE;
+        cut_slot[i].pred_taken  = 1'b0;
+        cut_slot[i].pred_target = '0;
+      end
+      // A fault block gives one slot at the next instruction's PC.
+      if (bq_fault_i) begin
+        cut_slot[i].pc          = half_valid_q ? half_pc_q : ra_start_i.pc;
+        cut_slot[i].instr       = '0;
+        cut_slot[i].is_rvc      = 1'b0;
+        cut_slot[i].exc_valid   = 1'b1;
+        cut_slot[i].exc_cause   = bq_cause_i;
+        cut_slot[i].pred_kind   = BR_NONE;
+        cut_slot[i].pred_taken  = 1'b0;
+        cut_slot[i].pred_target = '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Advance
+  // ---------------------------------------------------------------------------------------
+  assign flush_all = redirect_i.valid && !redirect_i.keep_ibuf;
+  assign adv = bq_valid_i && !stopped_q && !redirect_i.valid &&
+               ((ibuf_cnt_t'(IbufEntries) - ibuf_cnt_q) >= ibuf_cnt_t'(FetchWidth));
+  assign bq_pop_o = adv && (bq_fault_i || block_done || straddle);
+
+  always_comb begin
+    push_n = 0;
+    if (adv) begin
+      if (bq_fault_i) begin
+        push_n = 1;
+      end else begin
+        for (int i = 0; i < FetchWidth; i++) begin
+          push_n += ibuf_cnt_t'(cut_valid[i]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      fresh_q      <= 1'b1;
+      pos_q        <= '0;
+      half_valid_q <= 1'b0;
+      stopped_q    <= 1'b0;
+      self_q       <= 1'b0;
+    end else begin
+      self_q <= 1'b0;
+      if (redirect_i.valid) begin
+        fresh_q      <= 1'b1;
+        half_valid_q <= 1'b0;
+        stopped_q    <= 1'b0;
+      end else if (adv) begin
+        if (bq_fault_i) begin
+          fresh_q      <= 1'b1;
+          half_valid_q <= 1'b0;
+          stopped_q    <= 1'b1;
+        end else begin
+          fresh_q      <= bq_pop_o;
+          pos_q        <= end_st;
+          half_valid_q <= straddle;
+          if (bad_slot) begin
+            stopped_q <= 1'b1;
+            self_q    <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (adv && straddle) begin
+      half_q    <= win[WinSize-1];
+      half_pc_q <= base + xlen_t'(FetchBlockBytes) - xlen_t'(2);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (adv && bad_slot) begin
+      self_pc_q  <= win_pc(base, half_pc_q, end_st);
+      self_idx_q <= bq_idx_i;
+    end
+  end
+
+  assign self_valid_o = self_q;
+  assign self_pc_o    = self_pc_q;
+  assign self_idx_o   = self_idx_q;
+
+  // Pre-decode of the delivered instructions: 32-bit starts inside this block, first call.
+  always_comb begin
+    dec_o = '0;
+    for (int i = FetchWidth - 1; i >= 0; i--) begin
+      if (cut_valid[i] && cut_is32[i] && (cut_st[i] != '0)) begin
+        dec_o.start32[slot_t'(cut_st[i]-1'b1)] = 1'b1;
+      end
+      if (cut_valid[i] && is_call(cut_slot[i].instr[15:0], cut_is32[i])) begin
+        dec_o.call_valid = 1'b1;
+        dec_o.call_end   = slot_t'(cut_st[i] + pos_t'(cut_is32[i]) - 1'b1);
+      end
+    end
+  end
+  assign dec_we_o  = adv && !bq_fault_i;
+  assign dec_idx_o = bq_idx_i;
+
+  // ---------------------------------------------------------------------------------------
+  // Fetch buffer
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    pop_n = 0;
+    if (fetch_o.ready && !flush_all) begin
+      pop_n = (ibuf_cnt_q > ibuf_cnt_t'(FetchWidth)) ? ibuf_cnt_t'(FetchWidth) : ibuf_cnt_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < FetchWidth; i++) begin
+      if (ibuf_cnt_t'(i) < push_n) begin
+        ibuf_q[ibuf_wr_q+IbufPtrWidth'(i)] <= cut_slot[i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i || flush_all) begin
+      ibuf_rd_q  <= '0;
+      ibuf_wr_q  <= '0;
+      ibuf_cnt_q <= '0;
+    end else begin
+      ibuf_rd_q  <= ibuf_rd_q + pop_n[IbufPtrWidth-1:0];
+      ibuf_wr_q  <= ibuf_wr_q + push_n[IbufPtrWidth-1:0];
+      ibuf_cnt_q <= ibuf_cnt_q + push_n - pop_n;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < FetchWidth; i++) begin
+      fetch_o.valid[i] = (ibuf_cnt_t'(i) < ibuf_cnt_q);
+      fetch_o.slot[i]  = ibuf_q[ibuf_rd_q+IbufPtrWidth'(i)];
+    end
+  end
+
+  assign bubble_o = fetch_o.ready && (ibuf_cnt_q == '0);
+
+  logic unused_align;
+  assign unused_align = ^{redirect_i.pc, redirect_i.ftq_idx, redirect_i.taken, redirect_i.kind,
+                          ra_start_i.ghist, ra_start_i.ras_ptr, ra_start_i.ras_top,
+                          ra_start_i.ras_top_valid, ra_pred_i.way,
+                          ra_pred_i.way_match, ra_pred_i.way_slot, ra_pred_i.ctr};
+
+endmodule

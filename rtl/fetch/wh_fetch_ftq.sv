@@ -1,0 +1,147 @@
+// Fetch target queue: FtqEntries fetch blocks between the predictor and the I-cache, kept
+// until commit passes them, with head (oldest live), prediction (next to allocate) and fetch
+// (next to request) pointers.
+// Timing: an entry is allocated and its start record written in P0 (alloc_o); its prediction
+// is written in P1; the aligner ORs in its pre-decode. A redirect from entry X keeps X and
+// moves both the prediction and fetch pointers to X+1 in the same cycle, so the allocation of
+// that cycle is X+1. if_bypass_o says the fetch pointer is the entry allocated this cycle (its
+// PC is the P0 PC, not yet stored). Commit moves the head to the entry of its youngest
+// retiring instruction. Reads are combinational.
+module wh_fetch_ftq
+  import wh_pkg::*;
+  import wh_cfg_pkg::*;
+  import wh_fetch_pkg::*;
+(
+    input  logic                          clk_i,
+    input  logic                          rst_i,
+    // Allocation (P0)
+    input  logic                          alloc_req_i,
+    input  ftq_start_t                    alloc_rec_i,
+    output logic                          alloc_o,
+    output ftq_idx_t                      alloc_idx_o,
+    // Prediction write (P1)
+    input  logic                          pred_we_i,
+    input  ftq_idx_t                      pred_idx_i,
+    input  ftq_pred_t                     pred_i,
+    // Pre-decode write (aligner)
+    input  logic                          dec_we_i,
+    input  ftq_idx_t                      dec_idx_i,
+    input  ftq_decode_t                   dec_i,
+    // Redirect
+    input  logic                          redirect_i,
+    input  ftq_idx_t                      redirect_idx_i,
+    // Commit
+    input  logic        [CommitWidth-1:0] commit_valid_i,
+    input  ftq_idx_t    [CommitWidth-1:0] commit_idx_i,
+    // Fetch side
+    output logic                          if_valid_o,      // stored entry at the fetch pointer
+    output logic                          if_bypass_o,     // fetch pointer is this allocation
+    output ftq_idx_t                      if_idx_o,
+    output xlen_t                         if_pc_o,
+    input  logic                          if_adv_i,        // entry at the fetch pointer requested
+    // Read ports: aligner, redirect repair, training
+    input  ftq_idx_t                      ra_idx_i,
+    output ftq_start_t                    ra_start_o,
+    output ftq_pred_t                     ra_pred_o,
+    input  ftq_idx_t                      rr_idx_i,
+    output ftq_start_t                    rr_start_o,
+    output ftq_pred_t                     rr_pred_o,
+    output ftq_decode_t                   rr_dec_o,
+    input  ftq_idx_t                      ru_idx_i,
+    output ftq_start_t                    ru_start_o,
+    output ftq_pred_t                     ru_pred_o,
+    output ftq_decode_t                   ru_dec_o
+);
+
+  ftq_start_t start_q[FtqEntries];
+  ftq_pred_t pred_q[FtqEntries];
+  ftq_decode_t dec_q[FtqEntries];
+
+  ftq_ptr_t head_q;
+  ftq_ptr_t bp_q;
+  ftq_ptr_t if_q;
+  ftq_ptr_t redir_ptr;
+  ftq_ptr_t bp_eff;
+  ftq_ptr_t if_eff;
+  ftq_ptr_t head_d;
+  logic [FtqIdxWidth:0] count;
+
+  if ((FtqEntries & (FtqEntries - 1)) != 0 || FtqEntries < 4) begin : gen_size_check
+    $error("wh_fetch_ftq: FtqEntries must be a power of two, at least 4");
+  end
+
+  // A live index X lies in [head, bp): its wrap bit follows from the head's.
+  function automatic ftq_ptr_t live_ptr(ftq_ptr_t head, ftq_idx_t idx);
+    ftq_ptr_t p;
+    p.idx  = idx;
+    p.wrap = head.wrap ^ (idx < head.idx);
+    return p;
+  endfunction
+
+  assign redir_ptr   = ftq_ptr_inc(live_ptr(head_q, redirect_idx_i));
+  assign bp_eff      = redirect_i ? redir_ptr : bp_q;
+  assign if_eff      = redirect_i ? redir_ptr : if_q;
+  assign count       = bp_eff - head_q;
+  assign alloc_o     = alloc_req_i && (count != (FtqIdxWidth + 1)'(FtqEntries));
+  assign alloc_idx_o = bp_eff.idx;
+  assign if_valid_o  = (if_eff != bp_eff);
+  assign if_bypass_o = (if_eff == bp_eff) && alloc_o;
+  assign if_idx_o    = if_eff.idx;
+  assign if_pc_o     = start_q[if_eff.idx].pc;
+
+  // Head: the youngest retiring instruction's entry; every older entry is free.
+  always_comb begin
+    head_d = head_q;
+    for (int i = 0; i < CommitWidth; i++) begin
+      if (commit_valid_i[i]) begin
+        head_d = live_ptr(head_q, commit_idx_i[i]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      head_q <= '0;
+      bp_q   <= '0;
+      if_q   <= '0;
+    end else begin
+      head_q <= head_d;
+      bp_q   <= alloc_o ? ftq_ptr_inc(bp_eff) : bp_eff;
+      if_q   <= if_adv_i ? ftq_ptr_inc(if_eff) : if_eff;
+    end
+  end
+
+  // Storage
+  always_ff @(posedge clk_i) begin
+    if (alloc_o) begin
+      start_q[alloc_idx_o] <= alloc_rec_i;
+    end
+    if (pred_we_i) begin
+      pred_q[pred_idx_i] <= pred_i;
+    end
+  end
+
+  // The pre-decode record starts empty at allocation and collects the instructions delivered.
+  always_ff @(posedge clk_i) begin
+    if (alloc_o) begin
+      dec_q[alloc_idx_o] <= '0;
+    end
+    if (dec_we_i && !(alloc_o && (alloc_idx_o == dec_idx_i))) begin
+      dec_q[dec_idx_i].start32 <= dec_q[dec_idx_i].start32 | dec_i.start32;
+      if (!dec_q[dec_idx_i].call_valid) begin
+        dec_q[dec_idx_i].call_valid <= dec_i.call_valid;
+        dec_q[dec_idx_i].call_end   <= dec_i.call_end;
+      end
+    end
+  end
+
+  assign ra_start_o = start_q[ra_idx_i];
+  assign ra_pred_o  = pred_q[ra_idx_i];
+  assign rr_start_o = start_q[rr_idx_i];
+  assign rr_pred_o  = pred_q[rr_idx_i];
+  assign rr_dec_o   = dec_q[rr_idx_i];
+  assign ru_start_o = start_q[ru_idx_i];
+  assign ru_pred_o  = pred_q[ru_idx_i];
+  assign ru_dec_o   = dec_q[ru_idx_i];
+
+endmodule

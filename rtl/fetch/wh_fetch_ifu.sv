@@ -1,0 +1,179 @@
+// Instruction fetch request side: translates the block at the FTQ fetch pointer (or the block
+// being predicted this cycle, when fetch has caught up) through the ITLB, requests it from the
+// I-cache, and collects the responses in order in a block queue read by the aligner.
+// Handshakes: a request is made only when the block queue has room for it and for every
+// response still in flight, since the I-cache cannot be stalled on its response side. A
+// redirect kills the requests in flight and empties the queue; the request of the redirect
+// cycle is the first of the new path. An ITLB fault (page or access) stops requests and, once
+// the older responses are in, puts a fault block in the queue; a response with resp_fault is
+// queued as a fault block and also stops requests. Both last until the next redirect.
+module wh_fetch_ifu
+  import wh_pkg::*;
+  import wh_cfg_pkg::*;
+  import wh_fetch_pkg::*;
+#(
+    parameter int unsigned BqDepth = 4
+) (
+    input  logic                      clk_i,
+    input  logic                      rst_i,
+    // Redirect (kill)
+    input  logic                      redirect_i,
+    input  ftq_idx_t                  redirect_idx_i,
+    // FTQ fetch pointer
+    input  logic                      if_valid_i,
+    input  logic                      if_bypass_i,
+    input  xlen_t                     if_pc_i,
+    input  xlen_t                     s0_pc_i,
+    output logic                      if_adv_o,
+    // Translation and I-cache
+           wh_tlb_if.req              itlb_o,
+           wh_icache_if.fetch         icache_o,
+    // Block queue head
+    output logic                      bq_valid_o,
+    output logic              [127:0] bq_data_o,
+    output logic                      bq_fault_o,
+    output exc_cause_e                bq_cause_o,
+    output ftq_idx_t                  bq_idx_o,
+    input  logic                      bq_pop_i,
+    // Events
+    output logic                      itlb_miss_o
+);
+
+  localparam int unsigned BqPtrWidth = $clog2(BqDepth);
+
+  typedef logic [BqPtrWidth:0] bq_cnt_t;
+
+  typedef struct packed {
+    logic [127:0] data;
+    logic         fault;
+    exc_cause_e   cause;
+    ftq_idx_t     idx;
+  } block_t;
+
+  if ((BqDepth & (BqDepth - 1)) != 0 || BqDepth < 2) begin : gen_depth_check
+    $error("wh_fetch_ifu: BqDepth must be a power of two, at least 2");
+  end
+
+  block_t                    bq_q         [BqDepth];
+  logic     [BqPtrWidth-1:0] bq_head_q;
+  logic     [BqPtrWidth-1:0] bq_tail_q;
+  bq_cnt_t                   bq_count_q;
+  bq_cnt_t                   inflight_q;
+  ftq_idx_t                  resp_idx_q;
+  logic                      stop_q;
+  logic                      itlb_wait_q;
+
+  bq_cnt_t                   bq_count_eff;
+  bq_cnt_t                   inflight_eff;
+  ftq_idx_t                  resp_idx_eff;
+  logic                      cand;
+  xlen_t                     cand_pc;
+  logic                      tlb_fault;
+  logic                      req_fire;
+  logic                      fault_push;
+  logic                      resp_push;
+  logic                      bq_push;
+  logic                      bq_pop;
+  block_t                    push_blk;
+
+  // State after this cycle's redirect: nothing in flight, queue empty.
+  assign bq_count_eff = redirect_i ? '0 : bq_count_q;
+  assign inflight_eff = redirect_i ? '0 : inflight_q;
+  assign resp_idx_eff = redirect_i ? redirect_idx_i + 1'b1 : resp_idx_q;
+
+  // ---------------------------------------------------------------------------------------
+  // Request
+  // ---------------------------------------------------------------------------------------
+  assign cand = !(stop_q && !redirect_i) && (if_valid_i || if_bypass_i) &&
+                ((bq_count_eff + inflight_eff) < bq_cnt_t'(BqDepth));
+  assign cand_pc = if_bypass_i ? s0_pc_i : if_pc_i;
+
+  assign itlb_o.req_valid = cand;
+  assign itlb_o.req_vaddr = {cand_pc[XLEN-1:BlockOffWidth], {BlockOffWidth{1'b0}}};
+  assign itlb_o.req_store = 1'b0;
+  assign itlb_o.req_exec = 1'b1;
+
+  assign tlb_fault = itlb_o.resp_hit && (itlb_o.resp_page_fault || itlb_o.resp_access_fault);
+
+  assign icache_o.req_valid = cand && itlb_o.resp_hit && !tlb_fault;
+  assign icache_o.req_paddr = {
+    itlb_o.resp_paddr[PAddrWidth-1:BlockOffWidth], {BlockOffWidth{1'b0}}
+  };
+  assign icache_o.kill = redirect_i;
+  assign req_fire = icache_o.req_valid && icache_o.req_ready;
+
+  // The fault block waits for every older response, so the queue stays in program order.
+  assign fault_push = cand && tlb_fault && (inflight_eff == '0);
+  assign if_adv_o = req_fire || fault_push;
+
+  // ---------------------------------------------------------------------------------------
+  // Block queue
+  // ---------------------------------------------------------------------------------------
+  assign resp_push = icache_o.resp_valid && !redirect_i;
+  assign bq_push = resp_push || fault_push;
+  assign bq_pop = bq_pop_i && !redirect_i;
+
+  always_comb begin
+    push_blk.idx = resp_idx_eff;
+    if (fault_push) begin
+      push_blk.data  = '0;
+      push_blk.fault = 1'b1;
+      push_blk.cause = itlb_o.resp_page_fault ? EXC_INSTR_PAGE_FAULT : EXC_INSTR_ACCESS;
+    end else begin
+      push_blk.data  = icache_o.resp_data;
+      push_blk.fault = icache_o.resp_fault;
+      push_blk.cause = EXC_INSTR_ACCESS;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (bq_push) begin
+      bq_q[redirect_i?'0 : bq_tail_q] <= push_blk;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      bq_head_q   <= '0;
+      bq_tail_q   <= '0;
+      bq_count_q  <= '0;
+      inflight_q  <= '0;
+      resp_idx_q  <= '0;
+      stop_q      <= 1'b0;
+      itlb_wait_q <= 1'b0;
+    end else begin
+      if (redirect_i) begin
+        bq_head_q <= '0;
+        bq_tail_q <= BqPtrWidth'(bq_push);
+      end else begin
+        bq_head_q <= bq_head_q + BqPtrWidth'(bq_pop);
+        bq_tail_q <= bq_tail_q + BqPtrWidth'(bq_push);
+      end
+      bq_count_q  <= bq_count_eff + bq_cnt_t'(bq_push) - bq_cnt_t'(bq_pop);
+      inflight_q  <= inflight_eff + bq_cnt_t'(req_fire) - bq_cnt_t'(resp_push);
+      resp_idx_q  <= resp_idx_eff + ftq_idx_t'(bq_push);
+      itlb_wait_q <= cand && !itlb_o.resp_hit;
+      if (redirect_i) begin
+        stop_q <= fault_push;
+      end else if (fault_push || (resp_push && icache_o.resp_fault)) begin
+        stop_q <= 1'b1;
+      end
+    end
+  end
+
+  assign bq_valid_o  = (bq_count_q != '0);
+  assign bq_data_o   = bq_q[bq_head_q].data;
+  assign bq_fault_o  = bq_q[bq_head_q].fault;
+  assign bq_cause_o  = bq_q[bq_head_q].cause;
+  assign bq_idx_o    = bq_q[bq_head_q].idx;
+  assign itlb_miss_o = cand && !itlb_o.resp_hit && !itlb_wait_q;
+
+  logic unused_ifu;
+  assign unused_ifu = ^{
+    cand_pc[BlockOffWidth-1:0],
+    itlb_o.resp_paddr[BlockOffWidth-1:0],
+    itlb_o.resp_cacheable,
+    itlb_o.refill
+  };
+
+endmodule

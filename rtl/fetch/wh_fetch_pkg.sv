@@ -1,0 +1,105 @@
+// Fetch unit local definitions: predictor table geometry and the fetch target queue records.
+//
+// A fetch block is 16 bytes (FetchParcels 16-bit parcels). The BTB records a control-flow
+// instruction by its end slot, the parcel holding its last 16 bits. Virtual addresses are
+// predicted on 39 bits (Sv39); a target above that range is mispredicted, never wrong.
+package wh_fetch_pkg;
+
+  import wh_cfg_pkg::*;
+  import wh_pkg::*;
+
+  localparam int unsigned VaddrBits = 39;
+  localparam int unsigned BlockOffWidth = $clog2(FetchBlockBytes);
+  localparam int unsigned SlotWidth = $clog2(FetchParcels);
+
+  // BTB geometry
+  localparam int unsigned BtbSets = BtbEntries / BtbWays;
+  localparam int unsigned BtbSetWidth = $clog2(BtbSets);
+  localparam int unsigned BtbWayWidth = (BtbWays > 1) ? $clog2(BtbWays) : 1;
+  localparam int unsigned BtbTagWidth = VaddrBits - BlockOffWidth - BtbSetWidth;
+  localparam int unsigned BtbTargetWidth = VaddrBits - 1;  // target bits [38:1]
+
+  // Direction counters: BhtEntries 2-bit counters as rows of FetchParcels.
+  localparam int unsigned BhtRows = BhtEntries / FetchParcels;
+  localparam int unsigned BhtRowWidth = $clog2(BhtRows);
+  localparam int unsigned GhistWidth = BhtRowWidth;
+
+  localparam int unsigned RasPtrWidth = $clog2(RasEntries);
+
+  typedef logic [SlotWidth-1:0] slot_t;
+  typedef logic [GhistWidth-1:0] ghist_t;
+  typedef logic [RasPtrWidth-1:0] ras_ptr_t;
+  typedef logic [BtbWayWidth-1:0] btb_way_t;
+  typedef logic [BtbSetWidth-1:0] btb_set_t;
+  typedef logic [1:0] bht_ctr_t;
+
+  // FTQ pointer: {wrap, index}.
+  typedef struct packed {
+    logic     wrap;
+    ftq_idx_t idx;
+  } ftq_ptr_t;
+
+  // One BTB entry as stored in the RAM (the valid bit is a flop).
+  typedef struct packed {
+    logic [BtbTagWidth-1:0]    tag;
+    br_kind_e                  kind;
+    slot_t                     slot;
+    logic [BtbTargetWidth-1:0] target;
+  } btb_entry_t;
+
+  // State before a block, written when the block is allocated (P0).
+  typedef struct packed {
+    xlen_t    pc;             // first instruction of the block (start offset in bits [3:1])
+    ghist_t   ghist;          // global history before the block
+    ras_ptr_t ras_ptr;        // return stack pointer before the block
+    xlen_t    ras_top;        // return stack top entry before the block
+    logic     ras_top_valid;
+  } ftq_start_t;
+
+  // Prediction of a block, written in P1.
+  typedef struct packed {
+    logic                        taken;      // the block ends with a taken branch
+    slot_t                       end_slot;   // taken slot, else the last parcel
+    br_kind_e                    kind;       // kind of the taken branch
+    btb_way_t                    way;        // BTB way of the taken branch
+    xlen_t                       target;
+    logic [FetchParcels-1:0]     hit_slots;  // slots with a BTB hit in range
+    logic [BtbWays-1:0]          way_match;  // valid and tag match, any slot
+    slot_t [BtbWays-1:0]         way_slot;
+    bht_ctr_t [FetchParcels-1:0] ctr;        // counters read for the block
+  } ftq_pred_t;
+
+  // Pre-decode of the delivered instructions, written by the aligner.
+  typedef struct packed {
+    logic [FetchParcels-1:0] start32;     // a 32-bit instruction starts in this parcel
+    logic                    call_valid;
+    slot_t                   call_end;    // end slot of the first call delivered
+  } ftq_decode_t;
+
+  // Redirect selected for this cycle.
+  typedef struct packed {
+    logic     valid;
+    xlen_t    pc;
+    ftq_idx_t ftq_idx;
+    logic     taken;
+    br_kind_e kind;
+    logic     keep_ibuf;  // self-redirect: instructions already buffered are older and stay
+  } redirect_t;
+
+  function automatic xlen_t sext_vaddr(logic [VaddrBits-1:0] va);
+    return {{(XLEN - VaddrBits) {va[VaddrBits-1]}}, va};
+  endfunction
+
+  function automatic ftq_ptr_t ftq_ptr_inc(ftq_ptr_t p);
+    ftq_ptr_t r;
+    if (p.idx == ftq_idx_t'(FtqEntries - 1)) begin
+      r.idx  = '0;
+      r.wrap = !p.wrap;
+    end else begin
+      r.idx  = p.idx + 1'b1;
+      r.wrap = p.wrap;
+    end
+    return r;
+  endfunction
+
+endpackage
