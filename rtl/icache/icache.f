@@ -1,0 +1,2 @@
+rtl/icache/wh_icache_miss.sv
+rtl/icache/wh_icache.sv

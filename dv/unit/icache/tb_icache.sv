@@ -1,0 +1,325 @@
+// I-cache bench: wh_icache against a memory model behind a wh_mem_if slave with random AR
+// back-pressure, random latency, interleaved bursts of different tags and bus errors on a
+// fixed set of lines. A directed phase measures the hit latency and back-to-back hit
+// throughput; a random phase mixes hits, misses, sequential streams (prefetch), kills and
+// code changes with fence_i. Every response is checked in order against the model: data of
+// the requested block, or resp_fault for a line whose refill reports an error. After a fence_i
+// only the new contents are accepted.
+module tb_icache;
+  import wh_pkg::*;
+  import wh_cfg_pkg::*;
+
+  localparam int unsigned Seed = 32'h5bd1_e995;
+  localparam int unsigned RandomRequests = 60000;
+  localparam int unsigned Watchdog = 2000;
+  localparam longint unsigned Base = 64'h8000_0000;
+  localparam int unsigned RegionLines = 2 * IcacheBytes / LineBytes;  // twice the capacity
+
+  typedef struct {
+    longint unsigned addr;
+    longint unsigned accept;
+    int unsigned     gen;
+  } exp_t;
+
+  typedef struct {
+    logic [3:0]      tag;
+    bit [3:0][127:0] data;
+    bit              err;
+    int unsigned     sent;
+    longint unsigned start;
+  } burst_t;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  always #5 clk = ~clk;
+
+  wh_icache_if ic_if ();
+  wh_mem_if mem_if ();
+  wh_ctrl_if ctrl_if ();
+  wh_perf_if perf_if ();
+
+  wh_icache dut (
+      .clk_i  (clk),
+      .rst_i  (rst),
+      .fetch_i(ic_if),
+      .mem_o  (mem_if),
+      .ctrl_i (ctrl_if),
+      .perf_o (perf_if)
+  );
+
+  int unsigned     rng = Seed;
+  longint unsigned cycle = 0;
+  exp_t            exp_q              [$];
+  burst_t          bursts             [$];
+  int unsigned     gen                [longint unsigned];  // code generation per line address
+  longint unsigned last_fence = 0;
+  longint unsigned last_resp = 0;
+  int unsigned     errors = 0;
+  int unsigned     n_resp = 0;
+  int unsigned     n_fault = 0;
+  int unsigned     n_kill = 0;
+  int unsigned     n_fence = 0;
+  int unsigned     n_ar = 0;
+  int unsigned     min_lat = 1000;
+  int unsigned     misses = 0;
+  // Request generator state
+  bit              req_on;
+  longint unsigned req_addr;
+  longint unsigned stream_addr = Base;
+
+  function automatic int unsigned rnd(int unsigned n);
+    rng ^= rng << 13;
+    rng ^= rng >> 17;
+    rng ^= rng << 5;
+    return (n == 0) ? 0 : rng % n;
+  endfunction
+
+  function automatic void fail(string msg);
+    $display("ERROR @%0d: %s", cycle, msg);
+    errors++;
+    if (errors > 10) begin
+      $display("FAIL icache: too many errors");
+      $fatal(1);
+    end
+  endfunction
+
+  function automatic int unsigned gen_of(longint unsigned line);
+    return gen.exists(line) ? gen[line] : 0;
+  endfunction
+
+  // Memory contents: a function of the address and the line's generation.
+  function automatic bit [127:0] block_data(longint unsigned addr, int unsigned g);
+    bit [127:0] d;
+    for (int k = 0; k < 4; k++) begin
+      d[32*k+:32] = 32'(addr + 4 * k) ^ (32'h9e37_79b9 * (g + 1)) ^ 32'(k * 7);
+    end
+    return d;
+  endfunction
+
+  // Lines whose refill returns a bus error on one beat.
+  function automatic bit bad_line(longint unsigned line);
+    return ((line * 64'd2654435761) >> 20) % 23 == 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Memory slave: captures the line at AR, returns it later, bursts of different tags
+  // interleave.
+  // ---------------------------------------------------------------------------------------
+  task automatic mem_slave();
+    mem_if.r_valid = 1'b0;
+    mem_if.r_last  = 1'b0;
+    mem_if.r_err   = 1'b0;
+    mem_if.r_data  = '0;
+    mem_if.r_tag   = '0;
+    if (bursts.size() != 0 && rnd(10) < 8) begin
+      int unsigned pick = rnd(bursts.size());
+      if (bursts[pick].start <= cycle) begin
+        mem_if.r_valid = 1'b1;
+        mem_if.r_tag   = bursts[pick].tag;
+        mem_if.r_data  = bursts[pick].data[bursts[pick].sent];
+        mem_if.r_err   = bursts[pick].err && (bursts[pick].sent == 2);
+        mem_if.r_last  = (bursts[pick].sent == 3);
+        bursts[pick].sent++;
+        if (bursts[pick].sent == 4) bursts.delete(pick);
+      end
+    end
+    if (mem_if.ar_valid && mem_if.ar_ready) begin
+      burst_t          b;
+      longint unsigned line = {24'h0, mem_if.ar_addr} >> 6;
+      if (mem_if.ar_len != 3 || mem_if.ar_size != 4 || !mem_if.ar_cacheable || !mem_if.ar_instr ||
+          mem_if.ar_addr[5:0] != 0) begin
+        fail("AR attributes");
+      end
+      foreach (bursts[i]) if (bursts[i].tag == mem_if.ar_tag) fail("AR tag reused while busy");
+      b.tag = mem_if.ar_tag;
+      for (int k = 0; k < 4; k++) b.data[k] = block_data((line << 6) + 16 * k, gen_of(line));
+      b.err   = bad_line(line);
+      b.sent  = 0;
+      b.start = cycle + 2 + rnd(rnd(4) == 0 ? 60 : 12);
+      bursts.push_back(b);
+      n_ar++;
+    end
+  endtask
+
+  // Response check, in order.
+  task automatic check_response();
+    exp_t            e;
+    longint unsigned line;
+    bit              match;
+    if (!ic_if.resp_valid) return;
+    if (ic_if.kill) fail("response in a kill cycle");
+    if (exp_q.size() == 0) begin
+      fail("response without a request");
+      return;
+    end
+    e         = exp_q.pop_front();
+    line      = e.addr >> 6;
+    last_resp = cycle;
+    n_resp++;
+    if (cycle - e.accept < min_lat) min_lat = int'(cycle - e.accept);
+    if (cycle - e.accept > 2) misses++;
+    if (bad_line(line)) begin
+      if (!ic_if.resp_fault) fail($sformatf("no fault for bad line %h", e.addr));
+      n_fault++;
+      return;
+    end
+    if (ic_if.resp_fault) begin
+      fail($sformatf("fault for good line %h", e.addr));
+      return;
+    end
+    // A request accepted before the last fence may see old or new code, later ones new only.
+    match = (ic_if.resp_data == block_data(e.addr, gen_of(line)));
+    if (e.accept <= last_fence) begin
+      for (int unsigned g = e.gen; g < gen_of(line); g++) begin
+        if (ic_if.resp_data == block_data(e.addr, g)) match = 1'b1;
+      end
+    end
+    if (!match) fail($sformatf("data for %h", e.addr));
+  endtask
+
+  task automatic pick_request();
+    int unsigned r = rnd(100);
+    if (r < 40) begin
+      stream_addr += 16;  // sequential stream: exercises the next-line prefetch
+      if (stream_addr >= Base + RegionLines * LineBytes) stream_addr = Base;
+      req_addr = stream_addr;
+    end else if (r < 85) begin
+      req_addr = Base + 16 * rnd(16 * 8);  // a hot set of 32 lines
+    end else begin
+      req_addr = Base + 16 * rnd(RegionLines * 4);
+    end
+  endtask
+
+  task automatic cycle_random(bit allow_kill_fence);
+    bit kill;
+    ctrl_if.fence_i = 1'b0;
+    kill = allow_kill_fence && (rnd(60) == 0);
+    ic_if.kill = kill;
+    // Code change under fence.i: a few lines get a new generation.
+    if (allow_kill_fence && rnd(1500) == 0) begin
+      for (int i = 0; i < 8; i++) begin
+        longint unsigned line = (Base >> 6) + rnd(RegionLines);
+        gen[line] = gen_of(line) + 1;
+      end
+      ctrl_if.fence_i = 1'b1;
+      last_fence      = cycle;
+      n_fence++;
+    end
+    if (!req_on || rnd(4) == 0) pick_request();
+    req_on          = (rnd(10) < 8);
+    ic_if.req_valid = req_on;
+    ic_if.req_paddr = req_addr[PAddrWidth-1:0];
+    mem_if.ar_ready = (rnd(10) < 7);
+    #1;
+    mem_slave();
+    #1;
+    check_response();
+    if (kill) begin
+      exp_q.delete();
+      n_kill++;
+    end
+    if (ic_if.req_valid && ic_if.req_ready) begin
+      exp_q.push_back('{addr: req_addr, accept: cycle, gen: gen_of(req_addr >> 6)});
+    end
+  endtask
+
+  initial begin
+    ic_if.req_valid = 1'b0;
+    ic_if.req_paddr = '0;
+    ic_if.kill      = 1'b0;
+    mem_if.ar_ready = 1'b0;
+    mem_if.r_valid  = 1'b0;
+    mem_if.aw_ready = 1'b0;
+    mem_if.w_ready  = 1'b0;
+    mem_if.b_valid  = 1'b0;
+    mem_if.b_err    = 1'b0;
+    mem_if.b_tag    = '0;
+    ctrl_if.fence_i = 1'b0;
+    repeat (4) @(negedge clk);
+    rst = 1'b0;
+    // Directed: warm four lines, then back-to-back hits to them.
+    begin
+      longint unsigned start;
+      int unsigned     hits_before;
+      for (int i = 0; i < 4; i++) begin
+        req_addr = Base + 64 * i;
+        while (1) begin
+          @(negedge clk);
+          cycle++;
+          ic_if.req_valid = 1'b1;
+          ic_if.req_paddr = req_addr[PAddrWidth-1:0];
+          mem_if.ar_ready = 1'b1;
+          #1;
+          mem_slave();
+          #1;
+          check_response();
+          if (ic_if.req_ready) begin
+            exp_q.push_back('{addr: req_addr, accept: cycle, gen: 0});
+            break;
+          end
+        end
+        @(negedge clk);
+        cycle++;
+        ic_if.req_valid = 1'b0;
+        while (exp_q.size() != 0) begin
+          #1;
+          mem_slave();
+          #1;
+          check_response();
+          @(negedge clk);
+          cycle++;
+        end
+      end
+      hits_before = n_resp;
+      start = cycle;
+      for (int i = 0; i < 400; i++) begin
+        @(negedge clk);
+        cycle++;
+        req_addr = Base + 16 * (i % 16);
+        ic_if.req_valid = 1'b1;
+        ic_if.req_paddr = req_addr[PAddrWidth-1:0];
+        #1;
+        mem_slave();
+        #1;
+        check_response();
+        if (ic_if.req_ready) exp_q.push_back('{addr: req_addr, accept: cycle, gen: 0});
+        else fail("req_ready low during hits");
+      end
+      repeat (3) begin
+        @(negedge clk);
+        cycle++;
+        ic_if.req_valid = 1'b0;
+        #1;
+        mem_slave();
+        #1;
+        check_response();
+      end
+      if (n_resp - hits_before != 400 || cycle - start != 403)
+        fail($sformatf(
+             "hit throughput %0d %0d %0d", n_resp - hits_before, cycle - start, exp_q.size()));
+      if (min_lat != 2) fail($sformatf("hit latency %0d, specified 2", min_lat));
+      $display("  directed: 400 hits in %0d cycles, hit latency %0d", cycle - start - 3, min_lat);
+    end
+    // Random traffic.
+    misses = 0;
+    while (n_resp < RandomRequests) begin
+      @(negedge clk);
+      cycle++;
+      cycle_random(1'b1);
+      if (exp_q.size() != 0 && cycle - last_resp > Watchdog) begin
+        $display("FAIL icache: no response for %0d cycles", Watchdog);
+        $fatal(1);
+      end
+    end
+    $display("  random: %0d responses, %0d faults, %0d slow, %0d kills, %0d fences, %0d AR",
+             n_resp, n_fault, misses, n_kill, n_fence, n_ar);
+    if (n_fault == 0 || n_kill == 0 || n_fence == 0) fail("a case was not exercised");
+    if (errors == 0) $display("PASS icache: %0d responses checked", n_resp);
+    else begin
+      $display("FAIL icache");
+      $fatal(1);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,202 @@
+// Instruction cache refill engine: one demand line read and one next-line prefetch over
+// wh_mem_if, and the one-line prefetch buffer.
+// Demand: a start pulse names a line; AR is sent (tag DemandTag), every R beat is passed to the
+// cache for its array write as it arrives (beat order 0..3, INCR), and the last beat raises
+// dm_done_o with the error of the whole line. Prefetch: started with the demand for the next
+// line when that line is in the same 4 KiB page and the buffer neither holds nor is reading it;
+// its beats fill the buffer, which is valid after the last beat without error; it is not
+// replaced while pf_hold_i says the cache still has to copy it into the array. Beats of the
+// two reads may interleave and are routed by r_tag. pf_clear_i (fence.i) empties the buffer
+// and makes a prefetch in flight finish invalid.
+module wh_icache_miss
+  import wh_pkg::*;
+  import wh_cfg_pkg::*;
+#(
+    localparam int unsigned LineAddrWidth = PAddrWidth - $clog2(LineBytes),
+    localparam int unsigned Beats         = LineBytes / 16,
+    localparam int unsigned BeatWidth     = $clog2(Beats)
+) (
+    input logic clk_i,
+    input logic rst_i,
+    // Bus interface unit
+    wh_mem_if.client mem_o,
+    // Demand refill
+    input logic dm_start_i,  // start a read of dm_line_i
+    input logic [LineAddrWidth-1:0] dm_line_i,
+    output logic dm_busy_o,  // read outstanding
+    output logic dm_beat_o,  // a demand beat arrives
+    output logic [BeatWidth-1:0] dm_beat_idx_o,
+    output logic [127:0] dm_beat_data_o,
+    output logic dm_done_o,  // last beat arrives this cycle
+    output logic dm_err_o,  // with dm_done_o: a beat failed
+    // Prefetch buffer
+    input logic pf_clear_i,
+    input logic pf_hold_i,  // buffer not yet written to array
+    output logic pf_busy_o,  // prefetch read outstanding
+    output logic pf_valid_o,  // buffer holds pf_line_o
+    output logic [LineAddrWidth-1:0] pf_line_o,
+    output logic [Beats-1:0][127:0] pf_data_o
+);
+
+  localparam logic [3:0] DemandTag = 4'd0;
+  localparam logic [3:0] PrefetchTag = 4'd1;
+  // Line-address bits that select the line inside a 4 KiB page.
+  localparam int unsigned PageLineBits = 12 - $clog2(LineBytes);
+
+  // Demand state
+  logic                            dm_busy_q;
+  logic                            dm_ar_q;  // AR not yet accepted
+  logic [LineAddrWidth-1:0]        dm_line_q;
+  logic [    BeatWidth-1:0]        dm_cnt_q;
+  logic                            dm_err_q;
+  // Prefetch state
+  logic                            pf_busy_q;
+  logic                            pf_ar_q;
+  logic                            pf_valid_q;
+  logic                            pf_stale_q;  // cleared by fence.i while in flight
+  logic [LineAddrWidth-1:0]        pf_line_q;
+  logic [    BeatWidth-1:0]        pf_cnt_q;
+  logic                            pf_err_q;
+  logic [        Beats-1:0][127:0] pf_data_q;
+
+  logic [LineAddrWidth-1:0]        next_line;
+  logic                            pf_start;
+  logic                            dm_ar_fire;
+  logic                            pf_ar_fire;
+  logic                            dm_r;
+  logic                            pf_r;
+  logic                            pf_last;
+
+  assign next_line = dm_line_i + 1'b1;
+  // The next line is prefetched only inside the demand line's page, so it has the same
+  // physical memory attributes; a line already held or being read is not read again.
+  assign pf_start = dm_start_i && !pf_busy_q && !pf_hold_i && (next_line[PageLineBits-1:0] != '0) &&
+                    !(pf_valid_q && (pf_line_q == next_line));
+
+  // AR channel: the demand read goes first.
+  assign mem_o.ar_valid = dm_ar_q || pf_ar_q;
+  assign mem_o.ar_addr = {(dm_ar_q ? dm_line_q : pf_line_q), {$clog2(LineBytes) {1'b0}}};
+  assign mem_o.ar_len = 8'(Beats - 1);
+  assign mem_o.ar_size = 3'd4;
+  assign mem_o.ar_cacheable = 1'b1;
+  assign mem_o.ar_instr = 1'b1;
+  assign mem_o.ar_priv = 1'b0;
+  assign mem_o.ar_tag = dm_ar_q ? DemandTag : PrefetchTag;
+  assign dm_ar_fire = dm_ar_q && mem_o.ar_ready;
+  assign pf_ar_fire = !dm_ar_q && pf_ar_q && mem_o.ar_ready;
+
+  // Write channel unused.
+  assign mem_o.aw_valid = 1'b0;
+  assign mem_o.aw_addr = '0;
+  assign mem_o.aw_len = '0;
+  assign mem_o.aw_size = '0;
+  assign mem_o.aw_cacheable = 1'b0;
+  assign mem_o.aw_priv = 1'b0;
+  assign mem_o.aw_tag = '0;
+  assign mem_o.w_valid = 1'b0;
+  assign mem_o.w_data = '0;
+  assign mem_o.w_strb = '0;
+  assign mem_o.w_last = 1'b0;
+
+  // R channel routing by tag. Only a read that is outstanding takes beats.
+  assign dm_r = mem_o.r_valid && (mem_o.r_tag == DemandTag) && dm_busy_q && !dm_ar_q;
+  assign pf_r = mem_o.r_valid && (mem_o.r_tag == PrefetchTag) && pf_busy_q && !pf_ar_q;
+  assign pf_last = pf_r && (pf_cnt_q == BeatWidth'(Beats - 1));
+
+  assign dm_busy_o = dm_busy_q;
+  assign dm_beat_o = dm_r;
+  assign dm_beat_idx_o = dm_cnt_q;
+  assign dm_beat_data_o = mem_o.r_data;
+  assign dm_done_o = dm_r && (dm_cnt_q == BeatWidth'(Beats - 1));
+  assign dm_err_o = dm_err_q || mem_o.r_err;
+  assign pf_busy_o = pf_busy_q;
+  assign pf_valid_o = pf_valid_q;
+  assign pf_line_o = pf_line_q;
+  assign pf_data_o = pf_data_q;
+
+  // Demand control
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      dm_busy_q <= 1'b0;
+      dm_ar_q   <= 1'b0;
+      dm_cnt_q  <= '0;
+      dm_err_q  <= 1'b0;
+    end else if (dm_start_i) begin
+      dm_busy_q <= 1'b1;
+      dm_ar_q   <= 1'b1;
+      dm_cnt_q  <= '0;
+      dm_err_q  <= 1'b0;
+    end else begin
+      if (dm_ar_fire) begin
+        dm_ar_q <= 1'b0;
+      end
+      if (dm_r) begin
+        dm_cnt_q <= dm_cnt_q + 1'b1;
+        dm_err_q <= dm_err_q || mem_o.r_err;
+      end
+      if (dm_done_o) begin
+        dm_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dm_start_i) begin
+      dm_line_q <= dm_line_i;
+    end
+  end
+
+  // Prefetch control
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      pf_busy_q  <= 1'b0;
+      pf_ar_q    <= 1'b0;
+      pf_valid_q <= 1'b0;
+      pf_stale_q <= 1'b0;
+      pf_cnt_q   <= '0;
+      pf_err_q   <= 1'b0;
+    end else if (pf_start) begin
+      pf_busy_q  <= 1'b1;
+      pf_ar_q    <= 1'b1;
+      pf_valid_q <= 1'b0;
+      pf_stale_q <= 1'b0;
+      pf_cnt_q   <= '0;
+      pf_err_q   <= 1'b0;
+    end else begin
+      if (pf_ar_fire) begin
+        pf_ar_q <= 1'b0;
+      end
+      if (pf_r) begin
+        pf_cnt_q <= pf_cnt_q + 1'b1;
+        pf_err_q <= pf_err_q || mem_o.r_err;
+      end
+      if (pf_last) begin
+        pf_busy_q  <= 1'b0;
+        pf_valid_q <= !(pf_err_q || mem_o.r_err || pf_stale_q || pf_clear_i);
+      end else if (pf_clear_i) begin
+        pf_valid_q <= 1'b0;
+      end
+      if (pf_clear_i && pf_busy_q) begin
+        pf_stale_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pf_start) begin
+      pf_line_q <= next_line;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pf_r) begin
+      pf_data_q[pf_cnt_q] <= mem_o.r_data;
+    end
+  end
+
+  // Unused inputs of the client modport.
+  logic unused_mem;
+  assign unused_mem = ^{mem_o.r_last, mem_o.aw_ready, mem_o.w_ready, mem_o.b_valid,
+                        mem_o.b_err, mem_o.b_tag};
+
+endmodule
