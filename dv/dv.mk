@@ -29,12 +29,30 @@ DV_COMMON  := dv/tests/common
 C_RUNTIME  := $(DV_COMMON)/crt0.S $(DV_COMMON)/wh_libc.c
 DEFAULT_ELF := $(DV_PROGS)/crc.elf
 
-MODEL_SOURCES := dv/model/wh_model_pkg.sv dv/env/wh_dv_pkg.sv
+MODEL_SOURCES := rtl/common/wh_cfg_pkg.sv rtl/common/wh_pkg.sv dv/tb/wh_tb_axi_if.sv \
+                 dv/tb/wh_tb_irq_if.sv dv/tb/wh_tb_trace_if.sv dv/model/wh_model_pkg.sv \
+                 dv/env/wh_dv_pkg.sv
 MODEL_DEPS    := $(wildcard dv/model/*.sv dv/env/*.sv dv/tb/*.sv dv/coverage/*.sv) \
                  dv/tb/wh_elf_loader.c
 TB_MODEL      := $(BUILD)/tb_model/tb_model
 
 TOP_TESTS += test-model test-programs test-random
+
+# The bench builds against the product file list; DUT=stub builds it against the stand-in
+# core of dv/tb/stub/ (bench development only).
+DUT        ?= rtl
+TB_DIR      = $(BUILD)/tb-$(CONFIG)-$(DUT)
+TB_BIN      = $(TB_DIR)/tb
+TB_PKGS    := dv/model/wh_model_pkg.sv dv/env/wh_dv_pkg.sv
+TB_IFS     := dv/tb/wh_tb_axi_if.sv dv/tb/wh_tb_irq_if.sv dv/tb/wh_tb_trace_if.sv
+TB_SOURCES := dv/tb/tb.sv dv/tb/wh_elf_loader.c
+TB_FILES_rtl  = $(CONFIG_DEFINES_$(CONFIG)) -f $(FLIST_$(CONFIG)) $(TB_IFS) $(TB_PKGS) \
+                $(TB_SOURCES)
+TB_FILES_stub = $(CONFIG_DEFINES_$(CONFIG)) rtl/common/wh_cfg_pkg.sv rtl/common/wh_pkg.sv \
+                $(TB_IFS) $(TB_PKGS) -f dv/tb/stub/stub.f $(TB_SOURCES)
+AXI_LATENCY ?= 100
+RUN_ARGS    ?=
+RANDOM_SEEDS ?= 1 2 3 4
 
 .PHONY: programs test-model model-run tb run test-programs test-random perf
 
@@ -91,3 +109,99 @@ test-model: $(TB_MODEL) programs
 	  else fail=$$((fail+1)); fi; \
 	done; \
 	echo "test-model: $$pass passed, $$fail failed"; [ $$fail -eq 0 ]
+
+# ------------------------------------------------------------------------------------------
+# Bench with the core
+# ------------------------------------------------------------------------------------------
+tb: $(TB_BIN)
+
+$(TB_BIN): $(MODEL_DEPS) $(shell find rtl -name '*.sv' -o -name '*.f' 2>/dev/null) \
+           $(wildcard dv/tb/stub/*)
+	@mkdir -p $(TB_DIR)
+	$(VERILATOR) $(DV_VFLAGS) --coverage-user -Mdir $(TB_DIR) --top-module tb \
+	  $(TB_FILES_$(DUT)) -o tb > $(TB_DIR)/build.log 2>&1 || \
+	  (grep -m 20 '%Error' $(TB_DIR)/build.log; exit 1)
+
+# One run on the core: bench (model checks every retirement), then Spike on the same ELF and
+# the log comparison. $(1) = ELF or "random:<seed>", $(2) = output directory.
+define dv_run_one
+  mkdir -p $(2); \
+  case "$(1)" in \
+    random:*) prog="+random_seed=$$(echo $(1) | cut -d: -f2)";; \
+    *) prog="+elf=$(abspath $(1))";; \
+  esac; \
+  line=$$(cd $(2) && $(abspath $(TB_BIN)) $$prog +boot=$(abspath $(BOOT_ELF)) \
+    +log=commit.log +config=$(CONFIG) +grouping=$(GROUPING) +axi_latency=$(AXI_LATENCY) \
+    $(RUN_ARGS) 2>&1 | tee bench.log | grep -E '^(RESULT|PERF)'); \
+  echo "$$line" | grep '^PERF' || true; \
+  result=$$(echo "$$line" | grep '^RESULT'); \
+  [ -n "$$result" ] || result="RESULT fail $(1) config=$(CONFIG) grouping=$(GROUPING) bench crashed"; \
+  case "$(1)" in \
+    random:*) cmp="model only";; \
+    *) if ! command -v $(SPIKE) > /dev/null; then cmp="SPIKE-MISMATCH spike binary $(SPIKE) not found"; \
+       else \
+         tohost=0x$$($(RISCV_PREFIX)nm $(1) | awk '/ tohost$$/{print $$1}'); \
+         entry=$$($(RISCV_PREFIX)readelf -h $(1) | awk '/Entry point/{print $$4}'); \
+         timeout $(SPIKE_TIMEOUT) $(SPIKE) --isa=$(SPIKE_ISA) --priv=msu --log-commits $(1) \
+           2> $(2)/spike.log > /dev/null; \
+         cmp=$$(python3 dv/scripts/spike_compare.py $(2)/spike.log $(2)/commit.log $$entry \
+           $$tohost | head -1); \
+       fi;; \
+  esac; \
+  case "$$result $$cmp" in \
+    "RESULT pass"*SPIKE-MISMATCH*) echo "$$result $$cmp" | sed 's/^RESULT pass/RESULT fail/'; exit 1;; \
+    "RESULT pass"*) echo "$$result $$cmp";; \
+    *) echo "$$result $$cmp"; exit 1;; \
+  esac
+endef
+
+RUN_ELF = $(if $(ELF),$(ELF),$(DEFAULT_ELF))
+
+run: $(TB_BIN) $(BOOT_ELF) $(if $(ELF),,$(DEFAULT_ELF))
+	@$(call dv_run_one,$(RUN_ELF),$(BUILD)/run/$(CONFIG)-$(GROUPING)/$(notdir $(basename $(RUN_ELF))))
+
+# Every program on both configurations.
+test-programs: programs
+	@pass=0; fail=0; \
+	for cfg in $(CONFIGS); do \
+	  $(MAKE) --no-print-directory tb CONFIG=$$cfg > /dev/null || { echo "RESULT fail bench build config=$$cfg"; fail=$$((fail+1)); continue; }; \
+	  for elf in $(SUITE_ELFS); do \
+	    if $(MAKE) --no-print-directory -s run CONFIG=$$cfg ELF=$$elf; then pass=$$((pass+1)); \
+	    else fail=$$((fail+1)); fi; \
+	  done; \
+	done; \
+	echo "test-programs: $$pass passed, $$fail failed"; [ $$fail -eq 0 ]
+
+# Random streams on fixed seeds, both configurations, checked by the model.
+run-random: $(TB_BIN) $(BOOT_ELF)
+	@$(call dv_run_one,random:$(SEED),$(BUILD)/random/$(CONFIG)-$(SEED))
+
+test-random: $(BOOT_ELF)
+	@pass=0; fail=0; \
+	for cfg in $(CONFIGS); do \
+	  $(MAKE) --no-print-directory tb CONFIG=$$cfg > /dev/null || { echo "RESULT fail bench build config=$$cfg"; fail=$$((fail+1)); continue; }; \
+	  for seed in $(RANDOM_SEEDS); do \
+	    if $(MAKE) --no-print-directory -s run-random CONFIG=$$cfg SEED=$$seed \
+	      RUN_ARGS="+axi_stall_pct=20"; then pass=$$((pass+1)); else fail=$$((fail+1)); fi; \
+	  done; \
+	done; \
+	echo "test-random: $$pass passed, $$fail failed"; [ $$fail -eq 0 ]
+
+# ------------------------------------------------------------------------------------------
+# Performance targets at vision-host with the 100-cycle memory
+# ------------------------------------------------------------------------------------------
+PERF_GROUPED := perf_chain1 perf_chains4
+PERF_SINGLE  := perf_ldchain perf_stream perf_mispred sort crc list matmul
+
+perf: programs
+	@$(MAKE) --no-print-directory tb CONFIG=vision-host > /dev/null
+	@mkdir -p $(BUILD)/perf; rm -f $(BUILD)/perf/results.txt; \
+	for p in $(PERF_GROUPED); do for g in on off; do \
+	  $(MAKE) --no-print-directory -s run CONFIG=vision-host GROUPING=$$g \
+	    ELF=$(DV_PROGS)/$$p.elf | sed "s/^/grouping=$$g /" | tee -a $(BUILD)/perf/results.txt; \
+	done; done; \
+	for p in $(PERF_SINGLE); do \
+	  $(MAKE) --no-print-directory -s run CONFIG=vision-host GROUPING=on \
+	    ELF=$(DV_PROGS)/$$p.elf | sed "s/^/grouping=on /" | tee -a $(BUILD)/perf/results.txt; \
+	done; \
+	python3 dv/scripts/perf_report.py $(BUILD)/perf/results.txt

@@ -5,5 +5,14 @@ package wh_dv_pkg;
 
   `include "wh_program.sv"
   `include "wh_perf_report.sv"
+  `include "wh_axi_slave.sv"
+  `include "wh_irq_agent.sv"
+  `include "wh_debug_agent.sv"
+  `include "wh_commit_monitor.sv"
+  `include "wh_coverage.sv"
+  `include "wh_scoreboard.sv"
+  `include "wh_watchdog.sv"
+  `include "wh_rand_program.sv"
+  `include "wh_test.sv"
 
 endpackage

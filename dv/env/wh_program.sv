@@ -42,6 +42,25 @@ class wh_program;
     return 1'b1;
   endfunction
 
+  // A generated program (no ELF): the boot stub still starts it.
+  function bit use_generated(string label, bit [63:0] entry, bit [63:0] tohost, string boot_path,
+                             bit grouping_off, wh_sparse_mem mem, output string reason);
+    boot = new();
+    name = label;
+    if (!boot.open(boot_path)) begin
+      reason = {"cannot read boot stub ", boot_path};
+      return 1'b0;
+    end
+    this.entry  = entry;
+    this.tohost = tohost;
+    perf_addr   = 0;
+    boot_addr   = boot.entry();
+    boot.load(mem);
+    mem.write(boot.symbol("boot_entry"), 8, entry);
+    mem.write(boot.symbol("boot_flags"), 8, grouping_off ? BootFlagGroupingOff : 64'h0);
+    return 1'b1;
+  endfunction
+
   // A retirement ends the run when it stores to tohost.
   function bit is_tohost_store(wh_retire_t r);
     return r.st_valid && r.st_addr == tohost;

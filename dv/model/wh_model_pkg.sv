@@ -46,6 +46,7 @@ package wh_model_pkg;
     input int h,
     input string name
   );
+  import "DPI-C" function real wh_wall_seconds();
 
   `include "wh_sparse_mem.sv"
   `include "wh_rvc_expander.sv"

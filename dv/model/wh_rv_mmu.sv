@@ -121,8 +121,9 @@ class wh_rv_mmu;
   endfunction
 
   function bit leaf_ok(bit [63:0] pte, access_e acc, bit [1:0] eff_priv);
+    bit sum = csr.mstatus[wh_rv_csr_file::StSum];
     if (eff_priv == 2'b00 && !pte[PteU]) return 1'b0;
-    if (eff_priv == 2'b01 && pte[PteU] && (acc == AccFetch || !csr.mstatus[wh_rv_csr_file::StSum])) begin
+    if (eff_priv == 2'b01 && pte[PteU] && (acc == AccFetch || !sum)) begin
       return 1'b0;
     end
     unique case (acc)

@@ -375,11 +375,15 @@ class wh_rv_model;
   endfunction
 
   protected function bit do_system(bit [31:0] ins);
-    bit [ 2:0] f3 = ins[14:12];
-    bit [ 4:0] rd = ins[11:7];
-    bit [ 4:0] rs1 = ins[19:15];
+    bit [2:0] f3 = ins[14:12];
+    bit [4:0] rd = ins[11:7];
+    bit [4:0] rs1 = ins[19:15];
     bit [11:0] addr = ins[31:20];
-    bit [ 1:0] priv = csr.priv;
+    bit [1:0] priv = csr.priv;
+    bit s_mode = (priv == 2'b01);
+    bit tsr = csr.mstatus[wh_rv_csr_file::StTsr];
+    bit tw = csr.mstatus[wh_rv_csr_file::StTw];
+    bit tvm = csr.mstatus[wh_rv_csr_file::StTvm];
     if (f3 == 3'b000) begin
       if (ins == 32'h0000_0073) begin  // ecall
         take_exception((priv == 2'b00) ? 5'd8 : (priv == 2'b01) ? 5'd9 : 5'd11, 64'h0);
@@ -393,18 +397,16 @@ class wh_rv_model;
         next_pc = csr.mret();
         return 1'b1;
       end
-      if (ins == 32'h1020_0073 && (priv == 2'b11 || (priv == 2'b01 &&
-                                                     !csr.mstatus[wh_rv_csr_file::StTsr]))) begin  // sret
+      // sret: M, or S unless mstatus.TSR.
+      if (ins == 32'h1020_0073 && (priv == 2'b11 || (s_mode && !tsr))) begin
         next_pc = csr.sret();
         return 1'b1;
       end
-      if (ins == 32'h1050_0073 && (priv == 2'b11 || (priv == 2'b01 &&
-                                                     !csr.mstatus[wh_rv_csr_file::StTw]))) begin  // wfi
+      // wfi: M, or S unless mstatus.TW; no effect on the model.
+      if (ins == 32'h1050_0073 && (priv == 2'b11 || (s_mode && !tw))) return 1'b1;
+      // sfence.vma: M, or S unless mstatus.TVM; the model has no TLB.
+      if (ins[31:25] == 7'b0001001 && ins[11:7] == 0 && (priv == 2'b11 || (s_mode && !tvm))) begin
         return 1'b1;
-      end
-      if (ins[31:25] == 7'b0001001 && ins[11:7] == 0 && (priv == 2'b11 || (priv == 2'b01 &&
-                                                     !csr.mstatus[wh_rv_csr_file::StTvm]))) begin
-        return 1'b1;  // sfence.vma: the model has no TLB
       end
       illegal();
       return 1'b0;

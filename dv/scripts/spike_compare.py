@@ -4,7 +4,10 @@
 Both logs are compared from the first instruction at the ELF entry (Spike's boot ROM and the
 bench's boot stub come before it) up to and including the store to tohost: PC, instruction
 bits, destination register and value, and memory writes where both logs have them. Reads of
-counters and implementation identifiers are compared by register number only.
+counters and implementation identifiers are compared by register number only, and so is every
+value computed from them: a register or memory byte written from such a value is marked, and
+an instruction that may read a marked register (every source field is assumed read) or loads
+from a marked address has its value compared by register number only.
 
 usage: spike_compare.py SPIKE_LOG BENCH_LOG ENTRY TOHOST
 """
@@ -51,8 +54,38 @@ def parse(path, entry):
     return out
 
 
+def parse_loads(path, entry):
+    """Addresses of the memory reads (mem tokens without data) of each retirement."""
+    out = []
+    started = False
+    with open(path, errors="replace") as f:
+        for text in f:
+            m = LINE.match(text.strip())
+            if not m:
+                continue
+            started = started or int(m.group(2), 16) == entry
+            if not started:
+                continue
+            tokens = m.group(4).split()
+            reads = []
+            for i, tok in enumerate(tokens):
+                if tok == "mem" and i + 1 < len(tokens):
+                    if i + 2 >= len(tokens) or not tokens[i + 2].startswith("0x"):
+                        reads.append(int(tokens[i + 1], 16))
+            out.append(reads)
+    return out
+
+
 def is_loose(instr):
     return (instr & 0x7F) == 0x73 and (instr >> 12) & 7 != 0 and (instr >> 20) in LOOSE_CSRS
+
+
+def source_regs(instr):
+    """Registers an instruction may read (a superset: every field that can name a source)."""
+    if instr & 3 != 3:  # compressed: full and three-bit register fields
+        return {(instr >> 7) & 31, (instr >> 2) & 31, 8 + ((instr >> 7) & 7),
+                8 + ((instr >> 2) & 7), 2}
+    return {(instr >> 15) & 31, (instr >> 20) & 31}
 
 
 def until_tohost(recs, tohost):
@@ -78,15 +111,36 @@ def main():
         return 2
     entry, tohost = int(sys.argv[3], 0), int(sys.argv[4], 0)
     spike, spike_end = until_tohost(parse(sys.argv[1], entry), tohost)
+    spike_loads = parse_loads(sys.argv[1], entry)
     bench, bench_end = until_tohost(parse(sys.argv[2], entry), tohost)
     if not spike:
         print("SPIKE-MISMATCH spike log has no instruction at the entry")
         return 1
+    marked_regs = set()
+    marked_mem = set()
     for n, (s, b) in enumerate(zip(spike, bench)):
+        mem_reads = set(spike_loads[n])
+        derived = bool(source_regs(s[2]) & marked_regs) or any(
+            a + k in marked_mem for a in mem_reads for k in range(8))
+        loose = is_loose(s[2]) or derived
         same = s[:3] == b[:3] and s[3] == b[3]
-        same = same and (s[4] == b[4] or is_loose(s[2]))
+        same = same and (s[4] == b[4] or loose)
         if s[5] and b[5]:
-            same = same and s[5] == b[5]
+            if derived:
+                same = same and [a for a, _ in s[5]] == [a for a, _ in b[5]]
+            else:
+                same = same and s[5] == b[5]
+        if s[3] is not None:
+            if loose:
+                marked_regs.add(s[3])
+            else:
+                marked_regs.discard(s[3])
+        for addr, _ in s[5]:
+            for k in range(8):
+                if derived:
+                    marked_mem.add(addr + k)
+                else:
+                    marked_mem.discard(addr + k)
         if not same:
             print(f"SPIKE-MISMATCH at instruction {n} from the entry")
             print(f"  spike: {show(s)}")

@@ -1,16 +1,17 @@
 // ELF64 loader for the bench (DPI-C): reads the loadable segments, the entry point and the
 // symbol table of a little-endian RISC-V executable. The SystemVerilog side copies the
-// segments into its sparse memories word by word. Up to four files may be open at once.
+// segments into its sparse memories word by word. Up to sixteen files may be open at once.
 #include <stdint.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
+#include <time.h>
 
 #ifdef __cplusplus
 extern "C" {
 #endif
 
-#define WH_ELF_MAX_FILES 4
+#define WH_ELF_MAX_FILES 16
 #define WH_PT_LOAD 1
 #define WH_SHT_SYMTAB 2
 
@@ -114,6 +115,13 @@ long long wh_elf_symbol(int h, const char *name) {
     }
   }
   return 0;
+}
+
+// Wall-clock seconds, for the bench's simulation speed figure.
+double wh_wall_seconds(void) {
+  struct timespec ts;
+  clock_gettime(CLOCK_MONOTONIC, &ts);
+  return (double)ts.tv_sec + 1e-9 * (double)ts.tv_nsec;
 }
 
 #ifdef __cplusplus

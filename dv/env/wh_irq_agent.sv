@@ -1,0 +1,45 @@
+// Interrupt agent: drives the six interrupt levels and time_i in the core clock domain.
+// time_i counts up once every `time_div` core cycles. A line is raised at a given cycle (from
+// a plusarg or by a random test) and held for `hold_cycles` cycles, long enough for the
+// program's handler to run; the levels the core saw are what the scoreboard's model uses.
+class wh_irq_agent;
+
+  virtual wh_tb_irq_if vif;
+  int time_div = 10;
+  longint unsigned cycle;
+  // Per line (mcause code 1..11): cycle to raise it (0 = never) and how long to hold it.
+  longint unsigned raise_at[12];
+  longint unsigned hold_cycles = 200;
+
+  function new(virtual wh_tb_irq_if vif);
+    this.vif = vif;
+    foreach (raise_at[i]) raise_at[i] = 0;
+  endfunction
+
+  function bit level(int code);
+    return raise_at[code] != 0 && cycle >= raise_at[code] && cycle < raise_at[code] + hold_cycles;
+  endfunction
+
+  // Current levels as an mip image (bits 1, 3, 5, 7, 9, 11).
+  function bit [63:0] lines();
+    bit [63:0] v = '0;
+    foreach (raise_at[i]) if (level(i)) v[i] = 1'b1;
+    return v;
+  endfunction
+
+  task run();
+    vif.mtime <= '0;
+    forever begin
+      @(posedge vif.clk);
+      cycle++;
+      vif.m_ext   <= level(11);
+      vif.m_timer <= level(7);
+      vif.m_soft  <= level(3);
+      vif.s_ext   <= level(9);
+      vif.s_timer <= level(5);
+      vif.s_soft  <= level(1);
+      if (cycle % time_div == 0) vif.mtime <= vif.mtime + 1;
+    end
+  endtask
+
+endclass

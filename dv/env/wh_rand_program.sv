@@ -1,0 +1,242 @@
+// Random instruction-stream generator: writes a machine-mode program straight into a memory,
+// drawn with $urandom from a fixed seed (one call per field, no randomize()). The stream
+// mixes ALU, shift, W and M operations with dependence chains (a consumer of the previous
+// result half of the time, which makes pair candidates), forward bounded branches and jumps,
+// loads and stores of every size in a 256-byte region that aliases, AMOs, CSR accesses to
+// scratch registers and counters, and traps (ecall, ebreak, illegal, misaligned) served by a
+// handler that skips the trapping instruction. x29/x30 belong to the handler, x31 holds the
+// data base. The program ends with a store of 1 to tohost.
+class wh_rand_program;
+
+  localparam bit [63:0] CodeBase = 64'h8000_0000;
+  localparam bit [63:0] HandlerAddr = 64'h8000_F000;
+  localparam bit [63:0] TohostAddr = 64'h8001_0000;
+  localparam bit [63:0] DataBase = 64'h8002_0000;
+  localparam int unsigned DataBytes = 256;
+  localparam bit [4:0] RegData = 5'd31;
+
+  wh_sparse_mem mem;
+  bit [63:0] pc;
+  int unsigned n_instr = 2000;
+  protected bit [4:0] last_rd = 5'd1;
+
+  function new(wh_sparse_mem mem);
+    this.mem = mem;
+  endfunction
+
+  protected function void emit(bit [31:0] ins);
+    mem.write(pc, 4, 64'(ins));
+    pc += 4;
+  endfunction
+
+  static function bit [31:0] r_type(bit [6:0] f7, bit [4:0] rs2, bit [4:0] rs1, bit [2:0] f3,
+                                    bit [4:0] rd, bit [6:0] opc);
+    return {f7, rs2, rs1, f3, rd, opc};
+  endfunction
+
+  static function bit [31:0] i_type(bit [11:0] imm, bit [4:0] rs1, bit [2:0] f3, bit [4:0] rd,
+                                    bit [6:0] opc);
+    return {imm, rs1, f3, rd, opc};
+  endfunction
+
+  static function bit [31:0] s_type(bit [11:0] imm, bit [4:0] rs2, bit [4:0] rs1, bit [2:0] f3);
+    return {imm[11:5], rs2, rs1, f3, imm[4:0], 7'b0100011};
+  endfunction
+
+  static function bit [31:0] b_type(bit [12:0] off, bit [4:0] rs2, bit [4:0] rs1, bit [2:0] f3);
+    return {off[12], off[10:5], rs2, rs1, f3, off[4:1], off[11], 7'b1100011};
+  endfunction
+
+  // rd = target, PC-relative (auipc + addi).
+  protected function void emit_la(bit [4:0] rd, bit [63:0] target);
+    bit [63:0] delta = target - pc;
+    bit [63:0] hi = (delta + 64'h800) >> 12;
+    bit [63:0] lo = delta - (hi << 12);
+    emit({hi[19:0], rd, 7'b0010111});
+    emit(i_type(lo[11:0], rd, 3'b000, rd, 7'b0010011));
+  endfunction
+
+  protected function bit [4:0] pick_rd();
+    bit [4:0] rd = 5'(1 + $urandom % 28);
+    return rd;
+  endfunction
+
+  protected function bit [4:0] pick_src();
+    if ($urandom % 2 == 0) return last_rd;
+    return 5'($urandom % 29);
+  endfunction
+
+  protected function void emit_alu();
+    bit [4:0] rd = pick_rd();
+    bit [4:0] rs1 = pick_src();
+    bit [4:0] rs2 = 5'($urandom % 29);
+    bit [2:0] f3 = 3'($urandom);
+    int unsigned kind = $urandom % 6;
+    unique case (kind)
+      0: begin  // OP
+        bit alt = (f3 == 3'b000 || f3 == 3'b101) && ($urandom % 2 == 1);
+        emit(r_type({1'b0, alt, 5'b0}, rs2, rs1, f3, rd, 7'b0110011));
+      end
+      1: begin  // OP-IMM
+        bit [11:0] imm = 12'($urandom);
+        if (f3 == 3'b001) imm = {6'b0, imm[5:0]};
+        if (f3 == 3'b101) imm = {1'b0, imm[10], 4'b0, imm[5:0]};
+        emit(i_type(imm, rs1, f3, rd, 7'b0010011));
+      end
+      2: begin  // OP-32
+        bit [2:0] w3 = (f3[0]) ? 3'b001 : (f3[1] ? 3'b101 : 3'b000);
+        bit alt = (w3 != 3'b001) && ($urandom % 2 == 1);
+        emit(r_type({1'b0, alt, 5'b0}, rs2, rs1, w3, rd, 7'b0111011));
+      end
+      3: begin  // OP-IMM-32
+        bit [ 2:0] w3 = (f3[0]) ? 3'b001 : (f3[1] ? 3'b101 : 3'b000);
+        bit [11:0] imm = 12'($urandom);
+        if (w3 == 3'b001) imm = {7'b0, imm[4:0]};
+        if (w3 == 3'b101) imm = {1'b0, imm[10], 5'b0, imm[4:0]};
+        emit(i_type(imm, rs1, w3, rd, 7'b0011011));
+      end
+      4: begin  // M extension, sometimes W
+        bit word = ($urandom % 3 == 0);
+        bit [2:0] m3 = word ? ((f3 == 3'b000) ? 3'b000 : {1'b1, f3[1:0]}) : f3;
+        emit(r_type(7'b0000001, rs2, rs1, m3, rd, word ? 7'b0111011 : 7'b0110011));
+      end
+      default: begin  // LUI / AUIPC
+        emit({20'($urandom), rd, ($urandom % 2) ? 7'b0110111 : 7'b0010111});
+      end
+    endcase
+    last_rd = rd;
+  endfunction
+
+  protected function void emit_mem();
+    int unsigned pick;
+    bit [4:0] rd = pick_rd();
+    bit [2:0] size = 3'($urandom % 4);
+    // Aligned most of the time; misaligned accesses trap and are skipped by the handler.
+    bit [11:0] off = 12'(($urandom % (DataBytes / 8)) * 8);
+    if ($urandom % 8 != 0) off = off & ~12'((1 << size) - 1);
+    else off = off | 12'($urandom % 8);
+    pick = $urandom % 5;
+    unique case (pick)
+      0, 1:
+      emit(i_type(off, RegData, ($urandom % 2 && size != 3) ? size | 3'b100 : size, rd, 7'b0000011
+           ));
+      2, 3: emit(s_type(off, pick_src(), RegData, size));
+      default: begin  // AMO on an aligned word or doubleword at the data base
+        bit [4:0] funct5[9] = '{
+            5'b00001,
+            5'b00000,
+            5'b00100,
+            5'b01100,
+            5'b01000,
+            5'b10000,
+            5'b10100,
+            5'b11000,
+            5'b11100
+        };
+        emit({
+             funct5[$urandom%9],
+             2'b00,
+             pick_src(),
+             RegData,
+             ($urandom % 2) ? 3'b011 : 3'b010,
+             rd,
+             7'b0101111
+             });
+      end
+    endcase
+    last_rd = rd;
+  endfunction
+
+  protected function void emit_control();
+    int unsigned pick;
+    int unsigned skip = 1 + $urandom % 4;
+    pick = $urandom % 3;
+    unique case (pick)
+      0:
+      emit(b_type(
+           13'(4 * (skip + 1)),
+           pick_src(),
+           pick_src(),
+           ($urandom % 2) ? 3'(4 + $urandom % 4) : 3'($urandom % 2)
+           ));
+      1: begin  // jal forward
+        bit [20:0] off = 21'(4 * (skip + 1));
+        emit({off[20], off[10:1], off[11], off[19:12], pick_rd(), 7'b1101111});
+      end
+      default: begin  // auipc + jalr over `skip` instructions
+        bit [4:0] rd = pick_rd();
+        emit({20'h0, rd, 7'b0010111});
+        emit(i_type(12'(4 * (skip + 1)), rd, 3'b000, pick_rd(), 7'b1100111));
+      end
+    endcase
+    // Instructions that the branch may skip.
+    for (int unsigned i = 0; i < skip; i++) emit_alu();
+  endfunction
+
+  protected function void emit_system();
+    int unsigned pick;
+    bit [11:0] csrs[4] = '{12'h340, 12'h140, 12'hB00, 12'hB02};
+    bit [4:0] rd = pick_rd();
+    pick = $urandom % 6;
+    unique case (pick)
+      0: emit(32'h0000_0073);  // ecall
+      1: emit(32'h0010_0073);  // ebreak
+      2: emit(32'hFFFF_FFFF);  // illegal
+      3: emit(32'h0000_100F);  // fence.i
+      default: begin
+        bit [11:0] csr = csrs[$urandom%4];
+        bit [ 2:0] f3 = 3'(1 + $urandom % 3);
+        if (csr[11:8] == 4'hB) f3 = 3'b010;  // counters: read only (rs1 = x0 below)
+        emit(i_type(
+             csr,
+             (csr[11:8] == 4'hB) ? 5'd0 : pick_src(),
+             ($urandom % 2) ? f3 : f3 | 3'b100,
+             rd,
+             7'b1110011
+             ));
+        last_rd = rd;
+      end
+    endcase
+  endfunction
+
+  // Writes the handler, the program and its data; returns the entry.
+  function bit [63:0] generate_program();
+    int unsigned pick;
+    // Handler: mepc += instruction length; mret.
+    pc = HandlerAddr;
+    emit(i_type(12'h341, 5'd0, 3'b010, 5'd30, 7'b1110011));  // csrr x30, mepc
+    emit(i_type(12'h0, 5'd30, 3'b101, 5'd29, 7'b0000011));  // lhu x29, 0(x30)
+    emit(i_type(12'h3, 5'd29, 3'b111, 5'd29, 7'b0010011));  // andi x29, x29, 3
+    emit(i_type(12'h2, 5'd30, 3'b000, 5'd30, 7'b0010011));  // addi x30, x30, 2
+    emit(i_type(12'hFFD, 5'd29, 3'b000, 5'd29, 7'b0010011));  // addi x29, x29, -3
+    emit(b_type(13'd8, 5'd0, 5'd29, 3'b001));  // bnez x29, +8
+    emit(i_type(12'h2, 5'd30, 3'b000, 5'd30, 7'b0010011));  // addi x30, x30, 2
+    emit(i_type(12'h341, 5'd30, 3'b001, 5'd0, 7'b1110011));  // csrw mepc, x30
+    emit(32'h3020_0073);  // mret
+    for (int unsigned i = 0; i < DataBytes; i += 8)
+    mem.write(DataBase + i, 8, {$urandom, $urandom});
+    pc = CodeBase;
+    emit_la(5'd30, HandlerAddr);
+    emit(i_type(12'h305, 5'd30, 3'b001, 5'd0, 7'b1110011));  // csrw mtvec, x30
+    emit_la(RegData, DataBase);
+    for (int r = 1; r < 29; r++) begin
+      emit({20'($urandom), 5'(r), 7'b0110111});  // lui
+      emit(i_type(12'($urandom), 5'(r), 3'b000, 5'(r), 7'b0010011));
+    end
+    for (int unsigned i = 0; i < n_instr; i++) begin
+      pick = $urandom % 16;
+      unique case (pick)
+        0, 1, 2, 3, 4, 5, 6, 7: emit_alu();
+        8, 9, 10, 11: emit_mem();
+        12, 13, 14: emit_control();
+        default: emit_system();
+      endcase
+    end
+    emit_la(5'd30, TohostAddr);
+    emit(i_type(12'h1, 5'd0, 3'b000, 5'd29, 7'b0010011));  // li x29, 1
+    emit(s_type(12'h0, 5'd29, 5'd30, 3'b011));  // sd x29, 0(x30)
+    emit(32'h0000_006F);  // j .
+    return CodeBase;
+  endfunction
+
+endclass

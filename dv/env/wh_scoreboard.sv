@@ -1,0 +1,117 @@
+// Scoreboard: steps the reference model once per record of the commit monitor and compares
+// PC, instruction, destination register and value, the store (address, data, size) and, for a
+// trap, cause, tval and the trapping PC. Counter and identifier reads take the core's value
+// (the model's register is overwritten, see the test plan). An interrupt is taken by the model
+// where the core took it, after checking it was enabled there. The run ends at the store to
+// tohost; the first mismatch ends it with a failure.
+class wh_scoreboard;
+
+  wh_rv_model model;
+  wh_program prog;
+  wh_commit_log log;
+  wh_coverage cov;
+  mailbox #(wh_retire_t) in;
+  int errors;
+  bit done;
+  bit pass;
+  string reason;
+  longint unsigned checked;
+  // Trap loop: the same trap at the same PC this many times in a row ends the run.
+  int trap_loop_limit = 8;
+  protected int same_trap;
+  protected bit [63:0] last_trap_pc = '1;
+
+  function new(wh_rv_model model, wh_program prog, mailbox#(wh_retire_t) in);
+    this.model = model;
+    this.prog = prog;
+    this.in = in;
+    log = new();
+  endfunction
+
+  protected function void fail(string msg);
+    errors++;
+    if (!done) begin
+      done   = 1'b1;
+      pass   = 1'b0;
+      reason = msg;
+    end
+    $display("SCOREBOARD-MISMATCH %0t %s", $time, msg);
+  endfunction
+
+  static function string show(wh_retire_t r);
+    string s = $sformatf("priv %0d pc 0x%h instr 0x%h", r.priv, r.pc, r.instr);
+    if (r.trap)
+      s = {s, $sformatf(" trap cause %0d int %0d tval 0x%h", r.cause, r.interrupt, r.tval)};
+    if (r.rd_valid) s = {s, $sformatf(" x%0d=0x%h", r.rd, r.rd_data)};
+    if (r.st_valid) s = {s, $sformatf(" st [0x%h]=0x%h size %0d", r.st_addr, r.st_data, r.st_size)};
+    return s;
+  endfunction
+
+  protected function void check_trap(wh_retire_t d);
+    wh_retire_t m;
+    if (d.interrupt) begin
+      if (model.pc != d.pc) begin
+        fail($sformatf("interrupt %0d taken at pc 0x%h, model is at 0x%h", d.cause, d.pc, model.pc
+             ));
+        return;
+      end
+      if (!model.csr.interrupt_enabled(int'(d.cause))) begin
+        fail($sformatf("interrupt %0d taken at pc 0x%h while not enabled", d.cause, d.pc));
+        return;
+      end
+      model.csr.mip_hw[d.cause] = 1'b1;
+      m = model.take_interrupt(d.cause);
+      model.csr.mip_hw[d.cause] = 1'b0;
+    end else begin
+      m = model.step();
+      if (!m.trap || m.cause != d.cause || m.pc != d.pc || m.tval != d.tval) begin
+        fail({"trap: core ", show(d), " model ", show(m)});
+        return;
+      end
+    end
+    same_trap = (d.pc == last_trap_pc) ? same_trap + 1 : 0;
+    last_trap_pc = d.pc;
+    if (same_trap >= trap_loop_limit)
+      fail($sformatf("trap loop at pc 0x%h cause %0d", d.pc, d.cause));
+    if (cov != null) cov.sample_trap(d, model.csr.priv == 2'b01);
+  endfunction
+
+  protected function void check_retire(wh_retire_t d);
+    wh_retire_t m = model.step();
+    bit same;
+    if (m.loose && d.rd_valid && m.rd_valid && d.rd == m.rd) begin
+      model.set_reg(m.rd, d.rd_data);
+      m.rd_data = d.rd_data;
+    end
+    same = !m.trap && m.pc == d.pc && m.instr == d.instr && m.rvc == d.rvc && m.priv == d.priv;
+    same = same && m.rd_valid == d.rd_valid;
+    same = same && (!m.rd_valid || (m.rd == d.rd && m.rd_data == d.rd_data));
+    same = same && m.st_valid == d.st_valid;
+    same = same && (!m.st_valid || (m.st_addr == d.st_addr && m.st_data == d.st_data &&
+                                    m.st_size == d.st_size));
+    if (!same) begin
+      fail({"retire: core ", show(d), " model ", show(m)});
+      return;
+    end
+    same_trap = 0;
+    log.write(d);
+    if (cov != null) cov.sample_retire(m);
+    if (prog.is_tohost_store(d)) begin
+      done = 1'b1;
+      pass = (d.st_data == 64'h1);
+      if (!pass) reason = $sformatf("fail code %0d", d.st_data >> 1);
+    end
+  endfunction
+
+  task run();
+    wh_retire_t d;
+    forever begin
+      in.get(d);
+      if (done) continue;
+      checked++;
+      if (d.trap) check_trap(d);
+      else check_retire(d);
+    end
+  endtask
+
+endclass

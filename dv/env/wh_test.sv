@@ -1,0 +1,126 @@
+// Test class of the top-level bench: reads the plusargs, loads the ELF (or generates a random
+// program), builds and connects the agents, the monitor, the scoreboard and the watchdog,
+// and runs until the store to tohost, a mismatch or the watchdog.
+//
+// Plusargs: +elf=<file> or +random_seed=<n> [+random_len=<n>], +boot=<stub ELF>,
+// +grouping=on|off, +log=<commit log>, +axi_latency=<core cycles>, +axi_wr_latency=<n>,
+// +axi_stall_pct=<n>, +axi_slverr=<lo>:<hi>, +axi_decerr=<lo>:<hi> (hex), +hang_cycles=<n>,
+// +max_cycles=<n>, +irq_<cause>_at=<cycle> (cause 1..11), +debug_req_at=<cycle>.
+class wh_test;
+
+  virtual wh_tb_axi_if axi_vif;
+  virtual wh_tb_irq_if irq_vif;
+  virtual wh_tb_trace_if trace_vif;
+
+  wh_sparse_mem axi_mem;
+  wh_sparse_mem model_mem;
+  wh_rv_model model;
+  wh_program prog;
+  wh_axi_slave axi;
+  wh_irq_agent irq;
+  wh_debug_agent dbg;
+  wh_commit_monitor mon;
+  wh_scoreboard sb;
+  wh_watchdog wd;
+  wh_coverage cov;
+  string elf_path;
+  string grouping = "on";
+  string reason;
+  bit pass;
+
+  function new(virtual wh_tb_axi_if axi_vif, virtual wh_tb_irq_if irq_vif,
+               virtual wh_tb_trace_if trace_vif);
+    this.axi_vif = axi_vif;
+    this.irq_vif = irq_vif;
+    this.trace_vif = trace_vif;
+    axi_mem = new();
+    model_mem = new();
+    model = new(model_mem);
+    prog = new();
+  endfunction
+
+  protected function void range_arg(string name, ref bit [63:0] lo[$], ref bit [63:0] hi[$]);
+    string v;
+    bit [63:0] a;
+    bit [63:0] b;
+    if ($value$plusargs({name, "=%s"}, v) && $sscanf(v, "%h:%h", a, b) == 2) begin
+      lo.push_back(a);
+      hi.push_back(b);
+    end
+  endfunction
+
+  // Loads the program and configures the agents; returns 0 with a reason on a setup error.
+  function bit configure();
+    string boot_path;
+    string log_path;
+    int seed;
+    int len;
+    int v;
+    longint lv;
+    void'($value$plusargs("boot=%s", boot_path));
+    void'($value$plusargs("grouping=%s", grouping));
+    if ($value$plusargs("random_seed=%d", seed)) begin
+      wh_rand_program gen = new(axi_mem);
+      bit [63:0] entry;
+      void'($urandom(seed));
+      if ($value$plusargs("random_len=%d", len)) gen.n_instr = len;
+      entry = gen.generate_program();
+      elf_path = $sformatf("random-seed-%0d", seed);
+      if (!prog.use_generated(
+              elf_path, entry, gen.TohostAddr, boot_path, grouping == "off", axi_mem, reason
+          ))
+        return 1'b0;
+    end else begin
+      void'($value$plusargs("elf=%s", elf_path));
+      if (!prog.load(elf_path, boot_path, grouping == "off", axi_mem, reason)) return 1'b0;
+    end
+    axi_mem.copy_to(model_mem);
+    model.reset(prog.boot_addr);
+    axi = new(axi_vif, axi_mem);
+    if ($value$plusargs("axi_latency=%d", v)) axi.read_latency = v;
+    if ($value$plusargs("axi_wr_latency=%d", v)) axi.write_latency = v;
+    if ($value$plusargs("axi_stall_pct=%d", v)) axi.stall_pct = v;
+    range_arg("axi_slverr", axi.slverr_lo, axi.slverr_hi);
+    range_arg("axi_decerr", axi.decerr_lo, axi.decerr_hi);
+    // Error ranges are access faults for the model too.
+    irq = new(irq_vif);
+    for (int c = 1; c < 12; c++) begin
+      if ($value$plusargs($sformatf("irq_%0d_at=%%d", c), lv)) irq.raise_at[c] = lv;
+    end
+    dbg = new(irq_vif);
+    if ($value$plusargs("debug_req_at=%d", lv)) dbg.request_at = lv;
+    mon = new(trace_vif);
+    sb = new(model, prog, mon.out);
+    cov = new();
+    sb.cov = cov;
+    if ($value$plusargs("log=%s", log_path) && !sb.log.open(log_path)) begin
+      reason = {"cannot write ", log_path};
+      return 1'b0;
+    end
+    wd = new(mon);
+    if ($value$plusargs("hang_cycles=%d", lv)) wd.hang_cycles = lv;
+    if ($value$plusargs("max_cycles=%d", lv)) wd.max_cycles = lv;
+    return 1'b1;
+  endfunction
+
+  task run();
+    fork
+      axi.run();
+      irq.run();
+      dbg.run();
+      mon.run();
+      sb.run();
+      wd.run();
+    join_none
+    wait (sb.done || wd.fired || axi.errors > 0 || mon.errors > 0);
+    // Let the monitor hand over what retired in the same cycle.
+    repeat (2) @(posedge trace_vif.clk);
+    sb.log.close();
+    pass = sb.done && sb.pass && !wd.fired && axi.errors == 0 && mon.errors == 0;
+    if (sb.done) reason = sb.reason;
+    if (wd.fired && !sb.done) reason = wd.reason;
+    if (axi.errors > 0) reason = {reason, " AXI protocol error"};
+    if (mon.errors > 0) reason = {reason, " trace format error"};
+  endtask
+
+endclass

@@ -1,0 +1,77 @@
+#!/usr/bin/env python3
+"""Print each performance target of the requirements beside the figure measured by the core's
+counters (the wh_perf blocks of the perf and kernel programs, printed by the bench).
+
+usage: perf_report.py RESULTS   (lines "grouping=<g> PERF <elf> k=v ..." and RESULT lines)
+Exit status 1 when a target is missed or could not be measured.
+"""
+import math
+import os
+import re
+import sys
+
+
+def load(path):
+    perf = {}
+    with open(path) as f:
+        for line in f:
+            m = re.match(r"grouping=(\w+) PERF (\S+) (.*)", line.strip())
+            if m:
+                name = os.path.basename(m.group(2)).replace(".elf", "")
+                fields = dict(kv.split("=") for kv in m.group(3).split())
+                perf[(name, m.group(1))] = {k: int(v) for k, v in fields.items()}
+    return perf
+
+
+def main():
+    perf = load(sys.argv[1])
+    rows = []
+
+    def get(name, grouping="on"):
+        return perf.get((name, grouping))
+
+    def row(label, target, value, ok):
+        shown = "not measured" if value is None else f"{value:.3f}"
+        rows.append((label, target, shown, "MET" if ok else "MISSED"))
+
+    for g, limit, cmp in (("on", 0.9, "ge"), ("off", 0.5, "info")):
+        for prog in ("perf_chain1", "perf_chains4"):
+            p = get(prog, g)
+            v = None if not p or not p["cycles"] else p["instret"] / p["cycles"] / max(p["aux0"], 1)
+            if cmp == "ge":
+                row(f"add chain IPC per chain, grouping on ({prog})", ">= 0.9", v,
+                    v is not None and v >= limit)
+            else:
+                row(f"add chain IPC per chain, grouping off ({prog})", "0.5 (reference)", v,
+                    v is not None)
+    p = get("perf_ldchain")
+    v = None if not p or not p["units"] else p["cycles"] / p["units"]
+    row("L1-hit load-to-use, cycles per dependent load", "<= 3", v, v is not None and v <= 3.0)
+    p = get("perf_stream")
+    v = None if not p or not p["cycles"] else p["units"] / p["cycles"]
+    row("streaming L1-miss loads, bytes per cycle from AXI", ">= 4", v, v is not None and v >= 4)
+    p = get("perf_mispred")
+    v = None
+    if p and p["units"]:
+        # About half of the random branches mispredict; the predictable run is the baseline.
+        v = (p["cycles"] - p["aux0"]) / (p["units"] / 2)
+    row("mispredict resolve to correct-path issue, cycles (estimate)", "<= 14", v,
+        v is not None and v <= 14)
+    ipcs = []
+    for k in ("sort", "crc", "list", "matmul"):
+        p = get(k)
+        if p and p["cycles"]:
+            ipcs.append(p["instret"] / p["cycles"])
+    v = math.exp(sum(math.log(x) for x in ipcs) / len(ipcs)) if len(ipcs) == 4 else None
+    row("kernel suite geometric-mean IPC", ">= 1.5", v, v is not None and v >= 1.5)
+
+    missed = 0
+    for label, target, shown, verdict in rows:
+        print(f"TARGET {verdict:6} {label}: target {target}, measured {shown}")
+        missed += verdict == "MISSED"
+    print(f"perf: {len(rows) - missed} met, {missed} missed")
+    return 1 if missed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,142 @@
+// Top-level bench: wh_core as `dut` with its flat ports, the 400 MHz core clock and the
+// 250 MHz AXI clock, both resets held for ResetCycles core cycles, and the test class.
+// At the end it reads the core's counters by hierarchical name (dut.u_hpm.mcycle_q and
+// dut.u_hpm.minstret_q; the only hierarchical references of the bench) and prints the one
+// RESULT line. Plusargs: those of wh_test, plus +config=<name> for the RESULT line.
+`timescale 1ps / 1ps
+module tb;
+  import wh_model_pkg::*;
+  import wh_dv_pkg::*;
+  import wh_cfg_pkg::*;
+
+  localparam int unsigned CoreHalfPeriodPs = 1250;  // 400 MHz
+  localparam int unsigned SysHalfPeriodPs = 2000;  // 250 MHz
+  localparam int unsigned ResetCycles = 20;
+
+  logic clk = 1'b0;
+  logic sys_clk = 1'b0;
+  logic rst = 1'b1;
+  logic sys_rst = 1'b1;
+  logic [63:0] boot_addr = '0;
+
+  always #(CoreHalfPeriodPs) clk = ~clk;
+  always #(SysHalfPeriodPs) sys_clk = ~sys_clk;
+
+  wh_tb_axi_if axi (.clk(sys_clk));
+  wh_tb_irq_if irq (.clk(clk));
+  wh_tb_trace_if trace (.clk(clk));
+
+  wh_core dut (
+      .clk_i                (clk),
+      .rst_i                (rst),
+      .sys_clk_i            (sys_clk),
+      .sys_rst_i            (sys_rst),
+      .hart_id_i            (64'h0),
+      .boot_addr_i          (boot_addr),
+      .irq_m_ext_i          (irq.m_ext),
+      .irq_m_timer_i        (irq.m_timer),
+      .irq_m_soft_i         (irq.m_soft),
+      .irq_s_ext_i          (irq.s_ext),
+      .irq_s_timer_i        (irq.s_timer),
+      .irq_s_soft_i         (irq.s_soft),
+      .time_i               (irq.mtime),
+      .debug_req_i          (irq.debug_req),
+      .halted_o             (irq.halted),
+      .wfi_o                (irq.wfi),
+      .axi_aw_valid_o       (axi.aw_valid),
+      .axi_aw_ready_i       (axi.aw_ready),
+      .axi_aw_id_o          (axi.aw_id),
+      .axi_aw_addr_o        (axi.aw_addr),
+      .axi_aw_len_o         (axi.aw_len),
+      .axi_aw_size_o        (axi.aw_size),
+      .axi_aw_burst_o       (axi.aw_burst),
+      .axi_aw_lock_o        (),
+      .axi_aw_cache_o       (),
+      .axi_aw_prot_o        (),
+      .axi_w_valid_o        (axi.w_valid),
+      .axi_w_ready_i        (axi.w_ready),
+      .axi_w_data_o         (axi.w_data),
+      .axi_w_strb_o         (axi.w_strb),
+      .axi_w_last_o         (axi.w_last),
+      .axi_b_valid_i        (axi.b_valid),
+      .axi_b_ready_o        (axi.b_ready),
+      .axi_b_id_i           (axi.b_id),
+      .axi_b_resp_i         (axi.b_resp),
+      .axi_ar_valid_o       (axi.ar_valid),
+      .axi_ar_ready_i       (axi.ar_ready),
+      .axi_ar_id_o          (axi.ar_id),
+      .axi_ar_addr_o        (axi.ar_addr),
+      .axi_ar_len_o         (axi.ar_len),
+      .axi_ar_size_o        (axi.ar_size),
+      .axi_ar_burst_o       (axi.ar_burst),
+      .axi_ar_lock_o        (),
+      .axi_ar_cache_o       (),
+      .axi_ar_prot_o        (),
+      .axi_r_valid_i        (axi.r_valid),
+      .axi_r_ready_o        (axi.r_ready),
+      .axi_r_id_i           (axi.r_id),
+      .axi_r_data_i         (axi.r_data),
+      .axi_r_resp_i         (axi.r_resp),
+      .axi_r_last_i         (axi.r_last),
+      .trace_valid_o        (trace.valid),
+      .trace_iretire_o      (trace.iretire),
+      .trace_trap_o         (trace.trap),
+      .trace_interrupt_o    (trace.interrupt),
+      .trace_cause_o        (trace.cause),
+      .trace_tval_o         (trace.tval),
+      .trace_trap_pc_o      (trace.trap_pc),
+      .trace_priv_o         (trace.priv),
+      .trace_slot_valid_o   (trace.slot_valid),
+      .trace_slot_pc_o      (trace.slot_pc),
+      .trace_slot_instr_o   (trace.slot_instr),
+      .trace_slot_rvc_o     (trace.slot_rvc),
+      .trace_slot_itype_o   (trace.slot_itype),
+      .trace_slot_rd_valid_o(trace.slot_rd_valid),
+      .trace_slot_rd_o      (trace.slot_rd),
+      .trace_slot_rd_data_o (trace.slot_rd_data),
+      .trace_mem_valid_o    (trace.mem_valid),
+      .trace_mem_slot_o     (trace.mem_slot),
+      .trace_mem_addr_o     (trace.mem_addr),
+      .trace_mem_data_o     (trace.mem_data),
+      .trace_mem_size_o     (trace.mem_size)
+  );
+
+  task automatic finish_run(wh_test test, string config_name, real t_start);
+    longint unsigned mcycle = dut.u_hpm.mcycle_q;
+    longint unsigned minstret = dut.u_hpm.minstret_q;
+    real wall = wh_wall_seconds() - t_start;
+    real ipc = (mcycle == 0) ? 0.0 : real'(minstret) / real'(mcycle);
+    real speed = (wall <= 0.0) ? 0.0 : real'(test.mon.cycles) / wall;
+    if (test.prog.perf_addr != 0) begin
+      $display("PERF %s %s", test.elf_path, wh_perf_report::format(test.model_mem,
+                                                                   test.prog.perf_addr));
+    end
+    $display("RESULT %s %s config=%s grouping=%s cycles=%0d instret=%0d ipc=%.3f sim_speed=%0d %s",
+             test.pass ? "pass" : "fail", test.elf_path, config_name, test.grouping, mcycle,
+             minstret, ipc, longint'(speed), test.reason);
+  endtask
+
+  initial begin : main
+    static wh_test test = new(axi, irq, trace);
+    static string config_name = "vision-host";
+    static real t_start = wh_wall_seconds();
+    void'($value$plusargs("config=%s", config_name));
+    if (!test.configure()) begin
+      $display("RESULT fail %s config=%s grouping=%s cycles=0 instret=0 ipc=0.000 sim_speed=0 %s",
+               test.elf_path, config_name, test.grouping, test.reason);
+      $fatal(1);
+    end
+    boot_addr = test.prog.boot_addr;
+    fork
+      begin
+        repeat (ResetCycles) @(posedge clk);
+        rst <= 1'b0;
+        sys_rst <= 1'b0;
+      end
+    join_none
+    test.run();
+    finish_run(test, config_name, t_start);
+    if (!test.pass) $fatal(1);
+    $finish;
+  end
+endmodule
