@@ -22,18 +22,17 @@ AXI4 slave agent (``wh_axi_slave``)
   Serves the core's 128-bit AXI4 master port from a sparse byte memory loaded from the ELF.
   Read latency is counted in core-clock cycles from the AR handshake to the first R beat
   (default 100, plusarg ``+axi_latency=N``); write responses have their own latency. Every
-  channel has random back-pressure (``+axi_stall_pct=N``). Read responses of different IDs
-  are returned out of order (a random ready transaction is chosen each beat boundary), beats
-  of one ID stay in order. Address ranges can be given SLVERR or DECERR responses
+  channel has random back-pressure (``+axi_stall_pct=N``). Read bursts of different IDs
+  are returned out of order (a random ready burst is chosen whenever the R channel is free),
+  bursts of one ID stay in order. Address ranges can be given SLVERR or DECERR responses
   (``+axi_slverr=<lo>:<hi>``, ``+axi_decerr=<lo>:<hi>``). Protocol rules (stable payload
   while valid and not ready, WLAST on the last beat, burst type INCR or WRAP, size within the
   bus width) are checked by the agent and fail the run.
 
 Interrupt agent (``wh_irq_agent``)
-  Drives ``irq_*`` levels and ``time_i``. ``time_i`` increments once per ``+time_div=N`` core
-  cycles (default 10). Interrupts are asserted from plusargs (``+irq_m_timer_at=<cycle>``
-  and similar) or by the random tests, and held until the program clears them through the
-  memory-mapped control word described below.
+  Drives ``irq_*`` levels and ``time_i``. ``time_i`` increments once every 10 core cycles.
+  A line is raised at a cycle given by ``+irq_<code>_at=<cycle>`` (``code`` is the mcause
+  interrupt number: 1, 3, 5, 7, 9, 11) and held for 200 cycles.
 
 Debug agent (``wh_debug_agent``)
   Drives ``debug_req_i`` (quiet by default; ``+debug_req_at=<cycle>`` pulses it). Debug mode
@@ -42,7 +41,9 @@ Debug agent (``wh_debug_agent``)
 Commit monitor (``wh_commit_monitor``)
   Samples the commit trace every core cycle and produces one transaction per retired
   instruction, in slot order, and one trap transaction per trap. The group's store is
-  attached to the slot named by ``trace_mem_slot_o``.
+  attached to the slot named by ``trace_mem_slot_o``. It checks that valid slots are
+  contiguous from slot 0, that ``trace_iretire_o`` equals their number and that the store's
+  slot retired.
 
 Reference model (``dv/model/``, package ``wh_model_pkg``)
   A transaction-level RV64IMAC + Zicsr + Zifencei model with M, S and U modes, traps,
@@ -64,8 +65,8 @@ Reference model (``dv/model/``, package ``wh_model_pkg``)
   ``hpmcounterN``, ``mhpmcounterN``) and the implementation identifiers (``mvendorid``,
   ``marchid``, ``mimpid``) are compared loosely: the model takes the value the core
   produced and writes it into its own register. In the model-only mode it returns the
-  retired-instruction count for every cycle and instret counter, as Spike does, and zero for
-  ``time``. Hardware A/D update differs from Spike, which raises a page fault when A or D is
+  retired-instruction count for every cycle and instret counter, as Spike does (starting at
+  5 at the ELF entry, the length of Spike's boot ROM), and zero for ``time``. Hardware A/D update differs from Spike, which raises a page fault when A or D is
   clear; paging programs that run on Spike set A and D in their page tables, and the A/D
   update program is checked by the model only.
 
@@ -77,9 +78,9 @@ Scoreboard (``wh_scoreboard``)
   mismatch ends the run with a failure.
 
 Watchdog (``wh_watchdog``)
-  Fails the run when nothing retires for ``+hang_cycles=N`` core cycles (default 20000), when
-  the same trap is taken at the same PC 8 times in a row (trap loop), or when the run exceeds
-  ``+max_cycles=N``.
+  Fails the run when nothing retires for ``+hang_cycles=N`` core cycles (default 20000) or
+  when the run exceeds ``+max_cycles=N``. The scoreboard fails a trap loop (the same trap at
+  the same PC 8 times in a row).
 
 Random instruction streams (``wh_rand_program``)
   Writes a program into the bench memory with ``$urandom`` (fixed seed from ``+seed=N``):
@@ -115,7 +116,15 @@ Every suite program is run on Spike (``--isa=rv64imac_zicsr_zifencei_zicntr_zihp
 ``dv/scripts/spike_compare.py`` compares the two logs from the ELF entry (Spike's boot ROM
 lines and the stub's lines are skipped) up to and including the store to ``tohost``: PC,
 instruction bits, destination register write, and memory writes where both logs have them.
-Counter reads are not compared by value. A missing Spike binary fails the run.
+Counter reads are compared by register number only, and so is every value derived from one:
+the script marks the registers and memory bytes written from a counter value and treats an
+instruction that may read a marked register (every source field is assumed read) or loads a
+marked byte the same way; a store of such a value is compared by address only. A missing
+Spike binary fails the run.
+
+``make test-model`` runs every suite program on the model alone (``dv/tb/tb_model.sv``) and
+compares its log with Spike's; this is how the model was checked before the bench trusted
+it. Random programs are checked by the model only.
 
 Features and tests
 ------------------
@@ -133,12 +142,11 @@ CSR access                     ``csr.S`` (read/write/set/clear, immediates, read
 Traps                          ``trap.S`` (ecall from M/S/U, ebreak, illegal, misaligned,
                                access fault, delegation to S, mret/sret)
 Fence.i, self-modifying code   ``fencei.S``
-Sv39 translation               ``vm.S`` (S-mode and U-mode with A/D preset, page faults),
-                               ``vm_ad.S`` (hardware A/D update, model only)
 Integer kernels                ``sort.c``, ``crc.c``, ``list.c``, ``matmul.c``
 Performance                    ``perf_chain1.S``, ``perf_chains4.S``, ``perf_ldchain.S``,
                                ``perf_stream.S``, ``perf_mispred.S``
-Random streams                 ``make test-random`` (seeds 1..8 on both configurations)
+Random streams                 ``make test-random`` (seeds 1..4 on both configurations,
+                               20 % AXI back-pressure)
 Grouping on and off            every program under ``GROUPING=on`` and ``GROUPING=off`` in
                                ``make perf``; the suite runs with grouping on
 =============================  ==============================================================
@@ -158,8 +166,9 @@ prints. A missed target is printed as ``MISSED``.
   load minus the single-cycle add on the chain);
 * streaming loads that miss the L1: at least 4 bytes per cycle (``perf_stream.S``);
 * mispredict resolution to correct-path issue: at most 14 cycles (``perf_mispred.S``;
-  measured as the extra cycles per mispredicted branch against the same loop with a
-  predictable pattern);
+  estimated as the extra cycles of a loop with a random branch direction against the same
+  loop with an alternating one, divided by half the branches, the expected number of
+  mispredicts; a bound probe on the resolution and issue points would be exact);
 * kernel suite geometric-mean IPC at least 1.5.
 
 Cover points
@@ -168,15 +177,40 @@ Cover points
 Covergroups sit in ``dv/coverage/`` and are sampled by the commit monitor; their results are
 read with ``verilator_coverage`` from the coverage database.
 
-* ``cg_retire``: retirements per cycle (0..CommitWidth), instruction classes, store per group;
-* ``cg_trap``: trap cause by privilege, interrupt cause, delegated or not;
-* ``cg_pair``: pairs formed and refused (counter deltas per region), pair kinds by the
-  tail's class (ALU, branch, store) read from consecutive retirements of a dependent
-  producer/consumer;
-* ``cg_flush``: flush kinds (mispredict, trap, serialising instruction) seen on the trace.
+* ``cg_retire``: instruction class crossed with privilege;
+* ``cg_trap``: exception and interrupt causes, privilege, delegated to S or not;
+* ``cg_pair``: pair candidates by the tail's kind (ALU, branch, store), from consecutive
+  retirements where a single-cycle producer feeds the next instruction. Pairs actually
+  formed and refused are counted by the core (``mhpmcounter3``/``4``) and printed per program
+  by ``make perf``.
+
+The covergroups sit in the class ``wh_coverage`` (sampled by the scoreboard); the bench is
+built with ``--coverage-user`` and each run writes ``coverage.dat`` in its run folder.
+
+Running
+-------
+
+``make test-model`` (model alone against Spike), ``make run ELF=<file> [CONFIG=...]
+[GROUPING=...]``, ``make test-programs``, ``make test-random``, ``make perf``. ``DUT=stub``
+builds the bench against the stand-in core instead of ``wh_core``. Each run leaves its
+commit log, Spike's log, the bench output and ``coverage.dat`` in
+``$(BUILD)/run/<config>-<grouping>/<program>/``.
 
 Not run yet
 -----------
+
+* The core does not build yet (units missing from the file lists when this plan was
+  written), so ``make run``, ``test-programs``, ``test-random`` and ``perf`` have run only
+  against the stand-in core of ``dv/tb/stub/`` (``DUT=stub``), which steps its own copy of
+  the model and drives AXI traffic that checks the slave agent. Those runs check the bench,
+  not the design; they fail until the real core builds.
+* Sv39 programs (S/U-mode paging, page faults, hardware A/D update): the model implements
+  Sv39 but no suite program exercises it yet.
+* AXI error ranges (``+axi_slverr``, ``+axi_decerr``) are access faults for the model as
+  well, but no suite program runs with them yet.
+* Interrupt programs: the agent can raise lines, but no suite program enables and takes an
+  interrupt yet.
+* Flush cover points (mispredict, trap, serialising instruction) and replay cover points.
 
 * Debug mode (halt, resume, single-step): the core does not implement it; the debug agent
   only drives the request line.

@@ -83,6 +83,14 @@ class wh_test;
     range_arg("axi_slverr", axi.slverr_lo, axi.slverr_hi);
     range_arg("axi_decerr", axi.decerr_lo, axi.decerr_hi);
     // Error ranges are access faults for the model too.
+    foreach (axi.slverr_lo[i]) begin
+      model.mmu.fault_lo.push_back(axi.slverr_lo[i]);
+      model.mmu.fault_hi.push_back(axi.slverr_hi[i]);
+    end
+    foreach (axi.decerr_lo[i]) begin
+      model.mmu.fault_lo.push_back(axi.decerr_lo[i]);
+      model.mmu.fault_hi.push_back(axi.decerr_hi[i]);
+    end
     irq = new(irq_vif);
     for (int c = 1; c < 12; c++) begin
       if ($value$plusargs($sformatf("irq_%0d_at=%%d", c), lv)) irq.raise_at[c] = lv;

@@ -27,6 +27,9 @@ class wh_rv_mmu;
   bit [63:0] mem_size = 64'h8000_0000;
   bit [63:0] dev_lo[$];
   bit [63:0] dev_hi[$];
+  // Ranges the bench's memory answers with an error: access faults.
+  bit [63:0] fault_lo[$];
+  bit [63:0] fault_hi[$];
 
   function new(wh_sparse_mem mem, wh_rv_csr_file csr);
     this.mem = mem;
@@ -34,6 +37,7 @@ class wh_rv_mmu;
   endfunction
 
   function bit pma_ok(bit [63:0] pa);
+    foreach (fault_lo[i]) if (pa >= fault_lo[i] && pa <= fault_hi[i]) return 1'b0;
     if (pa >= mem_base && pa - mem_base < mem_size) return 1'b1;
     foreach (dev_lo[i]) if (pa >= dev_lo[i] && pa <= dev_hi[i]) return 1'b1;
     return 1'b0;
