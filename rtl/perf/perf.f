@@ -1,0 +1,1 @@
+rtl/perf/wh_hpm.sv

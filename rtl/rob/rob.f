@@ -1,0 +1,6 @@
+rtl/rob/wh_csr_pkg.sv
+rtl/rob/wh_rob_core.sv
+rtl/rob/wh_csr_file.sv
+rtl/rob/wh_trap.sv
+rtl/rob/wh_rob_trace.sv
+rtl/rob/wh_rob.sv

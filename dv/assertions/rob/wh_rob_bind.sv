@@ -1,0 +1,18 @@
+// Binds the ROB checker to every wh_rob by module type.
+module wh_rob_bind;
+
+  bind wh_rob wh_rob_chk i_wh_rob_chk (
+      .clk_i         (clk_i),
+      .rst_i         (rst_i),
+      .retire        (retire),
+      .head_valid    (head_valid),
+      .head_done     (head_done),
+      .head_entry    (head_entry),
+      .flush         (flush),
+      .trap          (trap),
+      .redirect_valid(redirect_o.valid),
+      .alloc_valid   (alloc_i.valid),
+      .alloc_ready   (alloc_i.ready)
+  );
+
+endmodule

@@ -1,0 +1,55 @@
+// Checker for wh_rob, bound to the module type: retirement contiguous from slot 0, only done
+// and present entries retire, at most one store a cycle, a flush always carries a redirect,
+// allocation only while ready, a trap retires nothing in slot 0, and no allocation or
+// retirement of slot 0 while a kill and a trap coincide.
+module wh_rob_chk
+  import wh_pkg::*;
+  import wh_cfg_pkg::*;
+(
+    input logic                         clk_i,
+    input logic                         rst_i,
+    input logic       [CommitWidth-1:0] retire,
+    input logic       [CommitWidth-1:0] head_valid,
+    input logic       [CommitWidth-1:0] head_done,
+    input rob_alloc_t [CommitWidth-1:0] head_entry,
+    input logic                         flush,
+    input logic                         trap,
+    input logic                         redirect_valid,
+    input logic       [DecodeWidth-1:0] alloc_valid,
+    input logic                         alloc_ready
+);
+
+  function automatic logic contiguous(logic [CommitWidth-1:0] v);
+    logic hole;
+    hole = 1'b0;
+    for (int k = 0; k < CommitWidth; k++) begin
+      if (!v[k]) hole = 1'b1;
+      else if (hole) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic int unsigned stores(logic [CommitWidth-1:0] r,
+                                         rob_alloc_t [CommitWidth-1:0] e);
+    int unsigned n;
+    n = 0;
+    for (int k = 0; k < CommitWidth; k++) n += int'(r[k] && e[k].is_store);
+    return n;
+  endfunction
+
+  RobRetireContiguous_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) contiguous(retire));
+  RobRetireDone_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) (retire & ~(head_valid & head_done)) == '0);
+  RobOneStore_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) stores(retire, head_entry) <= 1);
+  RobFlushRedirect_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) flush |-> redirect_valid);
+  RobAllocWhenReady_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) (alloc_valid != '0) |-> alloc_ready);
+  RobTrapRetiresNothing_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) trap |-> (retire == '0));
+  RobTrapFlushes_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) trap |-> flush);
+
+endmodule

@@ -1,0 +1,118 @@
+// Performance monitor: mcycle, minstret and HpmCounters programmable counters
+// (mhpmcounter3.., selected by mhpmevent3..). Each cycle a counter adds the increment of the
+// event its selector names (0..CommitWidth from the merged unit vectors), unless its bit of
+// mcountinhibit is set; mcycle adds one, minstret the retirements of the cycle.
+// Read: csr_i.rd_addr is answered in the same cycle for the machine counters (0xB00..0xB1F),
+// their user aliases (0xC00..0xC1F without time) and the selectors (0x323..0x33F);
+// counters and selectors beyond the implemented ones read zero. Write: applied at the end of
+// the cycle of wr_valid and taking the place of that cycle's increment.
+module wh_hpm
+  import wh_pkg::*;
+  import wh_cfg_pkg::*;
+(
+    input logic              clk_i,
+    input logic              rst_i,
+          wh_hpm_if.hpm      csr_i,    // counter access from the CSR file
+          wh_perf_if.monitor events_i  // merged events of all units
+);
+
+  localparam int unsigned InhibitCy = 0;
+  localparam int unsigned InhibitIr = 2;
+  localparam int unsigned FirstHpm = 3;
+  localparam int unsigned EventBits = $bits(perf_event_e);
+
+  if (FirstHpm + HpmCounters > 32) begin : gen_count_check
+    $error("wh_hpm: at most 29 programmable counters");
+  end
+
+  xlen_t                                  mcycle_q;
+  xlen_t                                  minstret_q;
+  xlen_t [HpmCounters-1:0]                counter_q;
+  logic  [HpmCounters-1:0][EventBits-1:0] event_q;
+
+  // ------------------------------------------------------------------------------------
+  // Read
+  // ------------------------------------------------------------------------------------
+  logic  [            4:0]                idx;
+  logic                                   is_counter;
+  logic                                   is_event;
+
+  assign idx = csr_i.rd_addr[4:0];
+  assign is_counter = (csr_i.rd_addr[11:5] == CSR_MCYCLE[11:5]) ||
+                      ((csr_i.rd_addr[11:5] == CSR_CYCLE[11:5]) && (idx != 5'd1));
+  assign is_event = (csr_i.rd_addr[11:5] == CSR_MCOUNTINHIBIT[11:5]) && (idx >= 5'd3);
+
+  always_comb begin
+    csr_i.rd_hit  = is_event || (is_counter && (idx != 5'd1));
+    csr_i.rd_data = '0;
+    if (is_counter) begin
+      if (idx == 5'd0) begin
+        csr_i.rd_data = mcycle_q;
+      end else if (idx == 5'd2) begin
+        csr_i.rd_data = minstret_q;
+      end
+    end
+    for (int i = 0; i < HpmCounters; i++) begin
+      if (idx == 5'(FirstHpm + i)) begin
+        if (is_counter) csr_i.rd_data = counter_q[i];
+        if (is_event) csr_i.rd_data = 64'(event_q[i]);
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------------------
+  // Count and write
+  // ------------------------------------------------------------------------------------
+  logic [4:0] widx;
+  logic       wr_counter;
+  logic       wr_event;
+
+  assign widx       = csr_i.wr_addr[4:0];
+  assign wr_counter = csr_i.wr_valid && (csr_i.wr_addr[11:5] == CSR_MCYCLE[11:5]);
+  assign wr_event   = csr_i.wr_valid && (csr_i.wr_addr[11:5] == CSR_MCOUNTINHIBIT[11:5]);
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      mcycle_q <= '0;
+    end else if (wr_counter && (widx == 5'd0)) begin
+      mcycle_q <= csr_i.wr_data;
+    end else if (!csr_i.inhibit[InhibitCy]) begin
+      mcycle_q <= mcycle_q + 64'd1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      minstret_q <= '0;
+    end else if (wr_counter && (widx == 5'd2)) begin
+      minstret_q <= csr_i.wr_data;
+    end else if (!csr_i.inhibit[InhibitIr]) begin
+      minstret_q <= minstret_q + 64'(csr_i.instret);
+    end
+  end
+
+  for (genvar i = 0; i < HpmCounters; i++) begin : gen_counter
+    logic [2:0] inc;
+    assign inc = (event_q[i] < EventBits'(NumPerfEvents)) ? events_i.inc[event_q[i]] : 3'd0;
+
+    always_ff @(posedge clk_i) begin
+      if (rst_i) begin
+        counter_q[i] <= '0;
+      end else if (wr_counter && (widx == 5'(FirstHpm + i))) begin
+        counter_q[i] <= csr_i.wr_data;
+      end else if (!csr_i.inhibit[FirstHpm+i]) begin
+        counter_q[i] <= counter_q[i] + 64'(inc);
+      end
+    end
+
+    // Selectors beyond the event list are stored as zero (count nothing).
+    always_ff @(posedge clk_i) begin
+      if (rst_i) begin
+        event_q[i] <= '0;
+      end else if (wr_event && (widx == 5'(FirstHpm + i))) begin
+        event_q[i] <= (csr_i.wr_data < 64'(NumPerfEvents)) ? EventBits'(csr_i.wr_data) : '0;
+      end
+    end
+  end
+
+endmodule

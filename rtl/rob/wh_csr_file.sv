@@ -1,0 +1,432 @@
+// Machine and supervisor CSRs, privilege, trap entry and return state.
+// Read: csr_i is answered combinationally in the cycle of the access (the instruction runs
+// alone in the machine, so it sees every older effect); the access is held as the pending
+// write with its legality until the instruction commits (csr_commit_i) or a flush drops it.
+// Counters and event selectors are read from and written to the performance monitor through
+// hpm_o. Trap entry (trap_i), MRET/SRET and CSR writes update the state at the end of the
+// commit cycle; FENCE.I and SFENCE.VMA raise their ctrl_o pulses in the following cycle.
+// Debug CSRs (dcsr, dpc, dscratch0) hold their values but are reachable only in debug mode,
+// which this core does not enter yet.
+module wh_csr_file
+  import wh_pkg::*;
+  import wh_cfg_pkg::*;
+  import wh_csr_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_i,
+    wh_csr_if.csr csr_i,  // access from the MDU port
+    wh_hpm_if.csr hpm_o,  // counters in the performance monitor
+    wh_ctrl_if.csr ctrl_o,  // state for the other units
+    // System inputs
+    input logic [5:0] irq_i,  // {m_ext, m_timer, m_soft, s_ext, s_timer, s_soft}
+    input xlen_t time_i,
+    input xlen_t hart_id_i,
+    // Commit events
+    input logic flush_i,
+    input logic trap_i,
+    input logic trap_interrupt_i,
+    input logic [4:0] trap_cause_i,
+    input xlen_t trap_tval_i,
+    input xlen_t trap_epc_i,
+    input logic mret_i,
+    input logic sret_i,
+    input logic csr_commit_i,
+    input logic fence_i_i,
+    input logic sfence_i,
+    input logic sfence_use_vaddr_i,
+    input xlen_t sfence_vaddr_i,
+    input logic sfence_use_asid_i,
+    input logic [15:0] sfence_asid_i,
+    input logic [2:0] instret_i,
+    // State for the commit decision
+    output priv_e priv_o,
+    output logic irq_valid_o,  // an enabled interrupt is pending
+    output logic [4:0] irq_cause_o,
+    output logic wfi_wake_o,  // mip & mie is not zero
+    output logic tsr_o,
+    output logic tvm_o,
+    output logic tw_o,
+    output xlen_t trap_vector_o,  // target of the trap request on trap_*_i
+    output xlen_t mepc_o,
+    output xlen_t sepc_o,
+    output logic pend_valid_o,  // a CSR access waits for its commit
+    output rob_id_t pend_rob_id_o,
+    output logic pend_illegal_o,
+    output logic pend_write_o
+);
+
+  // ------------------------------------------------------------------------------------
+  // State
+  // ------------------------------------------------------------------------------------
+  priv_e        priv_q;
+  xlen_t        mstatus_q;
+  logic  [11:0] mie_q;
+  logic  [11:0] mip_sw_q;  // software-writable SEIP, STIP, SSIP
+  xlen_t        mtvec_q;
+  xlen_t        stvec_q;
+  xlen_t        mscratch_q;
+  xlen_t        sscratch_q;
+  xlen_t        mepc_q;
+  xlen_t        sepc_q;
+  xlen_t        mcause_q;
+  xlen_t        scause_q;
+  xlen_t        mtval_q;
+  xlen_t        stval_q;
+  logic  [15:0] medeleg_q;
+  logic  [11:0] mideleg_q;
+  logic  [31:0] mcounteren_q;
+  logic  [31:0] scounteren_q;
+  logic  [31:0] mcountinhibit_q;
+  xlen_t        satp_q;
+  logic  [63:0] mwhctl_q;
+  logic  [31:0] dcsr_q;
+  xlen_t        dpc_q;
+  xlen_t        dscratch0_q;
+
+  // Machine-level pending bits come from the platform only; supervisor-level bits are the
+  // platform lines ORed with the software-writable bits.
+  logic  [11:0] mip;
+  always_comb begin
+    mip     = '0;
+    mip[11] = irq_i[5];
+    mip[7]  = irq_i[4];
+    mip[3]  = irq_i[3];
+    mip[9]  = irq_i[2] || mip_sw_q[9];
+    mip[5]  = irq_i[1] || mip_sw_q[5];
+    mip[1]  = irq_i[0] || mip_sw_q[1];
+  end
+
+  // ------------------------------------------------------------------------------------
+  // Read and legality of the access on csr_i
+  // ------------------------------------------------------------------------------------
+  xlen_t rdata;
+  logic  exists;
+  logic  read_only;
+  logic  priv_ok;
+  logic  counter_ok;
+  logic  tvm_block;
+
+  assign hpm_o.rd_addr = csr_i.addr;
+
+  always_comb begin
+    rdata  = '0;
+    exists = 1'b1;
+    unique case (csr_i.addr)
+      CSR_SSTATUS:       rdata = mstatus_q & SstatusRMask;
+      CSR_SIE:           rdata = 64'(mie_q & mideleg_q);
+      CSR_STVEC:         rdata = stvec_q;
+      CSR_SCOUNTEREN:    rdata = 64'(scounteren_q);
+      CSR_SENVCFG:       rdata = '0;
+      CSR_SSCRATCH:      rdata = sscratch_q;
+      CSR_SEPC:          rdata = sepc_q;
+      CSR_SCAUSE:        rdata = scause_q;
+      CSR_STVAL:         rdata = stval_q;
+      CSR_SIP:           rdata = 64'(mip & mideleg_q);
+      CSR_SATP:          rdata = satp_q;
+      CSR_MSTATUS:       rdata = mstatus_q;
+      CSR_MISA:          rdata = MisaValue;
+      CSR_MEDELEG:       rdata = 64'(medeleg_q);
+      CSR_MIDELEG:       rdata = 64'(mideleg_q);
+      CSR_MIE:           rdata = 64'(mie_q);
+      CSR_MTVEC:         rdata = mtvec_q;
+      CSR_MCOUNTEREN:    rdata = 64'(mcounteren_q);
+      CSR_MENVCFG:       rdata = '0;
+      CSR_MCOUNTINHIBIT: rdata = 64'(mcountinhibit_q);
+      CSR_MSCRATCH:      rdata = mscratch_q;
+      CSR_MEPC:          rdata = mepc_q;
+      CSR_MCAUSE:        rdata = mcause_q;
+      CSR_MTVAL:         rdata = mtval_q;
+      CSR_MIP:           rdata = 64'(mip);
+      CSR_TSELECT:       rdata = '0;
+      CSR_DCSR:          rdata = 64'(dcsr_q);
+      CSR_DPC:           rdata = dpc_q;
+      CSR_DSCRATCH0:     rdata = dscratch0_q;
+      CSR_MWHCTL:        rdata = mwhctl_q;
+      CSR_TIME:          rdata = time_i;
+      CSR_MVENDORID:     rdata = '0;
+      CSR_MARCHID:       rdata = MarchidValue;
+      CSR_MIMPID:        rdata = MimpidValue;
+      CSR_MHARTID:       rdata = hart_id_i;
+      CSR_MCONFIGPTR:    rdata = '0;
+      default: begin
+        rdata  = hpm_o.rd_data;
+        exists = hpm_o.rd_hit;
+      end
+    endcase
+  end
+
+  // Privilege: address bits [9:8] give the lowest privilege; [11:10] == 3 is read-only.
+  // User counters also need the counter-enable bit of every more privileged level.
+  always_comb begin
+    logic [4:0] cnt;
+    cnt        = csr_i.addr[4:0];
+    read_only  = (csr_i.addr[11:10] == 2'b11);
+    priv_ok    = (2'(priv_q) >= csr_i.addr[9:8]);
+    counter_ok = 1'b1;
+    if (csr_i.addr[11:5] == CSR_CYCLE[11:5]) begin
+      counter_ok = ((priv_q == PRIV_M) || mcounteren_q[cnt]) &&
+                   ((priv_q != PRIV_U) || scounteren_q[cnt]);
+    end
+    tvm_block = (csr_i.addr == CSR_SATP) && (priv_q == PRIV_S) && mstatus_q[MstatusTvm];
+  end
+
+  logic illegal;
+  assign illegal = !exists || !priv_ok || !counter_ok || tvm_block ||
+                   (csr_i.write && read_only) ||
+                   ((csr_i.addr inside {CSR_DCSR, CSR_DPC, CSR_DSCRATCH0}));
+
+  assign csr_i.rdata = rdata;
+  assign csr_i.illegal = illegal;
+
+  // ------------------------------------------------------------------------------------
+  // Pending access, applied at commit
+  // ------------------------------------------------------------------------------------
+  logic      pend_valid_q;
+  rob_id_t   pend_rob_id_q;
+  logic      pend_illegal_q;
+  logic      pend_write_q;
+  csr_addr_t pend_addr_q;
+  xlen_t     pend_value_q;
+  xlen_t     new_value;
+
+  always_comb begin
+    unique case (csr_i.op)
+      OP_CSRRS: new_value = rdata | csr_i.wdata;
+      OP_CSRRC: new_value = rdata & ~csr_i.wdata;
+      default:  new_value = csr_i.wdata;
+    endcase
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      pend_valid_q <= 1'b0;
+    end else if (flush_i || csr_commit_i) begin
+      pend_valid_q <= 1'b0;
+    end else if (csr_i.valid) begin
+      pend_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (csr_i.valid) begin
+      pend_rob_id_q  <= csr_i.rob_id;
+      pend_illegal_q <= illegal;
+      pend_write_q   <= csr_i.write;
+      pend_addr_q    <= csr_i.addr;
+      pend_value_q   <= new_value;
+    end
+  end
+
+  assign pend_valid_o   = pend_valid_q;
+  assign pend_rob_id_o  = pend_rob_id_q;
+  assign pend_illegal_o = pend_illegal_q;
+  assign pend_write_o   = pend_write_q;
+
+  logic wr_en;
+  assign wr_en = csr_commit_i && pend_valid_q && pend_write_q && !pend_illegal_q;
+
+  assign hpm_o.wr_valid = wr_en;
+  assign hpm_o.wr_addr = pend_addr_q;
+  assign hpm_o.wr_data = pend_value_q;
+  assign hpm_o.instret = instret_i;
+  assign hpm_o.inhibit = mcountinhibit_q;
+
+  // ------------------------------------------------------------------------------------
+  // Interrupts
+  // ------------------------------------------------------------------------------------
+  logic [11:0] pending;
+  logic [11:0] m_enabled;
+  logic [11:0] s_enabled;
+  logic        m_ie;
+  logic        s_ie;
+
+  assign pending    = mip & mie_q;
+  assign m_ie       = (priv_q != PRIV_M) || mstatus_q[MstatusMie];
+  assign s_ie       = (priv_q == PRIV_U) || ((priv_q == PRIV_S) && mstatus_q[MstatusSie]);
+  assign m_enabled  = pending & ~mideleg_q & {12{m_ie}};
+  assign s_enabled  = pending & mideleg_q & {12{s_ie}};
+  assign wfi_wake_o = (pending != '0);
+
+  // Priority: MEI, MSI, MTI, SEI, SSI, STI; machine-level before supervisor-level.
+  always_comb begin
+    irq_valid_o = 1'b1;
+    irq_cause_o = '0;
+    if (m_enabled != '0) begin
+      irq_cause_o = irq_pick({m_enabled[11], m_enabled[3], m_enabled[7], m_enabled[9], m_enabled[1],
+                              m_enabled[5]});
+    end else if (s_enabled != '0) begin
+      irq_cause_o = irq_pick({s_enabled[11], s_enabled[3], s_enabled[7], s_enabled[9], s_enabled[1],
+                              s_enabled[5]});
+    end else begin
+      irq_valid_o = 1'b0;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------
+  // Trap target
+  // ------------------------------------------------------------------------------------
+  logic  trap_to_s;
+  xlen_t tvec;
+
+  assign trap_to_s = (priv_q != PRIV_M) &&
+                     (trap_interrupt_i ? mideleg_q[trap_cause_i[3:0]] :
+                                         medeleg_q[trap_cause_i[3:0]]) &&
+                     (trap_cause_i[4] == 1'b0);
+  assign tvec = trap_to_s ? stvec_q : mtvec_q;
+  assign trap_vector_o = (tvec & ~64'd3) +
+                         ((tvec[0] && trap_interrupt_i) ? {57'd0, trap_cause_i, 2'b00} : '0);
+
+  assign mepc_o = mepc_q;
+  assign sepc_o = sepc_q;
+  assign priv_o = priv_q;
+  assign tsr_o = mstatus_q[MstatusTsr];
+  assign tvm_o = mstatus_q[MstatusTvm];
+  assign tw_o = mstatus_q[MstatusTw];
+
+  // ------------------------------------------------------------------------------------
+  // Updates: trap entry, MRET/SRET, and the pending write at commit (mutually exclusive)
+  // ------------------------------------------------------------------------------------
+  xlen_t     wv;
+  csr_addr_t wa;
+  assign wv = pend_value_q;
+  assign wa = pend_addr_q;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      priv_q          <= PRIV_M;
+      mstatus_q       <= MstatusFixed;
+      mie_q           <= '0;
+      mip_sw_q        <= '0;
+      mtvec_q         <= '0;
+      stvec_q         <= '0;
+      mscratch_q      <= '0;
+      sscratch_q      <= '0;
+      mepc_q          <= '0;
+      sepc_q          <= '0;
+      mcause_q        <= '0;
+      scause_q        <= '0;
+      mtval_q         <= '0;
+      stval_q         <= '0;
+      medeleg_q       <= '0;
+      mideleg_q       <= '0;
+      mcounteren_q    <= '0;
+      scounteren_q    <= '0;
+      mcountinhibit_q <= '0;
+      satp_q          <= '0;
+      mwhctl_q        <= '0;
+      dcsr_q          <= DcsrReset;
+      dpc_q           <= '0;
+      dscratch0_q     <= '0;
+    end else if (trap_i) begin
+      if (trap_to_s) begin
+        sepc_q                 <= trap_epc_i;
+        scause_q               <= {trap_interrupt_i, 58'd0, trap_cause_i};
+        stval_q                <= trap_tval_i;
+        mstatus_q[MstatusSpie] <= mstatus_q[MstatusSie];
+        mstatus_q[MstatusSie]  <= 1'b0;
+        mstatus_q[MstatusSpp]  <= priv_q[0];
+        priv_q                 <= PRIV_S;
+      end else begin
+        mepc_q                               <= trap_epc_i;
+        mcause_q                             <= {trap_interrupt_i, 58'd0, trap_cause_i};
+        mtval_q                              <= trap_tval_i;
+        mstatus_q[MstatusMpie]               <= mstatus_q[MstatusMie];
+        mstatus_q[MstatusMie]                <= 1'b0;
+        mstatus_q[MstatusMppHi:MstatusMppLo] <= priv_q;
+        priv_q                               <= PRIV_M;
+      end
+    end else if (mret_i) begin
+      priv_q                               <= priv_e'(mstatus_q[MstatusMppHi:MstatusMppLo]);
+      mstatus_q[MstatusMie]                <= mstatus_q[MstatusMpie];
+      mstatus_q[MstatusMpie]               <= 1'b1;
+      mstatus_q[MstatusMppHi:MstatusMppLo] <= PRIV_U;
+      if (mstatus_q[MstatusMppHi:MstatusMppLo] != PRIV_M) begin
+        mstatus_q[MstatusMprv] <= 1'b0;
+      end
+    end else if (sret_i) begin
+      priv_q                 <= mstatus_q[MstatusSpp] ? PRIV_S : PRIV_U;
+      mstatus_q[MstatusSie]  <= mstatus_q[MstatusSpie];
+      mstatus_q[MstatusSpie] <= 1'b1;
+      mstatus_q[MstatusSpp]  <= 1'b0;
+      mstatus_q[MstatusMprv] <= 1'b0;
+    end else if (wr_en) begin
+      unique case (wa)
+        CSR_SSTATUS: mstatus_q <= mstatus_write(mstatus_q, wv, SstatusWMask);
+        CSR_SIE: mie_q <= (mie_q & ~mideleg_q) | (wv[11:0] & mideleg_q);
+        CSR_STVEC: stvec_q <= {wv[63:2], 1'b0, wv[0]};
+        CSR_SCOUNTEREN: scounteren_q <= wv[31:0];
+        CSR_SSCRATCH: sscratch_q <= wv;
+        CSR_SEPC: sepc_q <= {wv[63:1], 1'b0};
+        CSR_SCAUSE: scause_q <= wv;
+        CSR_STVAL: stval_q <= wv;
+        CSR_SIP:
+        mip_sw_q <= (mip_sw_q & ~(mideleg_q & SipWMask)) | (wv[11:0] & mideleg_q & SipWMask);
+        CSR_SATP: begin
+          if (wv[63:60] inside {SatpModeBare, SatpModeSv39}) begin
+            satp_q <= wv;
+          end
+        end
+        CSR_MSTATUS: mstatus_q <= mstatus_write(mstatus_q, wv, MstatusWMask);
+        CSR_MEDELEG: medeleg_q <= wv[15:0] & MedelegMask;
+        CSR_MIDELEG: mideleg_q <= wv[11:0] & SIrqMask;
+        CSR_MIE: mie_q <= wv[11:0] & IrqMask;
+        CSR_MTVEC: mtvec_q <= {wv[63:2], 1'b0, wv[0]};
+        CSR_MCOUNTEREN: mcounteren_q <= wv[31:0];
+        CSR_MCOUNTINHIBIT: mcountinhibit_q <= wv[31:0] & InhibitMask;
+        CSR_MSCRATCH: mscratch_q <= wv;
+        CSR_MEPC: mepc_q <= {wv[63:1], 1'b0};
+        CSR_MCAUSE: mcause_q <= wv;
+        CSR_MTVAL: mtval_q <= wv;
+        CSR_MIP: mip_sw_q <= wv[11:0] & SIrqMask;
+        CSR_DCSR: dcsr_q <= (dcsr_q & ~DcsrWMask) | (wv[31:0] & DcsrWMask);
+        CSR_DPC: dpc_q <= {wv[63:1], 1'b0};
+        CSR_DSCRATCH0: dscratch0_q <= wv;
+        CSR_MWHCTL: mwhctl_q <= {63'd0, wv[MwhctlGroupingOff]};
+        default: ;
+      endcase
+    end
+  end
+
+  // ------------------------------------------------------------------------------------
+  // Outputs to the units
+  // ------------------------------------------------------------------------------------
+  logic         fence_i_q;
+  logic         sfence_q;
+  logic         sfence_use_vaddr_q;
+  xlen_t        sfence_vaddr_q;
+  logic         sfence_use_asid_q;
+  logic  [15:0] sfence_asid_q;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      fence_i_q <= 1'b0;
+      sfence_q  <= 1'b0;
+    end else begin
+      fence_i_q <= fence_i_i;
+      sfence_q  <= sfence_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sfence_i) begin
+      sfence_use_vaddr_q <= sfence_use_vaddr_i;
+      sfence_vaddr_q     <= sfence_vaddr_i;
+      sfence_use_asid_q  <= sfence_use_asid_i;
+      sfence_asid_q      <= sfence_asid_i;
+    end
+  end
+
+  assign ctrl_o.priv             = priv_q;
+  assign ctrl_o.ld_st_priv       = mstatus_q[MstatusMprv] ? priv_e'(mstatus_q[12:11]) : priv_q;
+  assign ctrl_o.satp             = satp_q;
+  assign ctrl_o.sum              = mstatus_q[MstatusSum];
+  assign ctrl_o.mxr              = mstatus_q[MstatusMxr];
+  assign ctrl_o.grouping_off     = mwhctl_q[MwhctlGroupingOff];
+  assign ctrl_o.fence_i          = fence_i_q;
+  assign ctrl_o.sfence_vma       = sfence_q;
+  assign ctrl_o.sfence_use_vaddr = sfence_use_vaddr_q;
+  assign ctrl_o.sfence_vaddr     = sfence_vaddr_q;
+  assign ctrl_o.sfence_use_asid  = sfence_use_asid_q;
+  assign ctrl_o.sfence_asid      = sfence_asid_q;
+
+endmodule

@@ -1,0 +1,80 @@
+// CSR field positions, write masks and fixed values of the CSR file, and the addresses it
+// implements beyond those in wh_pkg. Shared by the CSR file and the commit logic.
+package wh_csr_pkg;
+
+  import wh_pkg::*;
+
+  // Further CSR addresses (read as zero, writes ignored).
+  localparam csr_addr_t CSR_SENVCFG = 12'h10A;
+  localparam csr_addr_t CSR_MENVCFG = 12'h30A;
+  localparam csr_addr_t CSR_MCONFIGPTR = 12'hF15;
+
+  // mstatus fields
+  localparam int unsigned MstatusSie = 1;
+  localparam int unsigned MstatusMie = 3;
+  localparam int unsigned MstatusSpie = 5;
+  localparam int unsigned MstatusMpie = 7;
+  localparam int unsigned MstatusSpp = 8;
+  localparam int unsigned MstatusMppLo = 11;
+  localparam int unsigned MstatusMppHi = 12;
+  localparam int unsigned MstatusMprv = 17;
+  localparam int unsigned MstatusSum = 18;
+  localparam int unsigned MstatusMxr = 19;
+  localparam int unsigned MstatusTvm = 20;
+  localparam int unsigned MstatusTw = 21;
+  localparam int unsigned MstatusTsr = 22;
+
+  // UXL = SXL = 2 (64-bit), fixed.
+  localparam xlen_t MstatusFixed = 64'h0000_000A_0000_0000;
+  // Fields written through mstatus: SIE MIE SPIE MPIE SPP MPP MPRV SUM MXR TVM TW TSR.
+  localparam xlen_t MstatusWMask = 64'h0000_0000_007E_19AA;
+  // Fields visible through sstatus: SIE SPIE SPP SUM MXR and UXL; written: all but UXL.
+  localparam xlen_t SstatusRMask = 64'h0000_0003_000C_0122;
+  localparam xlen_t SstatusWMask = 64'h0000_0000_000C_0122;
+
+  // misa: MXL = 64, extensions A C I M S U.
+  localparam xlen_t MisaValue = 64'h8000_0000_0014_1105;
+  localparam xlen_t MarchidValue = 64'h0;
+  localparam xlen_t MimpidValue = 64'h0;
+
+  // Interrupt bits: SSIP 1, MSIP 3, STIP 5, MTIP 7, SEIP 9, MEIP 11.
+  localparam logic [11:0] IrqMask = 12'hAAA;
+  localparam logic [11:0] SIrqMask = 12'h222;  // supervisor interrupts: delegable
+  localparam logic [11:0] SipWMask = 12'h002;  // SSIP, written through sip
+  // Delegable exceptions: all causes but ECALL from M-mode and the reserved ones.
+  localparam logic [15:0] MedelegMask = 16'hB3FF;
+  // mcountinhibit: CY, IR and HPM3..31 (TM is read-only zero).
+  localparam logic [31:0] InhibitMask = 32'hFFFF_FFFD;
+
+  // dcsr: debug version 4, prv = M at reset; writable ebreakm/s/u, stepie, stopcount,
+  // stoptime, step, prv.
+  localparam logic [31:0] DcsrReset = 32'h4000_0003;
+  localparam logic [31:0] DcsrWMask = 32'h0000_BE07;
+
+  // satp: MODE in [63:60], Bare (0) or Sv39 (8); other modes leave satp unchanged.
+  localparam logic [3:0] SatpModeBare = 4'd0;
+  localparam logic [3:0] SatpModeSv39 = 4'd8;
+
+  // Cause of the highest-priority bit of p, the pending bits in priority order
+  // {MEI, MSI, MTI, SEI, SSI, STI}.
+  function automatic logic [4:0] irq_pick(logic [5:0] p);
+    if (p[5]) return 5'd11;
+    if (p[4]) return 5'd3;
+    if (p[3]) return 5'd7;
+    if (p[2]) return 5'd9;
+    if (p[1]) return 5'd1;
+    if (p[0]) return 5'd5;
+    return 5'd0;
+  endfunction
+
+  // MPP written with the reserved value 2 becomes U.
+  function automatic xlen_t mstatus_write(xlen_t old, xlen_t val, xlen_t mask);
+    xlen_t r;
+    r = (old & ~mask) | (val & mask);
+    if (r[MstatusMppHi:MstatusMppLo] == 2'b10) begin
+      r[MstatusMppHi:MstatusMppLo] = 2'b00;
+    end
+    return (r & MstatusWMask) | MstatusFixed;
+  endfunction
+
+endpackage

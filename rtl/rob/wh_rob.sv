@@ -1,0 +1,259 @@
+// Reorder buffer, commit, traps and CSRs. Allocates up to DecodeWidth entries a cycle from
+// rename, records completions and exceptions, and retires up to CommitWidth instructions a
+// cycle in order (at most one store), each half of a macro-op pair as its own instruction.
+// Latency: an entry completed in cycle C can retire in C+1; allocation to retirement is at
+// least two cycles (the head slots are read from RAM banks one cycle ahead). Traps,
+// returns, refetches and serialising instructions with side effects are decided at the
+// head and raise flush_o.flush_all and redirect_o in the same cycle. A branch kill moves the
+// tail to br_rob_id + 1 in the cycle it arrives.
+module wh_rob
+  import wh_pkg::*;
+  import wh_cfg_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_i,
+    wh_rob_alloc_if.rob alloc_i,  // allocation from rename
+    wh_complete_if.rob exec_complete_i,  // N=4: ALU0, ALU1, BRU, MDU
+    wh_complete_if.rob lsu_complete_i,  // N=3: load pipe 0, load pipe 1, store/AMO
+    wh_commit_if.rob commit_o,  // retirement
+    wh_flush_if.commit flush_o,  // drives flush_all; sees br_kill
+    wh_redirect_if.source redirect_o,  // commit redirect to fetch
+    wh_csr_if.csr csr_i,  // CSR access from the MDU port
+    wh_ctrl_if.csr ctrl_o,  // machine state for the units
+    wh_hpm_if.csr hpm_o,  // counters in the performance monitor
+    wh_sys_if.core sys_i,  // interrupts, time, hart id, status
+    wh_trace_if.rob trace_o,  // commit trace
+    wh_prf_read_if.reader prf_o,  // N=CommitWidth: retiring destination values
+    wh_store_info_if.rob store_i,  // memory write of a retiring store
+    wh_perf_if.source perf_o  // EV_INSTRET, EV_EXCEPTION, EV_INTERRUPT, EV_CYCLES
+);
+
+  localparam int unsigned NumComplete = 7;
+
+  if (CommitWidth < 2 || CommitWidth > 7) begin : gen_width_check
+    $error("wh_rob: CommitWidth must be 2..7 (SFENCE.VMA reads two registers)");
+  end
+
+  // ------------------------------------------------------------------------------------
+  // Storage
+  // ------------------------------------------------------------------------------------
+  complete_t  [NumComplete-1:0] reports;
+  logic       [CommitWidth-1:0] head_valid;
+  rob_id_t    [CommitWidth-1:0] head_id;
+  rob_alloc_t [CommitWidth-1:0] head_entry;
+  logic       [CommitWidth-1:0] head_done;
+  logic       [CommitWidth-1:0] head_exc;
+  exc_cause_e                   head_cause;
+  xlen_t                        head_tval;
+  logic       [CommitWidth-1:0] head_refetch;
+  logic       [            2:0] commit_count;  // width of a performance-event increment
+  logic       [CommitWidth-1:0] retire;
+  logic                         flush;
+
+  assign reports = {lsu_complete_i.port, exec_complete_i.port};
+
+  wh_rob_core #(
+      .NumComplete(NumComplete)
+  ) i_core (
+      .clk_i         (clk_i),
+      .rst_i         (rst_i),
+      .alloc_valid_i (alloc_i.valid),
+      .alloc_entry_i (alloc_i.entry),
+      .alloc_ready_o (alloc_i.ready),
+      .tail_id_o     (alloc_i.tail_id),
+      .complete_i    (reports),
+      .br_kill_i     (flush_o.br_kill),
+      .br_rob_id_i   (flush_o.br_rob_id),
+      .flush_i       (flush),
+      .head_valid_o  (head_valid),
+      .head_id_o     (head_id),
+      .head_entry_o  (head_entry),
+      .head_done_o   (head_done),
+      .head_exc_o    (head_exc),
+      .head_cause_o  (head_cause),
+      .head_tval_o   (head_tval),
+      .head_refetch_o(head_refetch),
+      .commit_count_i(commit_count)
+  );
+
+  // ------------------------------------------------------------------------------------
+  // Commit decision and CSR file
+  // ------------------------------------------------------------------------------------
+  priv_e         priv;
+  logic          irq_valid;
+  logic    [4:0] irq_cause;
+  logic          wfi_wake;
+  logic          tsr;
+  logic          tvm;
+  logic          tw;
+  xlen_t         trap_vector;
+  xlen_t         mepc;
+  xlen_t         sepc;
+  logic          pend_valid;
+  rob_id_t       pend_rob_id;
+  logic          pend_illegal;
+  logic          pend_write;
+  logic          trap;
+  logic          trap_interrupt;
+  logic    [4:0] trap_cause;
+  xlen_t         trap_tval;
+  logic          mret;
+  logic          sret;
+  logic          csr_commit;
+  logic          fence_i;
+  logic          sfence;
+  logic          wfi_wait;
+  xlen_t         redirect_pc;
+
+  wh_trap i_trap (
+      .head_valid_i    (head_valid),
+      .head_id_i       (head_id[0]),
+      .head_entry_i    (head_entry),
+      .head_done_i     (head_done),
+      .head_exc_i      (head_exc),
+      .head_cause_i    (head_cause),
+      .head_tval_i     (head_tval),
+      .head_refetch_i  (head_refetch),
+      .priv_i          (priv),
+      .irq_valid_i     (irq_valid),
+      .irq_cause_i     (irq_cause),
+      .wfi_wake_i      (wfi_wake),
+      .tsr_i           (tsr),
+      .tvm_i           (tvm),
+      .tw_i            (tw),
+      .trap_vector_i   (trap_vector),
+      .mepc_i          (mepc),
+      .sepc_i          (sepc),
+      .pend_valid_i    (pend_valid),
+      .pend_rob_id_i   (pend_rob_id),
+      .pend_illegal_i  (pend_illegal),
+      .pend_write_i    (pend_write),
+      .retire_o        (retire),
+      .trap_o          (trap),
+      .trap_interrupt_o(trap_interrupt),
+      .trap_cause_o    (trap_cause),
+      .trap_tval_o     (trap_tval),
+      .mret_o          (mret),
+      .sret_o          (sret),
+      .csr_commit_o    (csr_commit),
+      .fence_i_o       (fence_i),
+      .sfence_o        (sfence),
+      .wfi_wait_o      (wfi_wait),
+      .flush_o         (flush),
+      .redirect_pc_o   (redirect_pc)
+  );
+
+  always_comb begin
+    commit_count = '0;
+    for (int k = 0; k < CommitWidth; k++) begin
+      commit_count = commit_count + 3'(retire[k]);
+    end
+  end
+
+  wh_csr_file i_csr (
+      .clk_i(clk_i),
+      .rst_i(rst_i),
+      .csr_i(csr_i),
+      .hpm_o(hpm_o),
+      .ctrl_o(ctrl_o),
+      .irq_i({
+        sys_i.irq_m_ext,
+        sys_i.irq_m_timer,
+        sys_i.irq_m_soft,
+        sys_i.irq_s_ext,
+        sys_i.irq_s_timer,
+        sys_i.irq_s_soft
+      }),
+      .time_i(sys_i.time_value),
+      .hart_id_i(sys_i.hart_id),
+      .flush_i(flush),
+      .trap_i(trap),
+      .trap_interrupt_i(trap_interrupt),
+      .trap_cause_i(trap_cause),
+      .trap_tval_i(trap_tval),
+      .trap_epc_i(head_entry[0].pc),
+      .mret_i(mret),
+      .sret_i(sret),
+      .csr_commit_i(csr_commit),
+      .fence_i_i(fence_i),
+      .sfence_i(sfence),
+      .sfence_use_vaddr_i(head_entry[0].instr[19:15] != 5'd0),
+      .sfence_vaddr_i(prf_o.data[0]),
+      .sfence_use_asid_i(head_entry[0].instr[24:20] != 5'd0),
+      .sfence_asid_i(prf_o.data[1][15:0]),
+      .instret_i(commit_count),
+      .priv_o(priv),
+      .irq_valid_o(irq_valid),
+      .irq_cause_o(irq_cause),
+      .wfi_wake_o(wfi_wake),
+      .tsr_o(tsr),
+      .tvm_o(tvm),
+      .tw_o(tw),
+      .trap_vector_o(trap_vector),
+      .mepc_o(mepc),
+      .sepc_o(sepc),
+      .pend_valid_o(pend_valid),
+      .pend_rob_id_o(pend_rob_id),
+      .pend_illegal_o(pend_illegal),
+      .pend_write_o(pend_write)
+  );
+
+  // ------------------------------------------------------------------------------------
+  // Outputs
+  // ------------------------------------------------------------------------------------
+  always_comb begin
+    for (int k = 0; k < CommitWidth; k++) begin
+      commit_o.valid[k]    = retire[k];
+      commit_o.rd_valid[k] = head_entry[k].rd_valid;
+      commit_o.rd[k]       = head_entry[k].rd;
+      commit_o.rd_preg[k]  = head_entry[k].rd_preg;
+      commit_o.old_preg[k] = head_entry[k].old_preg;
+      commit_o.has_ckpt[k] = head_entry[k].has_ckpt;
+      commit_o.ckpt[k]     = head_entry[k].ckpt;
+      commit_o.is_load[k]  = head_entry[k].is_load;
+      commit_o.is_store[k] = head_entry[k].is_store;
+      commit_o.ftq_idx[k]  = head_entry[k].ftq_idx;
+      // Slot 0 and 1 of SFENCE.VMA carry its rs1 and rs2 registers (see rename).
+      prf_o.addr[k]        = head_entry[k].rd_preg;
+    end
+    prf_o.addr[1] = (head_entry[0].fu == FU_SYS) ? head_entry[0].old_preg : head_entry[1].rd_preg;
+    commit_o.head_id = head_id[0];
+    commit_o.head_valid = head_valid[0];
+  end
+
+  assign flush_o.flush_all  = flush;
+  assign redirect_o.valid   = flush;
+  assign redirect_o.pc      = redirect_pc;
+  assign redirect_o.ftq_idx = head_entry[0].ftq_idx;
+  assign redirect_o.taken   = 1'b0;
+  assign redirect_o.kind    = BR_NONE;
+
+  assign sys_i.halted       = 1'b0;
+  assign sys_i.wfi_sleep    = wfi_wait;
+
+  wh_rob_trace i_trace (
+      .clk_i       (clk_i),
+      .rst_i       (rst_i),
+      .retire_i    (retire),
+      .head_valid_i(head_valid),
+      .head_id_i   (head_id),
+      .head_entry_i(head_entry),
+      .rd_data_i   (prf_o.data),
+      .trap_i      (trap),
+      .interrupt_i (trap_interrupt),
+      .cause_i     (trap_cause),
+      .tval_i      (trap_tval),
+      .priv_i      (priv),
+      .store_i     (store_i),
+      .trace_o     (trace_o)
+  );
+
+  always_comb begin
+    perf_o.inc               = '0;
+    perf_o.inc[EV_CYCLES]    = 3'd1;
+    perf_o.inc[EV_INSTRET]   = commit_count;
+    perf_o.inc[EV_EXCEPTION] = 3'(trap && !trap_interrupt);
+    perf_o.inc[EV_INTERRUPT] = 3'(trap && trap_interrupt);
+  end
+
+endmodule

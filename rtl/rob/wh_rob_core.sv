@@ -1,0 +1,318 @@
+// Reorder buffer storage: RobEntries entries in CommitWidth RAM banks (entry i in bank
+// i mod CommitWidth), a done bit per entry in flops, and one record of the oldest reported
+// exception or refetch request. Allocation writes up to DecodeWidth consecutive entries a
+// cycle (one per bank); the banks are read every cycle at the CommitWidth entries from the
+// next head, so the head slots are valid one cycle after the read (a write to an entry read in
+// the same cycle is forwarded). Completion sets done the cycle after the report.
+// Kills: br_kill moves the tail to br_rob_id + 1 and drops reports of younger entries;
+// flush_i (commit trap) empties the buffer after this cycle's retirements.
+module wh_rob_core
+  import wh_pkg::*;
+  import wh_cfg_pkg::*;
+#(
+    parameter int unsigned NumComplete = 7,
+    localparam int unsigned CntWidth = $clog2(RobEntries + 1)
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_i,
+    // Allocation
+    input  logic       [DecodeWidth-1:0] alloc_valid_i,
+    input  rob_alloc_t [DecodeWidth-1:0] alloc_entry_i,
+    output logic                         alloc_ready_o,
+    output rob_id_t                      tail_id_o,
+    // Completion reports
+    input  complete_t  [NumComplete-1:0] complete_i,
+    // Kills
+    input  logic                         br_kill_i,
+    input  rob_id_t                      br_rob_id_i,
+    input  logic                         flush_i,
+    // Head slots and retirement
+    output logic       [CommitWidth-1:0] head_valid_o,
+    output rob_id_t    [CommitWidth-1:0] head_id_o,
+    output rob_alloc_t [CommitWidth-1:0] head_entry_o,
+    output logic       [CommitWidth-1:0] head_done_o,
+    output logic       [CommitWidth-1:0] head_exc_o,
+    output exc_cause_e                   head_cause_o,    // slot 0
+    output xlen_t                        head_tval_o,     // slot 0
+    output logic       [CommitWidth-1:0] head_refetch_o,
+    input  logic       [            2:0] commit_count_i
+);
+
+  localparam int unsigned Banks = CommitWidth;
+  localparam int unsigned BankBits = $clog2(Banks);
+  localparam int unsigned BankDepth = RobEntries / Banks;
+  localparam int unsigned RowWidth = RobIdxWidth - BankBits;
+  localparam int unsigned EntryBits = $bits(rob_alloc_t);
+
+  if ((1 << BankBits) != Banks || (RobEntries % Banks) != 0 || DecodeWidth > Banks ||
+      (1 << RowWidth) < BankDepth) begin
+    : gen_bank_check
+    $error("wh_rob_core: CommitWidth must be a power of two dividing RobEntries, >= DecodeWidth");
+  end
+
+  function automatic rob_id_t id_add(rob_id_t id, int unsigned off);
+    rob_id_t     r;
+    int unsigned sum;
+    sum = int'(id.idx) + off;
+    r   = id;
+    if (sum >= RobEntries) begin
+      r.idx  = RobIdxWidth'(sum - RobEntries);
+      r.wrap = !id.wrap;
+    end else begin
+      r.idx = RobIdxWidth'(sum);
+    end
+    return r;
+  endfunction
+
+  // Entries from a to b (b may equal a with the other wrap: full).
+  function automatic logic [CntWidth-1:0] id_dist(rob_id_t a, rob_id_t b);
+    if (a.wrap == b.wrap) begin
+      return CntWidth'(int'(b.idx) - int'(a.idx));
+    end
+    return CntWidth'(int'(b.idx) + RobEntries - int'(a.idx));
+  endfunction
+
+  // Index of the entry off entries after idx.
+  function automatic logic [RobIdxWidth-1:0] idx_add(logic [RobIdxWidth-1:0] idx, int unsigned off);
+    int unsigned sum;
+    sum = int'(idx) + off;
+    return (sum >= RobEntries) ? RobIdxWidth'(sum - RobEntries) : RobIdxWidth'(sum);
+  endfunction
+
+  // ------------------------------------------------------------------------------------
+  // Pointers
+  // ------------------------------------------------------------------------------------
+  rob_id_t                             head_q;
+  rob_id_t                             head_d;
+  rob_id_t                             tail_q;
+  rob_id_t                             tail_d;
+  logic    [             CntWidth-1:0] count_q;
+  logic    [             CntWidth-1:0] count_d;
+  logic    [$clog2(DecodeWidth+1)-1:0] alloc_count;
+  logic                                alloc_en;
+
+  assign alloc_en      = !br_kill_i && !flush_i;
+  assign alloc_ready_o = (count_q <= CntWidth'(RobEntries - DecodeWidth));
+  assign tail_id_o     = tail_q;
+
+  always_comb begin
+    alloc_count = '0;
+    for (int j = 0; j < DecodeWidth; j++) begin
+      alloc_count = alloc_count + ($clog2(DecodeWidth + 1))'(alloc_valid_i[j] && alloc_en);
+    end
+  end
+
+  always_comb begin
+    head_d = id_add(head_q, int'(commit_count_i));
+    if (flush_i) begin
+      tail_d  = head_d;
+      count_d = '0;
+    end else if (br_kill_i) begin
+      tail_d  = id_add(br_rob_id_i, 1);
+      count_d = id_dist(head_d, tail_d);
+    end else begin
+      tail_d  = id_add(tail_q, int'(alloc_count));
+      count_d = count_q + CntWidth'(alloc_count) - CntWidth'(commit_count_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      head_q  <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
+    end else begin
+      head_q  <= head_d;
+      tail_q  <= tail_d;
+      count_q <= count_d;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------
+  // Entry banks
+  // ------------------------------------------------------------------------------------
+  rob_alloc_t [Banks-1:0] bank_rdata;
+
+  for (genvar b = 0; b < Banks; b++) begin : gen_bank
+    logic                       we;
+    logic       [ RowWidth-1:0] waddr;
+    rob_alloc_t                 wdata;
+    logic       [ RowWidth-1:0] raddr;
+
+    logic       [EntryBits-1:0] ram_rdata;
+    logic                       byp_d;
+    logic                       byp_q;
+    rob_alloc_t                 byp_data_q;
+
+    // The slot that lands in this bank: slot j goes to bank (tail + j) mod Banks.
+    always_comb begin
+      we    = 1'b0;
+      waddr = '0;
+      wdata = alloc_entry_i[0];
+      for (int j = 0; j < DecodeWidth; j++) begin
+        logic [RobIdxWidth-1:0] idx;
+        idx = idx_add(tail_q.idx, j);
+        if (alloc_valid_i[j] && alloc_en && (idx[BankBits-1:0] == BankBits'(b))) begin
+          we    = 1'b1;
+          waddr = idx[RobIdxWidth-1:BankBits];
+          wdata = alloc_entry_i[j];
+        end
+      end
+    end
+
+    // Read the entry of this bank among the CommitWidth entries from the next head.
+    always_comb begin
+      raddr = '0;
+      for (int j = 0; j < Banks; j++) begin
+        logic [RobIdxWidth-1:0] idx;
+        idx = idx_add(head_d.idx, j);
+        if (idx[BankBits-1:0] == BankBits'(b)) begin
+          raddr = idx[RobIdxWidth-1:BankBits];
+        end
+      end
+      byp_d = we && (waddr == raddr);
+    end
+
+    wh_ram_2p #(
+        .Width(EntryBits),
+        .Depth(BankDepth)
+    ) i_ram (
+        .clk_i  (clk_i),
+        .re_i   (1'b1),
+        .raddr_i(raddr),
+        .rdata_o(ram_rdata),
+        .we_i   (we),
+        .waddr_i(waddr),
+        .wdata_i(wdata)
+    );
+
+    always_ff @(posedge clk_i) begin
+      if (rst_i) begin
+        byp_q <= 1'b0;
+      end else begin
+        byp_q <= byp_d;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (byp_d) begin
+        byp_data_q <= wdata;
+      end
+    end
+
+    assign bank_rdata[b] = byp_q ? byp_data_q : rob_alloc_t'(ram_rdata);
+  end
+
+  // ------------------------------------------------------------------------------------
+  // Done bits and the oldest exception or refetch request
+  // ------------------------------------------------------------------------------------
+  logic [ RobEntries-1:0] done_q;
+  logic [ RobEntries-1:0] done_d;
+  logic [NumComplete-1:0] report_ok;
+
+  // A report counts unless a flush or a kill of the same cycle removes its instruction.
+  always_comb begin
+    for (int p = 0; p < NumComplete; p++) begin
+      report_ok[p] = complete_i[p].valid && !flush_i &&
+          !(br_kill_i && rob_younger(complete_i[p].rob_id, br_rob_id_i));
+    end
+  end
+
+  always_comb begin
+    done_d = done_q;
+    for (int p = 0; p < NumComplete; p++) begin
+      if (report_ok[p]) begin
+        done_d[complete_i[p].rob_id.idx] = 1'b1;
+      end
+    end
+    // Entries without execution (system uops, fetch and decode exceptions) are done at once.
+    for (int j = 0; j < DecodeWidth; j++) begin
+      if (alloc_valid_i[j] && alloc_en) begin
+        done_d[idx_add(tail_q.idx, j)] = alloc_entry_i[j].exc_valid ||
+            (alloc_entry_i[j].fu == FU_SYS);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      done_q <= '0;
+    end else begin
+      done_q <= done_d;
+    end
+  end
+
+  logic       rec_valid_q;
+  logic       rec_valid_d;
+  rob_id_t    rec_id_q;
+  rob_id_t    rec_id_d;
+  exc_cause_e rec_cause_q;
+  exc_cause_e rec_cause_d;
+  xlen_t      rec_tval_q;
+  xlen_t      rec_tval_d;
+  logic       rec_refetch_q;
+  logic       rec_refetch_d;
+
+  // Keep the oldest request: the recorded one unless killed, replaced by an older report.
+  always_comb begin
+    rec_valid_d   = rec_valid_q && !(br_kill_i && rob_younger(rec_id_q, br_rob_id_i));
+    rec_id_d      = rec_id_q;
+    rec_cause_d   = rec_cause_q;
+    rec_tval_d    = rec_tval_q;
+    rec_refetch_d = rec_refetch_q;
+    for (int p = 0; p < NumComplete; p++) begin
+      if (report_ok[p] && (complete_i[p].exc_valid || complete_i[p].refetch) &&
+          (!rec_valid_d || rob_younger(
+              rec_id_d, complete_i[p].rob_id
+          ))) begin
+        rec_valid_d   = 1'b1;
+        rec_id_d      = complete_i[p].rob_id;
+        rec_cause_d   = complete_i[p].exc_cause;
+        rec_tval_d    = complete_i[p].exc_tval;
+        rec_refetch_d = !complete_i[p].exc_valid;
+      end
+    end
+    if (flush_i) begin
+      rec_valid_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      rec_valid_q <= 1'b0;
+    end else begin
+      rec_valid_q <= rec_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rec_valid_d) begin
+      rec_id_q      <= rec_id_d;
+      rec_cause_q   <= rec_cause_d;
+      rec_tval_q    <= rec_tval_d;
+      rec_refetch_q <= rec_refetch_d;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------
+  // Head slots
+  // ------------------------------------------------------------------------------------
+  assign head_cause_o = head_entry_o[0].exc_valid ? head_entry_o[0].exc_cause : rec_cause_q;
+  assign head_tval_o  = rec_tval_q;
+
+  always_comb begin
+    for (int j = 0; j < CommitWidth; j++) begin
+      rob_id_t id;
+      logic    rec_hit;
+      id                = id_add(head_q, j);
+      rec_hit           = rec_valid_q && (rec_id_q == id);
+      head_id_o[j]      = id;
+      head_valid_o[j]   = (CntWidth'(j) < count_q);
+      head_entry_o[j]   = bank_rdata[id.idx[BankBits-1:0]];
+      head_done_o[j]    = done_q[id.idx];
+      head_exc_o[j]     = head_entry_o[j].exc_valid || (rec_hit && !rec_refetch_q);
+      head_refetch_o[j] = rec_hit && rec_refetch_q && !head_entry_o[j].exc_valid;
+    end
+  end
+
+endmodule

@@ -1,0 +1,211 @@
+// Commit decision of the ROB head, combinational. Retires a run of done instructions from
+// slot 0 (at most one store); an interrupt, an exception, a refetch request and every system
+// or CSR instruction are handled only in slot 0 and end the run:
+//   interrupt (pending and enabled): taken before slot 0, whether slot 0 is done or not;
+//   exception: trap with the recorded cause; ECALL/EBREAK, illegal xRET, WFI, SFENCE.VMA and
+//   CSR accesses trap as the privilege rules require; refetch: flush, restart at slot 0;
+//   MRET/SRET: return; FENCE.I, SFENCE.VMA and a CSR write: retire, flush, restart after it;
+//   WFI: retires once an interrupt is pending (mip & mie), waits before; FENCE retires.
+// Every trap, return and restart raises flush_o with the redirect in the same cycle.
+module wh_trap
+  import wh_pkg::*;
+  import wh_cfg_pkg::*;
+(
+    // Head slots
+    input  logic       [CommitWidth-1:0] head_valid_i,
+    input  rob_id_t                      head_id_i,         // slot 0
+    input  rob_alloc_t [CommitWidth-1:0] head_entry_i,
+    input  logic       [CommitWidth-1:0] head_done_i,
+    input  logic       [CommitWidth-1:0] head_exc_i,
+    input  exc_cause_e                   head_cause_i,      // slot 0
+    input  xlen_t                        head_tval_i,       // slot 0
+    input  logic       [CommitWidth-1:0] head_refetch_i,
+    // CSR state
+    input  priv_e                        priv_i,
+    input  logic                         irq_valid_i,
+    input  logic       [            4:0] irq_cause_i,
+    input  logic                         wfi_wake_i,
+    input  logic                         tsr_i,
+    input  logic                         tvm_i,
+    input  logic                         tw_i,
+    input  xlen_t                        trap_vector_i,
+    input  xlen_t                        mepc_i,
+    input  xlen_t                        sepc_i,
+    input  logic                         pend_valid_i,
+    input  rob_id_t                      pend_rob_id_i,
+    input  logic                         pend_illegal_i,
+    input  logic                         pend_write_i,
+    // Decision
+    output logic       [CommitWidth-1:0] retire_o,
+    output logic                         trap_o,
+    output logic                         trap_interrupt_o,
+    output logic       [            4:0] trap_cause_o,
+    output xlen_t                        trap_tval_o,
+    output logic                         mret_o,
+    output logic                         sret_o,
+    output logic                         csr_commit_o,
+    output logic                         fence_i_o,
+    output logic                         sfence_o,
+    output logic                         wfi_wait_o,
+    output logic                         flush_o,
+    output xlen_t                        redirect_pc_o
+);
+
+  rob_alloc_t e0;
+  xlen_t      next_pc0;
+  xlen_t      instr_tval;
+  logic       pend_hit;
+
+  assign e0         = head_entry_i[0];
+  assign next_pc0   = e0.pc + (e0.is_rvc ? 64'd2 : 64'd4);
+  assign instr_tval = e0.is_rvc ? {48'd0, e0.instr[15:0]} : {32'd0, e0.instr};
+  assign pend_hit   = pend_valid_i && (pend_rob_id_i == head_id_i);
+
+  // Slot 0 fields this decision does not need.
+  logic unused_entry;
+  assign unused_entry = ^{e0.rd_valid, e0.rd, e0.rd_preg, e0.old_preg, e0.has_ckpt, e0.ckpt,
+                          e0.ftq_idx, e0.is_load, e0.is_store, e0.mop_head, e0.mop_tail};
+
+  // Ordinary instructions that may retire in any slot.
+  logic [CommitWidth-1:0] plain;
+  always_comb begin
+    for (int j = 0; j < CommitWidth; j++) begin
+      plain[j] = head_valid_i[j] && head_done_i[j] && !head_exc_i[j] && !head_refetch_i[j] &&
+                 (head_entry_i[j].fu != FU_SYS) && (head_entry_i[j].fu != FU_CSR);
+    end
+  end
+
+  // Slot 0 handling.
+  typedef enum logic [3:0] {
+    ACT_NONE,       // nothing at the head, or the head is not done
+    ACT_RUN,        // retire a run of ordinary instructions
+    ACT_IRQ,        // take an interrupt
+    ACT_EXC,        // take an exception
+    ACT_REFETCH,    // flush and restart at slot 0
+    ACT_RETIRE,     // retire slot 0 alone, no flush
+    ACT_RETIRE_FL,  // retire slot 0 alone, flush and restart after it
+    ACT_MRET,
+    ACT_SRET,
+    ACT_WFI_WAIT
+  } act_e;
+
+  act_e       act;
+  exc_cause_e exc_cause;
+  xlen_t      exc_tval;
+  logic       is_fence_i;
+  logic       is_sfence;
+  logic       is_csr;
+
+  always_comb begin
+    act        = ACT_NONE;
+    exc_cause  = head_cause_i;
+    exc_tval   = head_tval_i;
+    is_fence_i = 1'b0;
+    is_sfence  = 1'b0;
+    is_csr     = 1'b0;
+    if (!head_valid_i[0]) begin
+      act = ACT_NONE;
+    end else if (irq_valid_i) begin
+      act = ACT_IRQ;
+    end else if (!head_done_i[0]) begin
+      act = ACT_NONE;
+    end else if (head_exc_i[0]) begin
+      act = ACT_EXC;
+      if (e0.exc_valid) begin
+        // Fetch faults report the instruction address, decode faults its encoding.
+        exc_tval = (e0.exc_cause == EXC_ILLEGAL_INSTR) ? instr_tval : e0.pc;
+      end
+    end else if (head_refetch_i[0]) begin
+      act = ACT_REFETCH;
+    end else if (e0.fu == FU_CSR) begin
+      is_csr = 1'b1;
+      if (pend_hit && pend_illegal_i) begin
+        act       = ACT_EXC;
+        exc_cause = EXC_ILLEGAL_INSTR;
+        exc_tval  = instr_tval;
+      end else begin
+        act = (pend_hit && pend_write_i) ? ACT_RETIRE_FL : ACT_RETIRE;
+      end
+    end else if (e0.fu == FU_SYS) begin
+      act       = ACT_EXC;
+      exc_cause = EXC_ILLEGAL_INSTR;
+      exc_tval  = instr_tval;
+      unique case (e0.op)
+        OP_ECALL: begin
+          exc_cause = (priv_i == PRIV_M) ? EXC_ECALL_M :
+                      (priv_i == PRIV_S) ? EXC_ECALL_S : EXC_ECALL_U;
+          exc_tval = '0;
+        end
+        OP_EBREAK: begin
+          exc_cause = EXC_BREAKPOINT;
+          exc_tval  = e0.pc;
+        end
+        OP_MRET: begin
+          if (priv_i == PRIV_M) act = ACT_MRET;
+        end
+        OP_SRET: begin
+          if ((priv_i == PRIV_M) || ((priv_i == PRIV_S) && !tsr_i)) act = ACT_SRET;
+        end
+        OP_WFI: begin
+          if (!((tw_i && (priv_i != PRIV_M)) || (priv_i == PRIV_U))) begin
+            act = wfi_wake_i ? ACT_RETIRE : ACT_WFI_WAIT;
+          end
+        end
+        OP_FENCE: act = ACT_RETIRE;
+        OP_FENCE_I: begin
+          act        = ACT_RETIRE_FL;
+          is_fence_i = 1'b1;
+        end
+        OP_SFENCE_VMA: begin
+          if ((priv_i == PRIV_M) || ((priv_i == PRIV_S) && !tvm_i)) begin
+            act       = ACT_RETIRE_FL;
+            is_sfence = 1'b1;
+          end
+        end
+        default:  ;  // OP_DRET outside debug mode and anything else: illegal
+      endcase
+    end else begin
+      act = ACT_RUN;
+    end
+  end
+
+  // Retired slots: a run of ordinary instructions with at most one store.
+  always_comb begin
+    logic run;
+    logic store_seen;
+    retire_o   = '0;
+    run        = (act == ACT_RUN);
+    store_seen = 1'b0;
+    for (int j = 0; j < CommitWidth; j++) begin
+      run = run && plain[j] && !(store_seen && head_entry_i[j].is_store);
+      retire_o[j] = run;
+      store_seen = store_seen || head_entry_i[j].is_store;
+    end
+    if (act inside {ACT_RETIRE, ACT_RETIRE_FL, ACT_MRET, ACT_SRET}) begin
+      retire_o[0] = 1'b1;
+    end
+  end
+
+  assign trap_o           = (act == ACT_IRQ) || (act == ACT_EXC);
+  assign trap_interrupt_o = (act == ACT_IRQ);
+  assign trap_cause_o     = (act == ACT_IRQ) ? irq_cause_i : 5'(exc_cause);
+  assign trap_tval_o      = (act == ACT_IRQ) ? '0 : exc_tval;
+  assign mret_o           = (act == ACT_MRET);
+  assign sret_o           = (act == ACT_SRET);
+  assign csr_commit_o     = is_csr && (act inside {ACT_RETIRE, ACT_RETIRE_FL, ACT_EXC});
+  assign fence_i_o        = is_fence_i && (act == ACT_RETIRE_FL);
+  assign sfence_o         = is_sfence && (act == ACT_RETIRE_FL);
+  assign wfi_wait_o       = (act == ACT_WFI_WAIT);
+  assign flush_o          = trap_o || (act inside {ACT_REFETCH, ACT_RETIRE_FL, ACT_MRET, ACT_SRET});
+
+  always_comb begin
+    unique case (act)
+      ACT_IRQ, ACT_EXC: redirect_pc_o = trap_vector_i;
+      ACT_MRET:         redirect_pc_o = mepc_i;
+      ACT_SRET:         redirect_pc_o = sepc_i;
+      ACT_REFETCH:      redirect_pc_o = e0.pc;
+      default:          redirect_pc_o = next_pc0;
+    endcase
+  end
+
+endmodule
