@@ -116,7 +116,6 @@ module wh_csr_file
       CSR_SIE:           rdata = 64'(mie_q & mideleg_q);
       CSR_STVEC:         rdata = stvec_q;
       CSR_SCOUNTEREN:    rdata = 64'(scounteren_q);
-      CSR_SENVCFG:       rdata = '0;
       CSR_SSCRATCH:      rdata = sscratch_q;
       CSR_SEPC:          rdata = sepc_q;
       CSR_SCAUSE:        rdata = scause_q;
@@ -130,14 +129,12 @@ module wh_csr_file
       CSR_MIE:           rdata = 64'(mie_q);
       CSR_MTVEC:         rdata = mtvec_q;
       CSR_MCOUNTEREN:    rdata = 64'(mcounteren_q);
-      CSR_MENVCFG:       rdata = '0;
       CSR_MCOUNTINHIBIT: rdata = 64'(mcountinhibit_q);
       CSR_MSCRATCH:      rdata = mscratch_q;
       CSR_MEPC:          rdata = mepc_q;
       CSR_MCAUSE:        rdata = mcause_q;
       CSR_MTVAL:         rdata = mtval_q;
       CSR_MIP:           rdata = 64'(mip);
-      CSR_TSELECT:       rdata = '0;
       CSR_DCSR:          rdata = 64'(dcsr_q);
       CSR_DPC:           rdata = dpc_q;
       CSR_DSCRATCH0:     rdata = dscratch0_q;
@@ -147,7 +144,6 @@ module wh_csr_file
       CSR_MARCHID:       rdata = MarchidValue;
       CSR_MIMPID:        rdata = MimpidValue;
       CSR_MHARTID:       rdata = hart_id_i;
-      CSR_MCONFIGPTR:    rdata = '0;
       default: begin
         rdata  = hpm_o.rd_data;
         exists = hpm_o.rd_hit;

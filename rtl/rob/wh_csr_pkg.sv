@@ -1,13 +1,7 @@
-// CSR field positions, write masks and fixed values of the CSR file, and the addresses it
-// implements beyond those in wh_pkg. Shared by the CSR file and the commit logic.
+// CSR field positions, write masks and fixed values of the CSR file.
 package wh_csr_pkg;
 
   import wh_pkg::*;
-
-  // Further CSR addresses (read as zero, writes ignored).
-  localparam csr_addr_t CSR_SENVCFG = 12'h10A;
-  localparam csr_addr_t CSR_MENVCFG = 12'h30A;
-  localparam csr_addr_t CSR_MCONFIGPTR = 12'hF15;
 
   // mstatus fields
   localparam int unsigned MstatusSie = 1;

@@ -1,0 +1,164 @@
+Registers
+=========
+
+The control and status registers of Whistler-CPU, as implemented by ``wh_csr_file`` and
+``wh_hpm`` (``rtl/rob/``, ``rtl/perf/``). Fields follow the RISC-V privileged architecture;
+this page gives the implemented subset, the writable fields, the reset values and the
+implementation choices. ``sw/include/wh_csr.h`` gives the same addresses, fields and event
+numbers to software.
+
+Access rules
+------------
+
+* Address bits [9:8] give the lowest privilege that may access a register; bits [11:10] = 3
+  mark it read-only. A write (CSRRW, or CSRRS/CSRRC with a non-zero source) of a read-only
+  register, an access below its privilege, or an access to an address not listed here raises
+  an illegal-instruction exception with ``tval`` = the instruction encoding.
+* ``cycle``, ``time``, ``instret`` and ``hpmcounterN`` below M need bit N of ``mcounteren``,
+  and in U also bit N of ``scounteren``.
+* ``satp`` in S-mode with ``mstatus.TVM`` set is illegal.
+* ``dcsr``, ``dpc``, ``dscratch0`` are accessible only in debug mode; debug mode is not built
+  yet, so every access is illegal. Their storage exists (reset values below).
+* A CSR instruction executes alone: rename dispatches it into an empty ROB. It reads the
+  register at execute and writes it when it commits; a write is followed by a pipeline flush
+  and a refetch of the next instruction, so every side effect (translation, privilege fields,
+  interrupt enables, grouping switch) applies to the instructions after it.
+
+Machine registers
+-----------------
+
+==========  ===============  ============================================  ==================
+Address     Name             Implemented fields (writable unless stated)   Reset
+==========  ===============  ============================================  ==================
+0x300       mstatus          SIE 1, MIE 3, SPIE 5, MPIE 7, SPP 8, MPP 12:11 0x0000000A00000000
+                             (2 reads back as 0), MPRV 17, SUM 18, MXR 19,
+                             TVM 20, TW 21, TSR 22; UXL = SXL = 2 fixed;
+                             FS, VS, XS, SD, UBE, SBE, MBE read 0
+0x301       misa             read-only value: MXL 64, A C I M S U          0x8000000000141105
+0x302       medeleg          bits 0-9, 12, 13, 15 (mask 0xB3FF)            0
+0x303       mideleg          SSI 1, STI 5, SEI 9 (mask 0x222)              0
+0x304       mie              SSIE, MSIE, STIE, MTIE, SEIE, MEIE (0xAAA)    0
+0x305       mtvec            BASE 63:2, MODE bit 0 (direct, vectored)      0
+0x306       mcounteren       bits 31:0                                     0
+0x320       mcountinhibit    CY 0, IR 2, HPM3-31 (mask 0xFFFFFFFD)         0
+0x323-32A   mhpmevent3-10    event number (table below); other values      0
+                             store 0
+0x32B-33F   mhpmevent11-31   read 0, writes ignored                        0
+0x340       mscratch         all                                           0
+0x341       mepc             63:1 (bit 0 reads 0)                          0
+0x342       mcause           all                                           0
+0x343       mtval            all                                           0
+0x344       mip              MEIP 11, MTIP 7, MSIP 3 from the platform     0
+                             (read-only); SEIP 9, STIP 5, SSIP 1: platform
+                             line OR the software-writable bit
+0x7B0       dcsr             debug mode only: xdebugver 4, prv, step,      0x40000003
+                             ebreakm/s/u, stepie, stopcount, stoptime
+0x7B1       dpc              debug mode only                               0
+0x7B2       dscratch0        debug mode only                               0
+0x7C0       mwhctl           custom core control, bit 0 GROUPING_OFF       0
+0xB00       mcycle           all                                           0
+0xB02       minstret         all                                           0
+0xB03-B0A   mhpmcounter3-10  all                                           0
+0xB0B-B1F   mhpmcounter11-31 read 0, writes ignored                        0
+0xF11       mvendorid        read-only 0 (non-commercial)                  0
+0xF12       marchid          read-only 0 (not allocated)                   0
+0xF13       mimpid           read-only 0                                   0
+0xF14       mhartid          read-only, from the ``hart_id`` input         input
+==========  ===============  ============================================  ==================
+
+Supervisor registers
+--------------------
+
+==========  ===============  ============================================  ==================
+Address     Name             Implemented fields                            Reset
+==========  ===============  ============================================  ==================
+0x100       sstatus          view of mstatus: SIE, SPIE, SPP, SUM, MXR     from mstatus
+                             (writable), UXL (read-only)
+0x104       sie              mie bits delegated in mideleg                 0
+0x105       stvec            BASE 63:2, MODE bit 0                         0
+0x106       scounteren       bits 31:0                                     0
+0x140       sscratch         all                                           0
+0x141       sepc             63:1                                          0
+0x142       scause           all                                           0
+0x143       stval            all                                           0
+0x144       sip              mip bits delegated in mideleg; SSIP writable  0
+0x180       satp             MODE 63:60 (0 Bare or 8 Sv39; a write with    0
+                             another mode is ignored), ASID 59:44,
+                             PPN 43:0
+==========  ===============  ============================================  ==================
+
+User registers
+--------------
+
+``cycle`` 0xC00, ``time`` 0xC01 (the platform's ``time`` input), ``instret`` 0xC02,
+``hpmcounter3``-``hpmcounter10`` 0xC03-0xC0A (``hpmcounter11``-``31`` read 0): read-only
+aliases of the machine counters, subject to the counter-enable rules.
+
+CSR_MWHCTL (0x7C0)
+------------------
+
+Custom machine-mode read/write register.
+
+=====  ==============  ======================================================================
+Bit    Name            Function
+=====  ==============  ======================================================================
+0      GROUPING_OFF    1: decode forms no macro-op pairs (every candidate is refused with
+                       the reason "disabled"); 0: grouping on. For A/B measurements.
+63:1   reserved        read 0, writes ignored
+=====  ==============  ======================================================================
+
+Traps
+-----
+
+Interrupt priority: MEI, MSI, MTI, SEI, SSI, STI; machine-level interrupts before
+supervisor-level ones. A machine-level interrupt is enabled when the privilege is below M or
+``mstatus.MIE`` is set; a delegated one when the privilege is U, or S with ``mstatus.SIE``.
+An exception is delegated to S when the privilege is below M and its ``medeleg`` bit is set.
+``xtval``: the faulting address for memory faults (from the LSU), the pc for fetch faults and
+EBREAK, the instruction encoding for illegal instructions, 0 for ECALL and interrupts. In
+vectored mode an interrupt goes to BASE + 4 x cause.
+
+Performance events
+------------------
+
+Values of ``mhpmeventN``; each counts the increments its owning unit reports per cycle.
+
+=====  ====================  ==============================================================
+Value  Name                  Counts
+=====  ====================  ==============================================================
+0      EV_NONE               nothing
+1      EV_CYCLES             cycles
+2      EV_INSTRET            instructions retired (each half of a pair counts)
+3      EV_FETCH_BUBBLE       decode had a free slot and fetch delivered nothing
+4      EV_ICACHE_MISS        instruction cache misses
+5      EV_ITLB_MISS          instruction TLB misses
+6      EV_BR_RESOLVED        branches resolved
+7      EV_BR_MISPREDICT      branches mispredicted
+8      EV_DECODE_REDIRECT    redirects of fetch by decode
+9      EV_MOP_PAIRED         macro-op pairs dispatched by rename
+10     EV_MOP_REFUSED        candidate pairs refused, any reason
+11     EV_MOP_REF_CYCLE      refused: the pair would create a dependence cycle
+12     EV_MOP_REF_LASTARR    refused: the tail would wait on a last-arriving operand
+13     EV_MOP_REF_SPLIT      refused: the tail is not in the same rename group
+14     EV_RENAME_STALL       cycles rename held a group by a full ROB, issue queue, load or
+                             store queue, free list or checkpoints
+15     EV_ROB_FULL           rename stall cycles with the ROB full
+16     EV_IQ_FULL            rename stall cycles with the issue queue full
+17     EV_LSQ_FULL           rename stall cycles with the load or store queue full
+18     EV_ISSUED             issue-queue entries issued
+19     EV_SCHED_REPLAY       dependents squashed and replayed
+20     EV_LOAD               loads executed
+21     EV_STORE              stores executed
+22     EV_DCACHE_MISS        data cache misses
+23     EV_MSHR_FULL          cycles with every MSHR busy
+24     EV_BANK_CONFLICT      data cache bank conflicts
+25     EV_STLF               loads forwarded from the store queue
+26     EV_ORDER_VIOLATION    memory ordering violations
+27     EV_DTLB_MISS          data TLB misses
+28     EV_PAGE_WALK          page walks
+29     EV_EXCEPTION          exceptions taken
+30     EV_INTERRUPT          interrupts taken
+31     EV_AXI_READ_BEAT      AXI read data beats
+32     EV_AXI_WRITE_BEAT     AXI write data beats
+33     EV_WRITEBACK          dirty lines written back
+=====  ====================  ==============================================================
