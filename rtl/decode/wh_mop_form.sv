@@ -82,7 +82,9 @@ module wh_mop_form
     end
   end
 
-  // Serial selection, oldest head first; tails claimed by older heads are not reused.
+  // Serial selection, oldest head first. A tail of an older pair is not a head. A tail cannot
+  // be claimed twice: a second head between the first head and the tail would write the tail's
+  // other source or the first head's rd, which pair_ok rejects for the first pair.
   always_comb begin
     logic [Slots-1:0] claimed;
     claimed        = '0;
@@ -102,7 +104,7 @@ module wh_mop_form
           refuse_split_o[h] = 1'b1;
         end else if (!path_ok[h][t]) begin
           refuse_path_o[h] = 1'b1;
-        end else if (pair_ok[h][t] && !claimed[t]) begin
+        end else if (pair_ok[h][t]) begin
           mop_head_o[h]   = 1'b1;
           mop_offset_o[h] = ptr_i[h].offset;
           claimed[t]      = 1'b1;

@@ -119,8 +119,20 @@ module tb;
     int r;
     r   = $urandom_range(99);
     rvc = 0;
-    if (r < 45) begin
+    if (r < 35) begin
       return dm.random_of($urandom_range(dm.pats.size() - 1));
+    end else if (r < 45) begin
+      // Near miss: a template with one or two of its fixed bits flipped (not the size bits).
+      bit [31:0] w;
+      int        p;
+      p = $urandom_range(dm.pats.size() - 1);
+      w = dm.random_of(p);
+      for (int f = 0; f < 2; f++) begin
+        int b;
+        b = $urandom_range(31, 2);
+        if (dm.pats[p].mask[b] && (f == 0 || $urandom_range(1))) w[b] = !w[b];
+      end
+      return w;
     end else if (r < 60) begin
       bit [31:0] w;
       w = $urandom();
@@ -505,10 +517,22 @@ module tb;
     phase_prog = 1;
     for (int p = 0; p < progs; p++) begin
       xlen_t b;
-      // Half of the programs reuse the previous address: the table then holds stale pointers.
-      b = (p % 2 == 1) ? prog.base :
-          64'h8000_0000 + 64'(($urandom_range(15)) * 16 + 2 * ($urandom_range(3)));
-      prog.build(b, $urandom_range(40, 8), (p % 3 == 0) ? 3 : 6);
+      // Programs at a new address, at the previous address with a few instructions changed
+      // (the table then holds pointers that are stale in small ways), or at an address that
+      // shares the previous one's table index but not its tag.
+      case (p % 4)
+        0: begin
+          b = 64'h8000_0000 + 64'(($urandom_range(15)) * 16 + 2 * ($urandom_range(3)));
+          // Now and then a loop of one or two instructions (the same parcel repeats).
+          prog.build(b, (p % 8 == 4) ? $urandom_range(2, 1) : $urandom_range(40, 8), $urandom_range(
+                     6, 3));
+        end
+        1, 3: prog.mutate($urandom_range(8, 2));
+        default: begin
+          b = prog.base + 64'(MopBankEntries * MopBanks * FetchBlockBytes);
+          prog.build(b, $urandom_range(40, 8), $urandom_range(6, 3));
+        end
+      endcase
       grouping_off_req = 1'b0;
       for (int i = 0; i < cycles_each; i++) begin
         int r;
@@ -520,6 +544,8 @@ module tb;
         if (i % 1500 == 1200) grouping_off_req = 1'b1;
         if (i % 1500 == 1350) grouping_off_req = 1'b0;
         fence = (i % 1700 == 1000);
+        // Code changed under the table: the next passes see stale pointers.
+        if (i % 200 == 100) prog.mutate($urandom_range(3, 1));
         run_cycle(1, r < kill_pct, r == 999 || fence, 1'b0);
         if (fence) run_cycle(1, 0, 0, 1);
       end
@@ -555,7 +581,7 @@ module tb;
     reset_dut();
     phase_words(30000);
     drain();
-    phase_programs(16, 6000);
+    phase_programs(24, 5000);
     drain();
     check_totals();
     if (errors == 0) begin

@@ -34,85 +34,104 @@ class tb_prog;
     return 5'($urandom_range(reg_pool, 1));
   endfunction
 
+  // One random instruction at index i of a program of n; the last one closes the loop.
+  function inst_t rnd_inst(int i, int n);
+    inst_t e;
+    int    r;
+    e = '{default: 0};
+    r = $urandom_range(99);
+    if (i == n - 1) begin
+      e.is_jal = 1;
+      e.target = 0;
+    end else if (r < 30) begin  // register-register ALU
+      bit [2:0] f3;
+      f3 = 3'($urandom_range(7));
+      e.bits = r_type((f3 == 0 && $urandom_range(1)) ? 7'h20 : 7'h00, rnd_reg(), rnd_reg(), f3,
+                      rnd_reg(), 7'h33);
+    end else if (r < 48) begin  // ALU immediate
+      e.bits = i_type(12'($urandom_range(40)), rnd_reg(), 3'b000, rnd_reg(), 7'h13);
+    end else if (r < 62) begin  // compressed ALU: c.add, c.addi, c.mv, c.li
+      bit [4:0] rd;
+      rd = rnd_reg();
+      e.rvc = 1;
+      case ($urandom_range(
+          3
+      ))
+        0: e.bits = {16'b0, 3'b100, 1'b1, rd, rnd_reg(), 2'b10};
+        1: e.bits = {16'b0, 3'b000, 1'b0, rd, 5'($urandom_range(31, 1)), 2'b01};
+        2: e.bits = {16'b0, 3'b100, 1'b0, rd, rnd_reg(), 2'b10};
+        default: e.bits = {16'b0, 3'b010, 1'b0, rd, 5'($urandom_range(31)), 2'b01};
+      endcase
+    end else if (r < 70) begin  // load
+      e.bits = i_type(12'h8, rnd_reg(), 3'b011, rnd_reg(), 7'h03);
+    end else if (r < 74) begin  // multiply
+      e.bits = r_type(7'h01, rnd_reg(), rnd_reg(), 3'b000, rnd_reg(), 7'h33);
+    end else if (r < 76) begin  // divide
+      e.bits = r_type(7'h01, rnd_reg(), rnd_reg(), 3'b100, rnd_reg(), 7'h33);
+    end else if (r < 84) begin  // store
+      e.bits = {7'h0, rnd_reg(), rnd_reg(), 3'b011, 5'h8, 7'h23};
+    end else if (r < 92) begin  // forward conditional branch
+      e.is_branch = 1;
+      e.target    = i + $urandom_range(3, 2);
+      e.dir       = $urandom_range(1);
+    end else if (r < 94) begin  // forward jump
+      e.is_jal = 1;
+      e.target = i + $urandom_range(3, 2);
+    end else if (r < 95) begin  // CSR access (serialising)
+      e.bits = {12'h340, rnd_reg(), 3'b001, rnd_reg(), 7'h73};
+    end else if (r < 96) begin  // AUIPC or LUI
+      e.bits = {20'($urandom()), rnd_reg(), $urandom_range(1) ? 7'h37 : 7'h17};
+    end else if (r < 97) begin  // indirect jump, predicted taken to the next instruction
+      e.bits   = i_type(12'h0, rnd_reg(), 3'b000, 5'd0, 7'h67);
+      e.is_jal = 0;
+    end else begin  // shift immediate
+      e.bits = i_type({6'h0, 6'($urandom_range(63))}, rnd_reg(), 3'b001, rnd_reg(), 7'h13);
+    end
+    if ((e.is_branch || e.is_jal) && e.target >= n) begin
+      e.target = n - 1;
+    end
+    return e;
+  endfunction
+
   // Builds a program of n instructions at base b.
   function void build(xlen_t b, int n, int pool);
-    int kinds[$];
     base     = b;
     reg_pool = pool;
     insts.delete();
     for (int i = 0; i < n; i++) begin
-      inst_t e;
-      int    r;
-      e = '{default: 0};
-      r = $urandom_range(99);
-      if (i == n - 1) begin
-        e.is_jal = 1;
-        e.target = 0;
-      end else if (r < 30) begin  // register-register ALU
-        bit [2:0] f3;
-        f3 = 3'($urandom_range(7));
-        e.bits = r_type(
-            (f3 == 0 && $urandom_range(
-                1
-            )) ? 7'h20 : 7'h00,
-            rnd_reg(),
-            rnd_reg(),
-            f3,
-            rnd_reg(),
-            7'h33
-        );
-      end else if (r < 48) begin  // ALU immediate
-        e.bits = i_type(12'($urandom_range(40)), rnd_reg(), 3'b000, rnd_reg(), 7'h13);
-      end else if (r < 62) begin  // compressed ALU: c.add, c.addi, c.mv, c.li
-        bit [4:0] rd;
-        rd = rnd_reg();
-        e.rvc = 1;
-        case ($urandom_range(
-            3
-        ))
-          0: e.bits = {16'b0, 3'b100, 1'b1, rd, rnd_reg(), 2'b10};
-          1: e.bits = {16'b0, 3'b000, 1'b0, rd, 5'($urandom_range(31, 1)), 2'b01};
-          2: e.bits = {16'b0, 3'b100, 1'b0, rd, rnd_reg(), 2'b10};
-          default: e.bits = {16'b0, 3'b010, 1'b0, rd, 5'($urandom_range(31)), 2'b01};
-        endcase
-      end else if (r < 70) begin  // load
-        e.bits = i_type(12'h8, rnd_reg(), 3'b011, rnd_reg(), 7'h03);
-      end else if (r < 74) begin  // multiply
-        e.bits = r_type(7'h01, rnd_reg(), rnd_reg(), 3'b000, rnd_reg(), 7'h33);
-      end else if (r < 76) begin  // divide
-        e.bits = r_type(7'h01, rnd_reg(), rnd_reg(), 3'b100, rnd_reg(), 7'h33);
-      end else if (r < 84) begin  // store
-        e.bits = {7'h0, rnd_reg(), rnd_reg(), 3'b011, 5'h8, 7'h23};
-      end else if (r < 92) begin  // forward conditional branch
-        e.is_branch = 1;
-        e.target    = i + $urandom_range(3, 2);
-        e.dir       = $urandom_range(1);
-      end else if (r < 94) begin  // forward jump
-        e.is_jal = 1;
-        e.target = i + $urandom_range(3, 2);
-      end else if (r < 95) begin  // CSR access (serialising)
-        e.bits = {12'h340, rnd_reg(), 3'b001, rnd_reg(), 7'h73};
-      end else if (r < 96) begin  // AUIPC or LUI
-        e.bits = {20'($urandom()), rnd_reg(), $urandom_range(1) ? 7'h37 : 7'h17};
-      end else if (r < 97) begin  // indirect jump, predicted taken to the next instruction
-        e.bits   = i_type(12'h0, rnd_reg(), 3'b000, 5'd0, 7'h67);
-        e.is_jal = 0;
-      end else begin  // shift immediate
-        e.bits = i_type({6'h0, 6'($urandom_range(63))}, rnd_reg(), 3'b001, rnd_reg(), 7'h13);
-      end
-      if ((e.is_branch || e.is_jal) && e.target >= n) begin
-        e.target = n - 1;
-      end
-      insts.push_back(e);
+      insts.push_back(rnd_inst(i, n));
     end
-    // Addresses, then the control-transfer encodings.
-    begin
-      xlen_t pc;
-      pc = base;
-      foreach (insts[i]) begin
-        insts[i].pc = pc;
-        pc += insts[i].rvc ? 2 : 4;
+    place();
+    idx = 0;
+  endfunction
+
+  // Changes k non-control instructions at the same addresses: either a new instruction of the
+  // same size, or the same instruction with another destination register.
+  function void mutate(int k);
+    if (insts.size() < 3) return;
+    for (int j = 0; j < k; j++) begin
+      int    i;
+      inst_t e;
+      i = $urandom_range(insts.size() - 2);
+      if (insts[i].is_branch || insts[i].is_jal) continue;
+      if ($urandom_range(1)) begin
+        insts[i].bits[11:7] = rnd_reg();
+        continue;
       end
+      do begin
+        e = rnd_inst(i, insts.size());
+      end while (e.rvc != insts[i].rvc || e.is_branch || e.is_jal);
+      insts[i].bits = e.bits;
+    end
+  endfunction
+
+  // Addresses, then the control-transfer encodings.
+  function void place();
+    xlen_t pc;
+    pc = base;
+    foreach (insts[i]) begin
+      insts[i].pc = pc;
+      pc += insts[i].rvc ? 2 : 4;
     end
     foreach (insts[i]) begin
       if (insts[i].is_branch || insts[i].is_jal) begin
@@ -134,7 +153,6 @@ class tb_prog;
         end
       end
     end
-    idx = 0;
   endfunction
 
   function int index_of(xlen_t pc);
@@ -171,9 +189,12 @@ class tb_prog;
       slot[n].pred_target = insts[e.target].pc;
       valid[n] = 1'b1;
       n++;
+      // A group usually ends at a predicted-taken transfer; sometimes fetch continues it at
+      // the target (the target's instructions were already in the fetch buffer).
       if (taken) begin
         idx = e.target;
-        break;
+        if ($urandom_range(1)) break;
+        continue;
       end
       idx = (idx + 1 < insts.size()) ? idx + 1 : 0;
     end
