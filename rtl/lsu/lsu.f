@@ -1,0 +1,6 @@
+rtl/lsu/wh_lsu_pkg.sv
+rtl/lsu/wh_lsu_pipe.sv
+rtl/lsu/wh_lsu_lq.sv
+rtl/lsu/wh_lsu_sq.sv
+rtl/lsu/wh_lsu_head.sv
+rtl/lsu/wh_lsu.sv

@@ -1,0 +1,765 @@
+// Unit bench of wh_lsu. The bench plays rename, the scheduler and the ROB around the unit:
+// it allocates random memory instructions (loads, stores, AMO, LR/SC, device accesses,
+// misaligned and faulting ones) and branches in program order, issues the memory ones to the
+// two pipes in random order with random delays (so loads meet older stores of unknown
+// address, overlapping and partially overlapping ones), resolves branches with random
+// mispredictions (br_kill) and traps on faulting instructions at the head (flush_all), and
+// commits in order. Every load value is checked at commit against the architectural memory
+// (tb_lsu_mem_pkg::arch_mem), every store drained to the cache model is checked against the
+// committed order, and the wakeup/write/completion timing of each load is checked. At the
+// end the cache model's memory must equal the architectural one. One PASS or FAIL line.
+module tb;
+  import wh_pkg::*;
+  import wh_cfg_pkg::*;
+  import tb_lsu_mem_pkg::*;
+
+  localparam int unsigned Seed = 11;
+  localparam int unsigned RunCycles = 40000;
+  localparam int unsigned Watchdog = 200000;
+
+  logic clk;
+  logic rst;
+
+  wh_lsq_alloc_if alloc ();
+  wh_agu_if agu ();
+  wh_regwrite_if #(.N(2)) ldwb ();
+  wh_wakeup_if #(.N(2)) wake ();
+  wh_complete_if #(.N(3)) cpl ();
+  wh_commit_if commit ();
+  wh_flush_if flush ();
+  wh_tlb_if dtlb0 ();
+  wh_tlb_if dtlb1 ();
+  wh_dc_load_if dc0 ();
+  wh_dc_load_if dc1 ();
+  wh_dc_store_if dcs ();
+  wh_store_info_if sinfo ();
+  wh_ctrl_if ctrl ();
+  wh_perf_if perf ();
+
+  wh_lsu dut (
+      .clk_i       (clk),
+      .rst_i       (rst),
+      .alloc_i     (alloc),
+      .agu_i       (agu),
+      .ldwb_o      (ldwb),
+      .wakeup_o    (wake),
+      .complete_o  (cpl),
+      .commit_i    (commit),
+      .flush_i     (flush),
+      .dtlb0_o     (dtlb0),
+      .dtlb1_o     (dtlb1),
+      .dc_ld0_o    (dc0),
+      .dc_ld1_o    (dc1),
+      .dc_st_o     (dcs),
+      .store_info_o(sinfo),
+      .ctrl_i      (ctrl),
+      .perf_o      (perf)
+  );
+
+  logic        st_fire;
+  int unsigned tlb_misses;
+  int unsigned dc_misses;
+
+  tb_lsu_cache_model u_model (
+      .clk_i       (clk),
+      .rst_i       (rst),
+      .tlb0        (dtlb0),
+      .tlb1        (dtlb1),
+      .ld0         (dc0),
+      .ld1         (dc1),
+      .st          (dcs),
+      .st_fire_o   (st_fire),
+      .tlb_misses_o(tlb_misses),
+      .dc_misses_o (dc_misses)
+  );
+
+  assign ctrl.priv             = PRIV_M;
+  assign ctrl.ld_st_priv       = PRIV_M;
+  assign ctrl.satp             = '0;
+  assign ctrl.sum              = 1'b0;
+  assign ctrl.mxr              = 1'b0;
+  assign ctrl.grouping_off     = 1'b0;
+  assign ctrl.fence_i          = 1'b0;
+  assign ctrl.sfence_vma       = 1'b0;
+  assign ctrl.sfence_use_vaddr = 1'b0;
+  assign ctrl.sfence_vaddr     = '0;
+  assign ctrl.sfence_use_asid  = 1'b0;
+  assign ctrl.sfence_asid      = '0;
+
+  // ---------------------------------------------------------------------------------------
+  // Instruction model
+  // ---------------------------------------------------------------------------------------
+  typedef enum int {
+    K_LOAD,
+    K_STORE,
+    K_AMO,
+    K_LR,
+    K_SC,
+    K_BRANCH
+  } kind_e;
+
+  typedef struct {
+    kind_e           kind;
+    op_e             op;
+    mem_size_e       size;
+    bit              sgn;
+    longint unsigned addr;
+    logic [63:0]     data;
+    logic [31:0]     imm;
+    bit              rd_valid;
+    lq_idx_t         lq_idx;
+    sq_idx_t         sq_idx;
+    int              ready_at;
+    bit              issued;
+    bit              done;
+    bit              exc;
+    exc_cause_e      cause;
+    xlen_t           tval;
+    bit              has_value;
+    xlen_t           value;
+    bit              mispredict;
+  } ins_t;
+
+  ins_t            rob        [RobEntries];
+  rob_id_t         head_id;
+  rob_id_t         tail_id;
+  int unsigned     count;
+  int unsigned     now;
+  bit              enable;
+  bit              resv_valid;
+  longint unsigned resv_line;
+  longint unsigned lr_addr;
+  bit              lr_pending;
+  // Committed stores waiting to reach the cache, in order
+  typedef struct {
+    longint unsigned addr;
+    logic [63:0]     wword;
+    logic [7:0]      mask;
+    bit              uncached;
+  } drain_t;
+  drain_t             drain_q         [         $];
+  bit                 sinfo_chk;
+  rob_id_t            sinfo_chk_rob;
+  xlen_t              sinfo_chk_vaddr;
+  mem_size_e          sinfo_chk_size;
+  logic        [63:0] sinfo_chk_data;
+  // Expected register writes after a wakeup
+  bit                 exp_wb          [         2];
+  preg_t              exp_wb_preg     [         2];
+  // Counters
+  int unsigned        n_commit_ld;
+  int unsigned        n_commit_st;
+  int unsigned        n_commit_amo;
+  int unsigned        n_commit_dev;
+  int unsigned        n_sc_ok;
+  int unsigned        n_traps;
+  int unsigned        n_kills;
+  int unsigned        n_stlf;
+  int unsigned        n_hit_lat;
+  int unsigned        min_lat;
+  int                 agu_cycle       [RobEntries];
+
+  function automatic rob_id_t rob_inc(rob_id_t r);
+    rob_id_t n = r;
+    if (r.idx == RobIdxWidth'(RobEntries - 1)) begin
+      n.idx  = '0;
+      n.wrap = !r.wrap;
+    end else begin
+      n.idx = r.idx + 1'b1;
+    end
+    return n;
+  endfunction
+
+  function automatic preg_t preg_of(rob_id_t r);
+    return preg_t'(r.idx);
+  endfunction
+
+  function automatic logic [7:0] mask_of(mem_size_e size, longint unsigned a);
+    unique case (size)
+      MEM_B:   return 8'h01 << a[2:0];
+      MEM_H:   return 8'h03 << a[2:0];
+      MEM_W:   return 8'h0f << a[2:0];
+      default: return 8'hff << a[2:0];
+    endcase
+  endfunction
+
+  function automatic xlen_t extend(logic [63:0] word, longint unsigned a, mem_size_e size, bit sgn);
+    logic [63:0] v = word >> (8 * a[2:0]);
+    unique case (size)
+      MEM_B:   return sgn ? {{56{v[7]}}, v[7:0]} : {56'd0, v[7:0]};
+      MEM_H:   return sgn ? {{48{v[15]}}, v[15:0]} : {48'd0, v[15:0]};
+      MEM_W:   return sgn ? {{32{v[31]}}, v[31:0]} : {32'd0, v[31:0]};
+      default: return v;
+    endcase
+  endfunction
+
+  function automatic bit is_misaligned(mem_size_e size, longint unsigned a);
+    return (a & ((longint'(1) << size) - 1)) != 0;
+  endfunction
+
+  // A new random instruction
+  function automatic ins_t gen();
+    ins_t i;
+    int   k = $urandom_range(99);
+    i          = '{kind: K_LOAD, op: OP_LOAD, size: MEM_B, cause: EXC_LOAD_ACCESS, default: '0};
+    i.kind     = K_LOAD;
+    i.op       = OP_LOAD;
+    i.size     = mem_size_e'($urandom_range(3));
+    i.sgn      = $urandom_range(1);
+    i.addr     = TbMemBase + longint'($urandom_range(95));
+    i.data     = {$urandom(), $urandom()};
+    i.imm      = 32'($signed($urandom_range(4095)) - 2048);
+    i.rd_valid = ($urandom_range(9) != 0);
+    i.ready_at = int'(now) + (($urandom_range(3) == 0) ? $urandom_range(40) : $urandom_range(4));
+    if (lr_pending) begin
+      i.kind     = K_SC;
+      i.op       = OP_SC;
+      i.size     = ($urandom_range(1) != 0) ? MEM_D : MEM_W;
+      i.addr     = ($urandom_range(3) != 0) ? lr_addr : i.addr;
+      lr_pending = 1'b0;
+    end else if (k < 40) begin
+      i.kind = K_LOAD;
+    end else if (k < 68) begin
+      i.kind = K_STORE;
+      i.op   = OP_STORE;
+    end else if (k < 72) begin
+      op_e ops[9] = '{
+          OP_AMOSWAP,
+          OP_AMOADD,
+          OP_AMOXOR,
+          OP_AMOAND,
+          OP_AMOOR,
+          OP_AMOMIN,
+          OP_AMOMAX,
+          OP_AMOMINU,
+          OP_AMOMAXU
+      };
+      i.kind = K_AMO;
+      i.op   = ops[$urandom_range(8)];
+      i.size = ($urandom_range(1) != 0) ? MEM_D : MEM_W;
+    end else if (k < 75) begin
+      i.kind     = K_LR;
+      i.op       = OP_LR;
+      i.size     = ($urandom_range(1) != 0) ? MEM_D : MEM_W;
+      lr_pending = 1'b1;
+    end else if (k < 78) begin
+      i.kind = K_LOAD;
+      i.addr = TbDevBase + longint'($urandom_range(63));
+    end else if (k < 81) begin
+      i.kind = K_STORE;
+      i.op   = OP_STORE;
+      i.addr = TbDevBase + longint'($urandom_range(63));
+    end else if (k < 83) begin
+      i.kind = K_LOAD;
+      i.addr = (($urandom_range(1) != 0) ? TbErrBase : TbFaultBase) + longint'($urandom_range(63));
+    end else if (k < 84) begin
+      i.kind = K_AMO;
+      i.op   = OP_AMOADD;
+      i.size = MEM_D;
+      i.addr = TbErrBase + longint'($urandom_range(63));
+    end else begin
+      i.kind       = K_BRANCH;
+      i.mispredict = ($urandom_range(99) < 25);
+    end
+    if ((i.kind == K_AMO) || (i.kind == K_LR) || (i.kind == K_SC)) begin
+      i.sgn = 1'b1;
+    end
+    // Natural alignment, except for a few misaligned accesses
+    if ($urandom_range(99) >= 3) begin
+      i.addr = (i.addr >> i.size) << i.size;
+    end
+    if (i.kind == K_LR) begin
+      lr_addr = i.addr;
+    end
+    if (i.kind == K_BRANCH) begin
+      i.ready_at = int'(now) + 2 + $urandom_range(15);
+    end
+    return i;
+  endfunction
+
+  function automatic bit is_mem(kind_e k);
+    return k != K_BRANCH;
+  endfunction
+
+  function automatic bit uses_lq(kind_e k);
+    return (k == K_LOAD) || (k == K_LR);
+  endfunction
+
+  function automatic bit uses_sq(kind_e k);
+    return (k == K_STORE) || (k == K_AMO) || (k == K_SC);
+  endfunction
+
+  // Kill every instruction younger than r
+  function automatic void kill_younger(rob_id_t r);
+    rob_id_t t = rob_inc(r);
+    while (t != tail_id) begin
+      count--;
+      t = rob_inc(t);
+    end
+    tail_id = rob_inc(r);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Rename: allocate a group
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      alloc.load_valid  <= '0;
+      alloc.store_valid <= '0;
+      alloc.rob_id      <= '0;
+    end
+  end
+
+  // Rename: allocation of a group, decided in the second half of the cycle from the queue
+  // tails and free counts of this cycle (as rename sees them combinationally)
+  always @(negedge clk) begin
+    if (!rst) begin
+      allocate();
+    end
+  end
+
+  task automatic allocate();
+    // --- allocation of a new group
+    alloc.load_valid  <= '0;
+    alloc.store_valid <= '0;
+    if (enable && !flush.br_kill && !flush.flush_all && ($urandom_range(
+            99
+        ) < 60) && (count + DecodeWidth <= RobEntries)) begin
+      ins_t    g                                       [DecodeWidth];
+      int      nl = 0;
+      int      ns = 0;
+      int      n = 1 + $urandom_range(DecodeWidth - 1);
+      rob_id_t t = tail_id;
+      for (int j = 0; j < n; j++) begin
+        g[j] = gen();
+        nl += uses_lq(g[j].kind);
+        ns += uses_sq(g[j].kind);
+      end
+      if ((nl <= int'(alloc.lq_free)) && (ns <= int'(alloc.sq_free))) begin
+        int li = 0;
+        int si = 0;
+        for (int j = 0; j < n; j++) begin
+          g[j].lq_idx = lq_idx_t'((int'(alloc.lq_tail) + li) % LqEntries);
+          g[j].sq_idx = sq_idx_t'((int'(alloc.sq_tail) + si) % SqEntries);
+          alloc.load_valid[j]  <= uses_lq(g[j].kind);
+          alloc.store_valid[j] <= uses_sq(g[j].kind);
+          alloc.rob_id[j]      <= t;
+          li += uses_lq(g[j].kind);
+          si += uses_sq(g[j].kind);
+          rob[t.idx] = g[j];
+          t = rob_inc(t);
+          count++;
+        end
+        tail_id = t;
+      end else begin
+        lr_pending = 1'b0;
+      end
+    end
+  endtask
+
+  // One cycle of the bench (automatic, so every local starts fresh)
+  task automatic step();
+    bit      killing;
+    bit      trapping;
+    rob_id_t kill_id;
+    int      ncommit;
+    int      nst;
+    rob_id_t r;
+    now = now + 1;
+
+    // --- store information in the cycle a store committed (observed now)
+    if (sinfo_chk) begin
+      logic [63:0] m;
+      m = (sinfo_chk_size == MEM_D) ? '1 : ((64'd1 << (8 << sinfo_chk_size)) - 1);
+      if (!sinfo.valid || (sinfo.rob_id != sinfo_chk_rob) || (sinfo.vaddr != sinfo_chk_vaddr) ||
+        (sinfo.size != sinfo_chk_size) || (((sinfo.data ^ sinfo_chk_data) & m) != 0)) begin
+        $display("sinfo v%0d rob %0d/%0d va %h/%h size %0d/%0d data %h/%h", sinfo.valid,
+                 sinfo.rob_id.idx, sinfo_chk_rob.idx, sinfo.vaddr, sinfo_chk_vaddr, sinfo.size,
+                 sinfo_chk_size, sinfo.data, sinfo_chk_data);
+        $fatal(1, "FAIL lsu: store information for rob %0d wrong", sinfo_chk_rob.idx);
+      end
+    end
+    sinfo_chk = 1'b0;
+
+    // --- register writes and wakeups of the previous cycle
+    for (int p = 0; p < 2; p++) begin
+      if (ldwb.valid[p]) begin
+        if (!exp_wb[p] || (ldwb.preg[p] != exp_wb_preg[p])) begin
+          $fatal(1, "FAIL lsu: pipe %0d register write of p%0d without its wakeup", p,
+                 ldwb.preg[p]);
+        end
+      end else if (exp_wb[p] && !flush.flush_all && !flush.br_kill) begin
+        $fatal(1, "FAIL lsu: pipe %0d wakeup of p%0d not followed by its write", p, exp_wb_preg[p]);
+      end
+      exp_wb[p]      = wake.bus[p].valid;
+      exp_wb_preg[p] = wake.bus[p].tag;
+    end
+    for (int p = 0; p < 3; p++) begin
+      if (cpl.port[p].valid) begin
+        rob_id_t c = cpl.port[p].rob_id;
+        ins_t    e;
+        // The completing instruction must be in flight
+        if ((count == 0) || rob_younger(head_id, c) || !rob_younger(tail_id, c)) begin
+          $fatal(1, "FAIL lsu: completion on port %0d of rob %0d not in flight", p, c.idx);
+        end
+        e = rob[c.idx];
+        if (e.done) begin
+          $fatal(1, "FAIL lsu: second completion of rob %0d", c.idx);
+        end
+        if ((p == 2) && (e.kind != K_STORE) && !cpl.port[p].exc_valid) begin
+          $fatal(1, "FAIL lsu: store port completion of a %s", e.kind.name());
+        end
+        e.done  = 1'b1;
+        e.exc   = cpl.port[p].exc_valid;
+        e.cause = cpl.port[p].exc_cause;
+        e.tval  = cpl.port[p].exc_tval;
+        if ((p < 2) && ldwb.valid[p]) begin
+          if (ldwb.preg[p] != preg_of(c)) begin
+            $fatal(1, "FAIL lsu: rob %0d completed with a write of p%0d", c.idx, ldwb.preg[p]);
+          end
+          e.has_value = 1'b1;
+          e.value     = ldwb.data[p];
+        end else if ((p < 2) && e.rd_valid && !e.exc) begin
+          $fatal(1, "FAIL lsu: rob %0d completed without its register write", c.idx);
+        end
+        rob[c.idx] = e;
+      end
+    end
+    for (int p = 0; p < 2; p++) begin
+      if (ldwb.valid[p] && !cpl.port[p].valid) begin
+        $fatal(1, "FAIL lsu: register write on pipe %0d without a completion", p);
+      end
+    end
+    if (perf.inc[EV_STLF] != 0) begin
+      n_stlf = n_stlf + perf.inc[EV_STLF];
+    end
+    // Load-to-use: the first cycle a hit can broadcast is S+4, three after register read
+    for (int p = 0; p < 2; p++) begin
+      if (wake.bus[p].valid) begin
+        int lat = int'(now - 1) - agu_cycle[wake.bus[p].tag%RobEntries];
+        if (lat < 3) begin
+          $fatal(1, "FAIL lsu: wakeup %0d cycles after register read", lat);
+        end
+        if (lat < int'(min_lat)) min_lat = lat;
+      end
+    end
+
+    // --- store port order: each accepted store is the oldest committed one
+    if (st_fire && (dcs.req_op == OP_STORE)) begin
+      drain_t d;
+      if (drain_q.size() == 0) begin
+        $fatal(1, "FAIL lsu: store %h sent to the cache before it committed", dcs.req_paddr);
+      end
+      d = drain_q.pop_front();
+      if ((longint'(dcs.req_paddr) != d.addr) || (dcs.req_mask != d.mask) ||
+        (dcs.req_uncached != d.uncached) ||
+        (((dcs.req_wdata ^ d.wword) & {{8{d.mask[7]}}, {8{d.mask[6]}}, {8{d.mask[5]}},
+          {8{d.mask[4]}}, {8{d.mask[3]}}, {8{d.mask[2]}}, {8{d.mask[1]}},
+          {8{d.mask[0]}}}) != 0)) begin
+        $fatal(1, "FAIL lsu: store to the cache %h/%h/%h, expected %h/%h/%h", dcs.req_paddr,
+               dcs.req_mask, dcs.req_wdata, d.addr, d.mask, d.wword);
+      end
+    end
+
+    // --- this cycle's kill, trap and commits
+    killing  = 1'b0;
+    trapping = 1'b0;
+    ncommit  = 0;
+    nst      = 0;
+    commit.valid    <= '0;
+    commit.is_load  <= '0;
+    commit.is_store <= '0;
+    commit.head_id    <= head_id;
+    commit.head_valid <= (count > 0);
+    r = head_id;
+    while ((ncommit < int'(CommitWidth)) && (r != tail_id) && rob[r.idx].done) begin
+      ins_t e = rob[r.idx];
+      if (e.exc) begin
+        bit exp_exc;
+        exc_cause_e exp_cause;
+        exp_exc = 1'b1;
+        if (is_misaligned(e.size, e.addr)) begin
+          exp_cause = uses_sq(e.kind) ? EXC_STORE_MISALIGNED : EXC_LOAD_MISALIGNED;
+        end else if (is_fault(e.addr)) begin
+          exp_cause = uses_sq(e.kind) ? EXC_STORE_PAGE_FAULT : EXC_LOAD_PAGE_FAULT;
+        end else if (is_err(e.addr)) begin
+          exp_cause = uses_sq(e.kind) ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
+        end else begin
+          exp_exc = 1'b0;
+        end
+        if (!exp_exc || (e.cause != exp_cause) || (e.tval != xlen_t'(e.addr))) begin
+          $fatal(1, "FAIL lsu: rob %0d %s %h: exception %s tval %h unexpected", r.idx,
+                 e.kind.name(), e.addr, e.cause.name(), e.tval);
+        end
+        if (ncommit == 0) begin
+          trapping = 1'b1;
+        end
+        break;
+      end
+      // At most one store-queue entry (store, AMO, SC) retires per cycle
+      if (uses_sq(e.kind) && (nst > 0)) begin
+        break;
+      end
+      nst += uses_sq(e.kind);
+      if (is_mem(
+              e.kind
+          ) && !is_misaligned(
+              e.size, e.addr
+          ) && (is_fault(
+              e.addr
+          ) || (is_err(
+              e.addr
+          )))) begin
+        $fatal(1, "FAIL lsu: rob %0d %s %h completed without its fault", r.idx, e.kind.name(),
+               e.addr);
+      end
+      if (is_mem(e.kind) && is_misaligned(e.size, e.addr)) begin
+        $fatal(1, "FAIL lsu: rob %0d misaligned %h completed without a fault", r.idx, e.addr);
+      end
+      // Architectural effect and value check
+      if ($test$plusargs("trace") && (e.kind != K_LOAD) && (e.kind != K_BRANCH)) begin
+        $display("[%0d] commit rob %0d %s %h resv %0d %h", now, r.idx, e.op.name(), e.addr,
+                 resv_valid, resv_line);
+      end
+      unique case (e.kind)
+        K_LOAD, K_LR: begin
+          xlen_t want = extend(arch_word(e.addr), e.addr, e.size, e.sgn);
+          if (e.rd_valid && (!e.has_value || (e.value != want))) begin
+            $fatal(1, "FAIL lsu: rob %0d load %h size %0d got %h expected %h", r.idx, e.addr,
+                   e.size, e.value, want);
+          end
+          if (e.kind == K_LR) begin
+            resv_valid = 1'b1;
+            resv_line  = e.addr >> 6;
+          end
+          if (e.addr < TbMemBase) n_commit_dev++;
+          n_commit_ld++;
+        end
+        K_STORE: begin
+          drain_t d;
+          logic [63:0] w = e.data << (8 * e.addr[2:0]);
+          sinfo_chk       = 1'b1;
+          sinfo_chk_rob   = r;
+          sinfo_chk_vaddr = xlen_t'(e.addr);
+          sinfo_chk_size  = e.size;
+          sinfo_chk_data  = e.data;
+          wr_arch(e.addr, w, mask_of(e.size, e.addr));
+          if (resv_valid && (resv_line == (e.addr >> 6))) resv_valid = 1'b0;
+          d.addr     = e.addr;
+          d.wword    = w;
+          d.mask     = mask_of(e.size, e.addr);
+          d.uncached = (e.addr < TbMemBase);
+          drain_q.push_back(d);
+          if (e.addr < TbMemBase) n_commit_dev++;
+          n_commit_st++;
+        end
+        K_AMO: begin
+          logic [63:0] old = arch_word(e.addr);
+          xlen_t want = extend(old, e.addr, e.size, 1'b1);
+          if (e.rd_valid && (!e.has_value || (e.value != want))) begin
+            $fatal(1, "FAIL lsu: rob %0d %s %h got %h expected %h", r.idx, e.op.name(), e.addr,
+                   e.value, want);
+          end
+          wr_arch(e.addr, u_model.amo(e.op, e.size, e.addr[2], old, e.data << (8 * e.addr[2:0])),
+                  mask_of(e.size, e.addr));
+          if (resv_valid && (resv_line == (e.addr >> 6))) resv_valid = 1'b0;
+          n_commit_amo++;
+        end
+        K_SC: begin
+          bit ok = resv_valid && (resv_line == (e.addr >> 6));
+          if (e.rd_valid && (!e.has_value || (e.value != (ok ? 64'd0 : 64'd1)))) begin
+            $fatal(1, "FAIL lsu: rob %0d SC got %h expected %0d", r.idx, e.value, !ok);
+          end
+          if (ok) begin
+            wr_arch(e.addr, e.data << (8 * e.addr[2:0]), mask_of(e.size, e.addr));
+            n_sc_ok++;
+          end
+          resv_valid = 1'b0;
+          n_commit_amo++;
+        end
+        default: ;
+      endcase
+      commit.valid[ncommit]    <= 1'b1;
+      commit.is_load[ncommit]  <= uses_lq(e.kind);
+      commit.is_store[ncommit] <= uses_sq(e.kind);
+      ncommit++;
+      r = rob_inc(r);
+    end
+    for (int k = 0; k < ncommit; k++) begin
+      head_id = rob_inc(head_id);
+      count--;
+    end
+    if (trapping) begin
+      n_traps++;
+      head_id = tail_id;
+      count   = 0;
+    end
+    flush.flush_all <= trapping;
+
+    // Branch resolution: the oldest ready mispredicted branch kills what follows it
+    if (!trapping) begin
+      r = head_id;
+      while (r != tail_id) begin
+        if ((rob[r.idx].kind == K_BRANCH) && !rob[r.idx].done &&
+          (rob[r.idx].ready_at <= int'(now))) begin
+          rob[r.idx].done = 1'b1;
+          if (rob[r.idx].mispredict && !killing) begin
+            killing = 1'b1;
+            kill_id = r;
+          end
+        end
+        r = rob_inc(r);
+      end
+    end
+    flush.br_kill   <= killing;
+    flush.br_rob_id <= kill_id;
+    if (killing) begin
+      kill_younger(kill_id);
+      n_kills++;
+    end
+
+    // --- issue to the pipes (select was in the previous cycle: honour its port_block)
+    agu.valid <= '0;
+    for (int p = 0; p < 2; p++) begin
+      int cand[$];
+      cand.delete();
+      if (agu.port_block[p]) begin
+        continue;
+      end
+      r = head_id;
+      while (r != tail_id) begin
+        ins_t e = rob[r.idx];
+        if (is_mem(
+                e.kind
+            ) && !e.issued && (e.ready_at <= int'(now)) && ((p == 0) || uses_lq(
+                e.kind
+            ))) begin
+          cand.push_back(int'(r.idx));
+        end
+        r = rob_inc(r);
+      end
+      if ((cand.size() > 0) && ($urandom_range(99) < 70)) begin
+        int        c = cand[$urandom_range(cand.size()-1)];
+        ins_t      e = rob[c];
+        exec_uop_t u = '0;
+        u.fu          = uses_lq(e.kind) ? FU_LD : FU_ST;
+        u.op          = e.op;
+        u.mem_size    = e.size;
+        u.mem_signed  = e.sgn;
+        u.imm         = e.imm;
+        u.rd_valid    = e.rd_valid && (e.kind != K_STORE);
+        u.rd_preg     = preg_t'(c);
+        u.rob_id.idx  = RobIdxWidth'(c);
+        u.rob_id.wrap = (RobIdxWidth'(c) < head_id.idx) ? !head_id.wrap : head_id.wrap;
+        u.lq_idx      = e.lq_idx;
+        u.sq_idx      = e.sq_idx;
+        agu.valid[p]    <= 1'b1;
+        agu.uop[p]      <= u;
+        agu.rs1_data[p] <= xlen_t'(e.addr) - sext32(e.imm);
+        agu.rs2_data[p] <= e.data;
+        rob[c].issued = 1'b1;
+        agu_cycle[c]  = int'(now);
+      end
+    end
+
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Main cycle loop: observe the outputs of the previous cycle, then drive this cycle
+  // ---------------------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (rst) begin
+      head_id    = '0;
+      tail_id    = '0;
+      count      = 0;
+      now        = 0;
+      resv_valid = 1'b0;
+      lr_pending = 1'b0;
+      exp_wb     = '{1'b0, 1'b0};
+      sinfo_chk  = 1'b0;
+      agu.valid    <= '0;
+      commit.valid <= '0;
+      commit.head_valid <= 1'b0;
+      flush.br_kill   <= 1'b0;
+      flush.flush_all <= 1'b0;
+      n_commit_ld  = 0;
+      n_commit_st  = 0;
+      n_commit_amo = 0;
+      n_commit_dev = 0;
+      n_sc_ok      = 0;
+      n_traps      = 0;
+      n_kills      = 0;
+      n_hit_lat    = 0;
+      min_lat      = 1000;
+    end else begin
+      step();
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------------------
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    int unsigned t;
+    void'($urandom(Seed));
+    rst    = 1'b1;
+    enable = 1'b0;
+    repeat (5) @(posedge clk);
+    rst    <= 1'b0;
+    enable <= 1'b1;
+    repeat (RunCycles) @(posedge clk);
+    enable <= 1'b0;
+    t = 0;
+    while ((count != 0) || (drain_q.size() != 0) ||
+           (alloc.lq_free != (LqIdxWidth + 1)'(LqEntries)) ||
+           (alloc.sq_free != (SqIdxWidth + 1)'(SqEntries))) begin
+      @(posedge clk);
+      t++;
+      if (t > 20000) begin
+        $display("head %0d kind %s op %s addr %h issued %0d done %0d lq %0d sq %0d", head_id.idx,
+                 rob[head_id.idx].kind.name(), rob[head_id.idx].op.name(), rob[head_id.idx].addr,
+                 rob[head_id.idx].issued, rob[head_id.idx].done, rob[head_id.idx].lq_idx,
+                 rob[head_id.idx].sq_idx);
+        $display("lq states %h head %0d block %b now %0d ready %0d", dut.u_lq.state_q,
+                 dut.u_lq.head_q, agu.port_block, now, rob[head_id.idx].ready_at);
+        $display("sq valid %b addr %b cmt %b perf %b tlbw %b head %0d cmt %0d hfsm %0d",
+                 dut.u_sq.valid_q, dut.u_sq.addr_valid_q, dut.u_sq.committed_q,
+                 dut.u_sq.performed_q, dut.u_sq.tlb_wait_q, dut.u_sq.head_q, dut.u_sq.cmt_q,
+                 dut.u_head.state_q);
+        $fatal(1, "FAIL lsu: did not drain (rob %0d, stores %0d, lq free %0d, sq free %0d)", count,
+               drain_q.size(), alloc.lq_free, alloc.sq_free);
+      end
+    end
+    repeat (10) @(posedge clk);
+    foreach (arch_mem[a]) begin
+      if (rd_cache(a) != arch_mem[a]) begin
+        $fatal(1, "FAIL lsu: memory at %h is %h, expected %h", a, rd_cache(a), arch_mem[a]);
+      end
+    end
+    $display("lsu: loads %0d stores %0d amo/lr/sc %0d (sc ok %0d) device %0d traps %0d kills %0d",
+             n_commit_ld, n_commit_st, n_commit_amo, n_sc_ok, n_commit_dev, n_traps, n_kills);
+    $display("lsu: forwarded %0d, dtlb misses %0d, cache misses %0d, agu-to-wakeup %0d cycles",
+             n_stlf, tlb_misses, dc_misses, min_lat);
+    if ((n_stlf == 0) || (n_sc_ok == 0) || (n_commit_dev == 0) || (n_traps == 0) ||
+        (n_kills == 0) || (n_commit_amo == 0) || (tlb_misses == 0)) begin
+      $fatal(1, "FAIL lsu: a feature was not exercised (counts above)");
+    end
+    if (min_lat != 3) begin
+      $fatal(1, "FAIL lsu: hit wakeup %0d cycles after register read, specified 3", min_lat);
+    end
+    $display("PASS lsu LQ %0d SQ %0d: %0d cycles, every load value and drained store checked",
+             LqEntries, SqEntries, RunCycles);
+    $finish;
+  end
+
+  initial begin
+    #(longint'(Watchdog) * 10);
+    $fatal(1, "FAIL lsu: watchdog after %0d cycles", Watchdog);
+  end
+
+endmodule

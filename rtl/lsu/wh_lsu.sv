@@ -1,0 +1,441 @@
+// Load-store unit: load queue, store queue, two memory pipes and the in-order store port.
+//
+// Pipe p takes the memory operation of port MEM0/MEM1 from register read (agu_i, S+1);
+// address, DTLB and data-cache request in S+2; store-queue search in S+3; in S+4 a hit or a
+// forwarded value broadcasts its tag (wakeup_o[p]) and in S+5 writes the register file
+// (ldwb_o[p]) and completes (complete_o[p]). Stores complete on complete_o[2] in S+3. A load
+// that misses, is refused, waits for an older store or for a walk replays from the load
+// queue into its pipe's address stage; port_block[p] keeps the scheduler off the pipe while
+// a replay or a head result waits for the slot. Committed stores drain in order through
+// dc_st_o; device loads, LR, AMO and SC are performed there when they are the ROB head, and
+// their value returns through pipe 0. Kills free younger (br_kill) or all uncommitted
+// (flush_all) queue entries in the cycle they arrive.
+module wh_lsu
+  import wh_pkg::*;
+  import wh_cfg_pkg::*;
+  import wh_lsu_pkg::*;
+(
+    input logic                 clk_i,
+    input logic                 rst_i,
+          wh_lsq_alloc_if.lsu   alloc_i,       // entries allocated by rename
+          wh_agu_if.lsu         agu_i,         // slot 0 MEM0 (loads, stores, AMO), slot 1 MEM1
+          wh_regwrite_if.source ldwb_o,        // N=2: load values to the register file
+          wh_wakeup_if.source   wakeup_o,      // N=2: load tags, one cycle before ldwb_o
+          wh_complete_if.source complete_o,    // N=3: pipe 0, pipe 1, stores
+          wh_commit_if.sink     commit_i,
+          wh_flush_if.sink      flush_i,
+          wh_tlb_if.req         dtlb0_o,
+          wh_tlb_if.req         dtlb1_o,
+          wh_dc_load_if.req     dc_ld0_o,
+          wh_dc_load_if.req     dc_ld1_o,
+          wh_dc_store_if.req    dc_st_o,
+          wh_store_info_if.lsu  store_info_o,
+          wh_ctrl_if.sink       ctrl_i,
+          wh_perf_if.source     perf_o         // EV_LOAD, EV_STORE, EV_STLF, EV_DTLB_MISS
+);
+
+  localparam int unsigned P = LsuPipes;
+  localparam int unsigned CommitCntBits = $clog2(CommitWidth + 1);
+
+  // Pipe connections
+  logic        [            P-1:0]       inj_valid;
+  lsu_op_t     [            P-1:0]       inj_op;
+  xlen_t       [            P-1:0]       inj_vaddr;
+  logic        [            P-1:0][63:0] inj_data;
+  logic        [            P-1:0]       inj_err;
+  logic        [            P-1:0]       inj_taken;
+  logic        [            P-1:0]       x_lq_we;
+  logic        [            P-1:0]       x_sq_we;
+  lsu_op_t     [            P-1:0]       x_op;
+  xlen_t       [            P-1:0]       x_vaddr;
+  paddr_t      [            P-1:0]       x_paddr;
+  logic        [            P-1:0]       x_tlb_wait;
+  logic        [            P-1:0]       x_tlb_ready;
+  logic        [            P-1:0]       x_exc;
+  logic        [            P-1:0]       x_uncached;
+  logic        [            P-1:0][63:0] x_raw;
+  logic        [            P-1:0][63:0] x_wword;
+  logic        [            P-1:0][ 7:0] x_mask;
+  logic        [            P-1:0]       s_valid;
+  paddr_t      [            P-1:0]       s_paddr;
+  logic        [            P-1:0][ 7:0] s_mask;
+  rob_id_t     [            P-1:0]       s_rob;
+  sq_idx_t     [            P-1:0]       s_sq_idx;
+  sq_verdict_e [            P-1:0]       s_verdict;
+  logic        [            P-1:0][63:0] s_fwd_word;
+  sq_idx_t     [            P-1:0]       s_wait_idx;
+  rob_id_t     [            P-1:0]       s_wait_rob;
+  lq_update_t  [            P-1:0]       r_upd;
+  complete_t   [            P-1:0]       st_complete;
+  complete_t   [            P-1:0]       pipe_complete;
+  logic        [            P-1:0]       ev_tlb_miss;
+  logic        [            P-1:0]       ev_stlf;
+  logic        [            P-1:0]       ev_load;
+  logic        [            P-1:0]       ev_store;
+  // Queues
+  logic        [            P-1:0]       lq_rp_valid;
+  lsu_op_t     [            P-1:0]       lq_rp_op;
+  xlen_t       [            P-1:0]       lq_rp_vaddr;
+  logic        [            P-1:0]       lq_rp_taken;
+  logic                                  sq_rp_valid;
+  lsu_op_t                               sq_rp_op;
+  xlen_t                                 sq_rp_vaddr;
+  logic        [             63:0]       sq_rp_data;
+  logic                                  sq_rp_taken;
+  logic        [    SqEntries-1:0]       sq_valid;
+  logic        [    SqEntries-1:0]       sq_addr_valid;
+  rob_id_t     [    SqEntries-1:0]       sq_rob;
+  logic                                  lq_hd_valid;
+  lsu_op_t                               lq_hd_op;
+  xlen_t                                 lq_hd_vaddr;
+  paddr_t                                lq_hd_paddr;
+  logic                                  lq_hd_uncached;
+  logic                                  lq_hd_start;
+  logic                                  lq_hd_done;
+  logic                                  sq_hd_valid;
+  lsu_op_t                               sq_hd_op;
+  xlen_t                                 sq_hd_vaddr;
+  paddr_t                                sq_hd_paddr;
+  logic        [             63:0]       sq_hd_wword;
+  logic        [              7:0]       sq_hd_mask;
+  logic                                  sq_hd_uncached;
+  logic                                  sq_hd_performed;
+  logic                                  drain_valid;
+  paddr_t                                drain_paddr;
+  mem_size_e                             drain_size;
+  logic        [             63:0]       drain_wword;
+  logic        [              7:0]       drain_mask;
+  logic                                  drain_uncached;
+  logic                                  drain_done;
+  logic                                  drained;
+  logic                                  res_valid;
+  lsu_op_t                               res_op;
+  xlen_t                                 res_vaddr;
+  logic        [             63:0]       res_data;
+  logic                                  res_err;
+  logic                                  res_taken;
+  logic                                  tlb_refill;
+  logic        [CommitCntBits-1:0]       commit_loads;
+  logic        [CommitCntBits-1:0]       commit_stores;
+  // Pipe 0 injection source this cycle
+  logic                                  inj0_res;
+  logic                                  inj0_sq;
+
+  // ---------------------------------------------------------------------------------------
+  // Pipes
+  // ---------------------------------------------------------------------------------------
+  wh_lsu_pipe u_pipe0 (
+      .clk_i           (clk_i),
+      .rst_i           (rst_i),
+      .in_valid_i      (agu_i.valid[0]),
+      .in_uop_i        (agu_i.uop[0]),
+      .in_rs1_i        (agu_i.rs1_data[0]),
+      .in_rs2_i        (agu_i.rs2_data[0]),
+      .inj_valid_i     (inj_valid[0]),
+      .inj_op_i        (inj_op[0]),
+      .inj_vaddr_i     (inj_vaddr[0]),
+      .inj_data_i      (inj_data[0]),
+      .inj_err_i       (inj_err[0]),
+      .inj_taken_o     (inj_taken[0]),
+      .br_kill_i       (flush_i.br_kill),
+      .br_rob_id_i     (flush_i.br_rob_id),
+      .flush_all_i     (flush_i.flush_all),
+      .tlb_o           (dtlb0_o),
+      .dc_o            (dc_ld0_o),
+      .x_lq_we_o       (x_lq_we[0]),
+      .x_sq_we_o       (x_sq_we[0]),
+      .x_op_o          (x_op[0]),
+      .x_vaddr_o       (x_vaddr[0]),
+      .x_paddr_o       (x_paddr[0]),
+      .x_tlb_wait_o    (x_tlb_wait[0]),
+      .x_tlb_ready_o   (x_tlb_ready[0]),
+      .x_exc_o         (x_exc[0]),
+      .x_uncached_o    (x_uncached[0]),
+      .x_raw_o         (x_raw[0]),
+      .x_wword_o       (x_wword[0]),
+      .x_mask_o        (x_mask[0]),
+      .w_search_valid_o(s_valid[0]),
+      .w_search_paddr_o(s_paddr[0]),
+      .w_search_mask_o (s_mask[0]),
+      .w_search_rob_o  (s_rob[0]),
+      .w_search_sq_o   (s_sq_idx[0]),
+      .w_verdict_i     (s_verdict[0]),
+      .w_fwd_word_i    (s_fwd_word[0]),
+      .w_wait_idx_i    (s_wait_idx[0]),
+      .w_wait_rob_i    (s_wait_rob[0]),
+      .r_lq_upd_o      (r_upd[0]),
+      .st_complete_o   (st_complete[0]),
+      .wakeup_o        (wakeup_o.bus[0]),
+      .wb_valid_o      (ldwb_o.valid[0]),
+      .wb_preg_o       (ldwb_o.preg[0]),
+      .wb_data_o       (ldwb_o.data[0]),
+      .complete_o      (pipe_complete[0]),
+      .ev_tlb_miss_o   (ev_tlb_miss[0]),
+      .ev_stlf_o       (ev_stlf[0]),
+      .ev_load_o       (ev_load[0]),
+      .ev_store_o      (ev_store[0])
+  );
+
+  wh_lsu_pipe u_pipe1 (
+      .clk_i           (clk_i),
+      .rst_i           (rst_i),
+      .in_valid_i      (agu_i.valid[1]),
+      .in_uop_i        (agu_i.uop[1]),
+      .in_rs1_i        (agu_i.rs1_data[1]),
+      .in_rs2_i        (agu_i.rs2_data[1]),
+      .inj_valid_i     (inj_valid[1]),
+      .inj_op_i        (inj_op[1]),
+      .inj_vaddr_i     (inj_vaddr[1]),
+      .inj_data_i      (inj_data[1]),
+      .inj_err_i       (inj_err[1]),
+      .inj_taken_o     (inj_taken[1]),
+      .br_kill_i       (flush_i.br_kill),
+      .br_rob_id_i     (flush_i.br_rob_id),
+      .flush_all_i     (flush_i.flush_all),
+      .tlb_o           (dtlb1_o),
+      .dc_o            (dc_ld1_o),
+      .x_lq_we_o       (x_lq_we[1]),
+      .x_sq_we_o       (x_sq_we[1]),
+      .x_op_o          (x_op[1]),
+      .x_vaddr_o       (x_vaddr[1]),
+      .x_paddr_o       (x_paddr[1]),
+      .x_tlb_wait_o    (x_tlb_wait[1]),
+      .x_tlb_ready_o   (x_tlb_ready[1]),
+      .x_exc_o         (x_exc[1]),
+      .x_uncached_o    (x_uncached[1]),
+      .x_raw_o         (x_raw[1]),
+      .x_wword_o       (x_wword[1]),
+      .x_mask_o        (x_mask[1]),
+      .w_search_valid_o(s_valid[1]),
+      .w_search_paddr_o(s_paddr[1]),
+      .w_search_mask_o (s_mask[1]),
+      .w_search_rob_o  (s_rob[1]),
+      .w_search_sq_o   (s_sq_idx[1]),
+      .w_verdict_i     (s_verdict[1]),
+      .w_fwd_word_i    (s_fwd_word[1]),
+      .w_wait_idx_i    (s_wait_idx[1]),
+      .w_wait_rob_i    (s_wait_rob[1]),
+      .r_lq_upd_o      (r_upd[1]),
+      .st_complete_o   (st_complete[1]),
+      .wakeup_o        (wakeup_o.bus[1]),
+      .wb_valid_o      (ldwb_o.valid[1]),
+      .wb_preg_o       (ldwb_o.preg[1]),
+      .wb_data_o       (ldwb_o.data[1]),
+      .complete_o      (pipe_complete[1]),
+      .ev_tlb_miss_o   (ev_tlb_miss[1]),
+      .ev_stlf_o       (ev_stlf[1]),
+      .ev_load_o       (ev_load[1]),
+      .ev_store_o      (ev_store[1])
+  );
+
+  // Pipe 0 takes a head result first, then a store replay, then a load replay; pipe 1 only
+  // load replays. The scheduler leaves the pipe free while an injection waits.
+  assign inj0_res = res_valid;
+  assign inj0_sq  = !res_valid && sq_rp_valid;
+
+  always_comb begin
+    inj_valid[0] = res_valid || sq_rp_valid || lq_rp_valid[0];
+    inj_err[0]   = inj0_res && res_err;
+    if (inj0_res) begin
+      inj_op[0]    = res_op;
+      inj_vaddr[0] = res_vaddr;
+      inj_data[0]  = res_data;
+    end else if (inj0_sq) begin
+      inj_op[0]    = sq_rp_op;
+      inj_vaddr[0] = sq_rp_vaddr;
+      inj_data[0]  = sq_rp_data;
+    end else begin
+      inj_op[0]    = lq_rp_op[0];
+      inj_vaddr[0] = lq_rp_vaddr[0];
+      inj_data[0]  = '0;
+    end
+    inj_valid[1] = lq_rp_valid[1];
+    inj_op[1]    = lq_rp_op[1];
+    inj_vaddr[1] = lq_rp_vaddr[1];
+    inj_data[1]  = '0;
+    inj_err[1]   = 1'b0;
+  end
+
+  assign res_taken          = inj_taken[0] && inj0_res;
+  assign sq_rp_taken        = inj_taken[0] && inj0_sq;
+  assign lq_rp_taken[0]     = inj_taken[0] && !res_valid && !sq_rp_valid;
+  assign lq_rp_taken[1]     = inj_taken[1];
+
+  assign agu_i.port_block   = inj_valid;
+
+  assign complete_o.port[0] = pipe_complete[0];
+  assign complete_o.port[1] = pipe_complete[1];
+  assign complete_o.port[2] = st_complete[0];
+
+  assign tlb_refill         = dtlb0_o.refill || dtlb1_o.refill;
+
+  // ---------------------------------------------------------------------------------------
+  // Queues and the store port
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    commit_loads  = '0;
+    commit_stores = '0;
+    for (int i = 0; i < CommitWidth; i++) begin
+      commit_loads  = commit_loads + CommitCntBits'(commit_i.valid[i] && commit_i.is_load[i]);
+      commit_stores = commit_stores + CommitCntBits'(commit_i.valid[i] && commit_i.is_store[i]);
+    end
+  end
+
+  wh_lsu_lq u_lq (
+      .clk_i           (clk_i),
+      .rst_i           (rst_i),
+      .alloc_valid_i   (alloc_i.load_valid),
+      .alloc_rob_i     (alloc_i.rob_id),
+      .tail_o          (alloc_i.lq_tail),
+      .free_o          (alloc_i.lq_free),
+      .commit_loads_i  (commit_loads),
+      .br_kill_i       (flush_i.br_kill),
+      .br_rob_id_i     (flush_i.br_rob_id),
+      .flush_all_i     (flush_i.flush_all),
+      .x_we_i          (x_lq_we),
+      .x_op_i          (x_op),
+      .x_vaddr_i       (x_vaddr),
+      .x_paddr_i       (x_paddr),
+      .x_uncached_i    (x_uncached),
+      .x_tlb_wait_i    (x_tlb_wait),
+      .x_tlb_ready_i   (x_tlb_ready),
+      .r_upd_i         (r_upd),
+      .tlb_refill_i    (tlb_refill),
+      .dc_refill_i     (dc_ld0_o.refill_valid),
+      .dc_refill_mshr_i(dc_ld0_o.refill_mshr),
+      .sq_valid_i      (sq_valid),
+      .sq_addr_valid_i (sq_addr_valid),
+      .sq_rob_i        (sq_rob),
+      .rp_valid_o      (lq_rp_valid),
+      .rp_op_o         (lq_rp_op),
+      .rp_vaddr_o      (lq_rp_vaddr),
+      .rp_taken_i      (lq_rp_taken),
+      .head_id_i       (commit_i.head_id),
+      .head_valid_i    (commit_i.head_valid),
+      .hd_valid_o      (lq_hd_valid),
+      .hd_op_o         (lq_hd_op),
+      .hd_vaddr_o      (lq_hd_vaddr),
+      .hd_paddr_o      (lq_hd_paddr),
+      .hd_uncached_o   (lq_hd_uncached),
+      .hd_start_i      (lq_hd_start),
+      .hd_done_i       (lq_hd_done)
+  );
+
+  wh_lsu_sq u_sq (
+      .clk_i           (clk_i),
+      .rst_i           (rst_i),
+      .alloc_valid_i   (alloc_i.store_valid),
+      .alloc_rob_i     (alloc_i.rob_id),
+      .tail_o          (alloc_i.sq_tail),
+      .free_o          (alloc_i.sq_free),
+      .commit_stores_i (commit_stores),
+      .br_kill_i       (flush_i.br_kill),
+      .br_rob_id_i     (flush_i.br_rob_id),
+      .flush_all_i     (flush_i.flush_all),
+      .x_we_i          (x_sq_we[0]),
+      .x_op_i          (x_op[0]),
+      .x_vaddr_i       (x_vaddr[0]),
+      .x_paddr_i       (x_paddr[0]),
+      .x_tlb_wait_i    (x_tlb_wait[0]),
+      .x_tlb_ready_i   (x_tlb_ready[0]),
+      .x_exc_i         (x_exc[0]),
+      .x_uncached_i    (x_uncached[0]),
+      .x_wword_i       (x_wword[0]),
+      .x_mask_i        (x_mask[0]),
+      .s_valid_i       (s_valid),
+      .s_paddr_i       (s_paddr),
+      .s_mask_i        (s_mask),
+      .s_rob_i         (s_rob),
+      .s_sq_idx_i      (s_sq_idx),
+      .s_verdict_o     (s_verdict),
+      .s_fwd_word_o    (s_fwd_word),
+      .s_wait_idx_o    (s_wait_idx),
+      .s_wait_rob_o    (s_wait_rob),
+      .valid_o         (sq_valid),
+      .addr_valid_o    (sq_addr_valid),
+      .rob_o           (sq_rob),
+      .tlb_refill_i    (tlb_refill),
+      .rp_valid_o      (sq_rp_valid),
+      .rp_op_o         (sq_rp_op),
+      .rp_vaddr_o      (sq_rp_vaddr),
+      .rp_data_o       (sq_rp_data),
+      .rp_taken_i      (sq_rp_taken),
+      .drain_valid_o   (drain_valid),
+      .drain_paddr_o   (drain_paddr),
+      .drain_size_o    (drain_size),
+      .drain_wword_o   (drain_wword),
+      .drain_mask_o    (drain_mask),
+      .drain_uncached_o(drain_uncached),
+      .drain_done_i    (drain_done),
+      .drained_o       (drained),
+      .head_id_i       (commit_i.head_id),
+      .head_valid_i    (commit_i.head_valid),
+      .hd_valid_o      (sq_hd_valid),
+      .hd_op_o         (sq_hd_op),
+      .hd_vaddr_o      (sq_hd_vaddr),
+      .hd_paddr_o      (sq_hd_paddr),
+      .hd_wword_o      (sq_hd_wword),
+      .hd_mask_o       (sq_hd_mask),
+      .hd_uncached_o   (sq_hd_uncached),
+      .hd_performed_i  (sq_hd_performed),
+      .store_info_o    (store_info_o)
+  );
+
+  wh_lsu_head u_head (
+      .clk_i           (clk_i),
+      .rst_i           (rst_i),
+      .flush_all_i     (flush_i.flush_all),
+      .drain_valid_i   (drain_valid),
+      .drain_paddr_i   (drain_paddr),
+      .drain_size_i    (drain_size),
+      .drain_wword_i   (drain_wword),
+      .drain_mask_i    (drain_mask),
+      .drain_uncached_i(drain_uncached),
+      .drain_done_o    (drain_done),
+      .drained_i       (drained && (commit_stores == '0)),
+      .lq_valid_i      (lq_hd_valid),
+      .lq_op_i         (lq_hd_op),
+      .lq_vaddr_i      (lq_hd_vaddr),
+      .lq_paddr_i      (lq_hd_paddr),
+      .lq_uncached_i   (lq_hd_uncached),
+      .lq_start_o      (lq_hd_start),
+      .lq_done_o       (lq_hd_done),
+      .sq_valid_i      (sq_hd_valid),
+      .sq_op_i         (sq_hd_op),
+      .sq_vaddr_i      (sq_hd_vaddr),
+      .sq_paddr_i      (sq_hd_paddr),
+      .sq_wword_i      (sq_hd_wword),
+      .sq_mask_i       (sq_hd_mask),
+      .sq_uncached_i   (sq_hd_uncached),
+      .sq_performed_o  (sq_hd_performed),
+      .res_valid_o     (res_valid),
+      .res_op_o        (res_op),
+      .res_vaddr_o     (res_vaddr),
+      .res_data_o      (res_data),
+      .res_err_o       (res_err),
+      .res_taken_i     (res_taken),
+      .dc_st_o         (dc_st_o)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    perf_o.inc               = '0;
+    perf_o.inc[EV_LOAD]      = 3'(ev_load[0]) + 3'(ev_load[1]);
+    perf_o.inc[EV_STORE]     = 3'(ev_store[0]);
+    perf_o.inc[EV_STLF]      = 3'(ev_stlf[0]) + 3'(ev_stlf[1]);
+    perf_o.inc[EV_DTLB_MISS] = 3'(ev_tlb_miss[0]) + 3'(ev_tlb_miss[1]);
+  end
+
+  // Not used by this unit: the translation controls are the MMU's, pipe 1 carries no stores
+  logic unused_inputs;
+  assign unused_inputs = ^{ctrl_i.priv, ctrl_i.ld_st_priv, ctrl_i.satp, ctrl_i.sum, ctrl_i.mxr,
+                           ctrl_i.grouping_off, ctrl_i.fence_i, ctrl_i.sfence_vma,
+                           ctrl_i.sfence_use_vaddr, ctrl_i.sfence_vaddr, ctrl_i.sfence_use_asid,
+                           ctrl_i.sfence_asid, commit_i.rd_valid, commit_i.rd, commit_i.rd_preg,
+                           commit_i.old_preg, commit_i.has_ckpt, commit_i.ckpt,
+                           commit_i.ftq_idx, x_sq_we[1], st_complete[1], x_raw, x_exc[1],
+                           x_wword[1], x_mask[1], ev_store[1], alloc_i.rob_id};
+
+endmodule

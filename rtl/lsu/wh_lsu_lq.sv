@@ -1,0 +1,273 @@
+// Load queue: one entry per load (and LR) in flight, allocated in program order by rename,
+// freed in order at commit; younger entries are freed by a kill (the tail moves back).
+//
+// Each entry records what a replay needs (virtual and physical address, size, destination)
+// and its state (wh_lsu_pkg::lq_state_e). The pipes write an entry in their address stage
+// (x_*) and give its outcome in their response stage (r_upd_i). Waiting entries become ready
+// to replay when their DTLB walk, MSHR refill or older store resolves; a ready entry is
+// offered to its pipe (rp_*) and leaves the ready state when the pipe takes it. The oldest
+// entry, once it is the ROB head and waits for the head, is offered to wh_lsu_head (hd_*).
+module wh_lsu_lq
+  import wh_pkg::*;
+  import wh_cfg_pkg::*;
+  import wh_lsu_pkg::*;
+(
+    input  logic                                   clk_i,
+    input  logic                                   rst_i,
+    // Allocation from rename
+    input  logic       [          DecodeWidth-1:0] alloc_valid_i,
+    input  rob_id_t    [          DecodeWidth-1:0] alloc_rob_i,
+    output lq_idx_t                                tail_o,
+    output logic       [             LqIdxWidth:0] free_o,
+    // Commit and kills
+    input  logic       [$clog2(CommitWidth+1)-1:0] commit_loads_i,
+    input  logic                                   br_kill_i,
+    input  rob_id_t                                br_rob_id_i,
+    input  logic                                   flush_all_i,
+    // Address-stage writes from the pipes
+    input  logic       [             LsuPipes-1:0] x_we_i,
+    input  lsu_op_t    [             LsuPipes-1:0] x_op_i,
+    input  xlen_t      [             LsuPipes-1:0] x_vaddr_i,
+    input  paddr_t     [             LsuPipes-1:0] x_paddr_i,
+    input  logic       [             LsuPipes-1:0] x_uncached_i,
+    input  logic       [             LsuPipes-1:0] x_tlb_wait_i,
+    input  logic       [             LsuPipes-1:0] x_tlb_ready_i,
+    // Response-stage outcomes
+    input  lq_update_t [             LsuPipes-1:0] r_upd_i,
+    // Wake conditions
+    input  logic                                   tlb_refill_i,
+    input  logic                                   dc_refill_i,
+    input  lsu_mshr_t                              dc_refill_mshr_i,
+    input  logic       [            SqEntries-1:0] sq_valid_i,
+    input  logic       [            SqEntries-1:0] sq_addr_valid_i,
+    input  rob_id_t    [            SqEntries-1:0] sq_rob_i,
+    // Replays
+    output logic       [             LsuPipes-1:0] rp_valid_o,
+    output lsu_op_t    [             LsuPipes-1:0] rp_op_o,
+    output xlen_t      [             LsuPipes-1:0] rp_vaddr_o,
+    input  logic       [             LsuPipes-1:0] rp_taken_i,
+    // Operation at the ROB head (device load, LR)
+    input  rob_id_t                                head_id_i,
+    input  logic                                   head_valid_i,
+    output logic                                   hd_valid_o,
+    output lsu_op_t                                hd_op_o,
+    output xlen_t                                  hd_vaddr_o,
+    output paddr_t                                 hd_paddr_o,
+    output logic                                   hd_uncached_o,
+    input  logic                                   hd_start_i,
+    input  logic                                   hd_done_i
+);
+
+  localparam int unsigned N = LqEntries;
+
+  typedef struct packed {
+    rob_id_t   rob_id;
+    lsu_op_t   op;
+    logic      pipe;
+    xlen_t     vaddr;
+    paddr_t    paddr;
+    logic      uncached;
+    lsu_mshr_t mshr;
+    sq_idx_t   wait_idx;
+    rob_id_t   wait_rob;
+    logic      wait_drain;
+  } lq_entry_t;
+
+  lq_state_e [       N-1:0]        state_q;
+  lq_state_e [       N-1:0]        state_d;
+  lq_entry_t [       N-1:0]        ent_q;
+  lq_idx_t                         head_q;
+  lq_idx_t                         head_d;
+  lq_idx_t                         tail_q;
+  lq_idx_t                         tail_d;
+  logic      [LqIdxWidth:0]        count_q;
+  logic      [LqIdxWidth:0]        count_d;
+  logic      [       N-1:0]        valid;
+  logic      [       N-1:0]        kill;
+  logic      [       N-1:0]        commit_free;
+  logic      [       N-1:0]        alloc_hit;
+  rob_id_t   [       N-1:0]        alloc_rob;
+  logic      [       N-1:0]        st_resolved;
+  logic      [LsuPipes-1:0][N-1:0] ready;
+
+  if (DecodeWidth > N) begin : gen_width_check
+    $error("wh_lsu_lq: the load queue must hold at least one rename group");
+  end
+
+  function automatic lq_idx_t lq_add(lq_idx_t a, logic [LqIdxWidth:0] n);
+    logic [LqIdxWidth+1:0] s;
+    s = {2'b00, a} + {1'b0, n};
+    if (s >= (LqIdxWidth + 2)'(N)) begin
+      s = s - (LqIdxWidth + 2)'(N);
+    end
+    return lq_idx_t'(s);
+  endfunction
+
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      valid[i] = (state_q[i] != LQ_FREE);
+      kill[i] = valid[i] &&
+          (flush_all_i || (br_kill_i && rob_younger(ent_q[i].rob_id, br_rob_id_i)));
+    end
+  end
+
+  // Commit frees the oldest entries; allocation takes the next free ones. Allocation in a
+  // kill cycle is dropped (rename allocates nothing then).
+  always_comb begin
+    int unsigned pos;
+    commit_free = '0;
+    for (int k = 0; k < CommitWidth; k++) begin
+      if (k < int'(commit_loads_i)) begin
+        commit_free[lq_add(head_q, (LqIdxWidth+1)'(k))] = 1'b1;
+      end
+    end
+    alloc_hit = '0;
+    alloc_rob = '0;
+    pos       = 0;
+    for (int j = 0; j < DecodeWidth; j++) begin
+      if (alloc_valid_i[j] && !br_kill_i && !flush_all_i) begin
+        alloc_hit[lq_add(tail_q, (LqIdxWidth+1)'(pos))] = 1'b1;
+        alloc_rob[lq_add(tail_q, (LqIdxWidth+1)'(pos))] = alloc_rob_i[j];
+        pos++;
+      end
+    end
+  end
+
+  // Occupancy after commit, kill and allocation
+  always_comb begin
+    logic [LqIdxWidth:0] live;
+    live = '0;
+    for (int i = 0; i < N; i++) begin
+      live = live + (LqIdxWidth + 1)'(valid[i] && !kill[i] && !commit_free[i]);
+    end
+    head_d  = lq_add(head_q, (LqIdxWidth + 1)'(commit_loads_i));
+    count_d = live + (LqIdxWidth + 1)'($countones(alloc_hit));
+    tail_d  = lq_add(head_d, count_d);
+  end
+
+  assign tail_o = tail_q;
+  assign free_o = (LqIdxWidth + 1)'(N) - count_q;
+
+  // Older-store condition of a waiting entry: the store is gone, or has its address (when
+  // the load waited for an address), or the index now holds a different store.
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      logic    sv;
+      logic    sa;
+      rob_id_t sr;
+      sv = sq_valid_i[ent_q[i].wait_idx];
+      sa = sq_addr_valid_i[ent_q[i].wait_idx];
+      sr = sq_rob_i[ent_q[i].wait_idx];
+      st_resolved[i] = !sv || (sr != ent_q[i].wait_rob) || (!ent_q[i].wait_drain && sa);
+    end
+  end
+
+  // Next state per entry
+  always_comb begin
+    state_d = state_q;
+    for (int i = 0; i < N; i++) begin
+      unique case (state_q[i])
+        LQ_WAIT_TLB: state_d[i] = tlb_refill_i ? LQ_RETRY : LQ_WAIT_TLB;
+        LQ_WAIT_FILL: begin
+          if (dc_refill_i && (dc_refill_mshr_i == ent_q[i].mshr)) begin
+            state_d[i] = LQ_RETRY;
+          end
+        end
+        LQ_WAIT_ST: state_d[i] = st_resolved[i] ? LQ_RETRY : LQ_WAIT_ST;
+        LQ_RETRY: begin
+          if (rp_taken_i[ent_q[i].pipe] && ready[ent_q[i].pipe][i] &&
+              (rp_op_o[ent_q[i].pipe].lq_idx == lq_idx_t'(i))) begin
+            state_d[i] = LQ_INFLIGHT;
+          end
+        end
+        default: ;
+      endcase
+      if (hd_start_i && (lq_idx_t'(i) == head_q)) begin
+        state_d[i] = LQ_HEAD;
+      end
+      if (hd_done_i && (lq_idx_t'(i) == head_q)) begin
+        state_d[i] = LQ_DONE;
+      end
+      for (int p = 0; p < LsuPipes; p++) begin
+        if (x_we_i[p] && (x_op_i[p].lq_idx == lq_idx_t'(i))) begin
+          state_d[i] = !x_tlb_wait_i[p] ? LQ_INFLIGHT : (x_tlb_ready_i[p] ? LQ_RETRY : LQ_WAIT_TLB);
+        end
+        if (r_upd_i[p].valid && (r_upd_i[p].idx == lq_idx_t'(i))) begin
+          state_d[i] = r_upd_i[p].state;
+        end
+      end
+      if (commit_free[i] || kill[i]) begin
+        state_d[i] = LQ_FREE;
+      end
+      if (alloc_hit[i]) begin
+        state_d[i] = LQ_ALLOC;
+      end
+    end
+  end
+
+  // Replay offers: the lowest ready entry of each pipe
+  always_comb begin
+    for (int p = 0; p < LsuPipes; p++) begin
+      rp_valid_o[p] = 1'b0;
+      rp_op_o[p]    = ent_q[0].op;
+      rp_vaddr_o[p] = ent_q[0].vaddr;
+      for (int i = N - 1; i >= 0; i--) begin
+        ready[p][i] = (state_q[i] == LQ_RETRY) && (ent_q[i].pipe == 1'(p)) && !kill[i];
+        if (ready[p][i]) begin
+          rp_valid_o[p] = 1'b1;
+          rp_op_o[p]    = ent_q[i].op;
+          rp_vaddr_o[p] = ent_q[i].vaddr;
+        end
+      end
+      rp_op_o[p].kind = LK_REPLAY_LOAD;
+    end
+  end
+
+  // Head operation: the oldest load, when it is the ROB head and waits for it
+  assign hd_valid_o    = (state_q[head_q] == LQ_WAIT_HEAD) && head_valid_i &&
+                         (ent_q[head_q].rob_id == head_id_i) && !kill[head_q];
+  assign hd_op_o = ent_q[head_q].op;
+  assign hd_vaddr_o = ent_q[head_q].vaddr;
+  assign hd_paddr_o = ent_q[head_q].paddr;
+  assign hd_uncached_o = ent_q[head_q].uncached;
+
+  // Control state
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      state_q <= {N{LQ_FREE}};
+      head_q  <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
+    end else begin
+      state_q <= state_d;
+      head_q  <= head_d;
+      tail_q  <= tail_d;
+      count_q <= count_d;
+    end
+  end
+
+  // Entry payload
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < N; i++) begin
+      if (alloc_hit[i]) begin
+        ent_q[i].rob_id <= alloc_rob[i];
+      end
+      for (int p = 0; p < LsuPipes; p++) begin
+        if (x_we_i[p] && (x_op_i[p].lq_idx == lq_idx_t'(i))) begin
+          ent_q[i].op       <= x_op_i[p];
+          ent_q[i].pipe     <= 1'(p);
+          ent_q[i].vaddr    <= x_vaddr_i[p];
+          ent_q[i].paddr    <= x_paddr_i[p];
+          ent_q[i].uncached <= x_uncached_i[p];
+        end
+        if (r_upd_i[p].valid && (r_upd_i[p].idx == lq_idx_t'(i))) begin
+          ent_q[i].mshr       <= r_upd_i[p].mshr;
+          ent_q[i].wait_idx   <= r_upd_i[p].wait_idx;
+          ent_q[i].wait_rob   <= r_upd_i[p].wait_rob;
+          ent_q[i].wait_drain <= r_upd_i[p].wait_drain;
+        end
+      end
+    end
+  end
+
+endmodule

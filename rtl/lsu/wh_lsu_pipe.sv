@@ -1,0 +1,421 @@
+// One memory pipe of the load-store unit (pipe 0 also carries stores, AMO, LR and SC).
+//
+// Stages, for an operation that left register read in S+1 (in_*) or was injected from a
+// queue (inj_*, taken in a cycle without in_valid_i):
+//   X  (S+2): address = base + immediate, DTLB lookup, alignment and fault checks, data-cache
+//             request for a cacheable load (T = S+2), load/store-queue entry written (x_*).
+//             A DTLB miss leaves the pipe here; its queue entry waits for a walk.
+//   W  (S+3): store completion (st_complete_o); store-queue search for a load (w_search_*).
+//   R  (S+4): load outcome from the search verdict and the cache response: wakeup_o for a
+//             value, else the load-queue entry's next state (r_lq_upd_o).
+//   WB (S+5): register write (wb_*) and completion (complete_o) of loads and results.
+// Every stage drops its operation in the cycle a kill names it.
+module wh_lsu_pipe
+  import wh_pkg::*;
+  import wh_cfg_pkg::*;
+  import wh_lsu_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_i,
+    // Operation leaving register read
+    input logic in_valid_i,
+    input exec_uop_t in_uop_i,
+    input xlen_t in_rs1_i,
+    input xlen_t in_rs2_i,
+    // Replay or result from the queues
+    input logic inj_valid_i,
+    input lsu_op_t inj_op_i,
+    input xlen_t inj_vaddr_i,
+    input logic [63:0] inj_data_i,  // store data (replayed store) or the value (result)
+    input logic inj_err_i,  // result: the access faulted on the bus
+    output logic inj_taken_o,
+    // Kills
+    input logic br_kill_i,
+    input rob_id_t br_rob_id_i,
+    input logic flush_all_i,
+    // Translation and data cache
+    wh_tlb_if.req tlb_o,
+    wh_dc_load_if.req dc_o,
+    // Address stage: queue entry writes
+    output logic x_lq_we_o,
+    output logic x_sq_we_o,
+    output lsu_op_t x_op_o,
+    output xlen_t x_vaddr_o,
+    output paddr_t x_paddr_o,
+    output logic x_tlb_wait_o,  // DTLB miss: the entry waits for a walk
+    output logic x_tlb_ready_o,  // a walk finished in this cycle: replay at once
+    output logic x_exc_o,
+    output logic x_uncached_o,
+    output logic [63:0] x_raw_o,  // store data as the instruction wrote it
+    output logic [63:0] x_wword_o,  // store data aligned to its 8-byte word
+    output logic [7:0] x_mask_o,
+    // Search of the store queue for a load
+    output logic w_search_valid_o,
+    output paddr_t w_search_paddr_o,
+    output logic [7:0] w_search_mask_o,
+    output rob_id_t w_search_rob_o,
+    output sq_idx_t w_search_sq_o,
+    input sq_verdict_e w_verdict_i,
+    input logic [63:0] w_fwd_word_i,
+    input sq_idx_t w_wait_idx_i,
+    input rob_id_t w_wait_rob_i,
+    // Load outcome
+    output lq_update_t r_lq_upd_o,
+    // Completions, register write, wakeup
+    output complete_t st_complete_o,
+    output wakeup_t wakeup_o,
+    output logic wb_valid_o,
+    output preg_t wb_preg_o,
+    output xlen_t wb_data_o,
+    output complete_t complete_o,
+    // Events
+    output logic ev_tlb_miss_o,
+    output logic ev_stlf_o,
+    output logic ev_load_o,
+    output logic ev_store_o
+);
+
+  // Exception of an operation, carried to its completion
+  typedef struct packed {
+    logic       valid;
+    exc_cause_e cause;
+  } exc_t;
+
+  // ---------------------------------------------------------------------------------------
+  // Stage registers
+  // ---------------------------------------------------------------------------------------
+  logic               x_valid_q;
+  lsu_op_t            x_op_q;
+  xlen_t              x_base_q;
+  xlen_t              x_imm_q;
+  logic        [63:0] x_data_q;
+  logic               x_err_q;
+
+  logic               w_valid_q;
+  lsu_op_t            w_op_q;
+  xlen_t              w_vaddr_q;
+  paddr_t             w_paddr_q;
+  exc_t               w_exc_q;
+  logic               w_uncached_q;
+  logic        [ 7:0] w_mask_q;
+  logic        [63:0] w_word_q;
+  logic               w_err_q;
+  logic               w_dc_q;
+
+  logic               r_valid_q;
+  lsu_op_t            r_op_q;
+  xlen_t              r_vaddr_q;
+  exc_t               r_exc_q;
+  logic               r_uncached_q;
+  logic        [63:0] r_word_q;
+  logic               r_err_q;
+  logic               r_dc_q;
+  sq_verdict_e        r_verdict_q;
+  logic        [63:0] r_fwd_word_q;
+  sq_idx_t            r_wait_idx_q;
+  rob_id_t            r_wait_rob_q;
+
+  logic               wb_valid_q;
+  logic               wb_rd_q;
+  preg_t              wb_preg_q;
+  xlen_t              wb_data_q;
+  complete_t          wb_cpl_q;
+
+  // ---------------------------------------------------------------------------------------
+  // Kills: an operation is dropped in the cycle a kill names it
+  // ---------------------------------------------------------------------------------------
+  function automatic logic killed(rob_id_t id);
+    return flush_all_i || (br_kill_i && rob_younger(id, br_rob_id_i));
+  endfunction
+
+  logic x_live;
+  logic w_live;
+  logic r_live;
+  logic wb_live;
+
+  assign x_live  = x_valid_q && !killed(x_op_q.rob_id);
+  assign w_live  = w_valid_q && !killed(w_op_q.rob_id);
+  assign r_live  = r_valid_q && !killed(r_op_q.rob_id);
+  assign wb_live = wb_valid_q && !killed(wb_cpl_q.rob_id);
+
+  // ---------------------------------------------------------------------------------------
+  // Entry into the address stage
+  // ---------------------------------------------------------------------------------------
+  lsu_op_t in_op;
+
+  always_comb begin
+    in_op.kind       = (in_uop_i.fu == FU_ST) ? LK_STORE : LK_LOAD;
+    in_op.op         = in_uop_i.op;
+    in_op.size       = in_uop_i.mem_size;
+    in_op.mem_signed = in_uop_i.mem_signed;
+    in_op.rd_valid   = in_uop_i.rd_valid;
+    in_op.rd_preg    = in_uop_i.rd_preg;
+    in_op.rob_id     = in_uop_i.rob_id;
+    in_op.lq_idx     = in_uop_i.lq_idx;
+    in_op.sq_idx     = in_uop_i.sq_idx;
+  end
+
+  assign inj_taken_o = inj_valid_i && !in_valid_i;
+
+  // An operation named by a kill in the cycle it arrives does not enter.
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      x_valid_q <= 1'b0;
+    end else begin
+      x_valid_q <= (in_valid_i && !killed(in_uop_i.rob_id)) ||
+          (inj_taken_o && !killed(inj_op_i.rob_id));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i) begin
+      x_op_q   <= in_op;
+      x_base_q <= in_rs1_i;
+      x_imm_q  <= sext32(in_uop_i.imm);
+      x_data_q <= in_rs2_i;
+      x_err_q  <= 1'b0;
+    end else if (inj_valid_i) begin
+      x_op_q   <= inj_op_i;
+      x_base_q <= inj_vaddr_i;
+      x_imm_q  <= '0;
+      x_data_q <= inj_data_i;
+      x_err_q  <= inj_err_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // X: address, translation, checks, cache request, queue writes
+  // ---------------------------------------------------------------------------------------
+  xlen_t x_vaddr;
+  logic  x_is_store;
+  logic  x_is_load;
+  logic  x_is_result;
+  logic  x_misaligned;
+  logic  x_tlb_miss;
+  exc_t  x_exc;
+
+  assign x_vaddr         = x_base_q + x_imm_q;
+  assign x_is_result     = (x_op_q.kind == LK_RESULT);
+  assign x_is_store      = (x_op_q.kind == LK_STORE) || (x_op_q.kind == LK_REPLAY_STORE);
+  assign x_is_load       = (x_op_q.kind == LK_LOAD) || (x_op_q.kind == LK_REPLAY_LOAD);
+
+  assign tlb_o.req_valid = x_live && !x_is_result;
+  assign tlb_o.req_vaddr = x_vaddr;
+  assign tlb_o.req_store = x_is_store;
+  assign tlb_o.req_exec  = 1'b0;
+
+  assign x_misaligned    = misaligned(x_op_q.size, x_vaddr[2:0]);
+  assign x_tlb_miss      = !x_is_result && !x_misaligned && !tlb_o.resp_hit;
+
+  // Precedence as in the privileged specification: misalignment, then page fault, then access
+  // fault (the physical-attribute check of the translated address).
+  always_comb begin
+    x_exc = '0;
+    if (!x_is_result) begin
+      if (x_misaligned) begin
+        x_exc.valid = 1'b1;
+        x_exc.cause = x_is_store ? EXC_STORE_MISALIGNED : EXC_LOAD_MISALIGNED;
+      end else if (tlb_o.resp_hit && tlb_o.resp_page_fault) begin
+        x_exc.valid = 1'b1;
+        x_exc.cause = x_is_store ? EXC_STORE_PAGE_FAULT : EXC_LOAD_PAGE_FAULT;
+      end else if (tlb_o.resp_hit && tlb_o.resp_access_fault) begin
+        x_exc.valid = 1'b1;
+        x_exc.cause = x_is_store ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
+      end
+    end
+  end
+
+  assign dc_o.req_valid = x_live && x_is_load && (x_op_q.op != OP_LR) && tlb_o.resp_hit &&
+                          !x_exc.valid && tlb_o.resp_cacheable;
+  assign dc_o.req_paddr = tlb_o.resp_paddr;
+
+  assign x_lq_we_o = x_live && x_is_load;
+  assign x_sq_we_o = x_live && x_is_store;
+  assign x_op_o = x_op_q;
+  assign x_vaddr_o = x_vaddr;
+  assign x_paddr_o = tlb_o.resp_paddr;
+  assign x_tlb_wait_o = x_tlb_miss;
+  assign x_tlb_ready_o = tlb_o.refill;
+  assign x_exc_o = x_exc.valid;
+  assign x_uncached_o = !tlb_o.resp_cacheable;
+  assign x_raw_o = x_data_q;
+  assign x_wword_o = x_data_q << {x_vaddr[2:0], 3'b000};
+  assign x_mask_o = byte_mask(x_op_q.size, x_vaddr[2:0]);
+  assign ev_tlb_miss_o = x_live && x_tlb_miss;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      w_valid_q <= 1'b0;
+    end else begin
+      w_valid_q <= x_live && !x_tlb_miss;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (x_valid_q) begin
+      w_op_q       <= x_op_q;
+      w_vaddr_q    <= x_vaddr;
+      w_paddr_q    <= tlb_o.resp_paddr;
+      w_exc_q      <= x_exc;
+      w_uncached_q <= !tlb_o.resp_cacheable;
+      w_mask_q     <= byte_mask(x_op_q.size, x_vaddr[2:0]);
+      w_word_q     <= x_data_q;
+      w_err_q      <= x_err_q;
+      w_dc_q       <= dc_o.req_valid;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // W: store completion, store-queue search, cache kill
+  // ---------------------------------------------------------------------------------------
+  logic w_is_store;
+  logic w_is_load;
+
+  assign w_is_store = (w_op_q.kind == LK_STORE) || (w_op_q.kind == LK_REPLAY_STORE);
+  assign w_is_load  = (w_op_q.kind == LK_LOAD) || (w_op_q.kind == LK_REPLAY_LOAD);
+
+  // A store completes once its address and data are known; AMO and SC complete when they
+  // are performed at the head, unless they already fault here.
+  always_comb begin
+    st_complete_o           = '0;
+    st_complete_o.valid     = w_live && w_is_store && ((w_op_q.op == OP_STORE) || w_exc_q.valid);
+    st_complete_o.rob_id    = w_op_q.rob_id;
+    st_complete_o.exc_valid = w_exc_q.valid;
+    st_complete_o.exc_cause = w_exc_q.cause;
+    st_complete_o.exc_tval  = w_vaddr_q;
+  end
+
+  assign w_search_valid_o = w_live && w_is_load && !w_exc_q.valid;
+  assign w_search_paddr_o = w_paddr_q;
+  assign w_search_mask_o  = w_mask_q;
+  assign w_search_rob_o   = w_op_q.rob_id;
+  assign w_search_sq_o    = w_op_q.sq_idx;
+  assign dc_o.kill        = w_valid_q && w_dc_q && killed(w_op_q.rob_id);
+  assign ev_store_o       = w_live && w_is_store;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      r_valid_q <= 1'b0;
+    end else begin
+      r_valid_q <= w_live && !w_is_store;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_valid_q) begin
+      r_op_q       <= w_op_q;
+      r_vaddr_q    <= w_vaddr_q;
+      r_exc_q      <= w_exc_q;
+      r_uncached_q <= w_uncached_q;
+      r_word_q     <= w_word_q;
+      r_err_q      <= w_err_q;
+      r_dc_q       <= w_dc_q;
+      r_verdict_q  <= w_verdict_i;
+      r_fwd_word_q <= w_fwd_word_i;
+      r_wait_idx_q <= w_wait_idx_i;
+      r_wait_rob_q <= w_wait_rob_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // R: outcome of a load or a result
+  // ---------------------------------------------------------------------------------------
+  logic              r_value;  // a value is written in WB
+  logic              r_fault;  // an exception is reported in WB
+  exc_cause_e        r_cause;
+  logic       [63:0] r_word;
+
+  always_comb begin
+    r_lq_upd_o            = '0;
+    r_lq_upd_o.idx        = r_op_q.lq_idx;
+    r_lq_upd_o.mshr       = dc_o.resp_mshr;
+    r_lq_upd_o.wait_idx   = r_wait_idx_q;
+    r_lq_upd_o.wait_rob   = r_wait_rob_q;
+    r_lq_upd_o.wait_drain = (r_verdict_q == SQV_DRAIN);
+    r_lq_upd_o.state      = LQ_DONE;
+    r_value               = 1'b0;
+    r_fault               = 1'b0;
+    r_cause               = EXC_LOAD_ACCESS;
+    r_word                = dc_o.resp_data;
+    ev_stlf_o             = 1'b0;
+    if (r_op_q.kind == LK_RESULT) begin
+      r_word  = r_word_q;
+      r_fault = r_err_q;
+      r_value = !r_err_q;
+      r_cause = (r_op_q.op == OP_LR || r_op_q.op == OP_LOAD) ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS;
+    end else begin
+      r_lq_upd_o.valid = r_live;
+      if (r_exc_q.valid) begin
+        r_fault = 1'b1;
+        r_cause = r_exc_q.cause;
+      end else if (r_uncached_q || (r_op_q.op == OP_LR)) begin
+        r_lq_upd_o.state = LQ_WAIT_HEAD;
+      end else if ((r_verdict_q == SQV_ADDR) || (r_verdict_q == SQV_DRAIN)) begin
+        r_lq_upd_o.state = LQ_WAIT_ST;
+      end else if (r_verdict_q == SQV_FWD) begin
+        r_word    = r_fwd_word_q;
+        r_value   = 1'b1;
+        ev_stlf_o = r_live;
+      end else if (!r_dc_q || !dc_o.resp_valid) begin
+        r_lq_upd_o.state = LQ_RETRY;
+      end else if (dc_o.resp_err) begin
+        r_fault = 1'b1;
+      end else if (dc_o.resp_hit) begin
+        r_value = 1'b1;
+      end else if (dc_o.resp_miss) begin
+        // A refill of the same MSHR in this cycle was the one the load waits for.
+        if (dc_o.refill_valid && (dc_o.refill_mshr == dc_o.resp_mshr)) begin
+          r_lq_upd_o.state = LQ_RETRY;
+        end else begin
+          r_lq_upd_o.state = LQ_WAIT_FILL;
+        end
+      end else begin
+        r_lq_upd_o.state = LQ_RETRY;
+      end
+    end
+  end
+
+  assign wakeup_o.valid = r_live && r_value && r_op_q.rd_valid;
+  assign wakeup_o.tag   = r_op_q.rd_preg;
+  assign ev_load_o      = r_live && (r_value || r_fault) && (r_op_q.kind != LK_RESULT);
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      wb_valid_q <= 1'b0;
+    end else begin
+      wb_valid_q <= r_live && (r_value || r_fault);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_valid_q) begin
+      wb_rd_q            <= r_value && r_op_q.rd_valid;
+      wb_preg_q          <= r_op_q.rd_preg;
+      wb_data_q          <= load_extend(r_word, r_vaddr_q[2:0], r_op_q.size, r_op_q.mem_signed);
+      wb_cpl_q           <= '0;
+      wb_cpl_q.valid     <= 1'b1;
+      wb_cpl_q.rob_id    <= r_op_q.rob_id;
+      wb_cpl_q.exc_valid <= r_fault;
+      wb_cpl_q.exc_cause <= r_cause;
+      wb_cpl_q.exc_tval  <= r_vaddr_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // WB
+  // ---------------------------------------------------------------------------------------
+  assign wb_valid_o = wb_live && wb_rd_q;
+  assign wb_preg_o  = wb_preg_q;
+  assign wb_data_o  = wb_data_q;
+
+  always_comb begin
+    complete_o       = wb_cpl_q;
+    complete_o.valid = wb_live;
+  end
+
+  // The pipe reads only the memory fields of the micro-op; the response stage does not use the
+  // store-queue position.
+  logic unused_fields;
+  assign unused_fields = ^{in_uop_i, r_op_q.sq_idx};
+
+endmodule

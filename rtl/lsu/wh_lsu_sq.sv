@@ -1,0 +1,364 @@
+// Store queue: one entry per store, AMO and SC, allocated in program order by rename, marked
+// committed in order at commit, drained in order through the store port, and freed when the
+// cache has taken the store (or, for an AMO/SC performed at the ROB head, at commit). A kill
+// frees the uncommitted entries it names; committed ones always drain.
+//
+// Pipe 0 writes an entry in its address stage (x_*). Two search ports (one per pipe) find,
+// for a load, the youngest older store that has no address or overlaps it, and return the
+// verdict of wh_lsu_pkg::sq_verdict_e with the forwarding word. A store whose DTLB lookup
+// missed is offered for replay (rp_*) after a walk finishes. drain_* presents the oldest
+// committed store; hd_* the oldest uncommitted entry when it is an AMO or SC at the ROB head
+// with nothing committed ahead of it. store_info_o shows the oldest uncommitted store.
+module wh_lsu_sq
+  import wh_pkg::*;
+  import wh_cfg_pkg::*;
+  import wh_lsu_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_i,
+    // Allocation from rename
+    input logic [DecodeWidth-1:0] alloc_valid_i,
+    input rob_id_t [DecodeWidth-1:0] alloc_rob_i,
+    output sq_idx_t tail_o,
+    output logic [SqIdxWidth:0] free_o,
+    // Commit and kills
+    input logic [$clog2(CommitWidth+1)-1:0] commit_stores_i,
+    input logic br_kill_i,
+    input rob_id_t br_rob_id_i,
+    input logic flush_all_i,
+    // Address-stage write from pipe 0
+    input logic x_we_i,
+    input lsu_op_t x_op_i,
+    input xlen_t x_vaddr_i,
+    input paddr_t x_paddr_i,
+    input logic x_tlb_wait_i,
+    input logic x_tlb_ready_i,
+    input logic x_exc_i,
+    input logic x_uncached_i,
+    input logic [63:0] x_wword_i,
+    input logic [7:0] x_mask_i,
+    // Searches for loads
+    input logic [LsuPipes-1:0] s_valid_i,
+    input paddr_t [LsuPipes-1:0] s_paddr_i,
+    input logic [LsuPipes-1:0][7:0] s_mask_i,
+    input rob_id_t [LsuPipes-1:0] s_rob_i,
+    input sq_idx_t [LsuPipes-1:0] s_sq_idx_i,  // the load's store-queue position
+    output sq_verdict_e [LsuPipes-1:0] s_verdict_o,
+    output logic [LsuPipes-1:0][63:0] s_fwd_word_o,
+    output sq_idx_t [LsuPipes-1:0] s_wait_idx_o,
+    output rob_id_t [LsuPipes-1:0] s_wait_rob_o,
+    // Entry state for the load queue's wait conditions
+    output logic [SqEntries-1:0] valid_o,
+    output logic [SqEntries-1:0] addr_valid_o,
+    output rob_id_t [SqEntries-1:0] rob_o,
+    // Replay of a store after a DTLB miss (pipe 0)
+    input logic tlb_refill_i,
+    output logic rp_valid_o,
+    output lsu_op_t rp_op_o,
+    output xlen_t rp_vaddr_o,
+    output logic [63:0] rp_data_o,
+    input logic rp_taken_i,
+    // Drain of committed stores
+    output logic drain_valid_o,
+    output paddr_t drain_paddr_o,
+    output mem_size_e drain_size_o,
+    output logic [63:0] drain_wword_o,
+    output logic [7:0] drain_mask_o,
+    output logic drain_uncached_o,
+    input logic drain_done_i,
+    output logic drained_o,  // no committed store is waiting
+    // AMO or SC at the ROB head
+    input rob_id_t head_id_i,
+    input logic head_valid_i,
+    output logic hd_valid_o,
+    output lsu_op_t hd_op_o,
+    output xlen_t hd_vaddr_o,
+    output paddr_t hd_paddr_o,
+    output logic [63:0] hd_wword_o,
+    output logic [7:0] hd_mask_o,
+    output logic hd_uncached_o,
+    input logic hd_performed_i,
+    // Commit trace
+    wh_store_info_if.lsu store_info_o
+);
+
+  localparam int unsigned N = SqEntries;
+
+  typedef struct packed {
+    rob_id_t     rob_id;
+    lsu_op_t     op;
+    xlen_t       vaddr;
+    paddr_t      paddr;
+    logic        uncached;
+    logic [63:0] wword;
+    logic [7:0]  mask;
+  } sq_entry_t;
+
+  logic      [       N-1:0] valid_q;
+  logic      [       N-1:0] addr_valid_q;  // address and data known (or the store faulted)
+  logic      [       N-1:0] exc_q;
+  logic      [       N-1:0] committed_q;
+  logic      [       N-1:0] performed_q;
+  logic      [       N-1:0] tlb_wait_q;
+  logic      [       N-1:0] tlb_ready_q;
+  sq_entry_t [       N-1:0] ent_q;
+  sq_idx_t                  head_q;
+  sq_idx_t                  head_d;
+  sq_idx_t                  cmt_q;
+  sq_idx_t                  cmt_d;
+  sq_idx_t                  tail_q;
+  sq_idx_t                  tail_d;
+  logic      [SqIdxWidth:0] count_q;
+  logic      [SqIdxWidth:0] count_d;
+  logic      [       N-1:0] kill;
+  logic      [       N-1:0] alloc_hit;
+  rob_id_t   [       N-1:0] alloc_rob;
+  logic      [       N-1:0] commit_set;
+  logic                     head_free;
+  logic      [       N-1:0] rp_ready;
+
+  if (DecodeWidth > N) begin : gen_width_check
+    $error("wh_lsu_sq: the store queue must hold at least one rename group");
+  end
+
+  function automatic sq_idx_t sq_add(sq_idx_t a, logic [SqIdxWidth:0] n);
+    logic [SqIdxWidth+1:0] s;
+    s = {2'b00, a} + {1'b0, n};
+    if (s >= (SqIdxWidth + 2)'(N)) begin
+      s = s - (SqIdxWidth + 2)'(N);
+    end
+    return sq_idx_t'(s);
+  endfunction
+
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      kill[i] = valid_q[i] && !committed_q[i] &&
+          (flush_all_i || (br_kill_i && rob_younger(ent_q[i].rob_id, br_rob_id_i)));
+    end
+  end
+
+  // The head leaves once the cache has taken it, or at once when it was performed at the
+  // ROB head already.
+  assign head_free = drain_done_i ||
+                     (valid_q[head_q] && committed_q[head_q] && performed_q[head_q]);
+
+  always_comb begin
+    int unsigned pos;
+    commit_set = '0;
+    for (int k = 0; k < CommitWidth; k++) begin
+      if (k < int'(commit_stores_i)) begin
+        commit_set[sq_add(cmt_q, (SqIdxWidth+1)'(k))] = 1'b1;
+      end
+    end
+    alloc_hit = '0;
+    alloc_rob = '0;
+    pos       = 0;
+    for (int j = 0; j < DecodeWidth; j++) begin
+      if (alloc_valid_i[j] && !br_kill_i && !flush_all_i) begin
+        alloc_hit[sq_add(tail_q, (SqIdxWidth+1)'(pos))] = 1'b1;
+        alloc_rob[sq_add(tail_q, (SqIdxWidth+1)'(pos))] = alloc_rob_i[j];
+        pos++;
+      end
+    end
+  end
+
+  always_comb begin
+    logic [SqIdxWidth:0] live;
+    live = '0;
+    for (int i = 0; i < N; i++) begin
+      live = live + (SqIdxWidth + 1)'(valid_q[i] && !kill[i] &&
+                                      !(head_free && (sq_idx_t'(i) == head_q)));
+    end
+    head_d  = head_free ? sq_add(head_q, (SqIdxWidth + 1)'(1)) : head_q;
+    cmt_d   = sq_add(cmt_q, (SqIdxWidth + 1)'(commit_stores_i));
+    count_d = live + (SqIdxWidth + 1)'($countones(alloc_hit));
+    tail_d  = sq_add(head_d, count_d);
+  end
+
+  assign tail_o       = tail_q;
+  assign free_o       = (SqIdxWidth + 1)'(N) - count_q;
+  assign valid_o      = valid_q;
+  assign addr_valid_o = addr_valid_q;
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      rob_o[i] = ent_q[i].rob_id;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Searches. Older entries are the committed ones and those older than the load by ROB
+  // age; the youngest of them that matters is found below the load's position first, then
+  // from the top of the array (circular order).
+  // ---------------------------------------------------------------------------------------
+  for (genvar p = 0; p < LsuPipes; p++) begin : gen_search
+    logic    [N-1:0] unknown;
+    logic    [N-1:0] overlap;
+    logic    [N-1:0] relevant;
+    logic            found;
+    sq_idx_t         y;
+
+    always_comb begin
+      for (int i = 0; i < N; i++) begin
+        logic older;
+        older = valid_q[i] && (committed_q[i] || rob_younger(s_rob_i[p], ent_q[i].rob_id));
+        unknown[i] = older && !addr_valid_q[i];
+        overlap[i]  = older && addr_valid_q[i] && !exc_q[i] &&
+                      (ent_q[i].paddr[PAddrWidth-1:3] == s_paddr_i[p][PAddrWidth-1:3]) &&
+                      |(ent_q[i].mask & s_mask_i[p]);
+        relevant[i] = unknown[i] || overlap[i];
+      end
+    end
+
+    always_comb begin
+      found = 1'b0;
+      y     = '0;
+      for (int i = 0; i < N; i++) begin
+        if (relevant[i] && (sq_idx_t'(i) >= s_sq_idx_i[p])) begin
+          found = 1'b1;
+          y     = sq_idx_t'(i);
+        end
+      end
+      for (int i = 0; i < N; i++) begin
+        if (relevant[i] && (sq_idx_t'(i) < s_sq_idx_i[p])) begin
+          found = 1'b1;
+          y     = sq_idx_t'(i);
+        end
+      end
+    end
+
+    always_comb begin
+      s_verdict_o[p]  = SQV_NONE;
+      s_fwd_word_o[p] = ent_q[y].wword;
+      s_wait_idx_o[p] = y;
+      s_wait_rob_o[p] = ent_q[y].rob_id;
+      if (found && s_valid_i[p]) begin
+        if (unknown[y]) begin
+          s_verdict_o[p] = SQV_ADDR;
+        end else if ((ent_q[y].op.op == OP_STORE) && ((s_mask_i[p] & ~ent_q[y].mask) == '0)) begin
+          s_verdict_o[p] = SQV_FWD;
+        end else begin
+          s_verdict_o[p] = SQV_DRAIN;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Replay after a DTLB miss: the lowest entry whose walk has finished
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    rp_valid_o = 1'b0;
+    rp_op_o    = ent_q[0].op;
+    rp_vaddr_o = ent_q[0].vaddr;
+    rp_data_o  = ent_q[0].wword >> {ent_q[0].vaddr[2:0], 3'b000};
+    for (int i = N - 1; i >= 0; i--) begin
+      rp_ready[i] = valid_q[i] && tlb_wait_q[i] && tlb_ready_q[i] && !kill[i];
+      if (rp_ready[i]) begin
+        rp_valid_o = 1'b1;
+        rp_op_o    = ent_q[i].op;
+        rp_vaddr_o = ent_q[i].vaddr;
+        rp_data_o  = ent_q[i].wword >> {ent_q[i].vaddr[2:0], 3'b000};
+      end
+    end
+    rp_op_o.kind = LK_REPLAY_STORE;
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Drain, head operation, commit trace
+  // ---------------------------------------------------------------------------------------
+  assign drain_valid_o = valid_q[head_q] && committed_q[head_q] && !performed_q[head_q];
+  assign drain_paddr_o = ent_q[head_q].paddr;
+  assign drain_size_o = ent_q[head_q].op.size;
+  assign drain_wword_o = ent_q[head_q].wword;
+  assign drain_mask_o = ent_q[head_q].mask;
+  assign drain_uncached_o = ent_q[head_q].uncached;
+  assign drained_o = (head_q == cmt_q) && !(valid_q[head_q] && committed_q[head_q]);
+
+  assign hd_valid_o    = drained_o && valid_q[cmt_q] && addr_valid_q[cmt_q] && !exc_q[cmt_q] &&
+                         (ent_q[cmt_q].op.op != OP_STORE) && !performed_q[cmt_q] &&
+                         head_valid_i && (ent_q[cmt_q].rob_id == head_id_i) && !kill[cmt_q];
+  assign hd_op_o = ent_q[cmt_q].op;
+  assign hd_vaddr_o = ent_q[cmt_q].vaddr;
+  assign hd_paddr_o = ent_q[cmt_q].paddr;
+  assign hd_wword_o = ent_q[cmt_q].wword;
+  assign hd_mask_o = ent_q[cmt_q].mask;
+  assign hd_uncached_o = ent_q[cmt_q].uncached;
+
+  assign store_info_o.valid = valid_q[cmt_q] && !committed_q[cmt_q] && addr_valid_q[cmt_q];
+  assign store_info_o.rob_id = ent_q[cmt_q].rob_id;
+  assign store_info_o.vaddr = ent_q[cmt_q].vaddr;
+  assign store_info_o.data = ent_q[cmt_q].wword >> {ent_q[cmt_q].vaddr[2:0], 3'b000};
+  assign store_info_o.size = ent_q[cmt_q].op.size;
+
+  // ---------------------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      valid_q      <= '0;
+      addr_valid_q <= '0;
+      exc_q        <= '0;
+      committed_q  <= '0;
+      performed_q  <= '0;
+      tlb_wait_q   <= '0;
+      tlb_ready_q  <= '0;
+      head_q       <= '0;
+      cmt_q        <= '0;
+      tail_q       <= '0;
+      count_q      <= '0;
+    end else begin
+      for (int i = 0; i < N; i++) begin
+        if (tlb_refill_i) begin
+          tlb_ready_q[i] <= 1'b1;
+        end
+        if (rp_taken_i && rp_ready[i] && (rp_op_o.sq_idx == sq_idx_t'(i))) begin
+          tlb_wait_q[i] <= 1'b0;
+        end
+        if (x_we_i && (x_op_i.sq_idx == sq_idx_t'(i))) begin
+          addr_valid_q[i] <= !x_tlb_wait_i;
+          exc_q[i]        <= x_exc_i;
+          tlb_wait_q[i]   <= x_tlb_wait_i;
+          tlb_ready_q[i]  <= x_tlb_ready_i;
+        end
+        if (commit_set[i]) begin
+          committed_q[i] <= 1'b1;
+        end
+        if (hd_performed_i && (sq_idx_t'(i) == cmt_q)) begin
+          performed_q[i] <= 1'b1;
+        end
+        if (kill[i] || (head_free && (sq_idx_t'(i) == head_q))) begin
+          valid_q[i] <= 1'b0;
+        end
+        if (alloc_hit[i]) begin
+          valid_q[i]      <= 1'b1;
+          addr_valid_q[i] <= 1'b0;
+          exc_q[i]        <= 1'b0;
+          committed_q[i]  <= 1'b0;
+          performed_q[i]  <= 1'b0;
+          tlb_wait_q[i]   <= 1'b0;
+        end
+      end
+      head_q  <= head_d;
+      cmt_q   <= cmt_d;
+      tail_q  <= tail_d;
+      count_q <= count_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < N; i++) begin
+      if (alloc_hit[i]) begin
+        ent_q[i].rob_id <= alloc_rob[i];
+      end
+      if (x_we_i && (x_op_i.sq_idx == sq_idx_t'(i))) begin
+        ent_q[i].op       <= x_op_i;
+        ent_q[i].vaddr    <= x_vaddr_i;
+        ent_q[i].paddr    <= x_paddr_i;
+        ent_q[i].uncached <= x_uncached_i;
+        ent_q[i].wword    <= x_wword_i;
+        ent_q[i].mask     <= x_mask_i;
+      end
+    end
+  end
+
+endmodule
