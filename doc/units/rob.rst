@@ -79,10 +79,14 @@ store. The following are handled only in slot 0, alone:
 
 * Interrupt (``mip & mie``, enabled by ``mstatus.MIE``/``SIE`` and privilege, delegated by
   ``mideleg``; priority MEI, MSI, MTI, SEI, SSI, STI, machine level first): taken before slot 0,
-  whether or not slot 0 is done. Between the retirement of a pair's head and its tail this
-  gives ``mepc`` = the tail; the tail re-executes alone after the handler.
+  whether or not slot 0 is done, except when slot 0 is a load or store: a memory access at the
+  head may already be under way to a device, so the interrupt is taken after it retires and
+  the access is never performed twice. Between the retirement of a pair's head and its tail
+  this gives ``mepc`` = the tail; the tail re-executes alone after the handler.
 * Exception: the recorded cause and value, or the fetch/decode cause with ``tval`` = the
-  instruction encoding for illegal instructions and the pc for fetch faults.
+  instruction encoding for illegal instructions and the pc for fetch faults. An illegal
+  instruction reported by an execution unit (a CSR access) also gets the encoding as
+  ``tval``, which the unit does not have.
 * ECALL (cause 8/9/11 by privilege, tval 0), EBREAK (tval = pc), MRET (M only), SRET (S with
   TSR clear, or M), DRET (illegal: no debug mode), WFI (illegal in U, or below M with TW),
   SFENCE.VMA (illegal in U, or in S with TVM).

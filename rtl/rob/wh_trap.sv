@@ -1,7 +1,8 @@
 // Commit decision of the ROB head, combinational. Retires a run of done instructions from
 // slot 0 (at most one store); an interrupt, an exception, a refetch request and every system
 // or CSR instruction are handled only in slot 0 and end the run:
-//   interrupt (pending and enabled): taken before slot 0, whether slot 0 is done or not;
+//   interrupt (pending and enabled): taken before slot 0, done or not, unless slot 0 is a
+//   memory access (then after it retires);
 //   exception: trap with the recorded cause; ECALL/EBREAK, illegal xRET, WFI, SFENCE.VMA and
 //   CSR accesses trap as the privilege rules require; refetch: flush, restart at slot 0;
 //   MRET/SRET: return; FENCE.I, SFENCE.VMA and a CSR write: retire, flush, restart after it;
@@ -64,7 +65,7 @@ module wh_trap
   // Slot 0 fields this decision does not need.
   logic unused_entry;
   assign unused_entry = ^{e0.rd_valid, e0.rd, e0.rd_preg, e0.old_preg, e0.has_ckpt, e0.ckpt,
-                          e0.ftq_idx, e0.is_load, e0.is_store, e0.mop_head, e0.mop_tail};
+                          e0.ftq_idx, e0.mop_head, e0.mop_tail};
 
   // Ordinary instructions that may retire in any slot.
   logic [CommitWidth-1:0] plain;
@@ -105,7 +106,9 @@ module wh_trap
     is_csr     = 1'b0;
     if (!head_valid_i[0]) begin
       act = ACT_NONE;
-    end else if (irq_valid_i) begin
+    end else if (irq_valid_i && !(e0.is_load || e0.is_store)) begin
+      // A memory access at the head may already be under way to a device; the interrupt
+      // is taken after it retires, so that it is not performed twice.
       act = ACT_IRQ;
     end else if (!head_done_i[0]) begin
       act = ACT_NONE;
@@ -114,6 +117,9 @@ module wh_trap
       if (e0.exc_valid) begin
         // Fetch faults report the instruction address, decode faults its encoding.
         exc_tval = (e0.exc_cause == EXC_ILLEGAL_INSTR) ? instr_tval : e0.pc;
+      end else if (head_cause_i == EXC_ILLEGAL_INSTR) begin
+        // An execution unit reporting an illegal access does not know the encoding.
+        exc_tval = instr_tval;
       end
     end else if (head_refetch_i[0]) begin
       act = ACT_REFETCH;

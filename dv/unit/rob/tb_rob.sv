@@ -405,16 +405,17 @@ module tb_rob;
   // Part 2: directed cases
   // ------------------------------------------------------------------------------------
   task automatic directed_phase();
-    rob_alloc_t e   [$];
-    rob_id_t    ids [$];
-    logic       f;
-    xlen_t      pc;
-    xlen_t      at;
-    xlen_t      r;
-    logic       ill;
-    logic       trp;
-    xlen_t      ms;
-    xlen_t      cyc;
+    rob_alloc_t  e   [$];
+    rob_id_t     ids [$];
+    logic        f;
+    xlen_t       pc;
+    xlen_t       at;
+    xlen_t       r;
+    logic        ill;
+    logic        trp;
+    xlen_t       ms;
+    xlen_t       cyc;
+    int unsigned nf;
 
     csr_write(CSR_MTVEC, Mtvec);
     csr_write(CSR_STVEC, Stvec);
@@ -507,6 +508,34 @@ module tb_rob;
     ms = rv;
     expect_eq("MIE cleared, MPIE set", ms & 64'h88, 64'h80);
     expect_eq("MPP = M", (ms >> 11) & 64'h3, 64'h3);
+
+    // An interrupt waits for a memory access at the head to complete.
+    rd(CSR_MSTATUS);
+    csr_write(CSR_MSTATUS, rv | 64'h8);
+    e.delete();
+    e.push_back(mk(FU_LD, OP_LOAD));
+    e.push_back(mk(FU_ALU, OP_ADD));
+    alloc(e, ids);
+    nf = flush_pc.size();
+    sys.irq_m_timer = 1'b1;
+    repeat (5) next_cycle();
+    expect_eq("interrupt waits for the load at the head", 64'(flush_pc.size() == nf), 1);
+    complete(ids[0], 1'b0, EXC_ILLEGAL_INSTR, '0, 1'b0);
+    settle(f, pc);
+    expect_eq("load retired before the interrupt", 64'(retired_ids[$] == ids[0]), 1);
+    expect_eq("interrupt after the load", pc, Mtvec);
+    rd(CSR_MEPC);
+    expect_eq("interrupt mepc after the load", rv, e[1].pc);
+
+    // Illegal access reported by the execution unit: mtval is the encoding.
+    e.delete();
+    e.push_back(mk(FU_CSR, OP_CSRRW));
+    e[0].instr = 32'hc010_1073;
+    alloc(e, ids);
+    complete(ids[0], 1'b1, EXC_ILLEGAL_INSTR, '0, 1'b0);
+    settle(f, pc);
+    rd(CSR_MTVAL);
+    expect_eq("reported illegal: mtval", rv, 64'hc010_1073);
 
     // WFI with the timer pending but MIE clear: retires, no interrupt.
     sys_instr(OP_WFI, f, pc, at);
