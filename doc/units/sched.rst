@@ -105,11 +105,11 @@ unit come straight from its select and delay-line registers.
 Select stage: the request is an AND of the three ready flops, the valid flop, the class and
 the kill compare (an 8-bit ROB-identifier magnitude compare against br_rob_id, which arrives
 from a register in execute). The oldest of a class is ``req[i] & ~|(req & older_than_i)``, a
-48-input OR tree per entry (three levels of 4-input gates). The second oldest is ``req[i]``
-with exactly one older request, from a balanced tree of (any, two-or-more) pairs, six levels of
-two gates. Lane and memory-port steering add two levels, and the one-hot AND-OR of the
-destination tag, class and ROB identifier into the select registers adds four. About 25 gate
-levels in total, inside 2.5 ns. Allocation of free entries uses the same trees from the low and
+48-input OR tree per entry (three levels of 4-input gates, five levels with the AND terms).
+The second oldest (ALU1, MEM1) is the oldest of the requests without the first, a second pass
+of the same trees: five more levels. Lane and memory-port steering add two levels, and the
+one-hot AND-OR of the destination tag and ROB identifier into the select registers adds four.
+About 20 gate levels in total, inside 2.5 ns. Allocation of free entries uses the same trees from the low and
 the high end of the free vector and reads only registered state.
 
 Register-read stage: a 48-input one-hot AND-OR multiplexer per payload bit and port (four

@@ -75,30 +75,6 @@ package wh_sched_pkg;
     return bc;
   endfunction
 
-  // Set when v has two or more bits set: a balanced tree of (any, two-or-more) pairs, so the
-  // depth grows with log2 of the width.
-  function automatic logic two_or_more(iq_vec_t v);
-    iq_vec_t any_l;
-    iq_vec_t two_l;
-    int unsigned n;
-    any_l = v;
-    two_l = '0;
-    n = IqEntries;
-    while (n > 1) begin
-      for (int unsigned k = 0; k < IqEntries; k++) begin
-        if (2 * k + 1 < n) begin
-          two_l[k] = two_l[2*k] | two_l[2*k+1] | (any_l[2*k] & any_l[2*k+1]);
-          any_l[k] = any_l[2*k] | any_l[2*k+1];
-        end else if (2 * k < n) begin
-          two_l[k] = two_l[2*k];
-          any_l[k] = any_l[2*k];
-        end
-      end
-      n = (n >> 1) + (n & 1);
-    end
-    return two_l[0];
-  endfunction
-
   // One-hot: the requesting entry with no older requesting entry.
   function automatic iq_vec_t oldest(iq_vec_t req, iq_mat_t older);
     iq_vec_t sel;
@@ -108,13 +84,9 @@ package wh_sched_pkg;
     return sel;
   endfunction
 
-  // One-hot: the requesting entry with exactly one older requesting entry.
+  // One-hot: the oldest request once the oldest is removed (a second pass of the same trees).
   function automatic iq_vec_t second_oldest(iq_vec_t req, iq_mat_t older);
-    iq_vec_t sel;
-    for (int unsigned i = 0; i < IqEntries; i++) begin
-      sel[i] = req[i] & (|(req & older[i])) & ~two_or_more(req & older[i]);
-    end
-    return sel;
+    return oldest(req & ~oldest(req, older), older);
   endfunction
 
 endpackage

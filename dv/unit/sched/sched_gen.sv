@@ -238,7 +238,7 @@ class sched_gen;
         end
         chain.push_back(op);
         m.next_rob = rob_inc(m.next_rob, op.ent.is_pair ? 2 : 1);
-      end else if (kind == 7 && w + 1 < n && ($urandom % 4) == 0) begin
+      end else if (kind == 7 && w + 1 < n && remaining >= 2 && ($urandom % 4) == 0) begin
         // Pair with one instruction between head and tail, in the next slot.
         sched_op mid;
         rob_id_t head_rob = m.next_rob;

@@ -20,7 +20,9 @@ class sched_model;
   bit st_pair_prev1;
   bit st_pair_prev2;
   bit div_prev;
-  // Divider busy: port_block[MDU] driven while cycle <= div_busy_until.
+  // Divider busy: port_block[MDU] driven from two cycles after the divide's select (the
+  // scheduler blocks the cycle after it by itself) until its result broadcast.
+  longint div_busy_from = -1;
   longint div_busy_until = -1;
   int unsigned div_uid;
 
@@ -178,7 +180,7 @@ class sched_model;
     for (int p = 0; p < NumPorts; p++) begin
       if (block_pct != 0 && ($urandom % 100) < block_pct) blk[p] = 1'b1;
     end
-    if (cycle <= div_busy_until) blk[PortMdu] = 1'b1;
+    if (cycle >= div_busy_from && cycle <= div_busy_until) blk[PortMdu] = 1'b1;
     return blk;
   endfunction
 
@@ -386,7 +388,7 @@ class sched_model;
         BC_L3:
         own_bc.push_back('{cycle: cycle + 3, bus: PortMdu, tag: op.ent.dst_tag, uid: op.uid});
         BC_DIV: begin
-          div_busy_until = Pending;  // until the result is scheduled below
+          div_busy_from = cycle + 2;
           schedule_ext(0, cycle + 3 + longint'($urandom_range(0, 15)), op);
         end
         BC_CSR: schedule_ext(0, cycle + 2, op);

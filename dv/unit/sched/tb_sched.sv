@@ -120,8 +120,13 @@ module tb;
   // Runs until the generator is done and the model is idle; a deadlock check on issue progress.
   task automatic run_phase(string name);
     longint start = m.cycle;
+    longint limit = 20 * longint'(gen.remaining) + 10000;
     while (gen.remaining > 0 || !m.idle()) begin
       step(1'b0);
+      if (m.cycle - start > limit) begin
+        m.error($sformatf("%s: not finished after %0d cycles", name, limit));
+        break;
+      end
       if (m.cycle - longint'(m.last_issue_cycle) > Watchdog && m.cycle - start > Watchdog) begin
         m.error($sformatf(
                 "%s: no issue for %0d cycles with %0d entries held (deadlock)",
@@ -244,8 +249,21 @@ module tb;
 
   // Overall cycle watchdog.
   initial begin
+    string msg;
     #(10 * 400000);
-    $display("FAIL sched: cycle limit reached");
+    msg = $sformatf("FAIL sched: cycle limit reached (held %0d, to dispatch %0d, ", m.iq.size(),
+                    gen.remaining);
+    msg = {
+      msg,
+      $sformatf(
+          "free tags %0d, window %0d, pending broadcasts %0d/%0d)",
+          m.free_tags.size(),
+          m.window(),
+          m.own_bc.size(),
+          m.ext_bc.size()
+      )
+    };
+    $display("%s", msg);
     $fatal(1, "cycle limit");
   end
 endmodule
