@@ -1,0 +1,2 @@
+dv/assertions/dcache/wh_dcache_chk.sv
+dv/assertions/dcache/wh_dcache_bind.sv

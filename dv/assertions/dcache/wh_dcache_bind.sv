@@ -1,0 +1,26 @@
+// Binds the data-cache checker to every wh_dcache.
+bind wh_dcache wh_dcache_chk i_dcache_chk (
+    .clk_i        (clk_i),
+    .rst_i        (rst_i),
+    .ar_valid     (mem_o.ar_valid),
+    .ar_ready     (mem_o.ar_ready),
+    .ar_addr      (mem_o.ar_addr),
+    .ar_tag       (mem_o.ar_tag),
+    .aw_valid     (mem_o.aw_valid),
+    .aw_ready     (mem_o.aw_ready),
+    .aw_addr      (mem_o.aw_addr),
+    .w_valid      (mem_o.w_valid),
+    .w_ready      (mem_o.w_ready),
+    .w_last       (mem_o.w_last),
+    .resp_valid   (r_valid),
+    .resp_hit     (r_hit),
+    .resp_miss    (r_miss),
+    .resp_nack    (r_nack),
+    .resp_err     (r_err),
+    .mshr_state   (u_mshr.state_q),
+    .mshr_line    (u_mshr.line_q),
+    .wbb_push     (wbb_push),
+    .wbb_free     (wbb_free),
+    .st_resp_valid(st_i.resp_valid),
+    .st_state     (u_store.state_q)
+);

@@ -1,0 +1,93 @@
+// Checker for wh_dcache, bound by module type (wh_dcache_bind.sv).
+// Bus: AR, AW and W hold valid and payload until ready. Load ports: a response is exactly one
+// of hit, miss, nack, and an error comes with hit. MSHRs: no two live MSHRs hold one line.
+// Install engine: a dirty victim is pushed only into a free write-back entry; the store port
+// never answers while idle.
+module wh_dcache_chk
+  import wh_pkg::*;
+  import wh_cfg_pkg::*;
+  import wh_dcache_pkg::*;
+(
+    input logic                                 clk_i,
+    input logic                                 rst_i,
+    // Bus
+    input logic                                 ar_valid,
+    input logic                                 ar_ready,
+    input paddr_t                               ar_addr,
+    input logic          [            3:0]      ar_tag,
+    input logic                                 aw_valid,
+    input logic                                 aw_ready,
+    input paddr_t                               aw_addr,
+    input logic                                 w_valid,
+    input logic                                 w_ready,
+    input logic                                 w_last,
+    // Load responses of the two pipes
+    input logic          [DcLoadPipes-1:0]      resp_valid,
+    input logic          [DcLoadPipes-1:0]      resp_hit,
+    input logic          [DcLoadPipes-1:0]      resp_miss,
+    input logic          [DcLoadPipes-1:0]      resp_nack,
+    input logic          [DcLoadPipes-1:0]      resp_err,
+    // MSHRs
+    input logic          [DcacheMshrs-1:0][2:0] mshr_state,
+    input dc_line_addr_t [DcacheMshrs-1:0]      mshr_line,
+    // Install and store port
+    input logic                                 wbb_push,
+    input logic                                 wbb_free,
+    input logic                                 st_resp_valid,
+    input logic          [            3:0]      st_state
+);
+
+  localparam logic [2:0] MshrFree = 3'd0;
+  localparam logic [2:0] MshrFail = 3'd4;
+
+  logic dup_line;
+
+  always_comb begin
+    dup_line = 1'b0;
+    for (int i = 0; i < DcacheMshrs; i++) begin
+      for (int j = i + 1; j < DcacheMshrs; j++) begin
+        if ((mshr_state[i] != MshrFree) && (mshr_state[i] != MshrFail) &&
+            (mshr_state[j] != MshrFree) && (mshr_state[j] != MshrFail) &&
+            (mshr_line[i] == mshr_line[j])) begin
+          dup_line = 1'b1;
+        end
+      end
+    end
+  end
+
+  DcArHeld_A :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+    (ar_valid && !ar_ready) |=> (ar_valid && $stable(
+      ar_addr
+  ) && $stable(
+      ar_tag
+  )));
+  DcAwHeld_A :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+    (aw_valid && !aw_ready) |=> (aw_valid && $stable(
+      aw_addr
+  )));
+  DcWHeld_A :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+    (w_valid && !w_ready) |=> (w_valid && $stable(
+      w_last
+  )));
+
+  for (genvar p = 0; p < DcLoadPipes; p++) begin : gen_pipe
+    DcLoadRespOneHot_A :
+    assert property (@(posedge clk_i) disable iff (rst_i) resp_valid[p] |-> $onehot(
+        {resp_hit[p], resp_miss[p], resp_nack[p]}
+    ));
+    DcLoadErrIsHit_A :
+    assert property (@(posedge clk_i) disable iff (rst_i)
+      (resp_valid[p] && resp_err[p]) |-> resp_hit[p]);
+  end
+
+  DcMshrLineUnique_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) !dup_line);
+  DcWbbPushFree_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) wbb_push |-> wbb_free);
+  DcStoreRespBusy_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) st_resp_valid |-> (st_state != 4'd0));
+
+endmodule

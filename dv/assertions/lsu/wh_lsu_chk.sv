@@ -1,0 +1,55 @@
+// Checker for wh_lsu, bound by module type (wh_lsu_bind.sv).
+// A load tag broadcast is followed in the next cycle by the register write of that tag on
+// the same pipe, unless a kill arrives; a register write comes with a completion; the store
+// port request holds until accepted unless flush_all withdraws a head operation; the queue
+// occupancies stay within their sizes and rename never allocates more than is free.
+module wh_lsu_chk
+  import wh_pkg::*;
+  import wh_cfg_pkg::*;
+(
+    input logic                      clk_i,
+    input logic                      rst_i,
+    input wakeup_t [            1:0] wakeup,
+    input logic    [            1:0] wb_valid,
+    input preg_t   [            1:0] wb_preg,
+    input logic    [            1:0] cpl_valid,
+    input logic                      br_kill,
+    input logic                      flush_all,
+    input logic                      st_req_valid,
+    input logic                      st_req_ready,
+    input paddr_t                    st_req_paddr,
+    input logic    [   LqIdxWidth:0] lq_count,
+    input logic    [   SqIdxWidth:0] sq_count,
+    input logic    [DecodeWidth-1:0] alloc_load,
+    input logic    [DecodeWidth-1:0] alloc_store,
+    input logic    [   LqIdxWidth:0] lq_free,
+    input logic    [   SqIdxWidth:0] sq_free
+);
+
+  for (genvar p = 0; p < 2; p++) begin : gen_pipe
+    LsuWakeupThenWrite_A :
+    assert property (@(posedge clk_i) disable iff (rst_i)
+      wakeup[p].valid |=> ((wb_valid[p] && (wb_preg[p] == $past(
+        wakeup[p].tag
+    ))) || br_kill || flush_all));
+    LsuWriteCompletes_A :
+    assert property (@(posedge clk_i) disable iff (rst_i) wb_valid[p] |-> cpl_valid[p]);
+  end
+
+  LsuStoreReqHeld_A :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+    (st_req_valid && !st_req_ready) |=> ((st_req_valid && $stable(
+      st_req_paddr
+  )) || flush_all));
+  LsuLqCount_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) lq_count <= (LqIdxWidth + 1)'(LqEntries));
+  LsuSqCount_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) sq_count <= (SqIdxWidth + 1)'(SqEntries));
+  LsuAllocFits_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) (($countones(
+      alloc_load
+  ) <= int'(lq_free)) && ($countones(
+      alloc_store
+  ) <= int'(sq_free))));
+
+endmodule
