@@ -115,6 +115,14 @@ the high end of the free vector and reads only registered state.
 Register-read stage: a 48-input one-hot AND-OR multiplexer per payload bit and port (four
 levels plus the fan-out tree of each grant bit), then the register-file read in execute.
 
+What was run: Yosys (``synth -flatten`` and ``abc`` to two-input gates, then ``ltp``) on the
+vision-host scheduler alone. The longest register-to-register path is 56 two-input gate levels,
+from the valid bits through the allocator's second pass, ``dispatch_i.ready`` and the write
+enable into an entry field; with the multi-input cells of the library that is roughly half as
+many levels. The design is about 438,000 two-input gates and 25,900 flops, most of them the
+payload's read multiplexers. Static timing with the ASAP7 libraries has not been run for this
+unit.
+
 Allocation and dispatch
 -----------------------
 
@@ -141,6 +149,18 @@ Flush and kill behaviour
   and its tail would have to keep the head and drop the tail ("Macro-op Scheduling and
   Execution", section 6.6.2); this needs source ownership per half and a rename rule for the
   pair's tag, which are not built. The checker asserts that no kill splits a pair held here.
+
+Verification
+------------
+
+The unit bench (``make test-sched``, both configurations, fixed seed, random initial state,
+assertions on) plays rename, the execution units and the kill sources, and compares every
+cycle's ``issue_o``, ``wakeup_o``, ``dispatch_i.ready`` and performance increments with a model
+written from this document. Phases: a chain of 200 dependent single ALU ops (measured: one
+select every 2.00 cycles), a chain of 200 pairs (one pair every 2.00 cycles, one instruction
+per cycle), random dependence graphs with pairs (with and without an instruction between head
+and tail), port blocks, divides, CSR ops, load misses, br_kill and flush_all, and a reset
+under traffic. The bound checker runs in the same bench.
 
 Performance events
 ------------------
