@@ -99,7 +99,8 @@ store. The following are handled only in slot 0, alone:
   ``old_preg``, commit reads them through ``prf_o`` ports 0 and 1; a filter is used when its
   register is not x0.
 * WFI: retires once ``mip & mie`` is not zero; before that ``sys_i.wfi_sleep`` is high and
-  nothing retires. FENCE retires without a flush.
+  nothing retires. FENCE retires, flushes and restarts after it (a serialising no-op: no
+  younger instruction has executed before it).
 
 Trap entry (to S when the privilege is below M and the cause is delegated): ``xepc`` = pc,
 ``xcause``, ``xtval``, ``xPIE`` = ``xIE``, ``xIE`` = 0, ``xPP`` = privilege; the target is

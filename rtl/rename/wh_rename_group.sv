@@ -67,7 +67,7 @@ module wh_rename_group
   // ------------------------------------------------------------------------------------
   for (genvar j = 0; j < DecodeWidth; j++) begin : gen_class
     assign need_iq_o[j]   = !uop_i[j].exc_valid && (uop_i[j].fu != FU_SYS);
-    assign alloc_rd_o[j]  = need_iq_o[j] && uop_i[j].rd_valid;
+    assign alloc_rd_o[j]  = need_iq_o[j] && uop_i[j].rd_valid && (uop_i[j].rd != '0);
     assign is_load_o[j]   = need_iq_o[j] && (uop_i[j].fu == FU_LD);
     assign is_store_o[j]  = need_iq_o[j] && (uop_i[j].fu == FU_ST);
     assign need_ckpt_o[j] = need_iq_o[j] && (uop_i[j].fu == FU_BRU) && (uop_i[j].op != OP_JAL);

@@ -6,7 +6,8 @@
 //   exception: trap with the recorded cause; ECALL/EBREAK, illegal xRET, WFI, SFENCE.VMA and
 //   CSR accesses trap as the privilege rules require; refetch: flush, restart at slot 0;
 //   MRET/SRET: return; FENCE.I, SFENCE.VMA and a CSR write: retire, flush, restart after it;
-//   WFI: retires once an interrupt is pending (mip & mie), waits before; FENCE retires.
+//   WFI: retires once an interrupt is pending (mip & mie), waits before; FENCE retires and
+//   restarts after it, like FENCE.I without the invalidation.
 // Every trap, return and restart raises flush_o with the redirect in the same cycle.
 module wh_trap
   import wh_pkg::*;
@@ -157,7 +158,8 @@ module wh_trap
             act = wfi_wake_i ? ACT_RETIRE : ACT_WFI_WAIT;
           end
         end
-        OP_FENCE: act = ACT_RETIRE;
+        // FENCE serialises: the instructions after it are fetched again once it retires.
+        OP_FENCE: act = ACT_RETIRE_FL;
         OP_FENCE_I: begin
           act        = ACT_RETIRE_FL;
           is_fence_i = 1'b1;

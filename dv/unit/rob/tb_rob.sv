@@ -663,6 +663,9 @@ module tb_rob;
     // FENCE.I: flush, restart after it, invalidation pulse.
     sys_instr(OP_FENCE_I, f, pc, at);
     expect_eq("FENCE.I restarts at the next instruction", pc, at + 64'd4);
+    // FENCE: serialising no-op, restarts after it without an invalidation.
+    sys_instr(OP_FENCE, f, pc, at);
+    expect_eq("FENCE restarts at the next instruction", pc, at + 64'd4);
 
     // Refetch: flush, restart at the instruction itself, not retired.
     e.delete();
