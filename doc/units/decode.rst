@@ -145,7 +145,13 @@ formed when all of the following hold, else it is not formed:
    candidate reading slot i's rd in an allowed operand, no slot between writes that rd or the
    tail's other source, and no slot between serialises or has an exception. A failure here is
    a stale pointer: not formed and not counted.
-4. Slot i is not already the tail of an older pair and slot i+k is not already a tail.
+4. Slot i is not already the tail of an older pair. (A tail cannot be named by two heads that
+   both pass rule 3: the second head would lie between the first head and the tail and write
+   the first head's rd or the tail's other source.)
+
+Timing: the checks run on the group as fetch delivered it, in parallel with the redirect
+decision; the slots kept after a redirect only gate the results at the end (a pair whose tail
+is dropped by the redirect counts as split).
 
 The head gets ``mop_head = 1`` and ``mop_offset = k``, the tail ``mop_tail = 1``. Instructions
 between the head and the tail stay in the group; pairs may interleave (a slot between may head
@@ -170,9 +176,11 @@ that producer is long-latency; zero when no producer lies within the scope.
 
 Stage 2 (evaluation window of ``MopScope - 1 + DecodeWidth`` records): a uop is evaluated as a
 head once ``MopScope - 1`` younger uops are present, oldest first, up to ``DecodeWidth`` a
-cycle. For head h the tail is the nearest t = h+k (k = 1..7) that is a tail candidate reading
-h's rd at distance k (so h's rd is not overwritten between), is not already claimed as a tail,
-and has no serialising or excepting uop between. Then, in this order:
+cycle. For head h (not itself the tail of an accepted pair) the tail is the nearest t = h+k
+(k = 1..7) that is a tail candidate reading h's rd at distance k (so h's rd is not overwritten between),
+with no serialising or excepting uop between. (A tail is never claimed twice, for the reason
+given under formation, so the search needs no claim check.) A head whose rd is overwritten
+before any consumer has no candidate pair and is not counted. Then, in this order:
 
 * Path: a JALR between, or more than one taken control transfer between: refused
   (``EV_MOP_REFUSED``).
@@ -188,12 +196,34 @@ A pair never has more than three external sources (head rs1, head rs2, the tail'
 source), so the ``IqSources`` filter holds by construction; this is checked at elaboration.
 
 Stage 3 (block assembly): evaluated uops, in order, fill the entry of their fetch block
-(pointer or zero at their parcel). When a uop of another block arrives, the finished entry is
-written to the table (one write a cycle; a second block finished in the same cycle is not
+(pointer or zero at their parcel). When a uop of another block arrives, or one of the same
+block at or before the last parcel filled (a new pass, as in a loop within one block), the
+finished entry is written to the table (one write a cycle; a second block finished in the same cycle is not
 written). Parcels not seen on a pass through a block are written as zero.
 
+Latency: a group leaving ``decode_o`` in cycle t is in the detector's input register in t+1,
+in the window and evaluated in t+2; the entry it finishes is written in t+3 and seen by lookups
+issued from t+4.
+
+Performance events
+------------------
+
+=====================  =======================================================================
+``EV_DECODE_REDIRECT`` Decode redirects sent (with the pulse).
+``EV_MOP_REFUSED``     Every refusal: formation split and path, detector cycle, last-arriving
+                       and path. Up to eight can occur in a cycle; the excess is carried to
+                       later cycles, so the total is exact.
+``EV_MOP_REF_CYCLE``   Detector refusals for a possible dependence cycle.
+``EV_MOP_REF_LASTARR`` Detector refusals for a last-arriving operand.
+``EV_MOP_REF_SPLIT``   Formation refusals: tail outside the group.
+=====================  =======================================================================
+
+Detector refusals are counted each time a head passes the detector; formation refusals each
+time a group with such a pointer is decoded. Pairs formed are counted by rename
+(``EV_MOP_PAIRED``). Stale pointers rejected by formation are not counted.
+
 Flush, fence and grouping
--------------------------
+--------------------------
 
 * ``br_kill`` / ``flush_all``: output register, pending redirect and detector window and
   assembly are cleared (the next instructions do not follow the old ones). Heads within
@@ -212,6 +242,21 @@ MOP table entries (banks)      512 (2 x 256)       64 (2 x 32)
 MOP table bits per bank        256 x 42            32 x 42
 Detector window records        11                  9
 =============================  ==================  =================
+
+Verification
+------------
+
+``make test-decode`` (both configurations) runs the unit bench ``dv/unit/decode`` with the
+checker ``wh_decode_chk`` bound: about 120,000 cycles on a fixed seed. The bench's decoder
+model recognises instructions by mask and match values and expands compressed instructions from
+the format tables; the stimulus draws every encoding class from templates, near misses (a fixed
+bit flipped), random 32-bit and 16-bit words, the all-zero parcel and fetch faults, with random
+fetch predictions, bubbles, rename backpressure, kills and fences. Its macro-op model searches
+the stream directly, mirrors the table and re-checks formation; loop programs with dependence
+chains over small register pools are changed under the table (stale pointers), moved to an
+address with the same table index and another tag, and fetched across taken branches. Every
+output group, table write, redirect and event total is compared; the run fails if an
+instruction class, a refusal reason or pairing was never exercised.
 
 Not built yet
 -------------

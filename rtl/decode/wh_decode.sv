@@ -249,8 +249,9 @@ module wh_decode
   wh_mop_form #(
       .Slots(Slots)
   ) i_mop_form (
-      .valid_i       (keep),
-      .uop_i         (fix_uop),
+      .valid_i       (fetch_i.valid),
+      .keep_i        (keep),
+      .uop_i         (dec_uop),
       .ptr_i         (slot_ptr),
       .grouping_off_i(ctrl_i.grouping_off),
       .mop_head_o    (mop_head),

@@ -153,12 +153,100 @@ module wh_mop_detect
   end
 
   // ---------------------------------------------------------------------------------------
-  // Evaluation of the heads at positions Succ..WinSize-1 not evaluated yet, oldest first.
+  // Evaluation of the heads at positions Succ..WinSize-1 not evaluated yet. Each position's
+  // search and filters are independent of the others; only the claims are resolved in order,
+  // oldest first (a tail of an accepted pair is not a head).
   // ---------------------------------------------------------------------------------------
   localparam int unsigned HeadPos = Succ;  // lowest position with a full scope
 
+  logic [WinSize-1:0]                eval_now;  // evaluated in this cycle
+  logic [WinSize-1:0]                hd_found;  // a candidate tail exists
+  logic [WinSize-1:0]                hd_path;  // refused: control transfers between
+  logic [WinSize-1:0]                hd_cycle;  // refused: possible dependence cycle
+  logic [WinSize-1:0]                hd_lastarr;  // refused: last-arriving operand
+  logic [WinSize-1:0]                hd_ctrl;  // one taken transfer between
+  logic [WinSize-1:0][DistWidth-1:0] hd_k;  // offset of the tail
+
+  always_comb begin
+    eval_now   = '0;
+    hd_found   = '0;
+    hd_path    = '0;
+    hd_cycle   = '0;
+    hd_lastarr = '0;
+    hd_ctrl    = '0;
+    hd_k       = '0;
+    for (int p = int'(HeadPos); p < int'(WinSize); p++) begin
+      logic  brk_seen;
+      logic  l1;
+      logic  l2;
+      logic  link1;
+      logic  link2;
+      logic  ext;
+      dist_t ext_d;
+      logic  ext_long;
+      logic  head_out;
+      logic  taken_one;
+      logic  taken_many;
+      logic  between_prod;
+      int    fk;
+      eval_now[p] = win_vld_q[p] && !win_eval_q[p];
+      brk_seen    = 1'b0;
+      l1          = 1'b0;
+      l2          = 1'b0;
+      link1       = 1'b0;
+      link2       = 1'b0;
+      fk          = 0;
+      // Nearest candidate tail reading the head's rd (distance k: not overwritten between).
+      for (int k = 1; k <= int'(Succ); k++) begin
+        l1 = win_q[p-k].rec.rs1_valid && (win_q[p-k].d1 == dist_t'(k));
+        l2 = win_q[p-k].rec.rs2_valid && (win_q[p-k].d2 == dist_t'(k));
+        if (!hd_found[p] && !brk_seen &&
+            ((win_q[p-k].rec.tail_any && (l1 || l2)) || (win_q[p-k].rec.tail_st && l1))) begin
+          hd_found[p] = win_q[p].rec.head_cand;
+          fk          = k;
+          link1       = l1;
+          link2       = l2;
+        end
+        brk_seen = brk_seen || win_q[p-k].rec.brk;
+      end
+      // The tail's other source, if any.
+      ext      = 1'b0;
+      ext_d    = '0;
+      ext_long = 1'b0;
+      if (win_q[p-fk].rec.rs1_valid && !link1) begin
+        ext      = 1'b1;
+        ext_d    = win_q[p-fk].d1;
+        ext_long = win_q[p-fk].long1;
+      end
+      if (win_q[p-fk].rec.rs2_valid && !link2) begin
+        ext      = 1'b1;
+        ext_d    = win_q[p-fk].d2;
+        ext_long = win_q[p-fk].long2;
+      end
+      // Readers of the head's result and control transfers between head and tail.
+      head_out   = 1'b0;
+      taken_one  = 1'b0;
+      taken_many = 1'b0;
+      for (int m = 1; m < int'(Succ); m++) begin
+        if (m < fk) begin
+          head_out = head_out ||
+              (win_q[p-m].rec.rs1_valid && win_q[p-m].d1 == dist_t'(m)) ||
+              (win_q[p-m].rec.rs2_valid && win_q[p-m].d2 == dist_t'(m));
+          taken_many = taken_many || (taken_one && win_q[p-m].rec.taken) || win_q[p-m].rec.indirect;
+          taken_one = taken_one || win_q[p-m].rec.taken;
+        end
+      end
+      between_prod = ext && (ext_d != '0) && (int'(ext_d) < fk);
+      hd_path[p] = taken_many;
+      hd_cycle[p] = !taken_many && between_prod && head_out;
+      hd_lastarr[p] = !taken_many && !(between_prod && head_out) &&
+          (between_prod || (ext && int'(ext_d) > fk && ext_long));
+      hd_ctrl[p] = taken_one;
+      hd_k[p] = DistWidth'(fk);
+    end
+  end
+
   logic     [WinSize-1:0] claim_upd;  // claims after this cycle's evaluation
-  logic     [WinSize-1:0] eval_now;  // evaluated in this cycle
   mop_ptr_t [WinSize-1:0] eval_ptr;
   logic     [        2:0] cnt_cycle;
   logic     [        2:0] cnt_lastarr;
@@ -166,88 +254,19 @@ module wh_mop_detect
 
   always_comb begin
     claim_upd   = win_claim_q;
-    eval_now    = '0;
     eval_ptr    = '0;
     cnt_cycle   = '0;
     cnt_lastarr = '0;
     cnt_path    = '0;
-    for (int p = WinSize - 1; p >= int'(HeadPos); p--) begin
-      logic     found;
-      int       fk;
-      logic     link1;
-      logic     link2;
-      logic     brk_seen;
-      logic     ext;
-      dist_t    ext_d;
-      logic     ext_long;
-      logic     head_out;
-      logic     n_taken_one;
-      logic     n_taken_many;
-      logic     between_prod;
-      det_ent_t t_ent;
-      found    = 1'b0;
-      fk       = 0;
-      brk_seen = 1'b0;
-      link1    = 1'b0;
-      link2    = 1'b0;
-      if (win_vld_q[p] && !win_eval_q[p]) begin
-        eval_now[p] = 1'b1;
-        if (win_q[p].rec.head_cand && !claim_upd[p]) begin
-          for (int k = 1; k <= int'(Succ); k++) begin
-            logic l1;
-            logic l2;
-            l1 = win_q[p-k].rec.rs1_valid && (win_q[p-k].d1 == dist_t'(k));
-            l2 = win_q[p-k].rec.rs2_valid && (win_q[p-k].d2 == dist_t'(k));
-            if (!found && !brk_seen && !claim_upd[p-k] &&
-                ((win_q[p-k].rec.tail_any && (l1 || l2)) || (win_q[p-k].rec.tail_st && l1)))
-            begin
-              found = 1'b1;
-              fk    = k;
-              link1 = l1;
-              link2 = l2;
-            end
-            brk_seen = brk_seen || win_q[p-k].rec.brk;
-          end
-        end
-        if (found) begin
-          t_ent    = win_q[p-fk];
-          ext      = 1'b0;
-          ext_d    = '0;
-          ext_long = 1'b0;
-          if (t_ent.rec.rs1_valid && !link1) begin
-            ext      = 1'b1;
-            ext_d    = t_ent.d1;
-            ext_long = t_ent.long1;
-          end
-          if (t_ent.rec.rs2_valid && !link2) begin
-            ext      = 1'b1;
-            ext_d    = t_ent.d2;
-            ext_long = t_ent.long2;
-          end
-          head_out     = 1'b0;
-          n_taken_one  = 1'b0;
-          n_taken_many = 1'b0;
-          for (int m = 1; m < int'(Succ); m++) begin
-            if (m < fk) begin
-              head_out = head_out || (win_q[p-m].rec.rs1_valid && win_q[p-m].d1 == dist_t'(m)) ||
-                         (win_q[p-m].rec.rs2_valid && win_q[p-m].d2 == dist_t'(m));
-              n_taken_many = n_taken_many || (n_taken_one && win_q[p-m].rec.taken) ||
-                             win_q[p-m].rec.indirect;
-              n_taken_one = n_taken_one || win_q[p-m].rec.taken;
-            end
-          end
-          between_prod = ext && (ext_d != '0) && (int'(ext_d) < fk);
-          if (n_taken_many) begin
-            cnt_path = cnt_path + 3'(train_i);
-          end else if (between_prod && head_out) begin
-            cnt_cycle = cnt_cycle + 3'(train_i);
-          end else if (between_prod || (ext && int'(ext_d) > fk && ext_long)) begin
-            cnt_lastarr = cnt_lastarr + 3'(train_i);
-          end else begin
-            eval_ptr[p].ctrl   = n_taken_one;
-            eval_ptr[p].offset = MopOffsetWidth'(fk);
-            claim_upd[p-fk]    = 1'b1;
-          end
+    for (int p = int'(WinSize) - 1; p >= int'(HeadPos); p--) begin
+      if (eval_now[p] && hd_found[p] && !claim_upd[p]) begin
+        cnt_path    = cnt_path + 3'(hd_path[p] && train_i);
+        cnt_cycle   = cnt_cycle + 3'(hd_cycle[p] && train_i);
+        cnt_lastarr = cnt_lastarr + 3'(hd_lastarr[p] && train_i);
+        if (!hd_path[p] && !hd_cycle[p] && !hd_lastarr[p]) begin
+          eval_ptr[p].ctrl           = hd_ctrl[p];
+          eval_ptr[p].offset         = hd_k[p];
+          claim_upd[p-int'(hd_k[p])] = 1'b1;
         end
       end
     end

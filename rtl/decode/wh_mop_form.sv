@@ -5,6 +5,9 @@
 // (the table may be stale). A uop is in at most one pair.
 // Combinational, no handshake; the caller registers the result with the group. Refusals are
 // reported per slot: split (tail outside the group) and path (control bit mismatch).
+// Timing: the check runs on the group as fetch delivered it (valid_i, uops before decode's
+// prediction corrections); keep_i, the slots left after a decode redirect, arrives late and only
+// gates the results: a pair whose tail is dropped becomes a split refusal.
 module wh_mop_form
   import wh_cfg_pkg::*;
   import wh_pkg::*;
@@ -12,6 +15,7 @@ module wh_mop_form
     parameter int unsigned Slots = DecodeWidth
 ) (
     input  logic     [Slots-1:0]                     valid_i,
+    input  logic     [Slots-1:0]                     keep_i,
     input  uop_t     [Slots-1:0]                     uop_i,
     input  mop_ptr_t [Slots-1:0]                     ptr_i,
     input  logic                                     grouping_off_i,
@@ -96,12 +100,17 @@ module wh_mop_form
     for (int unsigned h = 0; h < Slots; h++) begin
       int unsigned t;
       t = h + int'(ptr_i[h].offset);
-      if (valid_i[h] && !grouping_off_i && ptr_i[h].offset != '0 && !claimed[h] &&
+      if (valid_i[h] && keep_i[h] && !grouping_off_i && ptr_i[h].offset != '0 && !claimed[h] &&
           head_cand[h]) begin
         if (t >= Slots) begin
           refuse_split_o[h] = 1'b1;
         end else if (!valid_i[t]) begin
           refuse_split_o[h] = 1'b1;
+        end else if (!keep_i[t]) begin
+          // Tail dropped by a decode redirect. The claim below cannot matter: every slot it
+          // could affect is dropped too.
+          refuse_split_o[h] = 1'b1;
+          claimed[t]        = path_ok[h][t] && pair_ok[h][t];
         end else if (!path_ok[h][t]) begin
           refuse_path_o[h] = 1'b1;
         end else if (pair_ok[h][t]) begin
@@ -111,7 +120,7 @@ module wh_mop_form
         end
       end
     end
-    mop_tail_o = claimed;
+    mop_tail_o = claimed & keep_i;
   end
 
 endmodule

@@ -371,6 +371,7 @@ module tb;
               fail($sformatf("slot %0d pc %h instr %h:%s", s, e.u[s].pc, e.u[s].instr, m));
             end
             uops_checked++;
+            dm.note_checked(e.u[s]);
             if (e.u[s].mop_head) pairs_seen++;
             if (e.u[s].exc_valid) illegal_seen++;
             if (e.u[s].is_rvc) rvc_seen++;
@@ -619,6 +620,9 @@ module tb;
       fail("a refusal reason was never exercised");
     end
     if (redirects_expected < 50) fail("too few decode redirects");
+    if (dm.uncovered() != 0)
+      fail($sformatf("%0d instruction classes never checked", dm.uncovered()));
+    if (W > 2 && mm.n_form_path == 0) fail("formation path refusal never exercised");
   endtask
 
   // Watchdog.

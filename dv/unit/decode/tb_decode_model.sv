@@ -13,7 +13,11 @@ class tb_decode_model;
     string     fmt;    // operand format: R, I, SH, S, B, U, J, AMO, CSR, CSRI, NONE, SFENCE
   } pattern_t;
 
-  pattern_t pats[$];
+  pattern_t pats          [$];
+
+  // Checked instructions per pattern, and compressed ones per quadrant and funct3.
+  int       pat_hits[int];
+  int       rvc_hits[int];
 
   function void add(bit [31:0] mask, bit [31:0] match, fu_e fu, op_e op, string fmt);
     pattern_t p;
@@ -464,6 +468,31 @@ class tb_decode_model;
 
   function xlen_t fall_through(uop_t u);
     return u.pc + (u.is_rvc ? 2 : 4);
+  endfunction
+
+  // Records a checked instruction for the coverage summary.
+  function void note_checked(uop_t exp);
+    if (exp.is_rvc) begin
+      int k;
+      k = int'({exp.instr[1:0], exp.instr[15:13]});
+      rvc_hits[k] = rvc_hits.exists(k) ? rvc_hits[k] + 1 : 1;
+    end else begin
+      foreach (pats[i]) begin
+        if ((exp.instr & pats[i].mask) == pats[i].match) begin
+          pat_hits[i] = pat_hits.exists(i) ? pat_hits[i] + 1 : 1;
+          break;
+        end
+      end
+    end
+  endfunction
+
+  // Number of patterns, and of compressed quadrant/funct3 classes, never checked.
+  function int uncovered();
+    int n;
+    n = 0;
+    foreach (pats[i]) if (!pat_hits.exists(i)) n++;
+    for (int k = 0; k < 24; k++) if (!rvc_hits.exists(k)) n++;
+    return n;
   endfunction
 
   // Fields compared between model and design. Register numbers are compared where they carry

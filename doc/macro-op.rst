@@ -1,0 +1,158 @@
+Macro-op scheduling
+===================
+
+Whistler-CPU groups a single-cycle producer and one dependent consumer into a macro-op (MOP)
+that occupies one issue-queue entry and is issued as one unit, so that a dependence chain of
+single-cycle operations proceeds at one operation per cycle through a two-stage (pipelined)
+wakeup/select loop. The scheme follows "Macro-op Scheduling and Execution" (Kim), chapters 6
+(macro-op scheduling) and 8 (macro-op execution). This section describes it in the design's own
+terms; each unit's section gives the structures and the timing.
+
+Why pairs
+---------
+
+With a two-stage scheduling loop, a consumer woken by a tag broadcast in cycle X is selected
+no earlier than X+1, so dependent single-cycle operations issue every other cycle. A pair is
+scheduled as one unit with a two-cycle latency: its head executes in the cycle after issue and
+its tail in the next, the tail taking the head's result from the lane's local forwarding, and
+the pair's consumers see one broadcast timed for the tail. A chain of pairs therefore runs at
+one operation per cycle (section 6.1.1). Two-instruction chains capture most of the benefit
+(section 6.2.3), so a MOP is exactly two instructions.
+
+Candidates
+----------
+
+Following section 6.2.1, only single-cycle operations are grouped:
+
+* Head: a single-cycle ALU operation (``FU_ALU``: register and immediate arithmetic, logic,
+  shifts, compares, LUI, AUIPC, and their 32-bit forms) that writes a register.
+* Tail: a single-cycle ALU operation, a conditional branch (tail only: it has no destination),
+  or a store whose base register (rs1) is the head's destination (the pair generates the store
+  address; the store data stays an ordinary source).
+* Neither: loads, multiplies, divides, AMOs, jumps, CSR and system instructions, and any
+  instruction with an exception. Loads as tails are a later extension (section 8.2.1).
+
+A pair is a producer head and its consumer tail, the tail reading the head's destination.
+Instructions between them stay in program order and are renamed, dispatched and committed on
+their own.
+
+Scope
+-----
+
+The tail lies within ``MopScope`` = 8 instructions of the head in program order (offset 1 to
+7), the scope the reference finds sufficient for most single-cycle dependence edges on a
+4-wide machine (section 6.2.2).
+
+MOP pointers and the pointer table
+----------------------------------
+
+Pairs are recorded as forward pointers stored with the head (section 6.3.5): ``mop_ptr_t`` =
+``{ctrl, offset}``. ``offset`` is the instruction count from head to tail, zero meaning no
+pair. ``ctrl`` is set when exactly one taken direct branch or jump lies between head and tail;
+the pointer then applies only while the predictor follows that path. A pair across an indirect
+jump or across more than one taken transfer is not recorded.
+
+Pointers live in the MOP pointer table in decode rather than in the instruction cache: one
+entry per 16-byte fetch block, indexed and partially tagged by the block address, with one
+pointer per 2-byte parcel (the pointer of the instruction that starts at that parcel). The
+table is read when the block's instructions enter decode and written by the detector; it is
+invalidated by FENCE.I, as the instruction cache is. A stale or aliased pointer is harmless:
+formation re-checks every pair against the instructions it actually has.
+
+Detection
+---------
+
+The detector sits after decode, off the critical path (section 6.3): it adds no pipeline
+stage and its latency only delays training. It sees the decoded instructions in program order
+and, for each candidate head, takes the first candidate consumer of the head's destination
+within the scope (the destination must not be overwritten before it). The pairing is then
+filtered:
+
+* Control: an indirect jump, or more than one taken control transfer, between head and tail.
+* Cycle (section 6.3.1): grouping abstracts dependences, so a pair whose tail depends on an
+  instruction that itself depends on the head would deadlock. The conservative heuristic of
+  the reference is used: the pair is refused when some instruction between head and tail reads
+  the head's result (an outgoing edge before the tail) and the tail's other source is produced
+  between them (an incoming edge).
+* Last-arriving operand (section 6.7.2): when the tail's other source arrives last, the pair
+  delays the head and everything that depends on it. The pair is refused when that source is
+  produced between head and tail (without the edge above) or by a load, multiply or divide
+  within the scope. The reference removes such pointers when execution observes the late
+  operand; here the filter is static.
+* Sources: a pair has at most three external sources (the head's two, the tail's other one),
+  which an issue-queue entry holds (``IqSources`` = 3), so this filter never refuses.
+
+Memory dependences create no additional cycles (section 6.3.2): loads are not candidates, and
+because the tail's sources are never produced between head and tail, a pair never waits on an
+instruction younger than its head, so neither a store-to-load wait nor a commit wait can close
+a cycle through it.
+
+A tail of an accepted pair is not itself a head: a uop is in at most one pair. Refusals are counted
+by reason (``EV_MOP_REF_CYCLE``, ``EV_MOP_REF_LASTARR``, and all of them in
+``EV_MOP_REFUSED``).
+
+Formation
+---------
+
+Formation (section 6.4.1) runs in the decode stage on the group that leaves for rename. For
+each instruction with a pointer, the pair is formed when the tail is in the same group, the
+predicted path between matches ``ctrl``, and the pair still meets the rules above as far as the
+group shows them (head and tail candidates, the tail reads the head's destination, nothing
+between writes that destination or the tail's other source, nothing between serialises or
+faults). A pointer whose tail falls outside the group is refused (``EV_MOP_REF_SPLIT``); the
+reference's insertion of a tail from the next group is not built. Formation marks the head
+(``mop_head``, ``mop_offset``) and the tail (``mop_tail``) in the uops. The custom CSR
+``mwhctl`` bit 0 (``grouping_off``) disables formation and training, for A/B measurement.
+
+Because the tail's sources come only from the head or from instructions older than the head,
+every wait between schedulable units points to a unit whose oldest instruction is older, so
+grouping cannot deadlock, whatever the table holds.
+
+Dependence conversion at rename
+-------------------------------
+
+Rename turns the pair into one issue-queue entry with one destination tag (section 6.4.2), so
+the head never broadcasts: consumers of the head wait on the pair's tag. The frame contract
+fixes that rename performs this conversion for a pair found by decode inside one group,
+together with the map-table read, free-list allocation and checkpoints of the group, and
+writes the ROB, the issue queue and the load/store queues in the same cycle, all-or-nothing for
+the group; the instructions between head and tail are part of that group.
+
+The pair's issue-queue entry
+----------------------------
+
+A pair counts as one of the ``IqEntries`` entries and holds up to three external source tags
+(``iq_dispatch_t`` with ``is_pair``). The frame contract fixes that it issues only to ALU0 or
+ALU1, when all its sources are ready, and broadcasts its tag so that consumers issue back to
+back after the tail (latency two from the scheduler's view).
+
+Payload sequencing
+------------------
+
+The frame contract fixes that an issued pair reads the payload of both instructions (section
+6.6.1): the head executes in S+2 and the tail in S+3 for a select in S, the tail's own
+external operand being read in S+2, and the lane accepts no new operation in S+1.
+
+Waiting stations
+----------------
+
+The frame contract fixes that each ALU lane has a waiting station holding the pair's tail for
+the one cycle between the head's execution and its own, forwarding the head's result locally
+(section 8.2.8); a tail may be an ALU operation, a conditional branch resolved in the lane, or
+a store's address generation sent to the load-store unit.
+
+ROB records
+-----------
+
+The frame contract fixes that the ROB records and commits the head and the tail separately, in
+program order, with ``mop_head`` and ``mop_tail`` marking them, so that exceptions and
+mispredictions stay precise (section 6.1.2).
+
+Flush, exception and interrupt behaviour
+----------------------------------------
+
+The frame contract fixes that a branch kill removes every instruction younger than the branch,
+so a pair grouped across a mispredicted branch loses its tail while its head remains (section
+6.6.2), and that a flush removes everything. An exception or interrupt is taken at the ROB head
+between any two retirements, including between a pair's head and its tail. In decode, any kill
+drops the group held and clears the detector's window.
