@@ -414,8 +414,8 @@ module wh_lsu_pipe
   end
 
   // The pipe reads only the memory fields of the micro-op; the response stage does not use the
-  // store-queue position.
+  // store-queue position; a nack is the remaining case of a cache response.
   logic unused_fields;
-  assign unused_fields = ^{in_uop_i, r_op_q.sq_idx};
+  assign unused_fields = ^{in_uop_i, r_op_q.sq_idx, dc_o.resp_nack};
 
 endmodule

@@ -9,9 +9,9 @@ test-dcache: $(addprefix test-dcache-,$(CONFIGS))
 
 $(addprefix test-dcache-,$(CONFIGS)): test-dcache-%:
 	$(VERILATOR) --binary --timing --assert -Wno-fatal --build-jobs 2 --top-module tb \
-	  -Mdir $(BUILD)/dcache-$* $(CONFIG_DEFINES_$*) \
+	  --x-assign unique --x-initial unique -Mdir $(BUILD)/dcache-$* $(CONFIG_DEFINES_$*) \
 	  -f rtl/common/common.f -f rtl/interfaces/interfaces.f -f rtl/dcache/dcache.f \
 	  $(wildcard dv/assertions/dcache/*.sv) $(DCACHE_TB_SRCS) -o Vtb > $(BUILD)/dcache-$*.build.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/dcache-$*.build.log; exit 1; }
-	$(BUILD)/dcache-$*/Vtb | tee $(BUILD)/dcache-$*.log
+	$(BUILD)/dcache-$*/Vtb +verilator+rand+reset+2 +verilator+seed+5 | tee $(BUILD)/dcache-$*.log
 	grep -q '^PASS dcache' $(BUILD)/dcache-$*.log
