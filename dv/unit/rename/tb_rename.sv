@@ -102,6 +102,7 @@ module tb_rename;
   int unsigned n_commits;
   int unsigned n_serial;
   int unsigned n_stalls;
+  int unsigned n_resets;
   logic        draining;
 
   // Current decode group and how many of its slots were already taken.
@@ -840,20 +841,8 @@ module tb_rename;
     end
   endtask
 
-  initial begin
-    int unsigned seed;
-    seed = 32'h5eed_0001;
-    void'($urandom(seed));
-    errors    = 0;
-    n_insts   = 0;
-    n_pairs   = 0;
-    n_kills   = 0;
-    n_flushes = 0;
-    n_commits = 0;
-    n_serial  = 0;
-    n_stalls  = 0;
-    cycle     = 0;
-    draining  = 1'b0;
+  // State after reset: identity maps, registers 32 and up free, everything ready.
+  task automatic model_reset();
     for (int r = 0; r < 32; r++) begin
       m_map[r]  = preg_t'(r);
       m_tag[r]  = preg_t'(r);
@@ -869,7 +858,29 @@ module tb_rename;
     lq_count      = 0;
     sq_count      = 0;
     m_serial_wait = 1'b0;
+    rob_q.delete();
+    pend_q.delete();
+    ck_map.delete();
+    ck_tag.delete();
     new_group();
+  endtask
+
+  initial begin
+    int unsigned seed;
+    seed = 32'h5eed_0001;
+    void'($urandom(seed));
+    errors    = 0;
+    n_insts   = 0;
+    n_pairs   = 0;
+    n_kills   = 0;
+    n_flushes = 0;
+    n_commits = 0;
+    n_serial  = 0;
+    n_stalls  = 0;
+    n_resets  = 0;
+    cycle     = 0;
+    draining  = 1'b0;
+    model_reset();
     rst = 1'b1;
     kill_c = 1'b0;
     flush_c = 1'b0;
@@ -887,6 +898,18 @@ module tb_rename;
       #1;
       cycle++;
       draining = cycle >= Cycles;
+      // Reset under traffic: the inputs keep changing while reset is held.
+      if (cycle == Cycles / 2) begin
+        rst = 1'b1;
+        repeat (3) begin
+          drive_inputs();
+          @(posedge clk);
+          #1;
+        end
+        rst = 1'b0;
+        model_reset();
+        n_resets++;
+      end
       drive_inputs();
       @(negedge clk);
       model_cycle();
@@ -903,7 +926,8 @@ module tb_rename;
            dut.i_free_list.free_count_o,
            PhysRegs - 32
            ));
-    if (errors == 0 && n_pairs > 500 && n_kills > 100 && n_flushes > 20 && n_serial > 50) begin
+    if (errors == 0 && n_pairs > 500 && n_kills > 100 && n_flushes > 20 && n_serial > 50 &&
+        n_resets == 1) begin
       $display("PASS rename insts %0d pairs %0d kills %0d flushes %0d serial %0d stalls %0d",
                n_insts, n_pairs, n_kills, n_flushes, n_serial, n_stalls);
       $finish;

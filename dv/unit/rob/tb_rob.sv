@@ -85,6 +85,7 @@ module tb_rob;
   int unsigned n_retired;
   int unsigned n_kills;
   int unsigned n_checks;
+  int unsigned n_resets;
   xlen_t       pc_next;
   rob_id_t     retired_ids[$];
   xlen_t       flush_pc   [$];
@@ -209,6 +210,23 @@ module tb_rob;
       if (c > Cycles + 2000) begin
         fail("random phase did not drain");
         break;
+      end
+      // Reset under traffic: allocation and completions keep coming while reset is held.
+      if (c == Cycles / 2) begin
+        rst = 1'b1;
+        repeat (3) begin
+          al.valid         = '1;
+          al.entry         = '0;
+          xc.port[0]       = '0;
+          xc.port[0].valid = 1'b1;
+          @(posedge clk);
+          #1;
+        end
+        rst = 1'b0;
+        idle_inputs();
+        q.delete();
+        n_resets++;
+        if (al.tail_id != '0 || cm.head_valid) fail("ROB not empty after reset");
       end
       // Kill a random uncompleted branch now and then.
       do_kill = 1'b0;
@@ -704,6 +722,7 @@ module tb_rob;
     n_retired      = 0;
     n_kills        = 0;
     n_checks       = 0;
+    n_resets       = 0;
     n_fence_pulses = 0;
     pc_next        = 64'h8000_0000;
     idle_inputs();
@@ -724,7 +743,7 @@ module tb_rob;
     random_phase();
     directed_phase();
     if (n_fence_pulses != 1) fail($sformatf("%0d fence_i pulses, expected 1", n_fence_pulses));
-    if (errors == 0 && n_retired > 10000 && n_kills > 50) begin
+    if (errors == 0 && n_retired > 10000 && n_kills > 50 && n_resets == 1) begin
       $display("PASS rob retired %0d kills %0d directed checks %0d", n_retired, n_kills, n_checks);
       $finish;
     end else begin

@@ -5,7 +5,7 @@ ROB_SRCS := $(shell cat rtl/common/common.f rtl/interfaces/interfaces.f rtl/rob/
   rtl/perf/perf.f) dv/assertions/rob/wh_rob_chk.sv dv/assertions/rob/wh_rob_bind.sv \
   dv/unit/rob/tb_rob.sv
 ROB_VFLAGS := --binary --timing --assert -Wno-fatal --build-jobs 2 -Wno-lint -Wno-style \
-  --timescale 1ns/1ps --top-module tb_rob
+  --timescale 1ns/1ps --top-module tb_rob --x-assign unique --x-initial unique
 
 .PHONY: test-rob
 UNIT_TESTS += test-rob
@@ -16,7 +16,7 @@ define ROB_RUN
 	@verilator $(ROB_VFLAGS) $(CONFIG_DEFINES_$(1)) -Mdir $(BUILD)/rob/$(1) $(ROB_SRCS) \
 	  > $(BUILD)/rob/$(1)/build.log 2>&1 || \
 	  { echo "FAIL rob $(1): build failed, see $(BUILD)/rob/$(1)/build.log"; exit 1; }
-	@$(BUILD)/rob/$(1)/Vtb_rob || { echo "FAIL rob $(1)"; exit 1; }
+	@$(BUILD)/rob/$(1)/Vtb_rob +verilator+rand+reset+2 +verilator+seed+7 || { echo "FAIL rob $(1)"; exit 1; }
 endef
 
 test-rob:
