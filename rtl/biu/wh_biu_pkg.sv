@@ -21,8 +21,6 @@ package wh_biu_pkg;
   localparam logic [1:0] AxiBurstIncr = 2'b01;
   localparam logic [3:0] AxiCacheWriteBack = 4'b1111;  // write-back, read and write allocate
   localparam logic [3:0] AxiCacheDevice = 4'b0000;  // device non-bufferable
-  localparam logic [1:0] AxiRespOkay = 2'b00;
-  localparam logic [1:0] AxiRespExOkay = 2'b01;
   localparam logic [1:0] AxiRespSlvErr = 2'b10;
   localparam logic [1:0] AxiRespDecErr = 2'b11;
 
@@ -31,9 +29,9 @@ package wh_biu_pkg;
   localparam int unsigned AxiProtNonSecure = 1;
   localparam int unsigned AxiProtInstruction = 2;
 
-  // SLVERR and DECERR both have bit 1 set.
+  // OKAY and EXOKAY are successes.
   function automatic logic axi_resp_is_error(logic [1:0] resp);
-    return resp[1];
+    return (resp == AxiRespSlvErr) || (resp == AxiRespDecErr);
   endfunction
 
   // Client number of a one-hot client grant.
@@ -104,8 +102,11 @@ package wh_biu_pkg;
   } biu_b_resp_t;
 
   // The AR or AW record of a client request with the ID it was given.
+  // The client tag stays in the ID table and is not sent.
   function automatic biu_ax_t biu_ax_from_req(biu_req_t req, axi_id_t id);
     biu_ax_t ax;
+    tag_t    unused_tag;
+    unused_tag = req.tag;
     ax.id    = id;
     ax.addr  = req.addr;
     ax.len   = req.len;

@@ -50,6 +50,7 @@ module wh_biu_write
   logic                         order_valid;
   client_t                      order_client;
   logic        [NumClients-1:0] w_owner;
+  logic        [           2:0] unused_order_count;  // occupancy, not needed
   logic                         w_take;
   client_t                      b_client;
   tag_t                         b_tag;
@@ -115,7 +116,7 @@ module wh_biu_write
       .pop_valid_o (order_valid),
       .pop_ready_i (w_take && w_push_data_o.last),
       .pop_data_o  (order_client),
-      .count_o     ()
+      .count_o     (unused_order_count)
   );
 
   always_comb begin

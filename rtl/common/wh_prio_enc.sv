@@ -15,8 +15,10 @@ module wh_prio_enc #(
     $error("wh_prio_enc: N must be at least 1");
   end
 
+  localparam logic [N-1:0] One = 1;
+
   // req & -req isolates the lowest set bit.
-  assign onehot_o = req_i & (~req_i + N'(1));
+  assign onehot_o = req_i & (~req_i + One);
   assign valid_o  = |req_i;
 
   always_comb begin

@@ -27,13 +27,20 @@ module wh_rr_arb #(
     $error("wh_rr_arb: N must be at least 1");
   end
 
+  localparam logic [N-1:0] One = 1;
+
   assign req_masked   = req_i & mask_q;
-  assign gnt_masked   = req_masked & (~req_masked + N'(1));
-  assign gnt_unmasked = req_i & (~req_i + N'(1));
+  assign gnt_masked   = req_masked & (~req_masked + One);
+  assign gnt_unmasked = req_i & (~req_i + One);
   assign gnt_o        = (|req_masked) ? gnt_masked : gnt_unmasked;
 
-  // Requesters strictly above the granted one: ~((gnt << 1) - 1).
-  assign mask_d       = ~((gnt_o << 1) - N'(1));
+  // Requesters strictly above the granted one: ~((gnt << 1) - 1). With one requester the
+  // pointer stays at 0.
+  if (N > 1) begin : gen_mask
+    assign mask_d = ~((gnt_o << 1) - One);
+  end else begin : gen_single
+    assign mask_d = '0;
+  end
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin

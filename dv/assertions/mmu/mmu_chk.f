@@ -1,0 +1,2 @@
+dv/assertions/mmu/wh_mmu_chk.sv
+dv/assertions/mmu/wh_mmu_bind.sv

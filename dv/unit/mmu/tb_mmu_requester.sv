@@ -1,0 +1,98 @@
+// Requester model of one wh_tlb_if port in the MMU bench. Picks a virtual address from the
+// bench's pool, holds the request (retrying every cycle) until resp_hit, then checks the
+// fault bits, the physical address and the cacheable attribute against ref_translate. A
+// request sometimes is dropped before its answer, as a flushed access would be. A request
+// unanswered for MaxWait cycles is a hang. An answer in a cycle with sfence.vma is not
+// checked: the tables changed in that cycle and the invalidation takes effect at its end.
+module tb_mmu_requester #(
+    parameter int unsigned PortId = 0,
+    parameter bit          Exec   = 1'b0
+) (
+    input  logic                clk_i,
+    input  logic                rst_i,
+    input  bit                  enable_i,
+    input  int                  priv_i,
+    input  logic         [63:0] satp_i,
+    input  bit                  sum_i,
+    input  bit                  mxr_i,
+    input  bit                  sfence_i,  // answers in an sfence.vma cycle may predate the change
+    output bit                  busy_o,
+    output int unsigned         done_o,
+    output int unsigned         faults_o,
+           wh_tlb_if.req        tlb
+);
+
+  import tb_mmu_pkg::*;
+
+  localparam int unsigned MaxWait = 3000;
+
+  int unsigned wait_cycles;
+
+  initial begin
+    tlb.req_valid = 1'b0;
+    tlb.req_vaddr = '0;
+    tlb.req_store = 1'b0;
+    tlb.req_exec = Exec;
+    busy_o = 0;
+    done_o = 0;
+    faults_o = 0;
+    wait_cycles = 0;
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_i) begin
+      tlb.req_valid <= 1'b0;
+      busy_o = 0;
+    end else begin
+      if (tlb.req_valid) begin
+        wait_cycles++;
+        if (tlb.resp_hit && sfence_i) begin
+          tlb.req_valid <= 1'b0;
+          busy_o = 0;
+        end else if (tlb.resp_hit) begin
+          result_t r;
+          r = ref_translate(tlb.req_vaddr, Exec, tlb.req_store, priv_t'(priv_i), satp_i, sum_i,
+                            mxr_i);
+          if (tlb.resp_page_fault != r.page_fault || tlb.resp_access_fault != r.access_fault ||
+              (!r.page_fault && !r.access_fault &&
+               (tlb.resp_paddr != r.paddr || tlb.resp_cacheable != r.cacheable))) begin
+            fail($sformatf(
+                 "port %0d va %h %s priv %0d: pf %0b af %0b pa %h c %0b, expected %0b %0b %h %0b",
+                 PortId,
+                 tlb.req_vaddr,
+                 Exec ? "fetch" : (tlb.req_store ? "store" : "load"),
+                 priv_i,
+                 tlb.resp_page_fault,
+                 tlb.resp_access_fault,
+                 tlb.resp_paddr,
+                 tlb.resp_cacheable,
+                 r.page_fault,
+                 r.access_fault,
+                 r.paddr,
+                 r.cacheable
+                 ));
+          end
+          if (r.page_fault || r.access_fault) faults_o++;
+          done_o++;
+          tlb.req_valid <= 1'b0;
+          busy_o = 0;
+        end else if (wait_cycles > MaxWait) begin
+          fail($sformatf(
+               "port %0d va %h: no answer after %0d cycles", PortId, tlb.req_vaddr, MaxWait));
+          tlb.req_valid <= 1'b0;
+          busy_o = 0;
+        end else if ($urandom_range(999) < 5) begin
+          tlb.req_valid <= 1'b0;
+          busy_o = 0;
+        end
+      end else if (enable_i && $urandom_range(99) < 50) begin
+        tlb.req_valid <= 1'b1;
+        tlb.req_vaddr <= pick_vaddr();
+        tlb.req_store <= !Exec && ($urandom_range(99) < 40);
+        busy_o = 1;
+        wait_cycles = 0;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,85 @@
+// Translation response of one wh_tlb_if port, combinational in the request cycle.
+// Translation off (effective privilege M, or satp.MODE other than Sv39): the physical address
+// is the virtual address, checked against the physical memory attributes. Translation on: a
+// non-canonical address is a page fault; a walk result that ended in a fault for this port
+// answers once (fault_hit_i); an L1 TLB hit gives the address and the permission check;
+// anything else is a miss (resp_hit low, miss_o high) and the MMU walks.
+// Faults: page fault for a failed permission check (including A clear, or D clear on a
+// store, as there is no hardware A/D update); access fault for an address outside every
+// region, above the physical address width, or an instruction fetch from the device region.
+module wh_mmu_check
+  import wh_pkg::*;
+  import wh_cfg_pkg::*;
+  import wh_mmu_pkg::*;
+(
+    // Request
+    input  logic      req_valid_i,
+    input  xlen_t     req_vaddr_i,
+    input  access_t   req_access_i,
+    // Translation state
+    input  logic      translate_i,
+    input  priv_e     priv_i,
+    input  logic      sum_i,
+    input  logic      mxr_i,
+    // L1 TLB lookup of this port
+    input  logic      tlb_hit_i,
+    input  ppn_t      tlb_ppn_i,
+    input  level_t    tlb_level_i,
+    input  pte_perm_t tlb_perm_i,
+    // Walk result held for this port: a fault to report on the retry
+    input  logic      fault_hit_i,
+    input  logic      fault_page_i,
+    input  logic      fault_access_i,
+    // Response
+    output logic      resp_hit_o,
+    output paddr_t    resp_paddr_o,
+    output logic      resp_page_fault_o,
+    output logic      resp_access_fault_o,
+    output logic      resp_cacheable_o,
+    output logic      miss_o
+);
+
+  paddr_t pa;
+  pma_t   pma;
+  logic   pa_in_range;
+  logic   pma_fault;
+
+  // Address: identity or from the TLB entry.
+  always_comb begin
+    if (translate_i) begin
+      pa          = tlb_paddr(tlb_ppn_i, tlb_level_i, req_vaddr_i[GigaOffsetWidth-1:0]);
+      pa_in_range = 1'b1;
+    end else begin
+      pa          = req_vaddr_i[PAddrWidth-1:0];
+      pa_in_range = (req_vaddr_i[XLEN-1:PAddrWidth] == '0);
+    end
+  end
+
+  assign pma       = pma_of(pa);
+  assign pma_fault = !pa_in_range || !pma.ok || (req_access_i.exec && !pma.executable);
+
+  always_comb begin
+    resp_hit_o          = 1'b1;
+    resp_page_fault_o   = 1'b0;
+    resp_access_fault_o = 1'b0;
+    miss_o              = 1'b0;
+    if (!translate_i) begin
+      resp_access_fault_o = pma_fault;
+    end else if (!sv39_canonical(req_vaddr_i[XLEN-1:VaddrWidth-1])) begin
+      resp_page_fault_o = 1'b1;
+    end else if (fault_hit_i) begin
+      resp_page_fault_o   = fault_page_i;
+      resp_access_fault_o = fault_access_i;
+    end else if (tlb_hit_i) begin
+      resp_page_fault_o   = !perm_ok(tlb_perm_i, req_access_i, priv_i, sum_i, mxr_i);
+      resp_access_fault_o = !resp_page_fault_o && pma_fault;
+    end else begin
+      resp_hit_o = 1'b0;
+      miss_o     = req_valid_i;
+    end
+  end
+
+  assign resp_paddr_o     = pa;
+  assign resp_cacheable_o = pma.cacheable;
+
+endmodule

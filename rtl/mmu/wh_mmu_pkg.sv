@@ -1,0 +1,144 @@
+// MMU definitions: Sv39 fields and PTE bits, the TLB entry, and the physical memory
+// attribute check of wh_cfg_pkg's regions.
+package wh_mmu_pkg;
+
+  import wh_pkg::*;
+  import wh_cfg_pkg::*;
+
+  // Sv39: 3 levels of 9 VPN bits, 4 KiB pages, 44-bit PPN in the PTE (PAddrWidth - 12 used).
+  localparam int unsigned PageOffsetWidth = 12;
+  localparam int unsigned VpnPartWidth = 9;
+  localparam int unsigned Levels = 3;
+  localparam int unsigned VpnWidth = VpnPartWidth * Levels;  // 27
+  localparam int unsigned VaddrWidth = VpnWidth + PageOffsetWidth;  // 39
+  localparam int unsigned PpnWidth = PAddrWidth - PageOffsetWidth;  // 28
+  localparam int unsigned PtePpnWidth = 44;
+  localparam int unsigned AsidWidth = 16;
+
+  typedef logic [VpnWidth-1:0] vpn_t;
+  typedef logic [PpnWidth-1:0] ppn_t;
+  typedef logic [AsidWidth-1:0] asid_t;
+  typedef logic [1:0] level_t;  // 0: 4 KiB page, 1: 2 MiB, 2: 1 GiB
+
+  // satp fields. Modes other than Sv39 (Bare, and the unsupported ones the CSR file does not
+  // accept) leave translation off.
+  localparam logic [3:0] SatpModeSv39 = 4'd8;
+
+  typedef struct packed {
+    logic [3:0]             mode;
+    asid_t                  asid;
+    logic [PtePpnWidth-1:0] ppn;
+  } satp_t;
+
+  // PTE permission and status bits, as stored in a TLB entry.
+  typedef struct packed {
+    logic d;
+    logic a;
+    logic g;
+    logic u;
+    logic x;
+    logic w;
+    logic r;
+  } pte_perm_t;
+
+  // PTE bit positions
+  localparam int unsigned PteV = 0;
+  localparam int unsigned PteR = 1;
+  localparam int unsigned PteW = 2;
+  localparam int unsigned PteX = 3;
+  localparam int unsigned PteU = 4;
+  localparam int unsigned PteG = 5;
+  localparam int unsigned PteA = 6;
+  localparam int unsigned PteD = 7;
+  localparam int unsigned PtePpnLsb = 10;
+  localparam int unsigned PteReservedLsb = 54;  // bits 63:54 must be zero (no Svpbmt, Svnapot)
+
+  // A cached leaf translation.
+  typedef struct packed {
+    vpn_t      vpn;
+    asid_t     asid;
+    level_t    level;
+    ppn_t      ppn;
+    pte_perm_t perm;
+  } tlb_entry_t;
+
+  // The VPN bits a leaf of this level translates: the upper 27 - 9 * level bits.
+  function automatic vpn_t level_mask(level_t level);
+    unique case (level)
+      2'd0:    return '1;
+      2'd1:    return {{(VpnWidth - VpnPartWidth) {1'b1}}, {VpnPartWidth{1'b0}}};
+      default: return {{VpnPartWidth{1'b1}}, {(VpnWidth - VpnPartWidth) {1'b0}}};
+    endcase
+  endfunction
+
+  // True when an entry (VPN, ASID, level, G) translates vpn in address space asid.
+  function automatic logic tlb_match(vpn_t e_vpn, asid_t e_asid, level_t e_level, logic e_global,
+                                     vpn_t vpn, asid_t asid);
+    return (((e_vpn ^ vpn) & level_mask(e_level)) == '0) && (e_global || (e_asid == asid));
+  endfunction
+
+  // Bits of the virtual address a 1 GiB page keeps.
+  localparam int unsigned GigaOffsetWidth = PageOffsetWidth + 2 * VpnPartWidth;
+  localparam int unsigned MegaOffsetWidth = PageOffsetWidth + VpnPartWidth;
+
+  // Physical address of a translation: the page number bits above the page's size from the
+  // entry, the rest from the virtual address.
+  function automatic paddr_t tlb_paddr(ppn_t ppn, level_t level,
+                                       logic [GigaOffsetWidth-1:0] voffset);
+    paddr_t pa;
+    pa = {ppn, voffset[PageOffsetWidth-1:0]};
+    unique case (level)
+      2'd0: ;
+      2'd1: pa[MegaOffsetWidth-1:0] = voffset[MegaOffsetWidth-1:0];
+      default: pa[GigaOffsetWidth-1:0] = voffset;
+    endcase
+    return pa;
+  endfunction
+
+  // Physical memory attributes. Main memory is cacheable and executable; the device region is
+  // uncached and not executable; every other address is an access fault.
+  typedef struct packed {
+    logic ok;          // inside a region
+    logic cacheable;
+    logic executable;
+  } pma_t;
+
+  function automatic pma_t pma_of(paddr_t pa);
+    pma_t p;
+    logic in_mem;
+    logic in_dev;
+    in_mem = (pa >= MemBase) && ((pa - MemBase) < MemSize);
+    in_dev = (pa >= DeviceBase) && ((pa - DeviceBase) < DeviceSize);
+    p.ok = in_mem || in_dev;
+    p.cacheable = in_mem;
+    p.executable = in_mem;
+    return p;
+  endfunction
+
+  // Access of a request
+  typedef struct packed {
+    logic exec;
+    logic store;
+  } access_t;
+
+  // Leaf permission check (privileged specification, Sv39 section): false raises a page fault.
+  function automatic logic perm_ok(pte_perm_t p, access_t acc, priv_e priv, logic sum, logic mxr);
+    logic type_ok;
+    logic priv_ok;
+    logic unused_global;
+    if (acc.exec) type_ok = p.x;
+    else if (acc.store) type_ok = p.w;
+    else type_ok = p.r || (mxr && p.x);
+    if (priv == PRIV_U) priv_ok = p.u;
+    else priv_ok = !p.u || (sum && !acc.exec);
+    // Without hardware A/D update an access that would set A or D faults. G plays no part.
+    unused_global = p.g;
+    return type_ok && priv_ok && p.a && (!acc.store || p.d);
+  endfunction
+
+  // Sv39 addresses are valid when bits 63:39 all equal bit 38 (the argument is bits 63:38).
+  function automatic logic sv39_canonical(logic [XLEN-VaddrWidth:0] upper);
+    return (upper == '0) || (upper == '1);
+  endfunction
+
+endpackage

@@ -1,0 +1,129 @@
+// Fully associative L1 TLB with ASIDs, for leaf translations of any page size.
+// Latency: lookups are combinational (every entry compared with each port's VPN); a fill
+// written in cycle T is visible from T+1. An sfence.vma invalidates in the cycle it arrives.
+// Handshakes: fill_i writes the entry into the first invalid slot, or else the slot of a
+// round-robin victim pointer. sfence filters: by address (entries translating sfence_vpn_i),
+// by ASID (non-global entries of sfence_asid_i), both, or neither (every entry).
+module wh_mmu_tlb
+  import wh_mmu_pkg::*;
+#(
+    parameter int unsigned  Entries  = 32,
+    parameter int unsigned  Ports    = 1,
+    localparam int unsigned IdxWidth = $clog2(Entries)
+) (
+    input  logic                   clk_i,
+    input  logic                   rst_i,
+    // Lookup ports
+    input  vpn_t                   lookup_vpn_i     [Ports],
+    input  asid_t                  lookup_asid_i,
+    output logic       [Ports-1:0] lookup_hit_o,
+    output tlb_entry_t             lookup_entry_o   [Ports],
+    // Fill
+    input  logic                   fill_i,
+    input  tlb_entry_t             fill_entry_i,
+    // Invalidation
+    input  logic                   sfence_i,
+    input  logic                   sfence_use_vpn_i,
+    input  vpn_t                   sfence_vpn_i,
+    input  logic                   sfence_use_asid_i,
+    input  asid_t                  sfence_asid_i
+);
+
+  logic       [ Entries-1:0] valid_q;
+  logic       [ Entries-1:0] valid_d;
+  tlb_entry_t                entry_q                                      [Entries];
+  logic       [ Entries-1:0] fill_slot;
+  logic       [ Entries-1:0] free_onehot;
+  logic                      free_any;
+  logic       [IdxWidth-1:0] unused_free_idx;  // the one-hot form is used
+  logic       [IdxWidth-1:0] victim_q;
+  logic       [ Entries-1:0] sfence_hit;
+
+  if (Entries < 2 || (1 << IdxWidth) != Entries) begin : gen_entries_check
+    $error("wh_mmu_tlb: Entries must be a power of two, at least 2");
+  end
+  if (Ports < 1) begin : gen_ports_check
+    $error("wh_mmu_tlb: Ports must be at least 1");
+  end
+
+  // Lookup. Two entries can match only when two walks of different pages of one superpage
+  // both filled it; they then hold the same translation and the OR of the mux is that entry.
+  for (genvar p = 0; p < Ports; p++) begin : gen_port
+    logic [Entries-1:0] match;
+    for (genvar e = 0; e < Entries; e++) begin : gen_cmp
+      assign match[e] = valid_q[e] && tlb_match(
+          entry_q[e].vpn,
+          entry_q[e].asid,
+          entry_q[e].level,
+          entry_q[e].perm.g,
+          lookup_vpn_i[p],
+          lookup_asid_i
+      );
+    end
+    assign lookup_hit_o[p] = |match;
+    wh_onehot_mux #(
+        .T(tlb_entry_t),
+        .N(Entries)
+    ) i_hit_mux (
+        .sel_i (match),
+        .data_i(entry_q),
+        .data_o(lookup_entry_o[p])
+    );
+  end
+
+  // Victim: the first invalid entry, else the round-robin pointer.
+  wh_prio_enc #(
+      .N(Entries)
+  ) i_free (
+      .req_i   (~valid_q),
+      .onehot_o(free_onehot),
+      .idx_o   (unused_free_idx),
+      .valid_o (free_any)
+  );
+
+  localparam logic [Entries-1:0] Slot0 = 1;
+
+  assign fill_slot = free_any ? free_onehot : (Slot0 << victim_q);
+
+  // sfence.vma filters
+  for (genvar e = 0; e < Entries; e++) begin : gen_sfence
+    logic addr_hit;
+    logic asid_hit;
+    assign addr_hit = !sfence_use_vpn_i || (((entry_q[e].vpn ^ sfence_vpn_i) & level_mask(
+        entry_q[e].level
+    )) == '0);
+    assign asid_hit = !sfence_use_asid_i ||
+                      (!entry_q[e].perm.g && (entry_q[e].asid == sfence_asid_i));
+    assign sfence_hit[e] = addr_hit && asid_hit;
+  end
+
+  always_comb begin
+    valid_d = valid_q;
+    if (sfence_i) begin
+      valid_d = valid_d & ~sfence_hit;
+    end else if (fill_i) begin
+      valid_d = valid_d | fill_slot;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      valid_q  <= '0;
+      victim_q <= '0;
+    end else begin
+      valid_q <= valid_d;
+      if (fill_i && !sfence_i && !free_any) begin
+        victim_q <= victim_q + 1'b1;
+      end
+    end
+  end
+
+  for (genvar e = 0; e < Entries; e++) begin : gen_entry
+    always_ff @(posedge clk_i) begin
+      if (fill_i && fill_slot[e]) begin
+        entry_q[e] <= fill_entry_i;
+      end
+    end
+  end
+
+endmodule
