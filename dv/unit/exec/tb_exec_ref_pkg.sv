@@ -11,14 +11,23 @@ package tb_exec_ref_pkg;
 
   // Integer register and immediate operations; b is rs2 or the sign-extended immediate.
   function automatic xlen_t ref_alu(op_e op, logic is_word, xlen_t a, xlen_t b, xlen_t pc);
-    logic [31:0] aw;
-    aw = a[31:0];
+    logic        [31:0] aw;
+    logic signed [63:0] sa;
+    logic signed [31:0] saw;
+    aw  = a[31:0];
+    sa  = a;
+    saw = aw;
     unique case (op)
       OP_ADD:   return is_word ? sx32(aw + b[31:0]) : a + b;
       OP_SUB:   return is_word ? sx32(aw - b[31:0]) : a - b;
       OP_SLL:   return is_word ? sx32(aw << b[4:0]) : a << b[5:0];
       OP_SRL:   return is_word ? sx32(aw >> b[4:0]) : a >> b[5:0];
-      OP_SRA:   return is_word ? sx32($signed(aw) >>> b[4:0]) : $signed(a) >>> b[5:0];
+      // Arithmetic shifts on signed variables: in a conditional expression with an unsigned
+      // operand, >>> would shift logically.
+      OP_SRA: begin
+        if (is_word) return sx32(saw >>> b[4:0]);
+        return sa >>> b[5:0];
+      end
       OP_SLT:   return ($signed(a) < $signed(b)) ? 64'd1 : 64'd0;
       OP_SLTU:  return (a < b) ? 64'd1 : 64'd0;
       OP_XOR:   return a ^ b;

@@ -19,3 +19,9 @@ define exec_unit_run
 	  grep "^PASS" $$dir/run.log | sed "s/^PASS $(1)/PASS $(1) $$cfg/"; \
 	done
 endef
+
+.PHONY: test-exec
+UNIT_TESTS += test-exec
+
+test-exec:
+	$(call exec_unit_run,exec,tb_exec,dv/unit/exec/tb_exec_inst.sv dv/unit/exec/tb_exec.sv)
