@@ -139,6 +139,23 @@ valid and payload stable until ready, AxBURST is INCR and AxLOCK is 0; on the co
 most one client's AR and AW is accepted per cycle, an ID is never allocated while busy, every
 R and B names a busy ID, a client's R and B never collide, and W beats per AW equal AxLEN + 1.
 
+Tests
+-----
+
+``dv/unit/biu/`` (target ``test-biu``): two client models issue random line reads, line
+writes with random strobes, and single device reads and writes of 1 to 16 bytes, with up to
+16 tags each (more than the 8 IDs, so ID exhaustion back-pressures AR and AW). W beats are
+offered with random gaps, before or after their AW. An AXI4 slave model applies random
+ready on AR, AW and W, a random latency per burst, interleaves the R beats of different IDs
+and reorders B, and injects SLVERR and DECERR by address. The clients check every enabled
+byte of every R beat against a reference memory, every error flag, tags and beat counts; the
+slave checks AxCACHE, AxPROT, AxBURST, AxLOCK, burst shapes, W beats per AW and that no ID
+is reused while in flight; at the end the slave's memory is compared with the reference and
+the two beat events with the beats seen. Runs: 400 MHz core against 250, 395, 103 and 526
+MHz system clocks; a streaming run (one client, line reads, no back-pressure, 100 core cycles
+from AR to the first beat) that must reach 4 bytes per core cycle (measured: 4.51); and two
+runs that raise both resets twice under traffic. Registers start from random values.
+
 Not built yet
 -------------
 

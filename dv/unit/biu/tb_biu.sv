@@ -2,6 +2,8 @@
 // Plusargs: +core_ps=<core clock period> +sys_ps=<system clock period> +txn=<per client>
 // +stream (line reads from one client, no backpressure, memory latency 100 core cycles from
 // the AR handshake to the first beat; the read rate must be at least 4 bytes per core cycle).
+// +reset_mid: both resets are raised together twice while traffic is in flight; afterwards
+// the BIU must answer only new requests and run on correctly.
 // Checks: every byte read, every error flag, tags, beat counts, AXI attributes and ID use (in
 // the models), the final memory against the reference, and the BIU's beat counters.
 module tb_biu;
@@ -25,6 +27,7 @@ module tb_biu;
   longint              bytes            [2];
   longint              perf_read_beats;
   longint              perf_write_beats;
+  int unsigned         resets = 0;
 
   logic                axi_aw_valid;
   logic                axi_aw_ready;
@@ -203,15 +206,29 @@ module tb_biu;
     forever #(sys_ps * 1ps / 2) sys_clk = !sys_clk;
   end
 
-  // Both resets together, held for several cycles of the slower clock.
-  initial begin
+  // Both resets together, held for several cycles of the slower clock; with +reset_mid again
+  // twice under traffic.
+  task automatic reset_both();
     rst = 1'b1;
     sys_rst = 1'b1;
     #(10 * (core_ps > sys_ps ? core_ps : sys_ps) * 1ps);
+    i_slave.resync_reference();
     @(posedge clk);
     rst <= 1'b0;
     @(posedge sys_clk);
     sys_rst <= 1'b0;
+  endtask
+
+  initial begin
+    reset_both();
+    if ($test$plusargs("reset_mid")) begin
+      repeat (2) begin
+        repeat (3000 + $urandom_range(2000)) @(posedge clk);
+        @(negedge clk);
+        resets++;
+        reset_both();
+      end
+    end
   end
 
   always @(posedge clk) begin
@@ -227,7 +244,9 @@ module tb_biu;
     perf_write_beats = 0;
     cycles = 0;
     wait (!rst);
-    while (!(&done) && cycles < WatchdogCycles) begin
+    while ((!(&done) || rst || resets < ($test$plusargs(
+        "reset_mid"
+    ) ? 2 : 0)) && cycles < WatchdogCycles) begin
       @(posedge clk);
       cycles++;
     end
@@ -249,9 +268,11 @@ module tb_biu;
     end else if (errors_seen == 0) begin
       fail("no injected error was seen");
     end
+    if ($test$plusargs("reset_mid") && resets != 2) fail("resets under traffic not done");
     if (errors == 0) begin
       $display("PASS biu core %0d ps sys %0d ps %0s: %0d reads %0d writes %0d error responses",
-               core_ps, sys_ps, stream ? "stream" : "random", reads_done, writes_done, errors_seen);
+               core_ps, sys_ps, stream ? "stream" : (resets > 0 ? "reset under traffic" : "random"),
+               reads_done, writes_done, errors_seen);
       $finish;
     end else begin
       $display("FAIL biu core %0d ps sys %0d ps: %0d errors", core_ps, sys_ps, errors);

@@ -112,9 +112,22 @@ module tb_biu_axi_slave (
     foreach (wr_id_busy[i]) wr_id_busy[i] = 1'b0;
   end
 
-  // Requests and write data
+  // Requests and write data. A reset drops every transaction in flight; writes whose beats
+  // all arrived stay in memory.
   always @(posedge clk_i) begin
-    if (!rst_i) begin
+    if (rst_i) begin
+      reads.delete();
+      aws.delete();
+      bs.delete();
+      w_data_q.delete();
+      w_strb_q.delete();
+      w_last_q.delete();
+      foreach (rd_id_busy[i]) rd_id_busy[i] = 1'b0;
+      foreach (wr_id_busy[i]) wr_id_busy[i] = 1'b0;
+      ar_ready_o <= 1'b0;
+      aw_ready_o <= 1'b0;
+      w_ready_o  <= 1'b0;
+    end else begin
       if (ar_valid_i && ar_ready_o) begin
         burst_t r;
         check_attr("AR", ar_addr_i, ar_burst_i, ar_lock_i, ar_cache_i, ar_prot_i, ar_len_i,
@@ -179,7 +192,10 @@ module tb_biu_axi_slave (
   // Read data: a beat stays on R until accepted; the next beat is drawn from every read whose
   // latency has passed.
   always @(posedge clk_i) begin
-    if (!rst_i) begin
+    if (rst_i) begin
+      r_sel = -1;
+      r_valid_o <= 1'b0;
+    end else begin
       if (r_valid_o && r_ready_i) begin
         reads[r_sel].beat++;
         if (reads[r_sel].beat > reads[r_sel].len) begin
@@ -217,7 +233,10 @@ module tb_biu_axi_slave (
 
   // Write responses, reordered
   always @(posedge clk_i) begin
-    if (!rst_i) begin
+    if (rst_i) begin
+      b_sel = -1;
+      b_valid_o <= 1'b0;
+    end else begin
       if (b_valid_o && b_ready_i) begin
         wr_id_busy[bs[b_sel].id] = 1'b0;
         bs.delete(b_sel);
@@ -242,6 +261,13 @@ module tb_biu_axi_slave (
       end
     end
   end
+
+  // After a reset under traffic the memory is what the slave holds: writes cut off by the
+  // reset may or may not have completed.
+  function automatic void resync_reference();
+    ref_mem.delete();
+    foreach (mem[a]) ref_mem[a] = mem[a];
+  endfunction
 
   // Final check: every byte the slave holds equals the reference memory.
   function automatic void compare_memory();

@@ -213,8 +213,20 @@ module tb_biu_client #(
   end
 
   // Requests and W beats. Handshakes are sampled at the edge, new values driven after it.
+  // A reset drops everything in flight, as the BIU does.
   always @(posedge clk_i) begin
-    if (!rst_i) begin
+    if (rst_i) begin
+      mem.ar_valid <= 1'b0;
+      mem.aw_valid <= 1'b0;
+      mem.w_valid  <= 1'b0;
+      for (int unsigned i = 0; i < NumTags; i++) begin
+        if (tag_busy[i]) line_busy[line_of(txn[i].addr)] = 1'b0;
+        tag_busy[i] = 1'b0;
+      end
+      w_queue.delete();
+      w_beat = 0;
+      outstanding = 0;
+    end else begin
       cycle++;
       if (mem.ar_valid && mem.ar_ready) mem.ar_valid <= 1'b0;
       if (mem.aw_valid && mem.aw_ready) mem.aw_valid <= 1'b0;

@@ -6,7 +6,8 @@ BIU_SRCS := $(shell cat rtl/common/common.f rtl/interfaces/interfaces.f rtl/biu/
   dv/unit/biu/tb_biu_pkg.sv dv/unit/biu/tb_biu_client.sv dv/unit/biu/tb_biu_axi_slave.sv \
   dv/unit/biu/tb_biu.sv
 BIU_RUNS := "+core_ps=2500 +sys_ps=4000" "+core_ps=2500 +sys_ps=2530" \
-  "+core_ps=2500 +sys_ps=9700" "+core_ps=2500 +sys_ps=1900" "+core_ps=2500 +sys_ps=4000 +stream"
+  "+core_ps=2500 +sys_ps=9700" "+core_ps=2500 +sys_ps=1900" "+core_ps=2500 +sys_ps=4000 +stream" \
+  "+core_ps=2500 +sys_ps=4000 +reset_mid" "+core_ps=2500 +sys_ps=7100 +reset_mid"
 
 .PHONY: test-biu
 UNIT_TESTS += test-biu
