@@ -14,7 +14,9 @@ DV_ARCH    := -march=rv64imac_zicsr_zifencei -mabi=lp64 -mcmodel=medany
 DV_LDFLAGS := -nostdlib -nostartfiles -static -Wl,--no-relax
 DV_CFLAGS  := $(DV_ARCH) -O2 -ffreestanding -fno-builtin -Wall -Idv/tests/common
 DV_PROGS   := $(BUILD)/programs
-SPIKE_ISA  := rv64imac_zicsr_zifencei_zicntr_zihpm
+# Svadu: Spike updates A/D in hardware (as the design does) once a program's Spike-only
+# preamble sets menvcfg.ADUE; without the preamble Spike raises page faults as before.
+SPIKE_ISA  := rv64imac_zicsr_zifencei_zicntr_zihpm_svadu
 SPIKE_TIMEOUT ?= 120
 DV_VFLAGS  := --binary --timing --assert -Wno-fatal --build-jobs 2 -Idv/model -Idv/env \
               -Idv/coverage
@@ -46,8 +48,10 @@ TB_BIN      = $(TB_DIR)/tb
 TB_PKGS    := dv/model/wh_model_pkg.sv dv/env/wh_dv_pkg.sv
 TB_IFS     := dv/tb/wh_tb_axi_if.sv dv/tb/wh_tb_irq_if.sv dv/tb/wh_tb_trace_if.sv
 TB_SOURCES := dv/tb/tb.sv dv/tb/wh_elf_loader.c
+# Cover points of the specification's corner cases, bound into wh_core (not in the stand-in).
+TB_COV     := dv/coverage/wh_core_cov.sv dv/coverage/wh_core_cov_bind.sv
 TB_FILES_rtl  = $(CONFIG_DEFINES_$(CONFIG)) -f $(FLIST_$(CONFIG)) $(TB_IFS) $(TB_PKGS) \
-                $(TB_SOURCES)
+                $(TB_COV) $(TB_SOURCES)
 TB_FILES_stub = $(CONFIG_DEFINES_$(CONFIG)) rtl/common/wh_cfg_pkg.sv rtl/common/wh_pkg.sv \
                 $(TB_IFS) $(TB_PKGS) -f dv/tb/stub/stub.f $(TB_SOURCES)
 AXI_LATENCY ?= 100
@@ -58,7 +62,8 @@ RANDOM_SEEDS ?= 1 2 3 4
 
 programs: $(SUITE_ELFS) $(BOOT_ELF)
 
-$(DV_PROGS)/%.elf: dv/tests/cases/%.S $(DV_COMMON)/test_macros.h $(DV_COMMON)/link.ld
+$(DV_PROGS)/%.elf: dv/tests/cases/%.S $(DV_COMMON)/test_macros.h $(DV_COMMON)/sv39.h \
+                   $(DV_COMMON)/link.ld
 	@mkdir -p $(DV_PROGS)
 	$(DV_CC) $(DV_ARCH) $(DV_LDFLAGS) -I$(DV_COMMON) -T $(DV_COMMON)/link.ld $< -o $@
 
@@ -79,19 +84,30 @@ $(TB_MODEL): $(MODEL_DEPS)
 	  $(MODEL_SOURCES) dv/tb/tb_model.sv dv/tb/wh_elf_loader.c -o tb_model > \
 	  $(BUILD)/tb_model/build.log 2>&1 || (tail -30 $(BUILD)/tb_model/build.log; exit 1)
 
+# Symbols of a program the log comparison needs: tohost, the comparison start (wh_entry when
+# the program has a Spike-only preamble, else the ELF entry) and the range of an asynchronous
+# interrupt handler (wh_async_begin..wh_async_end), whose lines are left out of the
+# comparison. $(1) = ELF
+define dv_elf_syms
+  tohost=0x$$($(RISCV_PREFIX)nm $(1) | awk '/ tohost$$/{print $$1}'); \
+  entry=$$($(RISCV_PREFIX)nm $(1) | awk '/ wh_entry$$/{print "0x" $$1}'); \
+  [ -n "$$entry" ] || entry=$$($(RISCV_PREFIX)readelf -h $(1) | awk '/Entry point/{print $$4}'); \
+  async=$$($(RISCV_PREFIX)nm $(1) | awk '/ wh_async_begin$$/{b=$$1} / wh_async_end$$/{e=$$1} \
+    END{if (b != "") print "0x" b ":0x" e}')
+endef
+
 # One program: model run, Spike run, log comparison; prints one RESULT line.
 # $(1) = ELF, $(2) = output directory
 define dv_model_one
   mkdir -p $(2); \
-  tohost=0x$$($(RISCV_PREFIX)nm $(1) | awk '/ tohost$$/{print $$1}'); \
-  entry=$$($(RISCV_PREFIX)readelf -h $(1) | awk '/Entry point/{print $$4}'); \
+  $(call dv_elf_syms,$(1)); \
   model_line=$$($(TB_MODEL) +elf=$(1) +boot=$(BOOT_ELF) +log=$(2)/model.log 2>&1 | \
     grep '^RESULT'); \
   spike_rc=0; timeout $(SPIKE_TIMEOUT) $(SPIKE) --isa=$(SPIKE_ISA) --priv=msu --log-commits \
     $(1) 2> $(2)/spike.log > /dev/null || spike_rc=$$?; \
   if ! command -v $(SPIKE) > /dev/null; then cmp="spike binary $(SPIKE) not found"; \
   else cmp=$$(python3 dv/scripts/spike_compare.py $(2)/spike.log $(2)/model.log $$entry \
-    $$tohost | head -1); fi; \
+    $$tohost $$async | head -1); fi; \
   case "$$model_line $$cmp" in \
     "RESULT pass"*SPIKE-MATCH*) echo "$$model_line $$cmp" ;; \
     *) echo "$$model_line $$cmp" | sed 's/^RESULT pass/RESULT fail/'; exit 1 ;; \
@@ -140,12 +156,11 @@ define dv_run_one
     random:*) cmp="model only";; \
     *) if ! command -v $(SPIKE) > /dev/null; then cmp="SPIKE-MISMATCH spike binary $(SPIKE) not found"; \
        else \
-         tohost=0x$$($(RISCV_PREFIX)nm $(1) | awk '/ tohost$$/{print $$1}'); \
-         entry=$$($(RISCV_PREFIX)readelf -h $(1) | awk '/Entry point/{print $$4}'); \
+         $(call dv_elf_syms,$(1)); \
          timeout $(SPIKE_TIMEOUT) $(SPIKE) --isa=$(SPIKE_ISA) --priv=msu --log-commits $(1) \
            2> $(2)/spike.log > /dev/null; \
          cmp=$$(python3 dv/scripts/spike_compare.py $(2)/spike.log $(2)/commit.log $$entry \
-           $$tohost | head -1); \
+           $$tohost $$async | head -1); \
        fi;; \
   esac; \
   case "$$result $$cmp" in \

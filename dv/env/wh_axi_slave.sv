@@ -5,7 +5,8 @@
 // time); bursts of one ID stay in order. Writes: data is applied with its strobes as beats
 // arrive (W may come before AW); B is ready `write_latency` core cycles after WLAST.
 // Every ready and valid the agent drives is held low at random for `stall_pct` percent of the
-// cycles. Address ranges can answer SLVERR or DECERR. Protocol errors (payload changed while
+// cycles. The memory map of wh_platform decides SLVERR and DECERR; further address ranges can
+// be given either response. Protocol errors (payload changed while
 // valid and not ready, WLAST misplaced, reserved burst type, size above the bus width) are
 // counted in `errors` with a message.
 class wh_axi_slave;
@@ -64,6 +65,8 @@ class wh_axi_slave;
   function bit [1:0] resp_for(bit [63:0] addr);
     foreach (decerr_lo[i]) if (addr >= decerr_lo[i] && addr <= decerr_hi[i]) return RespDecerr;
     foreach (slverr_lo[i]) if (addr >= slverr_lo[i] && addr <= slverr_hi[i]) return RespSlverr;
+    if (wh_platform::in_slverr(addr)) return RespSlverr;
+    if (!wh_platform::in_memory(addr) && !wh_platform::in_device(addr)) return RespDecerr;
     return RespOkay;
   endfunction
 

@@ -1,8 +1,8 @@
 // Commit monitor: samples the commit trace each core cycle and turns a retirement group into
 // one record per retired instruction, in slot order, followed by one record for a trap taken
 // in that cycle (the trapping instruction did not retire). The group's store is attached to
-// the slot named by mem_slot. Records go to `out` for the scoreboard; `group_sizes` counts
-// the groups by size for the coverage collector.
+// the slot named by mem_slot, its data cut to the access size. Records go to `out` for the
+// scoreboard; `group_sizes` counts the groups by size for the coverage collector.
 class wh_commit_monitor;
 
   localparam int unsigned Width = wh_cfg_pkg::CommitWidth;
@@ -42,7 +42,9 @@ class wh_commit_monitor;
         if (vif.mem_valid && int'(vif.mem_slot) == i) begin
           r.st_valid = 1'b1;
           r.st_addr  = vif.mem_addr;
-          r.st_data  = vif.mem_data;
+          // Bytes above the access size carry no meaning on the trace.
+          r.st_data  = vif.mem_data & ((vif.mem_size == 2'b11) ? '1 :
+                                       (64'h1 << (8 << vif.mem_size)) - 1);
           r.st_size  = vif.mem_size;
         end
         void'(out.try_put(r));

@@ -3,6 +3,8 @@
 package wh_dv_pkg;
   import wh_model_pkg::*;
 
+  `include "wh_platform.sv"
+  `include "wh_irq_device.sv"
   `include "wh_program.sv"
   `include "wh_perf_report.sv"
   `include "wh_axi_slave.sv"

@@ -1,10 +1,12 @@
 // Interrupt agent: drives the six interrupt levels and time_i in the core clock domain.
-// time_i counts up once every `time_div` core cycles. A line is raised at a given cycle (from
-// a plusarg or by a random test) and held for `hold_cycles` cycles, long enough for the
-// program's handler to run; the levels the core saw are what the scoreboard's model uses.
+// time_i counts up once every `time_div` core cycles. A line is high while the program's
+// device registers or mailbox ask for it (wh_irq_device, fed with the retired stores by the
+// scoreboard, so a level changes two core cycles after the store's retirement is traced), or
+// when raised at a given cycle from a plusarg and held for `hold_cycles` cycles.
 class wh_irq_agent;
 
   virtual wh_tb_irq_if vif;
+  wh_irq_device dev;
   int time_div = 10;
   longint unsigned cycle;
   // Per line (mcause code 1..11): cycle to raise it (0 = never) and how long to hold it.
@@ -13,11 +15,19 @@ class wh_irq_agent;
 
   function new(virtual wh_tb_irq_if vif);
     this.vif = vif;
+    dev = new();
     foreach (raise_at[i]) raise_at[i] = 0;
   endfunction
 
   function bit level(int code);
+    bit [63:0] from_dev = dev.lines(vif.mtime);
+    if (from_dev[code]) return 1'b1;
     return raise_at[code] != 0 && cycle >= raise_at[code] && cycle < raise_at[code] + hold_cycles;
+  endfunction
+
+  // A retired store, seen by the scoreboard.
+  function void observe_store(bit [63:0] addr, bit [63:0] data, bit [1:0] size);
+    dev.observe_store(addr, data, size, cycle);
   endfunction
 
   // Current levels as an mip image (bits 1, 3, 5, 7, 9, 11).
@@ -32,6 +42,7 @@ class wh_irq_agent;
     forever begin
       @(posedge vif.clk);
       cycle++;
+      dev.tick(cycle);
       vif.m_ext   <= level(11);
       vif.m_timer <= level(7);
       vif.m_soft  <= level(3);

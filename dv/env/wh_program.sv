@@ -1,5 +1,9 @@
 // The program of a run: the test ELF and the boot stub ELF loaded into one memory image, the
-// stub's entry and flag words patched, and the symbols the bench needs (tohost, wh_perf).
+// stub's entry and flag words patched, and the symbols the bench needs: tohost, wh_perf, the
+// interrupt mailbox wh_irq_mailbox, and wh_entry. A program whose ELF entry runs a few
+// instructions for Spike only (enabling Spike's hardware A/D update through menvcfg, a CSR
+// the design does not have) defines wh_entry after them: the boot stub jumps there, and the
+// Spike log comparison starts there.
 class wh_program;
 
   // Bit 0 of boot_flags: the stub sets CSR_MWHCTL bit 0 (grouping off).
@@ -11,6 +15,7 @@ class wh_program;
   bit [63:0] boot_addr;
   bit [63:0] tohost;
   bit [63:0] perf_addr;  // wh_perf block, 0 when the program has none
+  bit [63:0] mailbox;  // wh_irq_mailbox, 0 when the program has none
   string name;
 
   // Loads both files into `mem`; returns 0 with a reason when a file cannot be used.
@@ -28,8 +33,10 @@ class wh_program;
       return 1'b0;
     end
     entry = elf.entry();
+    if (elf.symbol("wh_entry") != 0) entry = elf.symbol("wh_entry");
     tohost = elf.symbol("tohost");
     perf_addr = elf.symbol("wh_perf");
+    mailbox = elf.symbol("wh_irq_mailbox");
     boot_addr = boot.entry();
     if (tohost == 0) begin
       reason = "ELF has no tohost symbol";
@@ -54,6 +61,7 @@ class wh_program;
     this.entry  = entry;
     this.tohost = tohost;
     perf_addr   = 0;
+    mailbox     = 0;
     boot_addr   = boot.entry();
     boot.load(mem);
     mem.write(boot.symbol("boot_entry"), 8, entry);

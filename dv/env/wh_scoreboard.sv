@@ -10,6 +10,7 @@ class wh_scoreboard;
   wh_program prog;
   wh_commit_log log;
   wh_coverage cov;
+  wh_irq_agent irq;  // receives the retired stores (device registers, mailbox)
   mailbox #(wh_retire_t) in;
   int errors;
   bit done;
@@ -77,8 +78,11 @@ class wh_scoreboard;
   endfunction
 
   protected function void check_retire(wh_retire_t d);
-    wh_retire_t m = model.step();
+    wh_retire_t m;
     bit same;
+    // mip reads see the levels the agent drives now (stable around the programs' reads).
+    if (irq != null) model.set_irq_lines(irq.lines());
+    m = model.step();
     if (m.loose && d.rd_valid && m.rd_valid && d.rd == m.rd) begin
       model.set_reg(m.rd, d.rd_data);
       m.rd_data = d.rd_data;
@@ -95,6 +99,7 @@ class wh_scoreboard;
     end
     same_trap = 0;
     log.write(d);
+    if (irq != null && d.st_valid) irq.observe_store(d.st_addr, d.st_data, d.st_size);
     if (cov != null) cov.sample_retire(m);
     if (prog.is_tohost_store(d)) begin
       done = 1'b1;

@@ -76,6 +76,7 @@ class wh_test;
     end
     axi_mem.copy_to(model_mem);
     model.reset(prog.boot_addr);
+    wh_platform::configure_model(model.mmu);
     axi = new(axi_vif, axi_mem);
     if ($value$plusargs("axi_latency=%d", v)) axi.read_latency = v;
     if ($value$plusargs("axi_wr_latency=%d", v)) axi.write_latency = v;
@@ -92,6 +93,7 @@ class wh_test;
       model.mmu.fault_hi.push_back(axi.decerr_hi[i]);
     end
     irq = new(irq_vif);
+    irq.dev.mailbox_addr = prog.mailbox;
     for (int c = 1; c < 12; c++) begin
       if ($value$plusargs($sformatf("irq_%0d_at=%%d", c), lv)) irq.raise_at[c] = lv;
     end
@@ -101,6 +103,7 @@ class wh_test;
     sb = new(model, prog, mon.out);
     cov = new();
     sb.cov = cov;
+    sb.irq = irq;
     if ($value$plusargs("log=%s", log_path) && !sb.log.open(log_path)) begin
       reason = {"cannot write ", log_path};
       return 1'b0;

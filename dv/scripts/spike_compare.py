@@ -9,7 +9,12 @@ value computed from them: a register or memory byte written from such a value is
 an instruction that may read a marked register (every source field is assumed read) or loads
 from a marked address has its value compared by register number only.
 
-usage: spike_compare.py SPIKE_LOG BENCH_LOG ENTRY TOHOST
+The lines of an asynchronous interrupt handler (ASYNC = lo:hi, the program's wh_async_begin and
+wh_async_end) are left out of both logs: Spike takes no such interrupt, the bench takes it
+wherever the core did (and the reference model checks those lines); the handler must leave the
+state the rest of the program sees unchanged.
+
+usage: spike_compare.py SPIKE_LOG BENCH_LOG ENTRY TOHOST [ASYNC]
 """
 import re
 import sys
@@ -105,14 +110,22 @@ def show(rec):
     return s
 
 
+def outside(recs, loads, lo, hi):
+    keep = [n for n, rec in enumerate(recs) if not lo <= rec[1] < hi]
+    return [recs[n] for n in keep], [loads[n] for n in keep]
+
+
 def main():
-    if len(sys.argv) != 5:
+    if len(sys.argv) not in (5, 6):
         print(__doc__)
         return 2
     entry, tohost = int(sys.argv[3], 0), int(sys.argv[4], 0)
-    spike, spike_end = until_tohost(parse(sys.argv[1], entry), tohost)
-    spike_loads = parse_loads(sys.argv[1], entry)
-    bench, bench_end = until_tohost(parse(sys.argv[2], entry), tohost)
+    lo, hi = (int(v, 0) for v in sys.argv[5].split(":")) if len(sys.argv) == 6 else (0, 0)
+    spike, spike_loads = outside(parse(sys.argv[1], entry), parse_loads(sys.argv[1], entry), lo, hi)
+    spike, spike_end = until_tohost(spike, tohost)
+    bench = parse(sys.argv[2], entry)
+    bench, _ = outside(bench, [[]] * len(bench), lo, hi)
+    bench, bench_end = until_tohost(bench, tohost)
     if not spike:
         print("SPIKE-MISMATCH spike log has no instruction at the entry")
         return 1

@@ -1,7 +1,8 @@
 // Model-only run: the reference model executes a program alone, from the boot stub to the
 // store to tohost, and writes its commit log in Spike's format. Used to check the model
-// against Spike before the bench trusts it. Plusargs: +elf=, +boot=, +log=, +grouping=off,
-// +max_instr=N.
+// against Spike before the bench trusts it. The program's interrupt sources (wh_irq_device)
+// are emulated with time counted in retired instructions. Plusargs: +elf=, +boot=, +log=,
+// +grouping=off, +max_instr=N.
 module tb_model;
   import wh_model_pkg::*;
   import wh_dv_pkg::*;
@@ -13,6 +14,7 @@ module tb_model;
     wh_rv_model model = new(mem);
     wh_program prog = new();
     wh_commit_log log = new();
+    wh_irq_device dev = new();
     wh_retire_t r;
     string elf_path;
     string boot_path;
@@ -40,6 +42,8 @@ module tb_model;
     end
     model.auto_interrupts = 1'b1;
     model.reset(prog.boot_addr);
+    wh_platform::configure_model(model.mmu);
+    dev.mailbox_addr = prog.mailbox;
     while (!done && steps < max_instr) begin
       // Spike's counters hold the five instructions of its boot ROM at the entry.
       if (!at_entry && model.pc == prog.entry) begin
@@ -47,9 +51,13 @@ module tb_model;
         model.csr.hpmcounter[0] = SpikeBootInstructions;
         model.csr.hpmcounter[2] = SpikeBootInstructions;
       end
+      // Interrupt sources in retired instructions: the device levels before each step.
+      dev.tick(steps);
+      model.set_irq_lines(dev.lines(64'(steps)));
       r = model.step();
       steps++;
       log.write(r);
+      if (r.st_valid) dev.observe_store(r.st_addr, r.st_data, r.st_size, steps);
       if (r.trap) begin
         same_trap = (r.pc == last_trap_pc) ? same_trap + 1 : 0;
         last_trap_pc = r.pc;

@@ -37,6 +37,47 @@ fromhost:                            \
   j     1001b;               \
 2000:
 
+/* Compare register `reg` with register `exp` (not t5 or t6); fail code `num` on a mismatch. */
+#define CHECK_REG(num, reg, exp) \
+  beq   reg, exp, 2001f;     \
+  li    t6, ((num) << 1) | 1; \
+  la    t5, tohost;          \
+  sd    t6, 0(t5);           \
+1002:                        \
+  j     1002b;               \
+2001:
+
+/* Leave M-mode for S-mode (ENTER_S) or U-mode (ENTER_U) at `label` through mret. Uses t0. */
+#define ENTER_S(label)        \
+  li    t0, 0x1800;           \
+  csrc  mstatus, t0;          \
+  li    t0, 0x0800;           \
+  csrs  mstatus, t0;          \
+  la    t0, label;            \
+  csrw  mepc, t0;             \
+  mret
+
+#define ENTER_U(label)        \
+  li    t0, 0x1800;           \
+  csrc  mstatus, t0;          \
+  la    t0, label;            \
+  csrw  mepc, t0;             \
+  mret
+
+/* Return from a trap past the 4-byte instruction that raised it (programs built without
+   RVC). Uses t0. */
+#define SKIP_MRET            \
+  csrr  t0, mepc;            \
+  addi  t0, t0, 4;           \
+  csrw  mepc, t0;            \
+  mret
+
+#define SKIP_SRET            \
+  csrr  t0, sepc;            \
+  addi  t0, t0, 4;           \
+  csrw  sepc, t0;            \
+  sret
+
 /* Figures a measuring program hands to the bench (printed by make perf). */
 #define WH_PERF_BLOCK          \
   .section .data;              \

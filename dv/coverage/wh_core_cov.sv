@@ -1,0 +1,195 @@
+// Cover points of the corner cases of the specification, bound into wh_core
+// (wh_core_cov_bind.sv). It watches rename's dispatch to the issue queue (which pairs formed,
+// by head and tail PC; which entries wait on a load), the issue of pairs, the merged
+// performance events, the page walkers' D-cache port and the commit trace. Each point is a
+// one-cycle event: a `cover property` (read with verilator_coverage) and a count printed as
+// `COVER <name> <count>` at the end of the run. What each point can and cannot observe is in
+// the test plan. No latency; no handshakes (inputs only).
+module wh_core_cov
+  import wh_pkg::*;
+  import wh_cfg_pkg::*;
+(
+  input logic                                    clk_i,
+  input logic                                    rst_i,
+  // Rename to issue queue
+  input logic         [DecodeWidth-1:0]          dispatch_valid_i,
+  input iq_dispatch_t [DecodeWidth-1:0]          dispatch_entry_i,
+  input logic                                    dispatch_ready_i,
+  // Issue of the ALU lanes (ports 0 and 1)
+  input logic         [ IssuePorts-1:0]          issue_valid_i,
+  input exec_uop_t    [ IssuePorts-1:0]          issue_uop_i,
+  input logic         [            1:0]          issue_is_pair_i,
+  // Performance events, merged
+  input perf_inc_t                               perf_inc_i,
+  // Page walkers' D-cache load port
+  input logic                                    ptw_req_i,
+  input logic                                    ptw_resp_valid_i,
+  // Commit trace
+  input logic                                    trace_valid_i,
+  input logic                                    trace_trap_i,
+  input logic                                    trace_interrupt_i,
+  input logic         [            4:0]          trace_cause_i,
+  input logic         [           63:0]          trace_trap_pc_i,
+  input logic         [CommitWidth-1:0]          trace_slot_valid_i,
+  input logic         [CommitWidth-1:0][63:0]    trace_slot_pc_i,
+  input logic         [CommitWidth-1:0][31:0]    trace_slot_instr_i,
+  input logic                                    trace_mem_valid_i,
+  input logic         [           63:0]          trace_mem_addr_i
+);
+
+  // A walk counts as in progress until this many cycles after its last D-cache request or
+  // response (the walker's levels follow each other with short gaps).
+  localparam int unsigned WalkHoldCycles = 16;
+  // A pair issued on a load's wakeup counts as exposed to that load's replay this long.
+  localparam int unsigned ReplayWindow = 4;
+  // A load's destination tag counts as in flight this long after its dispatch.
+  localparam int unsigned LoadWindow = 256;
+  localparam bit [31:0] SfenceMask = 32'hFE00_7FFF;
+  localparam bit [31:0] SfenceMatch = 32'h1200_0073;
+  localparam bit [31:0] FenceiMask = 32'h0000_707F;
+  localparam bit [31:0] FenceiMatch = 32'h0000_100F;
+
+  typedef enum int {
+    CovPairAlu,
+    CovPairBranch,
+    CovPairStore,
+    CovRefCycle,
+    CovRefLastArr,
+    CovRefSplit,
+    CovReplayPairHead,
+    CovPageFaultPairTail,
+    CovIrqPairSplit,
+    CovOrderViolationWalk,
+    CovSfenceWalk,
+    CovFenceiStaleMop,
+    CovCount
+  } cov_e;
+
+  longint unsigned cycle;
+  longint unsigned counts[CovCount];
+  logic [CovCount-1:0] hit;
+  // Pairs formed since the last fence.i: head PC of each tail PC; PCs in a pair.
+  bit [63:0] head_of_tail[bit [63:0]];
+  bit paired_pc[bit [63:0]];
+  // Destination tags of loads in flight, with their dispatch cycle.
+  longint unsigned load_tag_cycle[int];
+  longint unsigned last_walk_cycle;
+  longint unsigned last_load_pair_issue;
+  bit load_pair_issued;
+  bit [63:0] prev_pc;
+  bit prev_valid;
+  bit stale_mop;
+
+  function automatic bit walk_busy();
+    return last_walk_cycle != 0 && cycle - last_walk_cycle <= WalkHoldCycles;
+  endfunction
+
+  function automatic bit load_tag_live(preg_t tag);
+    return load_tag_cycle.exists(int'(tag)) && cycle - load_tag_cycle[int'(tag)] <= LoadWindow;
+  endfunction
+
+  // Dispatch: pairs by tail kind, load destinations.
+  task automatic watch_dispatch(ref logic [CovCount-1:0] h);
+    for (int i = 0; i < DecodeWidth; i++) begin
+      if (dispatch_valid_i[i] && dispatch_ready_i) begin
+        iq_dispatch_t e = dispatch_entry_i[i];
+        if (e.is_pair) begin
+          head_of_tail[e.tail.pc] = e.head.pc;
+          paired_pc[e.head.pc] = 1'b1;
+          paired_pc[e.tail.pc] = 1'b1;
+          if (e.tail.fu == FU_BRU) h[CovPairBranch] = 1'b1;
+          else if (e.tail.fu == FU_ST) h[CovPairStore] = 1'b1;
+          else h[CovPairAlu] = 1'b1;
+        end else if (e.head.fu == FU_LD && e.dst_valid) begin
+          load_tag_cycle[int'(e.dst_tag)] = cycle;
+        end
+      end
+    end
+  endtask
+
+  // Trace: traps on a pair's tail right after its head retired; fences.
+  task automatic watch_trace(ref logic [CovCount-1:0] h);
+    for (int i = 0; i < CommitWidth; i++) begin
+      if (trace_slot_valid_i[i]) begin
+        bit [31:0] ins = trace_slot_instr_i[i];
+        if ((ins & SfenceMask) == SfenceMatch && walk_busy()) h[CovSfenceWalk] = 1'b1;
+        if ((ins & FenceiMask) == FenceiMatch) begin
+          if (stale_mop) h[CovFenceiStaleMop] = 1'b1;
+          stale_mop = 1'b0;
+          head_of_tail.delete();
+          paired_pc.delete();
+        end
+        prev_pc = trace_slot_pc_i[i];
+        prev_valid = 1'b1;
+      end
+    end
+    // A store over an instruction that was part of a pair makes its MOP pointer stale.
+    if (trace_mem_valid_i) begin
+      for (int k = -2; k <= 6; k += 2) begin
+        if (paired_pc.exists(trace_mem_addr_i + 64'(k))) stale_mop = 1'b1;
+      end
+    end
+    if (trace_trap_i) begin
+      bit after_head = prev_valid && head_of_tail.exists(trace_trap_pc_i) &&
+          head_of_tail[trace_trap_pc_i] == prev_pc;
+      if (after_head && trace_interrupt_i) h[CovIrqPairSplit] = 1'b1;
+      if (after_head && !trace_interrupt_i && trace_cause_i inside {5'd12, 5'd13, 5'd15}) begin
+        h[CovPageFaultPairTail] = 1'b1;
+      end
+      prev_valid = 1'b0;
+    end
+  endtask
+
+  // Bench monitor state: blocking updates, read back in the same cycle.
+  always @(posedge clk_i) begin
+    logic [CovCount-1:0] h;
+    h = '0;
+    if (rst_i) begin
+      cycle = 0;
+    end else begin
+      cycle++;
+      if (ptw_req_i || ptw_resp_valid_i) last_walk_cycle = cycle;
+      watch_dispatch(h);
+      for (int p = 0; p < 2; p++) begin
+        if (issue_valid_i[p] && issue_is_pair_i[p] &&
+            ((issue_uop_i[p].rs1_valid && load_tag_live(issue_uop_i[p].rs1_preg)) ||
+             (issue_uop_i[p].rs2_valid && load_tag_live(issue_uop_i[p].rs2_preg)))) begin
+          load_pair_issued = 1'b1;
+          last_load_pair_issue = cycle;
+        end
+      end
+      if (perf_inc_i[EV_SCHED_REPLAY] != 0 && load_pair_issued &&
+          cycle - last_load_pair_issue <= ReplayWindow) begin
+        h[CovReplayPairHead] = 1'b1;
+      end
+      if (perf_inc_i[EV_MOP_REF_CYCLE] != 0) h[CovRefCycle] = 1'b1;
+      if (perf_inc_i[EV_MOP_REF_LASTARR] != 0) h[CovRefLastArr] = 1'b1;
+      if (perf_inc_i[EV_MOP_REF_SPLIT] != 0) h[CovRefSplit] = 1'b1;
+      if (perf_inc_i[EV_ORDER_VIOLATION] != 0 && walk_busy()) h[CovOrderViolationWalk] = 1'b1;
+      if (trace_valid_i) watch_trace(h);
+      for (int c = 0; c < CovCount; c++) if (h[c]) counts[c]++;
+    end
+    hit = h;
+  end
+
+  cover property (@(posedge clk_i) hit[CovPairAlu]);
+  cover property (@(posedge clk_i) hit[CovPairBranch]);
+  cover property (@(posedge clk_i) hit[CovPairStore]);
+  cover property (@(posedge clk_i) hit[CovRefCycle]);
+  cover property (@(posedge clk_i) hit[CovRefLastArr]);
+  cover property (@(posedge clk_i) hit[CovRefSplit]);
+  cover property (@(posedge clk_i) hit[CovReplayPairHead]);
+  cover property (@(posedge clk_i) hit[CovPageFaultPairTail]);
+  cover property (@(posedge clk_i) hit[CovIrqPairSplit]);
+  cover property (@(posedge clk_i) hit[CovOrderViolationWalk]);
+  cover property (@(posedge clk_i) hit[CovSfenceWalk]);
+  cover property (@(posedge clk_i) hit[CovFenceiStaleMop]);
+
+  final begin
+    for (int c = 0; c < CovCount; c++) begin
+      cov_e e = cov_e'(c);
+      $display("COVER %s %0d", e.name(), counts[c]);
+    end
+  end
+
+endmodule

@@ -1,0 +1,45 @@
+// Physical memory map the bench presents to the core, shared by the AXI slave agent and the
+// reference model (which raises access faults where the bench answers with an error):
+//   0x0200_0000..0x020B_FFFF  CLINT (msip, mtimecmp; see wh_irq_device)
+//   0x0300_0000..0x0300_FFFF  error window: every access answers SLVERR
+//   0x0C00_0000..0x0CFF_FFFF  PLIC registers (plain memory)
+//   0x1000_0000..0x1000_00FF  UART registers (plain memory; IER drives an interrupt)
+//   0x8000_0000..0xFFFF_FFFF  main memory
+// Every other address answers DECERR. The device windows are Spike's, so a program that
+// touches them behaves alike on Spike, where the error window and the gaps are unmapped
+// addresses (access faults as well).
+class wh_platform;
+
+  localparam bit [63:0] ClintLo = 64'h0200_0000;
+  localparam bit [63:0] ClintHi = 64'h020B_FFFF;
+  localparam bit [63:0] SlverrLo = 64'h0300_0000;
+  localparam bit [63:0] SlverrHi = 64'h0300_FFFF;
+  localparam bit [63:0] PlicLo = 64'h0C00_0000;
+  localparam bit [63:0] PlicHi = 64'h0CFF_FFFF;
+  localparam bit [63:0] UartLo = 64'h1000_0000;
+  localparam bit [63:0] UartHi = 64'h1000_00FF;
+  localparam bit [63:0] MemLo = 64'h8000_0000;
+  localparam bit [63:0] MemHi = 64'hFFFF_FFFF;
+
+  static function bit in_device(bit [63:0] addr);
+    return (addr >= ClintLo && addr <= ClintHi) || (addr >= PlicLo && addr <= PlicHi) ||
+        (addr >= UartLo && addr <= UartHi);
+  endfunction
+
+  static function bit in_memory(bit [63:0] addr);
+    return addr >= MemLo && addr <= MemHi;
+  endfunction
+
+  static function bit in_slverr(bit [63:0] addr);
+    return addr >= SlverrLo && addr <= SlverrHi;
+  endfunction
+
+  // The device windows are accessible for the model; the error window and the gaps fault.
+  static function void configure_model(wh_rv_mmu mmu);
+    mmu.mem_base = MemLo;
+    mmu.mem_size = MemHi - MemLo + 1;
+    mmu.dev_lo = '{ClintLo, PlicLo, UartLo};
+    mmu.dev_hi = '{ClintHi, PlicHi, UartHi};
+  endfunction
+
+endclass
