@@ -102,7 +102,8 @@ Assertions
   no push when full, no pop when empty, and the distance between a pointer and the
   synchronized copy of the other never exceeds ``Depth``.
 * ``wh_rr_arb_chk``: grant one-hot or zero, grant only to a requester, some grant whenever
-  there is a request.
+  there is a request, and at most ``N - 1`` accepted grants to others while a requester
+  keeps requesting.
 * ``wh_age_matrix_chk``: ``oldest_o`` one-hot when any entry requests, zero otherwise, and a
   subset of ``req_i``.
 
@@ -111,8 +112,9 @@ Formal
 
 ``dv/formal/`` proves ``wh_fifo`` and ``wh_rr_arb`` with SymbiYosys (``make formal``): the same
 properties as the checkers, written as immediate assertions, plus data ordering for the FIFO
-(a value pushed is popped after exactly the entries pushed before it) and, for the arbiter, a
-bound of ``N`` accepted grants on the wait of a requester that keeps requesting.
+(a value pushed is popped after exactly the entries pushed before it) and, for the arbiter,
+the same fairness bound as the checker. The harnesses state inductive invariants over the
+cells' pointers and storage so that the proofs are unbounded (``mode prove``).
 
 Tests
 -----

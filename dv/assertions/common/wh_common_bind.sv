@@ -41,7 +41,8 @@ module wh_common_bind;
       .clk_i(clk_i),
       .rst_i(rst_i),
       .req_i(req_i),
-      .gnt_o(gnt_o)
+      .gnt_o(gnt_o),
+      .advance_i(advance_i)
   );
 
   bind wh_age_matrix wh_age_matrix_chk #(
