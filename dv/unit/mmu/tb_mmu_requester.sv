@@ -81,7 +81,7 @@ module tb_mmu_requester #(
                "port %0d va %h: no answer after %0d cycles", PortId, tlb.req_vaddr, MaxWait));
           tlb.req_valid <= 1'b0;
           busy_o = 0;
-        end else if ($urandom_range(999) < 5) begin
+        end else if ($urandom_range(999) < 20) begin
           tlb.req_valid <= 1'b0;
           busy_o = 0;
         end
