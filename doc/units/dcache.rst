@@ -51,9 +51,9 @@ Structures and sizes
        [5:3]) of every line, addressed by {set, way}
      - 8 x 512 x 64 bits
      - 8 x 64 x 64 bits
-   * - Valid, dirty, replacement pointer (flops)
-     - 512 + 512 + 192 bits
-     - 64 + 64 + 32 bits
+   * - Valid, dirty, poisoned, replacement pointer (flops)
+     - 512 + 512 + 512 + 192 bits
+     - 64 + 64 + 64 + 32 bits
    * - MSHRs, each with a 64-byte line buffer (flops)
      - 8
      - 2
@@ -74,7 +74,7 @@ A request in cycle T (the port has no ready) is answered in T+2 (``wh_dc_load_if
   read at {set, way}; on a miss the MSHRs are searched and, without a match, one is
   allocated.
 * T+2: the response: ``resp_hit`` with the 8-byte word from the bank, ``resp_miss`` with the
-  MSHR, ``resp_nack``, or ``resp_err`` (with ``resp_hit``) when the line's refill failed.
+  MSHR, ``resp_nack``, or ``resp_err`` (with ``resp_hit``) on a poisoned line.
 
 ``kill`` in T+1 suppresses the response; a miss allocated in that cycle still completes into
 the array. The page-walker port has no pipe of its own: its request takes pipe 1 when load
@@ -97,8 +97,7 @@ Misses, MSHRs and refills
 -------------------------
 
 An MSHR holds a line address, a 2-bit beat count, an error flag and a 64-byte line buffer. Its
-states: free, waiting to send AR, receiving data, full (waiting for the install engine), and
-failed. A miss whose line matches a live MSHR is merged into it (secondary miss) and the
+states: free, waiting to send AR, receiving data, full (waiting for the install engine). A miss whose line matches a live MSHR is merged into it (secondary miss) and the
 response names that MSHR; two pipes (or a pipe and the store port) missing on the same line in
 one cycle share one new MSHR.
 
@@ -123,10 +122,12 @@ a write-back buffer entry is free; while an MSHR is full the store port accepts 
 so installs are not starved. A request made in the cycle after ``refill_valid`` sees the
 line.
 
-If any beat of a refill carries ``r_err``, the line is not installed: ``refill_valid`` pulses
-and the MSHR enters the failed state. The next lookup of that line, from a load pipe or the
-store port, is answered with ``resp_err`` and frees the MSHR; a failed MSHR is also reclaimed
-by an allocation when no MSHR is free, so nothing waits on it forever.
+If any beat of a refill carries ``r_err``, the line is installed as usual but marked
+poisoned (one flop per line, beside valid and dirty). Every access that hits a poisoned line
+is answered with an error: a load with ``resp_err`` (and ``resp_hit``), the store port with
+``resp_err``; nothing is written to it and it is never dirty, so its eviction writes nothing
+back. The poison lasts until the line is evicted, so every load that merged into the failed
+refill, and every later access while the line stays, sees the fault and nothing waits on it.
 
 Write-back buffer
 -----------------
@@ -154,8 +155,9 @@ looked up in the store port's tag copy:
   0 on success, 1 on failure).
 
 A miss allocates or merges an MSHR (write-allocate) and waits for its ``refill_valid``, then
-repeats the lookup; when no MSHR is free it waits for one to free. A failed refill answers the
-request with ``resp_err``.
+repeats the lookup; when no MSHR is free it waits for one to free, and meanwhile the load
+pipes may merge into MSHRs but not allocate them, so loads cannot starve the store port. A
+hit on a poisoned line answers the request with ``resp_err``.
 
 LR sets a reservation on its line; SC succeeds only while the reservation holds and clears it
 in either case; any store or AMO to the line and the eviction of the line clear it. An SC
@@ -172,6 +174,23 @@ Performance events
 ``EV_DCACHE_MISS`` (load-pipe and store-port lookups that miss), ``EV_MSHR_FULL`` (cycles with
 no free MSHR), ``EV_BANK_CONFLICT`` (pipe-1 refusals for a bank conflict), ``EV_WRITEBACK``
 (dirty victims written back).
+
+Verification
+------------
+
+``dv/unit/dcache/`` (``make test-dcache``, both configurations, from random initial state,
+assertions bound): random loads on both load ports (5% killed in T+1) and the walker port, and
+a random stream of stores of every size, AMOs, LR/SC pairs, lone SCs and device loads and
+stores on the store port, over a footprint of one and a half times the ways per set in four
+sets plus random lines, against a byte-accurate reference memory; a bus model with random
+latency (2 to 40 cycles), beats of different tags interleaved and completed out of order,
+random back-pressure on AR, AW and W, and error windows (cacheable and device). Every hit is
+checked byte by byte, every store-port answer (old value, SC result, error) against the
+model; the bus model fails the run on a second refill of a line in flight (merging), on a
+refill of a line whose write-back has not completed, on unstable payloads or reused tags. A
+reset half way through restarts the cache under traffic. After the run every word written is
+loaded again and checked. The run requires write-backs, bank conflicts, merges, load and store
+errors, SC successes and failures, AMOs and device accesses to have occurred.
 
 Not built yet
 -------------

@@ -90,6 +90,9 @@ module wh_dcache
   // Valid, dirty, replacement
   logic          [         DcSets-1:0][DcacheWays-1:0] valid_q;
   logic          [         DcSets-1:0][DcacheWays-1:0] dirty_q;
+  logic          [         DcSets-1:0][DcacheWays-1:0] poison_q;  // refill had a bus error
+  logic          [              P-1:0][DcacheWays-1:0] s1_way_poison;
+  logic                                                ins_err_q;
   dc_way_t       [         DcSets-1:0]                 repl_q;
   // Tag arrays
   logic                                                tag_we;
@@ -132,7 +135,6 @@ module wh_dcache
   logic          [      DcLookups-1:0]                 lk_valid;
   dc_line_addr_t [      DcLookups-1:0]                 lk_line;
   logic          [      DcLookups-1:0]                 lk_ok;
-  logic          [      DcLookups-1:0]                 lk_err;
   logic          [      DcLookups-1:0]                 lk_full;
   dc_mshr_id_t   [      DcLookups-1:0]                 lk_mshr;
   logic                                                mshr_any_free;
@@ -149,7 +151,6 @@ module wh_dcache
   dc_line_t                                            fill_data;
   logic                                                fill_err;
   logic                                                fill_done;
-  logic                                                fill_fail;
   // Write-back buffer
   logic                                                wbb_push;
   dc_line_addr_t                                       wbb_push_line;
@@ -230,7 +231,7 @@ module wh_dcache
         .s1_kill_i      (s1_kill[p]),
         .s1_nack_i      (s1_nack[p]),
         .s1_miss_i      (lk_ok[p]),
-        .s1_err_i       (lk_err[p]),
+        .s1_way_poison_i(s1_way_poison[p]),
         .s1_mshr_i      (lk_mshr[p]),
         .resp_valid_o   (r_valid[p]),
         .resp_src_o     (r_src[p]),
@@ -244,6 +245,7 @@ module wh_dcache
 
     // Lookup stage: outcome of the pipe in T+1
     assign s1_way_valid[p] = valid_q[s1_paddr[p][DcOffsetBits+:DcIndexBits]];
+    assign s1_way_poison[p] = poison_q[s1_paddr[p][DcOffsetBits+:DcIndexBits]];
     assign s1_bank_busy[p] = ins_busy ||
                              (st_bank_busy && (st_bank == s1_paddr[p][DcWordBits+:DcBankBits]));
     assign s1_read[p] = s1_valid[p] && s1_hit[p] && !s1_early_nack[p] && !s1_bank_busy[p];
@@ -326,7 +328,7 @@ module wh_dcache
       .lk_valid_o     (lk_valid[DcLookupStore]),
       .lk_line_o      (lk_line[DcLookupStore]),
       .lk_ok_i        (lk_ok[DcLookupStore]),
-      .lk_err_i       (lk_err[DcLookupStore]),
+      .way_poison_i   (poison_q[st_set]),
       .lk_full_i      (lk_full[DcLookupStore]),
       .lk_mshr_i      (lk_mshr[DcLookupStore]),
       .mshr_any_free_i(mshr_any_free),
@@ -426,7 +428,6 @@ module wh_dcache
       .lk_valid_i  (lk_valid),
       .lk_line_i   (lk_line),
       .lk_ok_o     (lk_ok),
-      .lk_err_o    (lk_err),
       .lk_full_o   (lk_full),
       .lk_mshr_o   (lk_mshr),
       .any_free_o  (mshr_any_free),
@@ -448,8 +449,7 @@ module wh_dcache
       .fill_line_o (fill_line),
       .fill_data_o (fill_data),
       .fill_err_o  (fill_err),
-      .fill_done_i (fill_done),
-      .fill_fail_i (fill_fail)
+      .fill_done_i (fill_done)
   );
 
   wh_dcache_wbb u_wbb (
@@ -492,9 +492,8 @@ module wh_dcache
 
   assign victim_valid = valid_q[fill_set][victim_way];
   assign victim_dirty = victim_valid && dirty_q[fill_set][victim_way];
-  assign ins_start    = (ins_state_q == INS_IDLE) && fill_valid && !fill_err && !st_arr_busy &&
+  assign ins_start    = (ins_state_q == INS_IDLE) && fill_valid && !st_arr_busy &&
                         (!victim_dirty || wbb_free);
-  assign fill_fail = (ins_state_q == INS_IDLE) && fill_valid && fill_err;
   assign fill_done = (ins_state_q == INS_WRITE);
 
   always_comb begin
@@ -525,7 +524,7 @@ module wh_dcache
   end
 
   // refill_valid: the line is in the array (or its refill failed) from the next cycle on.
-  assign refill_valid = fill_done || fill_fail;
+  assign refill_valid = fill_done;
   assign refill_mshr  = fill_sel;
 
   always_ff @(posedge clk_i) begin
@@ -543,19 +542,22 @@ module wh_dcache
       ins_way_q          <= victim_way;
       ins_victim_valid_q <= victim_valid;
       ins_victim_dirty_q <= victim_dirty;
+      ins_err_q          <= fill_err;
     end
   end
 
   // Valid, dirty and replacement state
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
-      valid_q <= '0;
-      dirty_q <= '0;
-      repl_q  <= '0;
+      valid_q  <= '0;
+      dirty_q  <= '0;
+      poison_q <= '0;
+      repl_q   <= '0;
     end else if (ins_state_q == INS_WRITE) begin
-      valid_q[ins_set_q][ins_way_q] <= 1'b1;
-      dirty_q[ins_set_q][ins_way_q] <= 1'b0;
-      repl_q[ins_set_q]             <= repl_q[ins_set_q] + 1'b1;
+      valid_q[ins_set_q][ins_way_q]  <= 1'b1;
+      dirty_q[ins_set_q][ins_way_q]  <= 1'b0;
+      poison_q[ins_set_q][ins_way_q] <= ins_err_q;
+      repl_q[ins_set_q]              <= repl_q[ins_set_q] + 1'b1;
     end else if (st_dirty_we) begin
       dirty_q[st_set][st_bank_addr[DcWayBits-1:0]] <= 1'b1;
     end

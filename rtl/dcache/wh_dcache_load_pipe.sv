@@ -34,7 +34,7 @@ module wh_dcache_load_pipe
     input logic s1_kill_i,
     input logic s1_nack_i,  // final refusal (early, bank busy, no MSHR)
     input logic s1_miss_i,  // miss accepted: merged or allocated
-    input logic s1_err_i,  // the line's refill failed
+    input logic [DcacheWays-1:0] s1_way_poison_i,  // refill of the way failed (bus error)
     input dc_mshr_id_t s1_mshr_i,
     // Response, cycle T+2
     output logic resp_valid_o,
@@ -109,7 +109,7 @@ module wh_dcache_load_pipe
     resp_kind_d  = '0;
     if (s1_nack_i) begin
       resp_kind_d.nack = 1'b1;
-    end else if (s1_err_i) begin
+    end else if (s1_hit_o && |(tag_match & s1_way_poison_i)) begin
       resp_kind_d.err = 1'b1;
       resp_kind_d.hit = 1'b1;
     end else if (s1_hit_o) begin

@@ -1,16 +1,15 @@
 // Miss status holding registers of the L1 data cache, each with a 64-byte line buffer.
 //
 // Lookup (combinational, in the lookup cycle of a load pipe or the store port): a miss whose
-// line matches a live MSHR merges into it; a match on a failed MSHR returns lk_err_o and
-// frees it; otherwise a free MSHR is allocated (requesters in order 0, 1, 2; a later
-// requester missing on a line allocated by an earlier one in the same cycle shares it). With
-// no free MSHR a failed one is reclaimed; with neither, lk_full_o. While store_wait_i is
-// high the load pipes may merge but not allocate, so a waiting store gets the next MSHR.
+// line matches a live MSHR merges into it; otherwise a free MSHR is allocated (requesters in
+// order 0, 1, 2; a later requester missing on a line allocated by an earlier one in the same
+// cycle shares it); with none free, lk_full_o. While store_wait_i is high the load pipes may
+// merge but not allocate, so a waiting store gets the next MSHR.
 // AR: the lowest MSHR waiting to request, whose line is not in the write-back buffer, offers
 // ar_valid_o; ar_taken_i accepts it. R beats (r_valid_i for an MSHR tag) fill the line
 // buffer in order; the last beat makes the MSHR full. The install engine takes the lowest
-// full MSHR (fill_mshr_o), reads it through fill_sel_i, then frees it (fill_done_i) or marks
-// it failed (fill_fail_i).
+// full MSHR (fill_mshr_o), reads it through fill_sel_i (fill_err_o: a beat had a bus error)
+// and frees it (fill_done_i).
 module wh_dcache_mshr
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -22,7 +21,6 @@ module wh_dcache_mshr
     input  logic          [      DcLookups-1:0] lk_valid_i,
     input  dc_line_addr_t [      DcLookups-1:0] lk_line_i,
     output logic          [      DcLookups-1:0] lk_ok_o,
-    output logic          [      DcLookups-1:0] lk_err_o,
     output logic          [      DcLookups-1:0] lk_full_o,
     output dc_mshr_id_t   [      DcLookups-1:0] lk_mshr_o,
     output logic                                any_free_o,
@@ -48,16 +46,14 @@ module wh_dcache_mshr
     output dc_line_addr_t                       fill_line_o,
     output dc_line_t                            fill_data_o,
     output logic                                fill_err_o,
-    input  logic                                fill_done_i,   // fill_sel_i installed: free it
-    input  logic                                fill_fail_i    // fill_sel_i failed
+    input  logic                                fill_done_i    // fill_sel_i installed: free it
 );
 
   typedef enum logic [2:0] {
     MSHR_FREE = 3'd0,
     MSHR_AR   = 3'd1,  // waiting to send its AR
     MSHR_DATA = 3'd2,  // AR sent, beats arriving
-    MSHR_FULL = 3'd3,  // line complete, waiting for the install engine
-    MSHR_FAIL = 3'd4   // refill failed; answers the next lookup of the line with an error
+    MSHR_FULL = 3'd3   // line complete, waiting for the install engine
   } mshr_state_e;
 
   localparam int unsigned N = DcacheMshrs;
@@ -70,12 +66,10 @@ module wh_dcache_mshr
   dc_line_t      [        N-1:0]        data_q;
 
   logic          [        N-1:0]        live;
-  logic          [        N-1:0]        failed;
   logic          [        N-1:0]        free;
   logic          [        N-1:0]        ar_ok;
   logic          [        N-1:0]        full;
   logic          [        N-1:0]        alloc_set;  // allocated this cycle
-  logic          [        N-1:0]        fail_freed;  // failed MSHRs answered this cycle
   logic          [DcLookups-1:0][N-1:0] alloc_onehot;
   dc_line_addr_t [        N-1:0]        alloc_line;
 
@@ -95,34 +89,29 @@ module wh_dcache_mshr
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      live[i]   = (state_q[i] == MSHR_AR) || (state_q[i] == MSHR_DATA) || (state_q[i] == MSHR_FULL);
-      failed[i] = (state_q[i] == MSHR_FAIL);
-      free[i]   = (state_q[i] == MSHR_FREE);
-      full[i]   = (state_q[i] == MSHR_FULL);
+      live[i] = (state_q[i] == MSHR_AR) || (state_q[i] == MSHR_DATA) || (state_q[i] == MSHR_FULL);
+      free[i] = (state_q[i] == MSHR_FREE);
+      full[i] = (state_q[i] == MSHR_FULL);
     end
   end
 
-  assign any_free_o = (|free) || (|failed);
+  assign any_free_o = |free;
 
   // Lookup and allocation, requesters in fixed order
   always_comb begin
     logic [N-1:0] avail;
     logic [N-1:0] m_live;
-    logic [N-1:0] m_fail;
     logic [N-1:0] m_new;
-    avail        = (|free) ? free : failed;
+    avail        = free;
     alloc_set    = '0;
-    fail_freed   = '0;
     alloc_onehot = '0;
     alloc_line   = line_q;
     lk_ok_o      = '0;
-    lk_err_o     = '0;
     lk_full_o    = '0;
     lk_mshr_o    = '0;
     for (int r = 0; r < DcLookups; r++) begin
       for (int i = 0; i < N; i++) begin
         m_live[i] = live[i] && (line_q[i] == lk_line_i[r]);
-        m_fail[i] = failed[i] && !alloc_set[i] && (line_q[i] == lk_line_i[r]);
         m_new[i]  = alloc_set[i] && (alloc_line[i] == lk_line_i[r]);
       end
       if (lk_valid_i[r]) begin
@@ -132,10 +121,6 @@ module wh_dcache_mshr
         end else if (|m_new) begin
           lk_ok_o[r]   = 1'b1;
           lk_mshr_o[r] = enc(m_new);
-        end else if (|m_fail) begin
-          lk_err_o[r] = 1'b1;
-          fail_freed  = fail_freed | m_fail;
-          avail       = avail & ~m_fail;
         end else if ((|avail) && (!store_wait_i || (r == DcLookupStore))) begin
           alloc_onehot[r] = lowest(avail);
           lk_ok_o[r]      = 1'b1;
@@ -182,11 +167,9 @@ module wh_dcache_mshr
     state_d = state_q;
     for (int i = 0; i < N; i++) begin
       unique case (state_q[i])
-        MSHR_FREE, MSHR_FAIL: begin
+        MSHR_FREE: begin
           if (alloc_set[i]) begin
             state_d[i] = MSHR_AR;
-          end else if (fail_freed[i]) begin
-            state_d[i] = MSHR_FREE;
           end
         end
         MSHR_AR: begin
@@ -200,12 +183,8 @@ module wh_dcache_mshr
           end
         end
         MSHR_FULL: begin
-          if (fill_sel_i == dc_mshr_id_t'(i)) begin
-            if (fill_done_i) begin
-              state_d[i] = MSHR_FREE;
-            end else if (fill_fail_i) begin
-              state_d[i] = MSHR_FAIL;
-            end
+          if ((fill_sel_i == dc_mshr_id_t'(i)) && fill_done_i) begin
+            state_d[i] = MSHR_FREE;
           end
         end
         default: state_d[i] = MSHR_FREE;

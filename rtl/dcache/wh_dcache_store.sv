@@ -41,7 +41,7 @@ module wh_dcache_store
     output logic lk_valid_o,
     output dc_line_addr_t lk_line_o,
     input logic lk_ok_i,
-    input logic lk_err_i,
+    input logic [DcacheWays-1:0] way_poison_i,  // poisoned ways of set_o
     input logic lk_full_i,
     input dc_mshr_id_t lk_mshr_i,
     input logic mshr_any_free_i,
@@ -102,6 +102,7 @@ module wh_dcache_store
   logic                           accept;
   logic          [DcacheWays-1:0] match;
   logic                           hit;
+  logic                           poisoned;
   dc_way_t                        hit_way;
   logic                           resv_ok;
   logic                           sc_fail;
@@ -141,6 +142,8 @@ module wh_dcache_store
   end
 
   assign hit = |match;
+  // A line whose refill failed answers every access with a bus error until it is evicted.
+  assign poisoned = |(match & way_poison_i);
   assign resv_ok = resv_valid_q && (resv_line_q == paddr_q[PAddrWidth-1:DcOffsetBits]);
   assign sc_fail = is_sc && !resv_ok;
 
@@ -179,10 +182,10 @@ module wh_dcache_store
       ST_LOOKUP: begin
         if (sc_fail) begin
           state_d = ST_IDLE;
+        end else if (poisoned) begin
+          state_d = ST_IDLE;
         end else if (hit) begin
           state_d = is_store ? ST_WRITE : ST_AMO_RD;
-        end else if (lk_err_i) begin
-          state_d = ST_IDLE;
         end else if (lk_full_i) begin
           state_d = ST_WAIT_MSHR;
         end else begin
@@ -238,9 +241,9 @@ module wh_dcache_store
     st_i.resp_err   = 1'b0;
     unique case (state_q)
       ST_LOOKUP: begin
-        st_i.resp_valid = sc_fail || (hit && is_store) || (!hit && lk_err_i);
+        st_i.resp_valid = sc_fail || (hit && is_store && !poisoned) || poisoned;
         st_i.resp_rdata = 64'd1;
-        st_i.resp_err   = !sc_fail && !hit && lk_err_i;
+        st_i.resp_err   = !sc_fail && poisoned;
       end
       ST_AMO_WR: begin
         st_i.resp_valid = 1'b1;
@@ -278,7 +281,7 @@ module wh_dcache_store
     paddr_q[DcOffsetBits+:DcIndexBits], (state_q == ST_LOOKUP) ? hit_way : way_q
   };
   assign bank_busy_o = (state_q == ST_LOOKUP) || (state_q == ST_WRITE) || (state_q == ST_AMO_WR);
-  assign bank_re_o = (state_q == ST_LOOKUP) && hit && !sc_fail;
+  assign bank_re_o = (state_q == ST_LOOKUP) && hit && !sc_fail && !poisoned;
   assign bank_we_o = (state_q == ST_WRITE) || ((state_q == ST_AMO_WR) && amo_writes);
   assign dirty_we_o = bank_we_o;
   assign arr_busy_o  = (state_q == ST_LOOKUP) || (state_q == ST_WRITE) ||

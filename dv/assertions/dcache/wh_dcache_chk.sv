@@ -38,7 +38,6 @@ module wh_dcache_chk
 );
 
   localparam logic [2:0] MshrFree = 3'd0;
-  localparam logic [2:0] MshrFail = 3'd4;
 
   logic dup_line;
 
@@ -46,8 +45,7 @@ module wh_dcache_chk
     dup_line = 1'b0;
     for (int i = 0; i < DcacheMshrs; i++) begin
       for (int j = i + 1; j < DcacheMshrs; j++) begin
-        if ((mshr_state[i] != MshrFree) && (mshr_state[i] != MshrFail) &&
-            (mshr_state[j] != MshrFree) && (mshr_state[j] != MshrFail) &&
+        if ((mshr_state[i] != MshrFree) && (mshr_state[j] != MshrFree) &&
             (mshr_line[i] == mshr_line[j])) begin
           dup_line = 1'b1;
         end

@@ -3,7 +3,8 @@
 // byte-accurate reference memory (tb_dcache_ref_pkg) and a bus model with random latency,
 // out-of-order completion, back-pressure and error windows (tb_mem_slave). The footprint maps
 // many lines onto a few sets, so victims, write-backs and refills of written-back lines are
-// frequent. After the random phase every word the bench touched is loaded again and checked.
+// frequent. A reset in the middle of the traffic restarts the cache from empty. After the
+// random phase every word the bench touched is loaded again and checked.
 // Prints one PASS or FAIL line; a cycle watchdog ends a hung run.
 module tb;
   import wh_pkg::*;
@@ -451,7 +452,15 @@ module tb;
     repeat (5) @(posedge clk);
     rst <= 1'b0;
     enable <= 1'b1;
-    repeat (RandomCycles) @(posedge clk);
+    // Reset under traffic half way: the cache loses its dirty lines, the bench's memory falls
+    // back to the bus memory.
+    repeat (RandomCycles / 2) @(posedge clk);
+    rst <= 1'b1;
+    @(posedge clk);
+    reset_history();
+    repeat (2) @(posedge clk);
+    rst <= 1'b0;
+    repeat (RandomCycles / 2) @(posedge clk);
     enable <= 1'b0;
     t = 0;
     while (!((&idle) && (sd_state == SD_IDLE) && !sd_lr_pending)) begin
@@ -462,6 +471,14 @@ module tb;
                  u_drv2.retry_q.size(), u_drv2.wait_q.size(),
                  (u_drv2.wait_q.size() > 0) ? u_drv2.wait_q[0].mshr : -1, dut.u_mshr.state_q,
                  dut.u_wbb.state_q, dut.ins_state_q, dut.u_store.state_q);
+        $display("slave cycle %0d rdq %0d first ready_at %0d sent %0d", u_mem.cycle,
+                 u_mem.rd_q.size(), (u_mem.rd_q.size() > 0) ? u_mem.rd_q[0].ready_at : 0,
+                 (u_mem.rd_q.size() > 0) ? u_mem.rd_q[0].sent : 0);
+        $display("store_wait %0d any_free %0d wait_q %0d", dut.mshr_store_wait, dut.mshr_any_free,
+                 dut.u_store.wait_mshr_q);
+        $display("fill v%0d m%0d err%0d stbusy%0d vd%0d wf%0d beats %p", dut.fill_valid,
+                 dut.fill_mshr, dut.fill_err, dut.st_arr_busy, dut.victim_dirty, dut.wbb_free,
+                 dut.u_mshr.beat_q);
         $fatal(1, "FAIL dcache: traffic did not drain (idle %b store %0d)", idle, sd_state);
       end
     end

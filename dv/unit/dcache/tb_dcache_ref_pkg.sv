@@ -1,9 +1,12 @@
 // Reference model of the data-cache bench: the architectural memory as seen by the ports.
 //
-// Every 8-byte word keeps the history of values written through the store port, each with
-// the cycle of its response. A load requested in cycle T must return the value of the last
-// write answered before T; a write answered in T or T+1 overlaps the load (the cache may
-// order it either way), so its value is accepted too. Memory starts from init_byte().
+// Every 8-byte word keeps the history of values written through the store port since the
+// last reset, each with the cycle of its response. A load requested in cycle T must return
+// the value of the last write answered before T; a write answered in T or T+1 overlaps the
+// load (the cache may order it either way), so its value is accepted too. A word not written
+// since the last reset holds what the bus memory (`bus_mem`, kept by tb_mem_slave) holds; a
+// reset loses the cache's dirty data, so reset_history() falls back to bus_mem for all words.
+// Memory starts from init_byte().
 package tb_dcache_ref_pkg;
 
   typedef struct {
@@ -12,6 +15,7 @@ package tb_dcache_ref_pkg;
   } wr_t;
 
   wr_t hist[longint unsigned][$];
+  byte unsigned bus_mem[longint unsigned];
 
   // Error windows: a cacheable range of four lines and a device range of one line.
   localparam longint unsigned ErrMemLo = 64'h8010_0000;
@@ -27,12 +31,20 @@ package tb_dcache_ref_pkg;
     return ((a >= ErrMemLo) && (a <= ErrMemHi)) || ((a >= ErrDevLo) && (a <= ErrDevHi));
   endfunction
 
+  function automatic byte unsigned bus_byte(longint unsigned a);
+    return bus_mem.exists(a) ? bus_mem[a] : init_byte(a);
+  endfunction
+
   function automatic longint unsigned init_word(longint unsigned w);
     longint unsigned v = 0;
     for (int i = 0; i < 8; i++) begin
-      v[8*i+:8] = init_byte(w * 8 + longint'(i));
+      v[8*i+:8] = bus_byte(w * 8 + longint'(i));
     end
     return v;
+  endfunction
+
+  function automatic void reset_history();
+    hist.delete();
   endfunction
 
   // Value of word w seen by a load requested in cycle t

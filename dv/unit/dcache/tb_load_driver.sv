@@ -105,6 +105,11 @@ module tb_load_driver #(
         end
       end
       if (f.valid && !f.killed) begin
+        if ($test$plusargs("trace")) begin
+          $display("[%0d] port %0d %h: hit %0d miss %0d (mshr %0d) nack %0d err %0d", now, Port,
+                   f.addr, port.resp_hit, port.resp_miss, port.resp_mshr, port.resp_nack,
+                   port.resp_err);
+        end
         if (port.resp_err) begin
           if (!is_err(f.addr)) begin
             $fatal(1, "FAIL dcache: port %0d error response for %h", Port, f.addr);

@@ -18,7 +18,6 @@ module tb_mem_slave
   localparam int unsigned MinLatency = 2;
   localparam int unsigned MaxLatency = 40;
 
-  byte unsigned mem_q[longint unsigned];
 
   typedef struct {
     longint unsigned addr;
@@ -45,10 +44,7 @@ module tb_mem_slave
   int unsigned           err_beats;
 
   function automatic byte unsigned read_byte(longint unsigned a);
-    if (mem_q.exists(a)) begin
-      return mem_q[a];
-    end
-    return tb_dcache_ref_pkg::init_byte(a);
+    return tb_dcache_ref_pkg::bus_byte(a);
   endfunction
 
   function automatic logic in_err(longint unsigned a);
@@ -208,7 +204,7 @@ module tb_mem_slave
         base = ((aw_addr_q >> 4) << 4) + longint'(w_beat_q * 16);
         for (int j = 0; j < 16; j++) begin
           if (mem.w_strb[j] && !tb_dcache_ref_pkg::is_err(base)) begin
-            mem_q[base+longint'(j)] = mem.w_data[8*j+:8];
+            tb_dcache_ref_pkg::bus_mem[base+longint'(j)] = mem.w_data[8*j+:8];
           end
         end
         w_beat_q <= w_beat_q + 1;

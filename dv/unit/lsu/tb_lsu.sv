@@ -7,7 +7,8 @@
 // commits in order. Every load value is checked at commit against the architectural memory
 // (tb_lsu_mem_pkg::arch_mem), every store drained to the cache model is checked against the
 // committed order, and the wakeup/write/completion timing of each load is checked. At the
-// end the cache model's memory must equal the architectural one. One PASS or FAIL line.
+// end the cache model's memory must equal the architectural one. A reset half way through
+// the traffic restarts the unit. One PASS or FAIL line.
 module tb;
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -155,7 +156,6 @@ module tb;
   int unsigned        n_traps;
   int unsigned        n_kills;
   int unsigned        n_stlf;
-  int unsigned        n_hit_lat;
   int unsigned        min_lat;
   int                 agu_cycle       [RobEntries];
 
@@ -682,15 +682,9 @@ module tb;
       commit.head_valid <= 1'b0;
       flush.br_kill   <= 1'b0;
       flush.flush_all <= 1'b0;
-      n_commit_ld  = 0;
-      n_commit_st  = 0;
-      n_commit_amo = 0;
-      n_commit_dev = 0;
-      n_sc_ok      = 0;
-      n_traps      = 0;
-      n_kills      = 0;
-      n_hit_lat    = 0;
-      min_lat      = 1000;
+      // A reset loses the committed stores not yet in the cache
+      arch_mem = cache_mem;
+      drain_q.delete();
     end else begin
       step();
     end
@@ -707,12 +701,26 @@ module tb;
   initial begin
     int unsigned t;
     void'($urandom(Seed));
-    rst    = 1'b1;
-    enable = 1'b0;
+    n_commit_ld  = 0;
+    n_commit_st  = 0;
+    n_commit_amo = 0;
+    n_commit_dev = 0;
+    n_sc_ok      = 0;
+    n_traps      = 0;
+    n_kills      = 0;
+    n_stlf       = 0;
+    min_lat      = 1000;
+    rst          = 1'b1;
+    enable       = 1'b0;
     repeat (5) @(posedge clk);
     rst    <= 1'b0;
     enable <= 1'b1;
-    repeat (RunCycles) @(posedge clk);
+    // Reset under traffic half way through the run
+    repeat (RunCycles / 2) @(posedge clk);
+    rst <= 1'b1;
+    repeat (3) @(posedge clk);
+    rst <= 1'b0;
+    repeat (RunCycles / 2) @(posedge clk);
     enable <= 1'b0;
     t = 0;
     while ((count != 0) || (drain_q.size() != 0) ||
