@@ -75,13 +75,14 @@ RAM wrappers
 have a synchronous read: data appear in the cycle after the request and hold until the next
 read. Contents are not reset. The behavioural models are in ``rtl/common/``.
 
-For synthesis the file list ``rtl/common/asap7/asap7.f`` replaces them by the ASAP7 mappings
+For synthesis the file list ``rtl/common/asap7/common_asap7.f`` (used instead of
+``rtl/common/common.f``) replaces them by the ASAP7 mappings
 of the same names. An array of at most 4,096 bits stays in flops. A larger one is tiled from
 the platform's memory macros: ``wh_ram_1p`` from the single-port ``fakeram7_*`` and
 ``fakeram_*`` macros, ``wh_ram_2p`` from the 1R1W ``fakeregfile_*`` macros. The macro is chosen
-at elaboration as the one that wastes the fewest bits for the requested shape (fewest macros
-on a tie); the array is ``ceil(Depth / MacroDepth)`` rows by ``ceil(Width / MacroWidth)``
-columns, the upper address bits select the row, and ``wh_asap7_read_hold`` steers the read
+at elaboration by the lowest cost for the requested shape: the bits the tiling allocates plus
+4,096 bits per macro for its periphery (fewest macros on a tie); the array is
+``ceil(Depth / MacroDepth)`` rows by ``ceil(Width / MacroWidth)`` columns, the upper address bits select the row, and ``wh_asap7_read_hold`` steers the read
 multiplexer by the row read last and keeps the word in a hold register until the next read
 (a macro changes its output on a write and leaves it undefined while disabled). Its two
 steering flops have no reset, since the wrappers have no reset port and the read data are

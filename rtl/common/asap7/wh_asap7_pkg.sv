@@ -2,7 +2,7 @@
 // The single-port macros (fakeram7_*, fakeram_*) have one address, no write mask, and read
 // the addressed word on every enabled cycle. The 1R1W macros (fakeregfile_*) have separate
 // read and write ports and a write mask. wh_ram_1p and wh_ram_2p tile an array from the macro
-// that allocates the fewest bits for its width and depth (fewest macros on a tie).
+// with the lowest tiling cost: allocated bits plus a charge per macro (fewest macros on a tie).
 package wh_asap7_pkg;
 
   localparam int unsigned NumMacros1p = 15;
@@ -90,8 +90,18 @@ package wh_asap7_pkg;
     return two_port ? macro2p_width(idx) : macro1p_width(idx);
   endfunction
 
-  // The macro of the single-port (two_port clear) or 1R1W list that allocates the fewest bits
-  // for a width x depth array, the fewest macros on a tie.
+  // Cost of a tiling: the bits it allocates plus a fixed charge per macro for the periphery
+  // and placement overhead, so that a few large macros win over many small ones.
+  localparam longint unsigned MacroOverheadBits = 4096;
+
+  function automatic longint unsigned tiled_cost(
+      int unsigned width, int unsigned depth, int unsigned macro_width, int unsigned macro_depth);
+    return tiled_bits(width, depth, macro_width, macro_depth) +
+        longint'(tiled_count(width, depth, macro_width, macro_depth)) * MacroOverheadBits;
+  endfunction
+
+  // The macro of the single-port (two_port clear) or 1R1W list with the lowest tiling cost for
+  // a width x depth array, the fewest macros on a tie.
   function automatic int unsigned best_macro(bit two_port, int unsigned width, int unsigned depth);
     int unsigned best = 0;
     int unsigned num = two_port ? NumMacros2p : NumMacros1p;
@@ -100,9 +110,9 @@ package wh_asap7_pkg;
       int unsigned     di = macro_depth(two_port, i);
       int unsigned     wb = macro_width(two_port, best);
       int unsigned     db = macro_depth(two_port, best);
-      longint unsigned bits_i = tiled_bits(width, depth, wi, di);
-      longint unsigned bits_best = tiled_bits(width, depth, wb, db);
-      if ((bits_i < bits_best) || ((bits_i == bits_best) && (tiled_count(
+      longint unsigned cost_i = tiled_cost(width, depth, wi, di);
+      longint unsigned cost_best = tiled_cost(width, depth, wb, db);
+      if ((cost_i < cost_best) || ((cost_i == cost_best) && (tiled_count(
               width, depth, wi, di
           ) < tiled_count(
               width, depth, wb, db
