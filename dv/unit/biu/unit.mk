@@ -15,9 +15,10 @@ UNIT_TESTS += test-biu
 test-biu:
 	@mkdir -p $(BUILD)/biu
 	@verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --build-jobs 2 \
-	  --x-assign unique --x-initial unique --timescale 1ns/1ps -Mdir $(BUILD)/biu --top-module tb_biu $(BIU_SRCS) \
-	  > $(BUILD)/biu/build.log 2>&1 || { echo "FAIL biu: build failed, see $(BUILD)/biu/build.log"; \
-	  exit 1; }
+	  --x-assign unique --x-initial unique --timescale 1ns/1ps -Mdir $(BUILD)/biu \
+	  --top-module tb_biu $(BIU_SRCS) > $(BUILD)/biu/build.log 2>&1 || \
+	  { echo "FAIL biu: build failed, see $(BUILD)/biu/build.log"; exit 1; }
 	@set -e; for run in $(BIU_RUNS); do \
-	  $(BUILD)/biu/Vtb_biu +verilator+rand+reset+2 +verilator+seed+7 $$run || { echo "FAIL biu $$run"; exit 1; }; \
+	  $(BUILD)/biu/Vtb_biu +verilator+rand+reset+2 +verilator+seed+7 $$run || \
+	    { echo "FAIL biu $$run"; exit 1; }; \
 	done

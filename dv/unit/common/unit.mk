@@ -19,5 +19,6 @@ test-common:
 	  verilator $(COMMON_VFLAGS) -Mdir $(BUILD)/common/$$tb --top-module $$tb \
 	    $$srcs dv/unit/common/$$tb*.sv > $(BUILD)/common/$$tb.build.log 2>&1 || \
 	    { echo "FAIL common $$tb: build failed, see $(BUILD)/common/$$tb.build.log"; exit 1; }; \
-	  $(BUILD)/common/$$tb/V$$tb +verilator+rand+reset+2 +verilator+seed+7 || { echo "FAIL common $$tb"; exit 1; }; \
+	  $(BUILD)/common/$$tb/V$$tb +verilator+rand+reset+2 +verilator+seed+7 || \
+	    { echo "FAIL common $$tb"; exit 1; }; \
 	done; echo "PASS common"
