@@ -83,7 +83,8 @@ the platform's memory macros: ``wh_ram_1p`` from the single-port ``fakeram7_*`` 
 at elaboration by the lowest cost for the requested shape: the bits the tiling allocates plus
 4,096 bits per macro for its periphery (fewest macros on a tie); the array is
 ``ceil(Depth / MacroDepth)`` rows by ``ceil(Width / MacroWidth)`` columns, the upper
-address bits select the row, and ``wh_asap7_read_hold`` steers the read multiplexer by the row read last and keeps the word in a hold register until the next read
+address bits select the row, and ``wh_asap7_read_hold`` steers the read multiplexer by the
+row read last and keeps the word in a hold register until the next read
 (a macro changes its output on a write and leaves it undefined while disabled). Its two
 steering flops have no reset, since the wrappers have no reset port and the read data are
 undefined before the first read anyway. Shape large tables for the macros (for example a
