@@ -405,6 +405,11 @@ module wh_rename
       eu[j].src1_pc       = s_uop[j].src1_pc;
       eu[j].src2_imm      = s_uop[j].src2_imm;
       eu[j].imm           = s_uop[j].imm;
+      // CSR immediate forms: decode leaves the uimm in the rs1 field; execute takes it from
+      // imm[16:12], above the CSR address in imm[11:0].
+      if ((s_uop[j].fu == FU_CSR) && s_uop[j].src2_imm) begin
+        eu[j].imm[16:12] = s_uop[j].rs1;
+      end
       eu[j].rs1_valid     = src_valid[j][0];
       eu[j].rs2_valid     = src_valid[j][1];
       eu[j].rs1_preg      = rs_preg[j][0];

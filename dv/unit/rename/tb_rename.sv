@@ -194,6 +194,7 @@ module tb_rename;
       u.op        = OP_CSRRW;
       u.rs2       = '0;
       u.serialize = 1'b1;
+      u.src2_imm  = 1'($urandom_range(0, 1));  // immediate form: the uimm in the rs1 field
     end else if (k < 97) begin
       u.fu        = FU_SYS;
       u.op        = OP_FENCE;
@@ -206,7 +207,7 @@ module tb_rename;
       u.exc_cause = EXC_ILLEGAL_INSTR;
     end
     if (u.fu == FU_ALU && u.src2_imm) u.rs2 = '0;
-    u.rs1_valid = (u.rs1 != 0);
+    u.rs1_valid = (u.rs1 != 0) && !(u.fu == FU_CSR && u.src2_imm);
     u.rs2_valid = (u.rs2 != 0);
     u.rd_valid  = (u.rd != 0);
     return u;
@@ -353,6 +354,8 @@ module tb_rename;
         if (u.rs1_valid && x.rs1_preg != prs[j][0]) fail("rs1_preg mismatch");
         if (u.rs2_valid && x.rs2_preg != prs[j][1]) fail("rs2_preg mismatch");
         if (x.rob_id != id_add(m_tail, j)) fail("exec rob_id mismatch");
+        if (u.fu == FU_CSR && u.src2_imm && x.imm[16:12] != u.rs1)
+          fail("CSR uimm not in imm[16:12]");
         if (x.rd_valid != e.rd_valid || (e.rd_valid && x.rd_preg != e.rd_preg))
           fail("exec rd mismatch");
         if (u.fu == FU_LD && x.lq_idx != LqIdxWidth'((lq_head + lq_count + loads) % LqEntries))
