@@ -96,6 +96,10 @@ checkpoints are free; otherwise nothing is written and the stall events count. B
 list head; JAL takes none. FU_SYS uops and uops with a fetch or decode exception get a ROB
 entry only (complete at dispatch), no register, no issue-queue entry.
 
+CSR instructions in immediate form (``src2_imm``) carry the 5-bit immediate in the uop's
+``rs1`` field; rename moves it to bits [16:12] of the execute uop's ``imm``, above the CSR
+address in bits [11:0], where the CSR port reads it.
+
 For SFENCE.VMA, which has no ``rd``, rename places the registers of ``rs1`` and ``rs2`` in
 the ROB record's ``rd_preg`` and ``old_preg`` fields (``rd_valid`` clear), so that commit can
 read the address and ASID filters from the register file.

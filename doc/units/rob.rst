@@ -137,3 +137,7 @@ Not built yet and known limits
 * ``tval`` of an instruction fetch fault is the instruction's pc, also for an instruction
   that crosses into a faulting page (the address of its second half would be exact).
 * The commit decision and the redirect are combinational from the head slots in one cycle.
+* FENCE.I invalidates the instruction cache but nothing writes dirty data-cache lines back or
+  waits for committed stores to drain first, so code written by stores that are still in the
+  store queue or in a dirty data-cache line is not seen by the refetch (the ``fencei``
+  program fails at the top level).
