@@ -14,6 +14,9 @@ module tb;
   localparam int unsigned Seed = 7;
   localparam int unsigned RandomCycles = 30000;
   localparam int unsigned Watchdog = 400000;
+  // Streaming phase: StreamLines lines never touched before, at a 100-cycle bus latency
+  localparam longint unsigned StreamBase = 64'h8040_0000;
+  localparam int unsigned StreamLines = 512;
 
   logic clk;
   logic rst;
@@ -39,19 +42,24 @@ module tb;
   tb_mem_slave u_mem (
       .clk_i(clk),
       .rst_i(rst),
-      .mem  (mem)
+      .latency_i(mem_latency),
+      .mem(mem)
   );
 
   logic                  enable;
   logic                  sweep;
+  logic                  stream;
+  int unsigned           mem_latency;
+  longint unsigned       stream_addr1;
+  int unsigned           stream_idx   [2];
   longint unsigned       sweep_addr;
   logic            [2:0] sweep_take;
   logic            [2:0] idle;
-  int unsigned           hits       [3];
-  int unsigned           misses     [3];
-  int unsigned           merges     [3];
-  int unsigned           nacks      [3];
-  int unsigned           errs       [3];
+  int unsigned           hits         [3];
+  int unsigned           misses       [3];
+  int unsigned           merges       [3];
+  int unsigned           nacks        [3];
+  int unsigned           errs         [3];
 
   tb_load_driver #(
       .Port(0),
@@ -62,7 +70,7 @@ module tb;
       .rst_i(rst),
       .port(ld0),
       .enable_i(enable),
-      .sweep_i(sweep),
+      .sweep_i(sweep || (stream && (stream_idx[0] < StreamLines * 4))),
       .sweep_addr_i(sweep_addr),
       .sweep_take_o(sweep_take[0]),
       .idle_o(idle[0]),
@@ -81,8 +89,8 @@ module tb;
       .rst_i(rst),
       .port(ld1),
       .enable_i(enable),
-      .sweep_i(1'b0),
-      .sweep_addr_i(64'd0),
+      .sweep_i(stream && (stream_idx[1] < StreamLines * 4)),
+      .sweep_addr_i(stream_addr1),
       .sweep_take_o(sweep_take[1]),
       .idle_o(idle[1]),
       .hits_o(hits[1]),
@@ -433,6 +441,25 @@ module tb;
   end
   always_comb begin
     sweep_addr = (sweep_idx < touched.size()) ? (touched[sweep_idx] << 3) : 64'h8000_0000;
+    if (stream) begin
+      sweep_addr = StreamBase + longint'(stream_idx[0] * 16);
+    end
+    stream_addr1 = StreamBase + longint'(stream_idx[1] * 16) + 8;
+  end
+
+  // Streaming addresses: port 0 loads the even 8-byte words, port 1 the odd ones
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      stream_idx[0] <= 0;
+      stream_idx[1] <= 0;
+    end else begin
+      if (stream && sweep_take[0]) begin
+        stream_idx[0] <= stream_idx[0] + 1;
+      end
+      if (stream && sweep_take[1]) begin
+        stream_idx[1] <= stream_idx[1] + 1;
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------------------
@@ -443,12 +470,16 @@ module tb;
     forever #5 clk = ~clk;
   end
 
+  int unsigned stream_cycles;
+
   initial begin
     int unsigned t;
     void'($urandom(Seed));
     rst    = 1'b1;
     enable = 1'b0;
     sweep  = 1'b0;
+    stream = 1'b0;
+    mem_latency = 0;
     repeat (5) @(posedge clk);
     rst <= 1'b0;
     enable <= 1'b1;
@@ -496,6 +527,25 @@ module tb;
     while (!(&idle)) begin
       @(posedge clk);
     end
+    // Streaming misses at a 100-cycle bus latency
+    mem_latency = 100;
+    repeat (5) @(posedge clk);
+    t = 0;
+    stream <= 1'b1;
+    while ((stream_idx[0] < StreamLines * 4) || (stream_idx[1] < StreamLines * 4)) begin
+      @(posedge clk);
+      t++;
+      if (t > 200 * StreamLines) begin
+        $fatal(1, "FAIL dcache: streaming did not finish");
+      end
+    end
+    stream <= 1'b0;
+    while (!(&idle)) begin
+      @(posedge clk);
+      t++;
+    end
+    stream_cycles = t;
+    mem_latency   = 0;
     $write("dcache %0d ways %0d KiB: loads hit %0d/%0d/%0d miss %0d merge %0d nack %0d", DcacheWays,
            DcacheBytes / 1024, hits[0], hits[1], hits[2], misses[0] + misses[1] + misses[2],
            merges[0] + merges[1] + merges[2], nacks[0] + nacks[1] + nacks[2]);
@@ -508,6 +558,9 @@ module tb;
         ((errs[0] + errs[1]) == 0) || ((merges[0] + merges[1]) == 0) || (hits[2] == 0)) begin
       $fatal(1, "FAIL dcache: a feature was not exercised (counts above)");
     end
+    $display("dcache streaming misses, 100-cycle memory: %0d lines in %0d cycles, %0d.%02d B/cycle",
+             StreamLines, stream_cycles, (StreamLines * 64) / stream_cycles,
+             ((StreamLines * 6400) / stream_cycles) % 100);
     $display("PASS dcache %0d ways %0d KiB, %0d random cycles, every load and store checked",
              DcacheWays, DcacheBytes / 1024, RandomCycles);
     $finish;

@@ -4,7 +4,9 @@
 // beats are returned one per cycle at most, a random ready burst chosen each cycle, so beats
 // of different tags interleave and bursts complete out of order. Lines in the error window
 // answer every beat with r_err. Writes: AW and W with random back-pressure, bytes written by
-// strobe at W time, B after a random delay. Protocol checks (fatal): stable AR/AW/W payload
+// strobe at W time, B after a random delay. With latency_i set the model instead answers
+// after that many cycles, without back-pressure, one beat a cycle (for bandwidth
+// measurement). Protocol checks (fatal): stable AR/AW/W payload
 // while valid and not ready; two refills of one line in flight; a refill of a line whose
 // write-back has no B yet; a tag reused while in flight.
 module tb_mem_slave
@@ -12,6 +14,8 @@ module tb_mem_slave
 (
     input logic clk_i,
     input logic rst_i,
+    input int unsigned latency_i,  // 0: random latency and back-pressure; else this latency,
+                                   // no back-pressure, a beat every cycle
     wh_mem_if.biu mem
 );
 
@@ -105,19 +109,20 @@ module tb_mem_slave
       err_beats   <= 0;
     end else begin
       cycle      <= cycle + 1;
-      ar_ready_q <= ($urandom_range(99) < 70);
-      aw_ready_q <= ($urandom_range(99) < 70);
-      w_ready_q  <= ($urandom_range(99) < 75);
+      ar_ready_q <= (latency_i != 0) || ($urandom_range(99) < 70);
+      aw_ready_q <= (latency_i != 0) || ($urandom_range(99) < 70);
+      w_ready_q  <= (latency_i != 0) || ($urandom_range(99) < 75);
 
       // AR
       if (mem.ar_valid && mem.ar_ready) begin
         burst_t b;
-        b.addr     = longint'(mem.ar_addr);
-        b.beats    = int'(mem.ar_len) + 1;
-        b.sent     = 0;
-        b.size     = 1 << mem.ar_size;
-        b.ready_at = cycle + MinLatency + $urandom_range(MaxLatency - MinLatency);
-        b.tag      = mem.ar_tag;
+        b.addr = longint'(mem.ar_addr);
+        b.beats = int'(mem.ar_len) + 1;
+        b.sent = 0;
+        b.size = 1 << mem.ar_size;
+        b.ready_at = cycle +
+            ((latency_i != 0) ? latency_i : (MinLatency + $urandom_range(MaxLatency - MinLatency)));
+        b.tag = mem.ar_tag;
         foreach (rd_q[i]) begin
           if (rd_q[i].tag == mem.ar_tag) begin
             $fatal(1, "FAIL dcache: read tag %0d reused while in flight", mem.ar_tag);
@@ -151,7 +156,7 @@ module tb_mem_slave
             ready_cnt++;
           end
         end
-        if ((ready_cnt > 0) && ($urandom_range(99) < 80)) begin
+        if ((ready_cnt > 0) && ((latency_i != 0) || ($urandom_range(99) < 80))) begin
           int k;
           int ready_idx[$];
           longint unsigned a;
