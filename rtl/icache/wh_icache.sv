@@ -194,9 +194,8 @@ module wh_icache
     assign way_hit[w] = valid_q[look_set][w] && (tag_rdata[w] == look_tag);
   end
 
-  // An S2 lookup in the fence.i cycle is a miss: its line may predate the fence.
-  assign arr_hit = look_now && (|way_hit) && !ctrl_i.fence_i;
-  assign pf_hit = look_now && !(|way_hit) && pf_valid && (pf_line == look_line) && !ctrl_i.fence_i;
+  assign arr_hit = look_now && (|way_hit);
+  assign pf_hit = look_now && !(|way_hit) && pf_valid && (pf_line == look_line);
   assign look_miss = look_now && !arr_hit && !pf_hit;
 
   // The head's line is being prefetched: wait for the prefetch rather than read it twice.

@@ -61,6 +61,9 @@ module wh_icache_miss
 
   logic [LineAddrWidth-1:0]        next_line;
   logic                            pf_start;
+  logic                            next_held;  // the buffer already holds the next line
+  logic                            ar_pf;  // the prefetch read is on AR this cycle
+  logic                            ar_pf_held_q;  // it was presented and not accepted
   logic                            dm_ar_fire;
   logic                            pf_ar_fire;
   logic                            dm_r;
@@ -70,20 +73,31 @@ module wh_icache_miss
   assign next_line = dm_line_i + 1'b1;
   // The next line is prefetched only inside the demand line's page, so it has the same
   // physical memory attributes; a line already held or being read is not read again.
-  assign pf_start = dm_start_i && !pf_busy_q && !pf_hold_i && (next_line[PageLineBits-1:0] != '0) &&
-                    !(pf_valid_q && (pf_line_q == next_line));
+  assign next_held = pf_valid_q && (pf_line_q == next_line);
+  assign pf_start = dm_start_i && !pf_busy_q && !pf_hold_i &&
+                    (next_line[PageLineBits-1:0] != '0) && !next_held;
 
-  // AR channel: the demand read goes first.
+  // AR channel: the demand read goes first, except that a prefetch read already presented
+  // stays until accepted (AR must not change while valid and not ready).
+  assign ar_pf = pf_ar_q && (!dm_ar_q || ar_pf_held_q);
   assign mem_o.ar_valid = dm_ar_q || pf_ar_q;
-  assign mem_o.ar_addr = {(dm_ar_q ? dm_line_q : pf_line_q), {$clog2(LineBytes) {1'b0}}};
+  assign mem_o.ar_addr = {(ar_pf ? pf_line_q : dm_line_q), {$clog2(LineBytes) {1'b0}}};
   assign mem_o.ar_len = 8'(Beats - 1);
   assign mem_o.ar_size = 3'd4;
   assign mem_o.ar_cacheable = 1'b1;
   assign mem_o.ar_instr = 1'b1;
   assign mem_o.ar_priv = 1'b0;
-  assign mem_o.ar_tag = dm_ar_q ? DemandTag : PrefetchTag;
-  assign dm_ar_fire = dm_ar_q && mem_o.ar_ready;
-  assign pf_ar_fire = !dm_ar_q && pf_ar_q && mem_o.ar_ready;
+  assign mem_o.ar_tag = ar_pf ? PrefetchTag : DemandTag;
+  assign dm_ar_fire = !ar_pf && dm_ar_q && mem_o.ar_ready;
+  assign pf_ar_fire = ar_pf && mem_o.ar_ready;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      ar_pf_held_q <= 1'b0;
+    end else begin
+      ar_pf_held_q <= ar_pf && !mem_o.ar_ready;
+    end
+  end
 
   // Write channel unused.
   assign mem_o.aw_valid = 1'b0;

@@ -165,6 +165,22 @@ class fetch_program;
     end
   endfunction
 
+  // A single counted loop re-entered by a jump: a periodic pattern that global history can
+  // predict exactly once trained.
+  function void generate_loop_program(int unsigned trips);
+    longint unsigned top;
+    pos   = 3;
+    entry = here();
+    is_target[pos] = 1'b1;
+    filler(3);
+    top = here();
+    is_target[pos] = 1'b1;
+    filler(4);
+    cond_branch(top, BEH_LOOP, trips);
+    filler(2);
+    emit32(enc_jal(int'(longint'(entry) - longint'(here())), 5'd0));
+  endfunction
+
   function void generate_program(int unsigned leaves, int unsigned mids,
                                   int unsigned main_segments);
     for (int unsigned f = 0; f < leaves; f++) begin

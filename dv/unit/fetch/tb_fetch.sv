@@ -81,6 +81,8 @@ module tb_fetch;
   wh_ctrl_if ctrl_if ();
   wh_perf_if perf_if ();
 
+  wh_fetch_bind u_bind ();
+
   wh_fetch dut (
       .clk_i            (clk),
       .rst_i            (rst),
@@ -109,37 +111,41 @@ module tb_fetch;
   virtual wh_redirect_if dec_vif = dec_if;
   virtual wh_redirect_if com_vif = com_if;
 
-  fetch_program          prog;
-  fetch_ref_model        model;
-  int unsigned           rng = Seed;
-  longint unsigned       cycle = 0;
-  longint unsigned       expected_pc;
-  bit                    wrong_path = 1'b0;
-  redir_t                pend;
-  upd_t                  upd_q                  [          $];
-  cmt_t                  cmt_q                  [          $];
-  icreq_t                ic_q                   [          $];
-  longint unsigned       ic_last_due = 0;
-  longint unsigned       seq = 0;
-  longint unsigned       last_progress = 0;
-  int unsigned           errors = 0;
+  fetch_program prog;
+  fetch_ref_model model;
+  int unsigned rng = Seed;
+  longint unsigned cycle = 0;
+  longint unsigned expected_pc;
+  bit wrong_path = 1'b0;
+  redir_t pend;
+  upd_t upd_q[$];
+  cmt_t cmt_q[$];
+  icreq_t ic_q[$];
+  longint unsigned ic_last_due = 0;
+  longint unsigned seq = 0;
+  longint unsigned last_progress = 0;
+  int unsigned errors = 0;
   // Latency from a redirect to the first instruction offered
-  longint unsigned       redir_cycle = 0;
-  bit                    redir_watch = 1'b0;
-  longint unsigned       min_redir_lat = 1000;
+  longint unsigned redir_cycle = 0;
+  bit redir_watch = 1'b0;
+  longint unsigned min_redir_lat = 1000;
   // Statistics over the second half: [kind] counts and mispredictions
-  int unsigned           n_exec                 [string];
-  int unsigned           n_miss                 [string];
-  int unsigned           n_straddle = 0;
-  int unsigned           n_mid_taken = 0;
-  int unsigned           n_offset_entry = 0;
-  int unsigned           n_redirect             [redir_src_e];
-  int unsigned           n_faults = 0;
-  int unsigned           n_ret_hits = 0;
-  bit                    entered_by_jump = 1'b0;
-  bit                    patched = 1'b0;
-  int unsigned           n_patched = 0;
-  int unsigned           n_self = 0;
+  int unsigned n_exec[string];
+  int unsigned n_miss[string];
+  int unsigned n_straddle = 0;
+  int unsigned n_mid_taken = 0;
+  int unsigned n_offset_entry = 0;
+  int unsigned n_redirect[redir_src_e];
+  int unsigned n_faults = 0;
+  int unsigned n_ret_hits = 0;
+  int unsigned n_ras_pred = 0;  // returns predicted from the return stack
+  int unsigned n_ras_miss = 0;
+  bit entered_by_jump = 1'b0;
+  bit patched = 1'b0;
+  bit reset_done = 1'b0;
+  bit loop_only = 1'b0;  // +loop_only: the single-loop history test
+  int unsigned n_patched = 0;
+  int unsigned n_self = 0;
 
   // Self-redirects of the aligner (stale BTB slot inside a 32-bit instruction), for coverage.
   always @(posedge clk) begin
@@ -234,6 +240,10 @@ module tb_fetch;
     end
     if (entered_by_jump && s.pc[3:1] != 0) n_offset_entry++;
     entered_by_jump = taken;
+    if (kind == BR_RET && s.pred_taken && s.pred_kind == BR_RET) begin
+      n_ras_pred++;
+      if (pred_next != next) n_ras_miss++;
+    end
     if (seq > TargetInstrs / 2) begin
       cls = class_of(s.pc, kind);
       n_exec[cls] = n_exec.exists(cls) ? n_exec[cls] + 1 : 1;
@@ -248,7 +258,7 @@ module tb_fetch;
       end else begin
         schedule(R_BR, next, s.ftq_idx, taken, kind, 2 + rnd(7));
       end
-    end else if (kind == BR_NONE && rnd(400) == 0) begin
+    end else if (kind == BR_NONE && !loop_only && rnd(400) == 0) begin
       schedule(R_COM, next, s.ftq_idx, 1'b0, BR_NONE, 1 + rnd(6));
     end
     expected_pc = next;
@@ -283,9 +293,10 @@ module tb_fetch;
       end
       // Once, a quarter into the run, the code changes under a commit redirect (which
       // flushes everything fetched so far, as FENCE.I would).
-      if (pend.src == R_COM && !patched && seq > TargetInstrs / 4) begin
+      if (pend.src == R_COM && !patched && !loop_only && seq > TargetInstrs / 4) begin
         n_patched = prog.patch_code(pend.pc);
-        patched   = 1'b1;
+        $display("  code patch at cycle %0d", cycle);
+        patched = 1'b1;
       end
       n_redirect[pend.src] = n_redirect.exists(pend.src) ? n_redirect[pend.src] + 1 : 1;
       pend.valid = 1'b0;
@@ -349,7 +360,7 @@ module tb_fetch;
       r.due  = cycle + 2;
       if (ic_last_due + 1 > r.due) r.due = ic_last_due + 1;
       if (rnd(10) == 0) r.due += 3 + rnd(18);
-      r.fault = (rnd(400) == 0);
+      r.fault = !loop_only && (rnd(400) == 0);
       ic_last_due = r.due;
       ic_q.push_back(r);
     end
@@ -404,6 +415,20 @@ module tb_fetch;
       $display("  %-6s executed %6d mispredicted %5d (%.3f)", c, n_exec[c], n_miss.exists(c
                ) ? n_miss[c] : 0, rate(c));
     end
+    if (loop_only) begin
+      // A five-trip loop and its re-entry jump make a period-6 history pattern, within the
+      // history length of both configurations: after training it is predicted exactly.
+      if (rate("loop") > 0.01) begin
+        ok = 0;
+        $display("  loop pattern not learnt by the global history");
+      end
+      if (ok) $display("PASS fetch loop: %0d instructions in %0d cycles", seq, cycle);
+      else begin
+        $display("FAIL fetch loop");
+        $fatal(1);
+      end
+      return;
+    end
     $display("  straddling %0d, taken mid-block %0d, entered at offset %0d, faults %0d",
              n_straddle, n_mid_taken, n_offset_entry, n_faults);
     $display("  code patch: %0d instructions changed; self-redirects %0d", n_patched, n_self);
@@ -435,6 +460,13 @@ module tb_fetch;
       ok = 0;
       $display("  jumps not trained");
     end
+    // A return predicted from the stack is wrong only after a wrong path of two returns and a
+    // call overwrote the entry below the restored top: rare, at most one in 200 here.
+    $display("  returns predicted from the stack %0d, wrong %0d", n_ras_pred, n_ras_miss);
+    if (n_ras_miss * 200 > n_ras_pred) begin
+      ok = 0;
+      $display("  return stack not kept");
+    end
     if (rate("ret") > 0.05) begin
       ok = 0;
       $display("  returns not predicted");
@@ -462,10 +494,12 @@ module tb_fetch;
   endtask
 
   initial begin
+    loop_only = $test$plusargs("loop_only");
     // The first program from the fixed seed sequence whose branches fit the BTB sets.
     for (int unsigned k = 0; k < 64; k++) begin
       prog = new(Seed + k);
-      prog.generate_program(Leaves, Mids, MainSegments);
+      if (loop_only) prog.generate_loop_program(5);
+      else prog.generate_program(Leaves, Mids, MainSegments);
       if (btb_set_load() <= BtbWays) break;
     end
     if (btb_set_load() > BtbWays) begin
@@ -507,6 +541,33 @@ module tb_fetch;
       if (cycle - last_progress > Watchdog) begin
         $display("FAIL fetch: no progress for %0d cycles at pc %h", Watchdog, expected_pc);
         $fatal(1);
+      end
+      // Reset under traffic, once: the unit restarts from the entry point with empty tables.
+      if (!reset_done && !loop_only && seq > 2 * TargetInstrs / 5) begin
+        reset_done = 1'b1;
+        $display("  reset under traffic at cycle %0d", cycle);
+        rst              = 1'b1;
+        ic_if.resp_valid = 1'b0;
+        br_if.valid      = 1'b0;
+        dec_if.valid     = 1'b0;
+        com_if.valid     = 1'b0;
+        upd_if.valid     = 1'b0;
+        commit_if.valid  = '0;
+        // Released after a rising edge, so the next cycle is processed from its negative edge.
+        repeat (3) @(posedge clk);
+        #1;
+        cycle += 3;
+        rst         = 1'b0;
+        model       = new(prog, Seed ^ 32'h7f4a_7c15);
+        expected_pc = prog.entry;
+        wrong_path  = 1'b0;
+        pend.valid  = 1'b0;
+        upd_q.delete();
+        cmt_q.delete();
+        ic_q.delete();
+        ic_last_due = 0;
+        last_progress = cycle;
+        entered_by_jump = 1'b1;
       end
       if (seq >= TargetInstrs) begin
         report();

@@ -25,6 +25,7 @@ module tb_icache;
     logic [3:0]      tag;
     bit [3:0][127:0] data;
     bit              err;
+    longint unsigned line;
     int unsigned     sent;
     longint unsigned start;
   } burst_t;
@@ -38,6 +39,8 @@ module tb_icache;
   wh_ctrl_if ctrl_if ();
   wh_perf_if perf_if ();
 
+  wh_icache_bind u_bind ();
+
   wh_icache dut (
       .clk_i  (clk),
       .rst_i  (rst),
@@ -47,25 +50,29 @@ module tb_icache;
       .perf_o (perf_if)
   );
 
-  int unsigned     rng = Seed;
+  int unsigned rng = Seed;
   longint unsigned cycle = 0;
-  exp_t            exp_q              [$];
-  burst_t          bursts             [$];
-  int unsigned     gen                [longint unsigned];  // code generation per line address
+  exp_t exp_q[$];
+  burst_t bursts[$];
+  int unsigned gen[longint unsigned];  // code generation per line address
   longint unsigned last_fence = 0;
   longint unsigned last_resp = 0;
-  int unsigned     errors = 0;
-  int unsigned     n_resp = 0;
-  int unsigned     n_fault = 0;
-  int unsigned     n_kill = 0;
-  int unsigned     n_fence = 0;
-  int unsigned     n_ar = 0;
-  int unsigned     min_lat = 1000;
-  int unsigned     misses = 0;
+  int unsigned errors = 0;
+  int unsigned n_resp = 0;
+  int unsigned n_fault = 0;
+  int unsigned n_kill = 0;
+  int unsigned n_fence = 0;
+  int unsigned n_ar = 0;
+  int unsigned min_lat = 1000;
+  int unsigned misses = 0;
+  bit reset_done = 1'b0;
+  int unsigned ar_stall = 0;
+  bit slow_mem = 1'b0;  // directed phase: 40 cycles to the first beat, 8 between
   // Request generator state
-  bit              req_on;
+  bit req_on;
   longint unsigned req_addr;
   longint unsigned stream_addr = Base;
+  longint unsigned revisit[$];  // lines changed at the last fence, to request again
 
   function automatic int unsigned rnd(int unsigned n);
     rng ^= rng << 13;
@@ -111,7 +118,7 @@ module tb_icache;
     mem_if.r_err   = 1'b0;
     mem_if.r_data  = '0;
     mem_if.r_tag   = '0;
-    if (bursts.size() != 0 && rnd(10) < 8) begin
+    if (bursts.size() != 0 && (slow_mem ? (cycle % 8 == 0) : (rnd(10) < 8))) begin
       int unsigned pick = rnd(bursts.size());
       if (bursts[pick].start <= cycle) begin
         mem_if.r_valid = 1'b1;
@@ -134,8 +141,9 @@ module tb_icache;
       b.tag = mem_if.ar_tag;
       for (int k = 0; k < 4; k++) b.data[k] = block_data((line << 6) + 16 * k, gen_of(line));
       b.err   = bad_line(line);
+      b.line  = line;
       b.sent  = 0;
-      b.start = cycle + 2 + rnd(rnd(4) == 0 ? 60 : 12);
+      b.start = cycle + 2 + (slow_mem ? 40 : rnd(rnd(4) == 0 ? 60 : 12));
       bursts.push_back(b);
       n_ar++;
     end
@@ -179,7 +187,9 @@ module tb_icache;
 
   task automatic pick_request();
     int unsigned r = rnd(100);
-    if (r < 40) begin
+    if (revisit.size() != 0 && r < 30) begin
+      req_addr = revisit.pop_front() + 16 * rnd(4);
+    end else if (r < 40) begin
       stream_addr += 16;  // sequential stream: exercises the next-line prefetch
       if (stream_addr >= Base + RegionLines * LineBytes) stream_addr = Base;
       req_addr = stream_addr;
@@ -195,11 +205,17 @@ module tb_icache;
     ctrl_if.fence_i = 1'b0;
     kill = allow_kill_fence && (rnd(60) == 0);
     ic_if.kill = kill;
-    // Code change under fence.i: a few lines get a new generation.
+    // Code change under fence.i: the lines being refilled or prefetched (their data was
+    // read before the change), the lines requested, and a few others get a new generation,
+    // and are requested again soon after.
     if (allow_kill_fence && rnd(1500) == 0) begin
-      for (int i = 0; i < 8; i++) begin
-        longint unsigned line = (Base >> 6) + rnd(RegionLines);
-        gen[line] = gen_of(line) + 1;
+      longint unsigned changed[$];
+      foreach (bursts[i]) changed.push_back(bursts[i].line);
+      foreach (exp_q[i]) changed.push_back(exp_q[i].addr >> 6);
+      for (int i = 0; i < 4; i++) changed.push_back((Base >> 6) + rnd(RegionLines));
+      foreach (changed[i]) begin
+        gen[changed[i]] = gen_of(changed[i]) + 1;
+        revisit.push_back(changed[i] << 6);
       end
       ctrl_if.fence_i = 1'b1;
       last_fence      = cycle;
@@ -209,7 +225,10 @@ module tb_icache;
     req_on          = (rnd(10) < 8);
     ic_if.req_valid = req_on;
     ic_if.req_paddr = req_addr[PAddrWidth-1:0];
-    mem_if.ar_ready = (rnd(10) < 7);
+    // AR back-pressure: random, with occasional long stalls.
+    if (ar_stall != 0) ar_stall--;
+    else if (rnd(200) == 0) ar_stall = 10 + rnd(50);
+    mem_if.ar_ready = (ar_stall == 0) && (rnd(10) < 7);
     #1;
     mem_slave();
     #1;
@@ -221,6 +240,61 @@ module tb_icache;
     if (ic_if.req_valid && ic_if.req_ready) begin
       exp_q.push_back('{addr: req_addr, accept: cycle, gen: gen_of(req_addr >> 6)});
     end
+  endtask
+
+  // One cycle of the directed phases: slave and response check, optional request and kill.
+  task automatic directed_cycle(bit req, longint unsigned addr, bit kill, output bit accepted);
+    @(negedge clk);
+    cycle++;
+    ic_if.req_valid = req;
+    ic_if.req_paddr = addr[PAddrWidth-1:0];
+    ic_if.kill      = kill;
+    mem_if.ar_ready = 1'b1;
+    #1;
+    mem_slave();
+    #1;
+    check_response();
+    if (kill) exp_q.delete();
+    accepted = req && ic_if.req_ready;
+    if (accepted) exp_q.push_back('{addr: addr, accept: cycle, gen: gen_of(addr >> 6)});
+  endtask
+
+  task automatic one_request(longint unsigned addr);
+    bit acc = 1'b0;
+    while (!acc) directed_cycle(1'b1, addr, 1'b0, acc);
+  endtask
+
+  task automatic settle();
+    bit acc;
+    while (exp_q.size() != 0 || bursts.size() != 0) directed_cycle(1'b0, 0, 1'b0, acc);
+    repeat (4) directed_cycle(1'b0, 0, 1'b0, acc);
+  endtask
+
+  // Directed: a prefetched line is copied into the array while an orphaned refill (killed
+  // request) of another line in the same set is still arriving: they must not share a way.
+  task automatic prefetch_copy_during_refill();
+    // a + 64 and x are the last lines of their pages (x has no prefetch to replace the
+    // buffer) and share a set in both configurations.
+    longint unsigned a = Base + 64 * 62;
+    longint unsigned x = a + 64 + 8192;
+    bit              acc;
+    one_request(a);  // demand a, prefetch a + 64
+    settle();
+    slow_mem = 1'b1;
+    one_request(x);
+    repeat (3) directed_cycle(1'b0, 0, 1'b0, acc);  // x misses and starts its refill
+    directed_cycle(1'b0, 0, 1'b1, acc);  // kill: the refill of x is orphaned
+    one_request(a + 64);  // answered from the prefetch buffer, copied into the array
+    // Read a + 64 again while the beats of x arrive.
+    for (int k = 0; k < 40; k++) begin
+      one_request(a + 64 + 16 * (k % 4));
+      repeat (2) directed_cycle(1'b0, 0, 1'b0, acc);
+    end
+    slow_mem = 1'b0;
+    settle();
+    one_request(a + 64);
+    one_request(x);
+    settle();
   endtask
 
   initial begin
@@ -237,39 +311,17 @@ module tb_icache;
     ctrl_if.fence_i = 1'b0;
     repeat (4) @(negedge clk);
     rst = 1'b0;
+    prefetch_copy_during_refill();
+    ic_if.kill = 1'b0;
     // Directed: warm four lines, then back-to-back hits to them.
     begin
       longint unsigned start;
       int unsigned     hits_before;
       for (int i = 0; i < 4; i++) begin
-        req_addr = Base + 64 * i;
-        while (1) begin
-          @(negedge clk);
-          cycle++;
-          ic_if.req_valid = 1'b1;
-          ic_if.req_paddr = req_addr[PAddrWidth-1:0];
-          mem_if.ar_ready = 1'b1;
-          #1;
-          mem_slave();
-          #1;
-          check_response();
-          if (ic_if.req_ready) begin
-            exp_q.push_back('{addr: req_addr, accept: cycle, gen: 0});
-            break;
-          end
-        end
-        @(negedge clk);
-        cycle++;
-        ic_if.req_valid = 1'b0;
-        while (exp_q.size() != 0) begin
-          #1;
-          mem_slave();
-          #1;
-          check_response();
-          @(negedge clk);
-          cycle++;
-        end
+        one_request(Base + 64 * i);
+        settle();
       end
+      min_lat = 1000;
       hits_before = n_resp;
       start = cycle;
       for (int i = 0; i < 400; i++) begin
@@ -300,11 +352,26 @@ module tb_icache;
       if (min_lat != 2) fail($sformatf("hit latency %0d, specified 2", min_lat));
       $display("  directed: 400 hits in %0d cycles, hit latency %0d", cycle - start - 3, min_lat);
     end
-    // Random traffic.
+    // Random traffic, with one reset in the middle of it (the bus side is reset with it).
     misses = 0;
     while (n_resp < RandomRequests) begin
       @(negedge clk);
       cycle++;
+      if (n_resp == RandomRequests / 2 && rst == 1'b0 && !reset_done) begin
+        reset_done = 1'b1;
+        rst = 1'b1;
+        ic_if.req_valid = 1'b0;
+        mem_if.r_valid = 1'b0;
+        // Released after a rising edge, so the next cycle is processed from its negative edge.
+        repeat (3) @(posedge clk);
+        #1;
+        cycle += 3;
+        rst = 1'b0;
+        exp_q.delete();
+        bursts.delete();
+        last_resp = cycle;
+        continue;
+      end
       cycle_random(1'b1);
       if (exp_q.size() != 0 && cycle - last_resp > Watchdog) begin
         $display("FAIL icache: no response for %0d cycles", Watchdog);
@@ -313,7 +380,9 @@ module tb_icache;
     end
     $display("  random: %0d responses, %0d faults, %0d slow, %0d kills, %0d fences, %0d AR",
              n_resp, n_fault, misses, n_kill, n_fence, n_ar);
-    if (n_fault == 0 || n_kill == 0 || n_fence == 0) fail("a case was not exercised");
+    if (n_fault == 0 || n_kill == 0 || n_fence == 0 || !reset_done) begin
+      fail("a case was not exercised");
+    end
     if (errors == 0) $display("PASS icache: %0d responses checked", n_resp);
     else begin
       $display("FAIL icache");

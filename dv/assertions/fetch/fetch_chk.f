@@ -1,0 +1,2 @@
+dv/assertions/fetch/wh_fetch_chk.sv
+dv/assertions/fetch/wh_fetch_bind.sv

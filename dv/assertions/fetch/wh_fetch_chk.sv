@@ -1,0 +1,109 @@
+// Checker for wh_fetch, bound by module type: the decode handshake (contiguous valid bits, an
+// offered group holds until taken or flushed), the FTQ pointer order and the liveness of the
+// entries that redirects, training and commit name, the I-cache request credits and kill,
+// and the block queue and fetch buffer occupancy.
+module wh_fetch_chk
+  import wh_pkg::*;
+  import wh_cfg_pkg::*;
+  import wh_fetch_pkg::*;
+#(
+    parameter int unsigned BqDepth = 4,
+    parameter int unsigned IbufEntries = 2 * FetchWidth
+) (
+    input logic                                clk_i,
+    input logic                                rst_i,
+    // Decode handshake
+    input logic        [       FetchWidth-1:0] fetch_valid,
+    input fetch_slot_t [       FetchWidth-1:0] fetch_slot,
+    input logic                                fetch_ready,
+    input redirect_t                           redirect,
+    // FTQ pointers
+    input ftq_ptr_t                            head_q,
+    input ftq_ptr_t                            bp_q,
+    input ftq_ptr_t                            if_q,
+    input logic                                bp_valid,
+    input ftq_idx_t                            bp_ftq_idx,
+    input logic        [      CommitWidth-1:0] commit_valid,
+    input ftq_idx_t    [      CommitWidth-1:0] commit_ftq_idx,
+    // I-cache side
+    input logic                                ic_req_valid,
+    input logic                                ic_req_ready,
+    input logic                                ic_kill,
+    input logic                                ic_resp_valid,
+    input logic        [    $clog2(BqDepth):0] inflight_q,
+    input logic        [    $clog2(BqDepth):0] bq_count_q,
+    input logic                                bq_pop,
+    input logic                                bq_valid,
+    input logic        [$clog2(IbufEntries):0] ibuf_cnt_q
+);
+
+  logic [FtqIdxWidth:0] live_count;
+  assign live_count = bp_q - head_q;
+
+  function automatic logic is_live(ftq_ptr_t head, logic [FtqIdxWidth:0] count, ftq_idx_t idx);
+    return (FtqIdxWidth + 1)'(ftq_idx_t'(idx - head.idx)) < count;
+  endfunction
+
+  // Decode handshake
+  FetchValidContiguous_A :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+    ((fetch_valid & (fetch_valid + 1'b1)) == '0));
+
+  for (genvar i = 0; i < FetchWidth; i++) begin : gen_hold
+    FetchGroupHeld_A :
+    assert property (@(posedge clk_i) disable iff (rst_i)
+      (fetch_valid[i] && !fetch_ready && !(redirect.valid && !redirect.keep_ibuf)) |=>
+      (fetch_valid[i] && (fetch_slot[i] == $past(
+        fetch_slot[i]
+    ))));
+  end
+
+  // FTQ pointers: head <= fetch <= prediction, at most FtqEntries live.
+  FtqCountInRange_A :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+    live_count <= (FtqIdxWidth + 1)'(FtqEntries));
+  FtqFetchBehindPrediction_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) (if_q - head_q) <= live_count);
+
+  // Entries named by other units must be live.
+  FtqRedirectLive_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) redirect.valid |-> is_live(
+      head_q, live_count, redirect.ftq_idx
+  ));
+  FtqUpdateLive_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) bp_valid |-> is_live(
+      head_q, live_count, bp_ftq_idx
+  ));
+  for (genvar i = 0; i < CommitWidth; i++) begin : gen_commit
+    FtqCommitLive_A :
+    assert property (@(posedge clk_i) disable iff (rst_i) commit_valid[i] |-> is_live(
+        head_q, live_count, commit_ftq_idx[i]
+    ));
+  end
+
+  // I-cache: kill with every redirect; requests only within the block queue credits.
+  IcacheKillOnRedirect_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) ic_kill == redirect.valid);
+  IcacheCredits_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) (inflight_q + bq_count_q) <= ($clog2(
+      BqDepth
+  ) + 1)'(BqDepth));
+  IcacheRequestWithCredit_A :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+    (ic_req_valid && !ic_kill) |-> ((inflight_q + bq_count_q) < ($clog2(
+      BqDepth
+  ) + 1)'(BqDepth)));
+  IcacheResponseExpected_A :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+    (ic_resp_valid && !ic_kill) |-> (inflight_q != '0));
+  BlockQueuePopValid_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) bq_pop |-> bq_valid);
+  FetchBufferInRange_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) ibuf_cnt_q <= ($clog2(
+      IbufEntries
+  ) + 1)'(IbufEntries));
+
+  logic unused_chk;
+  assign unused_chk = ic_req_ready;
+
+endmodule

@@ -1,0 +1,2 @@
+dv/assertions/icache/wh_icache_chk.sv
+dv/assertions/icache/wh_icache_bind.sv
