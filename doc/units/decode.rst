@@ -53,7 +53,8 @@ taken by rename (``decode_o.ready``), and no decode redirect is being sent.
 * Kill: ``br_kill`` and ``flush_all`` clear the output register and the pending redirect, and
   the group on ``fetch_i`` in that cycle is not taken. Everything in decode is younger than any
   instruction in execute, so ``br_rob_id`` is not needed.
-* Events are registered: they appear one cycle after the cycle that caused them.
+* Events: ``EV_DECODE_REDIRECT`` is counted with the pulse; the refusal events are registered
+  and appear one cycle after the cycle that decided them.
 
 Decode rules
 ------------
@@ -99,14 +100,21 @@ Decode redirect
 For the oldest valid slot of the group that matches one of the cases below, ``redirect_o`` is
 sent, and every younger slot of the group is dropped:
 
-(a) Fetch predicted taken on an instruction that is not a branch or jump: redirect to its
-    fall-through address, ``taken = 0``, ``kind = BR_NONE``. The uop leaves with
-    ``pred_taken`` cleared.
-(b) A JAL that fetch did not predict taken to its target: redirect to the JAL target (``pc +
-    imm``), ``taken = 1``, ``kind`` the JAL's ``br_kind``. The uop leaves with ``pred_taken``
-    set and ``pred_target`` the JAL target, so the branch unit finds it correctly predicted.
+(a) Fetch predicted taken on an instruction whose opcode is not a branch or jump (BRANCH, JAL,
+    JALR; a reserved compressed encoding counts as none): redirect to its fall-through address,
+    ``taken = 0``, ``kind = BR_NONE``. The uop leaves with ``pred_taken`` cleared. An illegal
+    instruction is redirected like any other (it traps at commit either way).
+(b) A JAL (or C.J) that fetch did not predict taken to its target: redirect to the JAL target
+    (``pc + imm``), ``taken = 1``, ``kind`` the JAL's ``br_kind``. The uop leaves with
+    ``pred_taken`` set and ``pred_target`` the JAL target, so the branch unit finds it correctly
+    predicted. For timing, the check compares bits 20..1 of the target, from a 20-bit add, and
+    requires bits 63..21 of the prediction to equal those of the pc: a JAL whose target lies in
+    another 2 MiB-aligned region is always redirected (harmless), and a prediction wrong only in
+    bits 63..21 that match the pc is left to the branch unit, which checks every JAL target.
 
-Slots with an exception (fetch or illegal) never redirect. ``ftq_idx`` is the slot's.
+Slots with a fetch exception never redirect. ``ftq_idx`` is the slot's. The opcode checks use
+the expanded instruction word, ahead of the full decode, so that the redirect and the slots it
+keeps are known early in D1.
 
 MOP pointer table
 -----------------

@@ -42,7 +42,16 @@ module wh_decode
   uop_t  [Slots-1:0] dec_uop;  // decoded, before redirect correction and pairing
   xlen_t [Slots-1:0] fall_pc;  // address of the next sequential instruction
   xlen_t [Slots-1:0] jal_target;
-  logic  [Slots-1:0] is_jal;
+  logic  [Slots-1:0] is_jal;  // JAL or C.J
+  logic  [Slots-1:0] is_ctrl;  // branch or jump opcode (reserved RVC encodings excluded)
+  logic  [Slots-1:0] jal_pred_ok;  // fetch predicted the JAL taken to its target
+
+  // A J-type offset spans JalLoBits bits: the target's low bits come from a short add, and the
+  // high bits equal the pc's unless the add carries across; the prediction check uses both
+  // parts without waiting for the full add. A target in another 2^JalLoBits-byte region
+  // counts as unpredicted (a redundant redirect), and a prediction wrong only in its high bits
+  // that still matches the pc's is left to the branch unit, which checks every JAL target.
+  localparam int unsigned JalLoBits = 21;
 
   // Offset of a JAL or C.J taken straight from the raw bits, in parallel with decode.
   function automatic logic [31:0] jal_offset(logic [31:2] raw, logic rvc);
@@ -106,9 +115,23 @@ module wh_decode
       dec_uop[s].ftq_idx     = fs.ftq_idx;
     end
 
-    assign fall_pc[s]    = fs.pc + (fs.is_rvc ? xlen_t'(2) : xlen_t'(4));
-    assign jal_target[s] = fs.pc + sext32(jal_offset(fs.instr[31:2], fs.is_rvc));
-    assign is_jal[s]     = (dec_uop[s].op == OP_JAL) && !dec_uop[s].exc_valid;
+    // Control transfers from the opcode bits, ahead of the full decode.
+    logic                 word_ok;
+    logic [         31:0] jal_off;
+    logic [JalLoBits-1:1] jal_lo;  // bit 0 of an offset is zero: no carry from it
+
+    assign word_ok = !fs.exc_valid && !(fs.is_rvc && rvc_illegal);
+    assign is_ctrl[s] = word_ok && ((word[6:0] == OPC_BRANCH) || (word[6:0] == OPC_JAL) ||
+                                    (word[6:0] == OPC_JALR));
+    assign is_jal[s] = word_ok && (word[6:0] == OPC_JAL);
+
+    assign fall_pc[s] = fs.pc + (fs.is_rvc ? xlen_t'(2) : xlen_t'(4));
+    assign jal_off = jal_offset(fs.instr[31:2], fs.is_rvc);
+    assign jal_target[s] = fs.pc + sext32(jal_off);
+    assign jal_lo = fs.pc[JalLoBits-1:1] + jal_off[JalLoBits-1:1];
+    assign jal_pred_ok[s] = fs.pred_taken &&
+        (fs.pred_target[JalLoBits-1:1] == jal_lo) &&
+        (fs.pred_target[XLEN-1:JalLoBits] == fs.pc[XLEN-1:JalLoBits]);
   end
 
   // ---------------------------------------------------------------------------------------
@@ -126,10 +149,9 @@ module wh_decode
 
   always_comb begin
     for (int unsigned s = 0; s < Slots; s++) begin
-      need_ft[s]  = fetch_i.valid[s] && !dec_uop[s].exc_valid && fetch_i.slot[s].pred_taken &&
-                    (dec_uop[s].br_kind == BR_NONE);
-      need_jal[s] = fetch_i.valid[s] && is_jal[s] && !(fetch_i.slot[s].pred_taken &&
-                    fetch_i.slot[s].pred_target == jal_target[s]);
+      need_ft[s]  = fetch_i.valid[s] && !fetch_i.slot[s].exc_valid &&
+                    fetch_i.slot[s].pred_taken && !is_ctrl[s];
+      need_jal[s] = fetch_i.valid[s] && is_jal[s] && !jal_pred_ok[s];
     end
   end
 
@@ -182,7 +204,7 @@ module wh_decode
       if (keep[s]) begin
         if (is_jal[s]) begin
           next_blk = blk_t'(jal_target[s][BlkLsb+:BlkWidth]);
-        end else if (fix_uop[s].pred_taken && dec_uop[s].br_kind != BR_NONE) begin
+        end else if (is_ctrl[s] && fetch_i.slot[s].pred_taken) begin
           next_blk = blk_t'(fetch_i.slot[s].pred_target[BlkLsb+:BlkWidth]);
         end else begin
           next_blk = blk_t'(fall_pc[s][BlkLsb+:BlkWidth]);

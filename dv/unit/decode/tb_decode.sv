@@ -175,6 +175,8 @@ module tb;
         grp_slot[s].pred_taken = 1'b1;
         grp_slot[s].pred_target = ($urandom_range(1) && u.op == OP_JAL) ?
             dm.jal_target(u) : {32'h0, $urandom()} & ~64'h1;
+        // Now and then a prediction that is right only in its low bits.
+        if ($urandom_range(9) == 0) grp_slot[s].pred_target[40] = !grp_slot[s].pred_target[40];
       end
       rand_pc += rvc ? 2 : 4;
       if (grp_slot[s].pred_taken) begin
@@ -217,9 +219,8 @@ module tb;
       bit   need_jal;
       if (!grp_valid[s]) break;
       u = dm.decode_slot(grp_slot[s]);
-      need_ft = !u.exc_valid && u.pred_taken && u.br_kind == BR_NONE;
-      need_jal = !u.exc_valid && u.op == OP_JAL &&
-          !(u.pred_taken && u.pred_target == dm.jal_target(u));
+      need_ft = !grp_slot[s].exc_valid && u.pred_taken && !dm.is_ctrl(grp_slot[s]);
+      need_jal = !u.exc_valid && u.op == OP_JAL && !dm.jal_predicted(u);
       if (need_ft) begin
         redir        = 1;
         rpc          = dm.fall_through(u);
@@ -258,7 +259,7 @@ module tb;
       xlen_t npc;
       l = g.u[g.n-1];
       if (l.op == OP_JAL && !l.exc_valid) npc = dm.jal_target(l);
-      else if (l.pred_taken && l.br_kind != BR_NONE) npc = l.pred_target;
+      else if (l.pred_taken && dm.is_ctrl(grp_slot[g.n-1])) npc = l.pred_target;
       else npc = dm.fall_through(l);
       next_blk = tb_mop_model::blk_of(npc);
     end

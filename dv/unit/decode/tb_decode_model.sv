@@ -461,6 +461,28 @@ class tb_decode_model;
     return u;
   endfunction
 
+  // Whether a fetch slot holds a branch or jump opcode (a reserved compressed encoding holds
+  // none). Decode redirects on a predicted-taken slot only when it does not.
+  function bit is_ctrl(fetch_slot_t s);
+    bit [31:0] w;
+    if (s.exc_valid) return 0;
+    if (s.is_rvc) begin
+      if (!expand16(s.instr[15:0], w)) return 0;
+    end else begin
+      w = s.instr;
+    end
+    return w[6:0] inside {7'h63, 7'h67, 7'h6f};
+  endfunction
+
+  // Decode's check of a JAL prediction: taken, target equal in bits 20..1, and bits 63..21 of
+  // the prediction equal to those of the pc (a target across a 2 MiB boundary counts as
+  // unpredicted; a wrong prediction caught only at execute is allowed by the specification).
+  function bit jal_predicted(uop_t u);
+    xlen_t t;
+    t = jal_target(u);
+    return u.pred_taken && u.pred_target[20:1] == t[20:1] && u.pred_target[63:21] == u.pc[63:21];
+  endfunction
+
   // Target of a JAL uop.
   function xlen_t jal_target(uop_t u);
     return u.pc + {{32{u.imm[31]}}, u.imm};
