@@ -29,10 +29,35 @@ AXI4 slave agent (``wh_axi_slave``)
   while valid and not ready, WLAST on the last beat, burst type INCR or WRAP, size within the
   bus width) are checked by the agent and fail the run.
 
-Interrupt agent (``wh_irq_agent``)
+Interrupt agent (``wh_irq_agent``) and interrupt sources (``wh_irq_device``)
   Drives ``irq_*`` levels and ``time_i``. ``time_i`` increments once every 10 core cycles.
-  A line is raised at a cycle given by ``+irq_<code>_at=<cycle>`` (``code`` is the mcause
-  interrupt number: 1, 3, 5, 7, 9, 11) and held for 200 cycles.
+  Programs ask for interrupts with stores, which the scoreboard hands to the agent once
+  checked (a level changes two core cycles after the store's retirement is traced):
+
+  * device registers at Spike's platform addresses, so Spike takes the same interrupts at
+    the same instructions: CLINT ``msip`` (0x0200_0000, machine software), ``mtimecmp``
+    (0x0200_4000, machine timer pending while time >= mtimecmp; all ones at reset), the
+    UART interrupt enable (0x1000_0001 bit 1, machine external; the PLIC registers are plain
+    memory here and are programmed for Spike's sake). Programs raise with ``mstatus.MIE``
+    clear, wait with ``wfi`` and take the interrupt right after the CSR write that sets MIE,
+    and read a device register back before ``mret`` so the level is low;
+  * the mailbox doubleword ``wh_irq_mailbox`` (an ELF symbol in main memory): a store of
+    ``{delay[31:16], lines[11:0]}`` sets the lines to ``lines`` after ``delay`` cycles
+    (retired instructions in the model-only run). Spike sees a plain store, so a handler
+    driven this way is asynchronous: it lies between the symbols ``wh_async_begin`` and
+    ``wh_async_end``, must leave every register and location the rest of the program uses
+    unchanged, and its lines are left out of the Spike comparison (the model checks them on
+    the core).
+
+  A line can also be raised at a cycle given by ``+irq_<code>_at=<cycle>`` (``code`` is the
+  mcause interrupt number: 1, 3, 5, 7, 9, 11) and held for 200 cycles.
+
+Memory map (``wh_platform``)
+  Main memory 0x8000_0000..0xFFFF_FFFF; device windows CLINT 0x0200_0000..0x020B_FFFF, PLIC
+  0x0C00_0000..0x0CFF_FFFF, UART 0x1000_0000..0x1000_00FF (plain memory apart from the
+  interrupt registers); an error window 0x0300_0000..0x0300_FFFF answered with SLVERR; every
+  other address answered with DECERR. The model raises access faults at the same places, and
+  on Spike the error window and the gaps are unmapped (access faults too).
 
 Debug agent (``wh_debug_agent``)
   Drives ``debug_req_i`` (quiet by default; ``+debug_req_at=<cycle>`` pulses it). Debug mode
@@ -66,9 +91,16 @@ Reference model (``dv/model/``, package ``wh_model_pkg``)
   ``marchid``, ``mimpid``) are compared loosely: the model takes the value the core
   produced and writes it into its own register. In the model-only mode it returns the
   retired-instruction count for every cycle and instret counter, as Spike does (starting at
-  5 at the ELF entry, the length of Spike's boot ROM), and zero for ``time``. Hardware A/D update differs from Spike, which raises a page fault when A or D is
-  clear; paging programs that run on Spike set A and D in their page tables, and the A/D
-  update program is checked by the model only.
+  5 at the ELF entry, the length of Spike's boot ROM), and zero for ``time``. Spike updates
+  A and D in hardware, like the design and the model, only with Svadu enabled through
+  ``menvcfg.ADUE`` (Spike runs with ``_svadu``); the design has no ``menvcfg``, so a program
+  whose page tables leave A or D clear starts with a Spike-only preamble (``SPIKE_PREAMBLE``
+  in ``dv/tests/common/sv39.h``) before the symbol ``wh_entry``: the boot stub jumps to
+  ``wh_entry`` and the comparison starts there.
+
+  The trace's store data is compared up to the access size (bytes above it carry no
+  meaning). ``mip`` reads see the interrupt levels the agent drives when the record is
+  checked; programs read ``mip`` only while the levels are stable.
 
 Scoreboard (``wh_scoreboard``)
   For each monitor transaction it steps the model and compares PC, instruction bits,
@@ -87,7 +119,9 @@ Random instruction streams (``wh_rand_program``)
   ALU, shift, W, M operations with dependence chains that form pairs, forward bounded
   branches, jumps, loads and stores of every size in a small aliased region, CSR accesses to
   ``mscratch``/``sscratch``/``mepc``, ecall/ebreak/illegal/misaligned traps served by a
-  handler that skips the trapping instruction. Checked by the model only.
+  handler that skips the trapping instruction, and RVC instructions (arithmetic, moves,
+  shifts, immediates, forward ``c.beqz``/``c.bnez``/``c.j``; no compressed loads or stores),
+  after which 32-bit instructions sit at 2-byte boundaries. Checked by the model only.
 
 Test class (``wh_test``)
   Reads the plusargs, builds and connects the agents, loads the ELF or generates a random
@@ -141,11 +175,28 @@ AMO, LR/SC                     ``amo.S``
 CSR access                     ``csr.S`` (read/write/set/clear, immediates, read-only trap)
 Traps                          ``trap.S`` (ecall from M/S/U, ebreak, illegal, misaligned,
                                access fault, delegation to S, mret/sret)
-Fence.i, self-modifying code   ``fencei.S``
+Fence.i, self-modifying code   ``fencei.S``, ``corner_sfence_fencei.S``
+Sv39, S-mode kernel, U-mode    ``vm.S`` (kernel megapage, 4 KiB user pages, read-only alias
+                               megapage, misaligned megapage, U page faults and system
+                               calls delegated to S, hardware A/D update, SUM, fetch fault
+                               from S, sfence.vma by address after a PTE change)
+Delegation, sret               ``deleg.S`` (medeleg/mideleg masks, S/U exceptions, STIP and
+                               SEIP set by M, SSIP by S, masked in S and taken in U,
+                               vectored stvec)
+Machine interrupts, wfi        ``irq.S`` (software, timer, external from the device
+                               registers; priority; vectored mtvec; pending at mret to U)
+AXI errors                     ``axierr.S`` (SLVERR window and DECERR gaps: load, store, AMO,
+                               fetch access faults; misaligned first)
+Misaligned traps               ``misalign.S`` (every size and offset, AMO, LR/SC, M and U)
+CSR privilege                  ``csrpriv.S`` (M CSRs from S, S from U, read-only, debug-only,
+                               counters and counter enables, TVM, TSR, TW, xRET from below)
+Corner cases                   ``corner_ldspec_pair.S``, ``corner_pf_tail.S``,
+                               ``corner_irq_pair.S``, ``corner_ordv_walk.S``,
+                               ``corner_sfence_fencei.S`` (see Cover points)
 Integer kernels                ``sort.c``, ``crc.c``, ``list.c``, ``matmul.c``
 Performance                    ``perf_chain1.S``, ``perf_chains4.S``, ``perf_ldchain.S``,
                                ``perf_stream.S``, ``perf_mispred.S``
-Random streams                 ``make test-random`` (seeds 1..4 on both configurations,
+Random streams                 ``make test-random`` (seeds 1..8 on both configurations,
                                20 % AXI back-pressure)
 Grouping on and off            every program under ``GROUPING=on`` and ``GROUPING=off`` in
                                ``make perf``; the suite runs with grouping on
@@ -187,6 +238,42 @@ read with ``verilator_coverage`` from the coverage database.
 The covergroups sit in the class ``wh_coverage`` (sampled by the scoreboard); the bench is
 built with ``--coverage-user`` and each run writes ``coverage.dat`` in its run folder.
 
+Corner cases of the specification: ``wh_core_cov`` (``dv/coverage/``), bound into
+``wh_core``, watches rename's dispatch (pairs formed, by head and tail PC; loads' destination
+tags), the issue of pairs on the ALU lanes, the merged performance events, the walkers'
+D-cache port and the commit trace. Each point is a ``cover property`` and a ``COVER <name>
+<count>`` line in ``bench.log``. Pairs are identified by PC among those formed since the
+last fence.i, so a PC paired once and refused later is still taken as paired.
+
+=========================  ================================  =================================
+Cover point                Program                           Observes / cannot observe
+=========================  ================================  =================================
+``CovPairAlu/Branch/       every program                     pairs dispatched, by tail kind
+Store``
+``CovRefCycle/LastArr/     every program                     refusal events counted by decode
+Split``
+``CovReplayPairHead``      ``corner_ldspec_pair.S``          a replay event within 4 cycles
+                                                             of issuing a pair whose head
+                                                             reads a load's tag (dispatched in
+                                                             the last 256 cycles); cannot see
+                                                             which entries were squashed
+``CovPageFaultPairTail``   ``corner_pf_tail.S``              a page fault at a pair's tail PC
+                                                             right after its head retired
+``CovIrqPairSplit``        ``corner_irq_pair.S``             an interrupt at a pair's tail PC
+                                                             right after its head retired
+``CovOrderViolationWalk``  ``corner_ordv_walk.S``            an ordering violation while the
+                                                             walkers' port was active in the
+                                                             last 16 cycles; cannot see an A/D
+                                                             write (the walker port is a load
+                                                             port; the MMU has no A/D update)
+``CovSfenceWalk``          ``corner_sfence_fencei.S``        sfence.vma retiring within 16
+                                                             cycles of walker activity
+``CovFenceiStaleMop``      ``corner_sfence_fencei.S``        fence.i retiring after a store
+                                                             over an instruction of a pair
+                                                             formed since the last fence.i;
+                                                             cannot see the pointer table
+=========================  ================================  =================================
+
 Running
 -------
 
@@ -199,25 +286,20 @@ commit log, Spike's log, the bench output and ``coverage.dat`` in
 Not run yet
 -----------
 
-* The core does not build yet (units missing from the file lists when this plan was
-  written), so ``make run``, ``test-programs``, ``test-random`` and ``perf`` have run only
-  against the stand-in core of ``dv/tb/stub/`` (``DUT=stub``), which steps its own copy of
-  the model and drives AXI traffic that checks the slave agent. Those runs check the bench,
-  not the design; they fail until the real core builds.
-* Sv39 programs (S/U-mode paging, page faults, hardware A/D update): the model implements
-  Sv39 but no suite program exercises it yet.
-* AXI error ranges (``+axi_slverr``, ``+axi_decerr``) are access faults for the model as
-  well, but no suite program runs with them yet.
-* Interrupt programs: the agent can raise lines, but no suite program enables and takes an
-  interrupt yet.
+* On the core (``make run``, vision-host, 100-cycle memory) the new programs were run once
+  against the core as integrated when this plan was written; the failures seen are listed
+  in the known-issues list of the project, not hidden here.
+* AXI errors on main memory (a cacheable refill answered with SLVERR): possible with
+  ``+axi_slverr`` but not in the suite, as Spike cannot reproduce it.
+* Store access faults from the bus are imprecise on a core that retires a store before its
+  write response; ``axierr.S`` expects them precise (as Spike and the model do).
 * Flush cover points (mispredict, trap, serialising instruction) and replay cover points.
 
 * Debug mode (halt, resume, single-step): the core does not implement it; the debug agent
   only drives the request line.
-* The corner cases of the requirements that need internal visibility (a failed load-hit
-  speculation while the consumer is a pair's head, a page fault on a pair's tail after its
-  head completed, an interrupt between a pair's head and tail, an ordering-violation flush
-  during an A/D update, sfence.vma or fence.i racing walks and stale MOP pointers) have
-  directed programs that create the situation, but no bound probe confirms that the
-  situation occurred.
-* Scheduler replay cover points wait for speculative wakeup in the core.
+* ``CovReplayPairHead`` cannot be hit until the scheduler wakes load consumers
+  speculatively; ``CovOrderViolationWalk`` sees walks, not A/D writes, until the MMU updates
+  A/D in hardware (``vm.S`` and ``corner_ordv_walk.S`` fail on a core without it).
+* Bench lint: ``make lint-bench`` runs Verilator ``-Wall`` over the model, the environment
+  and the model-only top (waivers with reasons in ``dv/env/wh_bench_lint.vlt``); the bench
+  top with the core and the cover monitor is built, not linted.

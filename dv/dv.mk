@@ -56,9 +56,14 @@ TB_FILES_stub = $(CONFIG_DEFINES_$(CONFIG)) rtl/common/wh_cfg_pkg.sv rtl/common/
                 $(TB_IFS) $(TB_PKGS) -f dv/tb/stub/stub.f $(TB_SOURCES)
 AXI_LATENCY ?= 100
 RUN_ARGS    ?=
-RANDOM_SEEDS ?= 1 2 3 4
+RANDOM_SEEDS ?= 1 2 3 4 5 6 7 8
 
-.PHONY: programs test-model model-run tb run test-programs test-random perf
+.PHONY: programs test-model model-run tb run test-programs test-random perf lint-bench
+
+# Verilator -Wall over the bench and the model (waivers with reasons in wh_bench_lint.vlt).
+lint-bench:
+	$(VERILATOR) --lint-only -Wall --timing -Idv/model -Idv/env -Idv/coverage \
+	  --top-module tb_model dv/env/wh_bench_lint.vlt $(MODEL_SOURCES) dv/tb/tb_model.sv
 
 programs: $(SUITE_ELFS) $(BOOT_ELF)
 

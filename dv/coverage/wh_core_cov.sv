@@ -9,41 +9,41 @@ module wh_core_cov
   import wh_pkg::*;
   import wh_cfg_pkg::*;
 (
-  input logic                                    clk_i,
-  input logic                                    rst_i,
-  // Rename to issue queue
-  input logic         [DecodeWidth-1:0]          dispatch_valid_i,
-  input iq_dispatch_t [DecodeWidth-1:0]          dispatch_entry_i,
-  input logic                                    dispatch_ready_i,
-  // Issue of the ALU lanes (ports 0 and 1)
-  input logic         [ IssuePorts-1:0]          issue_valid_i,
-  input exec_uop_t    [ IssuePorts-1:0]          issue_uop_i,
-  input logic         [            1:0]          issue_is_pair_i,
-  // Performance events, merged
-  input perf_inc_t                               perf_inc_i,
-  // Page walkers' D-cache load port
-  input logic                                    ptw_req_i,
-  input logic                                    ptw_resp_valid_i,
-  // Commit trace
-  input logic                                    trace_valid_i,
-  input logic                                    trace_trap_i,
-  input logic                                    trace_interrupt_i,
-  input logic         [            4:0]          trace_cause_i,
-  input logic         [           63:0]          trace_trap_pc_i,
-  input logic         [CommitWidth-1:0]          trace_slot_valid_i,
-  input logic         [CommitWidth-1:0][63:0]    trace_slot_pc_i,
-  input logic         [CommitWidth-1:0][31:0]    trace_slot_instr_i,
-  input logic                                    trace_mem_valid_i,
-  input logic         [           63:0]          trace_mem_addr_i
+    input logic                                 clk_i,
+    input logic                                 rst_i,
+    // Rename to issue queue
+    input logic         [DecodeWidth-1:0]       dispatch_valid_i,
+    input iq_dispatch_t [DecodeWidth-1:0]       dispatch_entry_i,
+    input logic                                 dispatch_ready_i,
+    // Issue of the ALU lanes (ports 0 and 1)
+    input logic         [ IssuePorts-1:0]       issue_valid_i,
+    input exec_uop_t    [ IssuePorts-1:0]       issue_uop_i,
+    input logic         [            1:0]       issue_is_pair_i,
+    // Performance events, merged
+    input perf_inc_t                            perf_inc_i,
+    // Page walkers' D-cache load port
+    input logic                                 ptw_req_i,
+    input logic                                 ptw_resp_valid_i,
+    // Commit trace
+    input logic                                 trace_valid_i,
+    input logic                                 trace_trap_i,
+    input logic                                 trace_interrupt_i,
+    input logic         [            4:0]       trace_cause_i,
+    input logic         [           63:0]       trace_trap_pc_i,
+    input logic         [CommitWidth-1:0]       trace_slot_valid_i,
+    input logic         [CommitWidth-1:0][63:0] trace_slot_pc_i,
+    input logic         [CommitWidth-1:0][31:0] trace_slot_instr_i,
+    input logic                                 trace_mem_valid_i,
+    input logic         [           63:0]       trace_mem_addr_i
 );
 
   // A walk counts as in progress until this many cycles after its last D-cache request or
   // response (the walker's levels follow each other with short gaps).
-  localparam int unsigned WalkHoldCycles = 16;
+  localparam longint unsigned WalkHoldCycles = 16;
   // A pair issued on a load's wakeup counts as exposed to that load's replay this long.
-  localparam int unsigned ReplayWindow = 4;
+  localparam longint unsigned ReplayWindow = 4;
   // A load's destination tag counts as in flight this long after its dispatch.
-  localparam int unsigned LoadWindow = 256;
+  localparam longint unsigned LoadWindow = 256;
   localparam bit [31:0] SfenceMask = 32'hFE00_7FFF;
   localparam bit [31:0] SfenceMatch = 32'h1200_0073;
   localparam bit [31:0] FenceiMask = 32'h0000_707F;
@@ -130,8 +130,9 @@ module wh_core_cov
       end
     end
     if (trace_trap_i) begin
-      bit after_head = prev_valid && head_of_tail.exists(trace_trap_pc_i) &&
-          head_of_tail[trace_trap_pc_i] == prev_pc;
+      bit after_head = prev_valid && head_of_tail.exists(
+          trace_trap_pc_i
+      ) && head_of_tail[trace_trap_pc_i] == prev_pc;
       if (after_head && trace_interrupt_i) h[CovIrqPairSplit] = 1'b1;
       if (after_head && !trace_interrupt_i && trace_cause_i inside {5'd12, 5'd13, 5'd15}) begin
         h[CovPageFaultPairTail] = 1'b1;
@@ -151,9 +152,11 @@ module wh_core_cov
       if (ptw_req_i || ptw_resp_valid_i) last_walk_cycle = cycle;
       watch_dispatch(h);
       for (int p = 0; p < 2; p++) begin
-        if (issue_valid_i[p] && issue_is_pair_i[p] &&
-            ((issue_uop_i[p].rs1_valid && load_tag_live(issue_uop_i[p].rs1_preg)) ||
-             (issue_uop_i[p].rs2_valid && load_tag_live(issue_uop_i[p].rs2_preg)))) begin
+        if (issue_valid_i[p] && issue_is_pair_i[p] && ((issue_uop_i[p].rs1_valid && load_tag_live(
+                issue_uop_i[p].rs1_preg
+            )) || (issue_uop_i[p].rs2_valid && load_tag_live(
+                issue_uop_i[p].rs2_preg
+            )))) begin
           load_pair_issued = 1'b1;
           last_load_pair_issue = cycle;
         end
@@ -186,8 +189,9 @@ module wh_core_cov
   cover property (@(posedge clk_i) hit[CovFenceiStaleMop]);
 
   final begin
+    cov_e e;
     for (int c = 0; c < CovCount; c++) begin
-      cov_e e = cov_e'(c);
+      e = cov_e'(c);
       $display("COVER %s %0d", e.name(), counts[c]);
     end
   end

@@ -41,11 +41,11 @@ class wh_commit_monitor;
         r.rd_data = vif.slot_rd_data[i];
         if (vif.mem_valid && int'(vif.mem_slot) == i) begin
           r.st_valid = 1'b1;
-          r.st_addr  = vif.mem_addr;
+          r.st_addr = vif.mem_addr;
           // Bytes above the access size carry no meaning on the trace.
           r.st_data  = vif.mem_data & ((vif.mem_size == 2'b11) ? '1 :
                                        (64'h1 << (8 << vif.mem_size)) - 1);
-          r.st_size  = vif.mem_size;
+          r.st_size = vif.mem_size;
         end
         void'(out.try_put(r));
       end

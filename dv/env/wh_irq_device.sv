@@ -32,7 +32,8 @@ class wh_irq_device;
   protected action_t actions[$];
 
   // Applies a retired store (address, data and size as the trace reports them) at time `now`.
-  function void observe_store(bit [63:0] addr, bit [63:0] data, bit [1:0] size, longint unsigned now);
+  function void observe_store(bit [63:0] addr, bit [63:0] data, bit [1:0] size,
+                              longint unsigned now);
     int unsigned nbytes = 1 << size;
     if (addr == MsipAddr) msip = data[0];
     if (addr == MtimecmpAddr) begin

@@ -38,8 +38,8 @@ class wh_platform;
   static function void configure_model(wh_rv_mmu mmu);
     mmu.mem_base = MemLo;
     mmu.mem_size = MemHi - MemLo + 1;
-    mmu.dev_lo = '{ClintLo, PlicLo, UartLo};
-    mmu.dev_hi = '{ClintHi, PlicHi, UartHi};
+    mmu.dev_lo   = '{ClintLo, PlicLo, UartLo};
+    mmu.dev_hi   = '{ClintHi, PlicHi, UartHi};
   endfunction
 
 endclass

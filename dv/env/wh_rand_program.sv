@@ -3,8 +3,10 @@
 // mixes ALU, shift, W and M operations with dependence chains (a consumer of the previous
 // result half of the time, which makes pair candidates), forward bounded branches and jumps,
 // loads and stores of every size in a 256-byte region that aliases, AMOs, CSR accesses to
-// scratch registers and counters, and traps (ecall, ebreak, illegal, misaligned) served by a
-// handler that skips the trapping instruction. x29/x30 belong to the handler, x31 holds the
+// scratch registers and counters, traps (ecall, ebreak, illegal, misaligned) served by a
+// handler that skips the trapping instruction, and compressed instructions (RVC arithmetic,
+// moves, shifts and forward c.beqz/c.bnez/c.j over one compressed op), after which 4-byte
+// instructions sit at 2-byte boundaries. x29/x30 belong to the handler, x31 holds the
 // data base. The program ends with a store of 1 to tohost.
 class wh_rand_program;
 
@@ -27,6 +29,60 @@ class wh_rand_program;
   protected function void emit(bit [31:0] ins);
     mem.write(pc, 4, 64'(ins));
     pc += 4;
+  endfunction
+
+  protected function void emit16(bit [15:0] ins);
+    mem.write(pc, 2, 64'(ins));
+    pc += 2;
+  endfunction
+
+  // A nonzero 6-bit immediate or shift amount.
+  static function bit [5:0] nonzero6();
+    return 6'(1 + $urandom % 63);
+  endfunction
+
+  // Register x8..x15 of the 3-bit fields, as the field value.
+  static function bit [2:0] creg();
+    return 3'($urandom);
+  endfunction
+
+  // One compressed instruction of the quadrants 1 and 2 (no loads or stores: the data base
+  // register is not one of x8..x15).
+  protected function void emit_rvc();
+    bit [4:0] rd = pick_rd();
+    bit [4:0] rs2 = pick_src();
+    bit [5:0] imm = 6'($urandom);
+    bit [5:0] nz = nonzero6();
+    bit [2:0] rdc = creg();
+    bit [2:0] rs2c = creg();
+    int unsigned kind = $urandom % 10;
+    if (rs2 == 0) rs2 = 5'd1;
+    unique case (kind)
+      0: emit16({3'b000, nz[5], rd, nz[4:0], 2'b01});  // c.addi
+      1: emit16({3'b001, imm[5], rd, imm[4:0], 2'b01});  // c.addiw
+      2: emit16({3'b010, imm[5], rd, imm[4:0], 2'b01});  // c.li
+      3: begin  // c.lui (rd not x2)
+        if (rd == 5'd2) rd = 5'd3;
+        emit16({3'b011, nz[5], rd, nz[4:0], 2'b01});
+      end
+      4: emit16({3'b100, nz[5], 2'($urandom % 3), rdc, nz[4:0], 2'b01});  // c.srli/srai/andi
+      5: begin  // c.sub, c.xor, c.or, c.and, c.subw, c.addw
+        bit w = ($urandom % 3 == 0);
+        emit16({3'b100, w, 2'b11, rdc, w ? 2'($urandom % 2) : 2'($urandom), rs2c, 2'b01});
+      end
+      6: emit16({3'b000, nz[5], rd, nz[4:0], 2'b10});  // c.slli
+      7: emit16({3'b100, 1'b0, rd, rs2, 2'b10});  // c.mv
+      8: emit16({3'b100, 1'b1, rd, rs2, 2'b10});  // c.add
+      default: begin  // c.beqz / c.bnez / c.j over one c.addi
+        unique case ($urandom % 3)
+          0: emit16({3'b110, 3'b000, rdc, 5'b00100, 2'b01});  // c.beqz +4
+          1: emit16({3'b111, 3'b000, rdc, 5'b00100, 2'b01});  // c.bnez +4
+          default: emit16({3'b101, 11'b000_0000_0100, 2'b01});  // c.j +4
+        endcase
+        emit16({3'b000, 1'b0, rd, 5'd1, 2'b01});
+      end
+    endcase
+    last_rd = (kind inside {4, 5}) ? {2'b01, rdc} : rd;
   endfunction
 
   static function bit [31:0] r_type(bit [6:0] f7, bit [4:0] rs2, bit [4:0] rs1, bit [2:0] f3,
@@ -101,7 +157,7 @@ class wh_rand_program;
         emit(r_type(7'b0000001, rs2, rs1, m3, rd, word ? 7'b0111011 : 7'b0110011));
       end
       default: begin  // LUI / AUIPC
-        emit({20'($urandom), rd, ($urandom % 2) ? 7'b0110111 : 7'b0010111});
+        emit({20'($urandom), rd, (($urandom % 2) != 0) ? 7'b0110111 : 7'b0010111});
       end
     endcase
     last_rd = rd;
@@ -118,7 +174,8 @@ class wh_rand_program;
     pick = $urandom % 5;
     unique case (pick)
       0, 1:
-      emit(i_type(off, RegData, ($urandom % 2 && size != 3) ? size | 3'b100 : size, rd, 7'b0000011
+      emit(i_type(
+           off, RegData, (($urandom % 2) != 0 && size != 3) ? size | 3'b100 : size, rd, 7'b0000011
            ));
       2, 3: emit(s_type(off, pick_src(), RegData, size));
       default: begin  // AMO on an aligned word or doubleword at the data base
@@ -138,7 +195,7 @@ class wh_rand_program;
              2'b00,
              pick_src(),
              RegData,
-             ($urandom % 2) ? 3'b011 : 3'b010,
+             (($urandom % 2) != 0) ? 3'b011 : 3'b010,
              rd,
              7'b0101111
              });
@@ -157,7 +214,7 @@ class wh_rand_program;
            13'(4 * (skip + 1)),
            pick_src(),
            pick_src(),
-           ($urandom % 2) ? 3'(4 + $urandom % 4) : 3'($urandom % 2)
+           (($urandom % 2) != 0) ? 3'(4 + $urandom % 4) : 3'($urandom % 2)
            ));
       1: begin  // jal forward
         bit [20:0] off = 21'(4 * (skip + 1));
@@ -190,7 +247,7 @@ class wh_rand_program;
         emit(i_type(
              csr,
              (csr[11:8] == 4'hB) ? 5'd0 : pick_src(),
-             ($urandom % 2) ? f3 : f3 | 3'b100,
+             (($urandom % 2) != 0) ? f3 : f3 | 3'b100,
              rd,
              7'b1110011
              ));
@@ -224,11 +281,12 @@ class wh_rand_program;
       emit(i_type(12'($urandom), 5'(r), 3'b000, 5'(r), 7'b0010011));
     end
     for (int unsigned i = 0; i < n_instr; i++) begin
-      pick = $urandom % 16;
+      pick = $urandom % 18;
       unique case (pick)
         0, 1, 2, 3, 4, 5, 6, 7: emit_alu();
         8, 9, 10, 11: emit_mem();
         12, 13, 14: emit_control();
+        15, 16: emit_rvc();
         default: emit_system();
       endcase
     end

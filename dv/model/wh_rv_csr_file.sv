@@ -216,9 +216,9 @@ class wh_rv_csr_file;
 
   // Trap entry: returns the handler address. Delegation follows medeleg/mideleg for traps
   // taken from S or U.
-  function bit [63:0] trap_enter(bit interrupt, bit [4:0] cause, bit [63:0] epc, bit [63:0] tval);
-    bit [63:0] deleg = interrupt ? mideleg : medeleg;
-    bit [63:0] cause_value = {interrupt, 58'h0, cause};
+  function bit [63:0] trap_enter(bit is_irq, bit [4:0] cause, bit [63:0] epc, bit [63:0] tval);
+    bit [63:0] deleg = is_irq ? mideleg : medeleg;
+    bit [63:0] cause_value = {is_irq, 58'h0, cause};
     bit [63:0] vec;
     if (priv != 2'b11 && deleg[cause]) begin
       scause = cause_value;
@@ -229,7 +229,7 @@ class wh_rv_csr_file;
       mstatus[StSpp] = priv[0];
       priv = 2'b01;
       vec = {stvec[63:2], 2'b00};
-      if (interrupt && stvec[0]) vec += 64'(cause) << 2;
+      if (is_irq && stvec[0]) vec += 64'(cause) << 2;
     end else begin
       mcause = cause_value;
       mepc = epc;
@@ -239,7 +239,7 @@ class wh_rv_csr_file;
       mstatus[StMppLo+:2] = priv;
       priv = 2'b11;
       vec = {mtvec[63:2], 2'b00};
-      if (interrupt && mtvec[0]) vec += 64'(cause) << 2;
+      if (is_irq && mtvec[0]) vec += 64'(cause) << 2;
     end
     return vec;
   endfunction

@@ -9,25 +9,25 @@ module tb_model;
 
   localparam longint unsigned SpikeBootInstructions = 5;
 
-  initial begin
-    wh_sparse_mem mem = new();
-    wh_rv_model model = new(mem);
-    wh_program prog = new();
-    wh_commit_log log = new();
-    wh_irq_device dev = new();
+  initial begin : main
+    automatic wh_sparse_mem mem = new();
+    automatic wh_rv_model model = new(mem);
+    automatic wh_program prog = new();
+    automatic wh_commit_log log = new();
+    automatic wh_irq_device dev = new();
     wh_retire_t r;
     string elf_path;
     string boot_path;
     string log_path;
-    string grouping = "on";
+    automatic string grouping = "on";
     string reason;
-    longint unsigned max_instr = 10_000_000;
-    longint unsigned steps = 0;
-    int same_trap = 0;
-    bit [63:0] last_trap_pc = '1;
-    bit done = 1'b0;
-    bit pass = 1'b0;
-    bit at_entry = 1'b0;
+    automatic longint unsigned max_instr = 10_000_000;
+    automatic longint unsigned steps = 0;
+    automatic int same_trap = 0;
+    automatic bit [63:0] last_trap_pc = '1;
+    automatic bit done = 1'b0;
+    automatic bit pass = 1'b0;
+    automatic bit at_entry = 1'b0;
     void'($value$plusargs("elf=%s", elf_path));
     void'($value$plusargs("boot=%s", boot_path));
     void'($value$plusargs("grouping=%s", grouping));
