@@ -228,8 +228,13 @@ module wh_rob
   assign redirect_o.taken   = 1'b0;
   assign redirect_o.kind    = BR_NONE;
 
+  // Debug mode is not built yet: debug_req is ignored and the core never halts. The reset
+  // address is used by fetch.
   assign sys_i.halted       = 1'b0;
   assign sys_i.wfi_sleep    = wfi_wait;
+
+  logic unused_sys;
+  assign unused_sys = ^{sys_i.debug_req, sys_i.boot_addr};
 
   wh_rob_trace i_trace (
       .clk_i       (clk_i),
