@@ -55,9 +55,10 @@ Pipeline and timing
 ============  ===============================================================================
 P0 / F0       Next-PC select: redirect, pending block, or the P1 prediction of the previous
               block. BTB and BHT read addresses from it; FTQ entry allocated and its start
-              state (PC, global history, return stack pointer) written. If the fetch side has
-              caught up with prediction, the same PC is translated and requested from the
-              I-cache in this cycle (bypass).
+              state (PC, global history, return stack pointer and top) written. If the fetch
+              side has caught up with prediction and the PC comes from a register (a redirect
+              or the pending PC), the same PC is translated and requested from the I-cache in
+              this cycle (bypass).
 P1            BTB and BHT data for the block: hit ways, first taken slot, target (the return
               stack top for a return). The prediction record is written into the FTQ; global
               history and return stack are updated; the next block's PC feeds P0 in this same
@@ -73,8 +74,12 @@ the fetch buffer at the end of X+3 and seen by decode in X+4.
 
 The I-cache request comes from the FTQ entry at the fetch pointer when that entry was
 allocated in an earlier cycle, and from the P0 PC (bypass) when the fetch pointer equals the
-entry being allocated. A request is made only when the block queue has room for every
-response in flight (credits), because the I-cache has no response back-pressure.
+entry being allocated and that PC comes from a register. A P0 PC computed by this cycle's P1
+prediction is not bypassed: that would put the ITLB and the I-cache request behind the BTB
+compare and target select in one cycle. The cost is one cycle after each redirect: the first
+block is requested in the redirect cycle, the second two cycles later, and from then on one
+block a cycle. A request is made only when the block queue has room for every response in
+flight (credits), because the I-cache has no response back-pressure.
 
 Structures and sizes
 --------------------
@@ -125,15 +130,16 @@ shifts in the redirecting instruction's outcome when that instruction is a branc
 
 The return stack is pushed when a block ends with a predicted call (return address: the parcel
 after the end slot) and popped when it ends with a predicted return, whose target is the stack
-top when that entry is valid (else the BTB target). The FTQ entry keeps the stack pointer
-before its block; a redirect restores it, then pushes for a call or pops for a return. The
-return address of a redirecting call comes from the FTQ entry's pre-decode record (below).
+top when that entry is valid (else the BTB target). The FTQ entry keeps the stack pointer and
+the top entry before its block; a redirect restores both (a wrong path that popped and then
+pushed has overwritten that entry), then pushes for a call or pops for a return. The return
+address of a redirecting call comes from the FTQ entry's pre-decode record (below).
 
 FTQ
 ---
 
-Each entry holds: block start PC (with its start offset), global history and return stack
-pointer before the block; the prediction (taken, end slot, kind, way, target, slots with a
+Each entry holds: block start PC (with its start offset), global history, return stack
+pointer and top entry before the block; the prediction (taken, end slot, kind, way, target, slots with a
 hit, the raw tag match and end slot of every way, and the eight counters read); and a
 pre-decode record written by the aligner (which parcels start a 32-bit instruction, and the
 end slot of the first call in the block). Pointers carry a wrap bit: head (oldest live entry),
@@ -207,7 +213,29 @@ Not built yet
 
 * Delivery does not combine two blocks in one cycle: at most one block's instructions enter
   the fetch buffer per cycle (the buffer itself merges blocks towards decode).
-* The return stack restores its pointer only; an entry overwritten on a wrong path stays
-  overwritten.
+* The return stack restores its pointer and top entry; an entry below the top overwritten on
+  a wrong path (two returns then a call before the redirect) stays overwritten.
 * Instruction fetch from the device region is not refused (``resp_cacheable`` is ignored).
 * The trap value of a fault on the upper half of a straddling instruction is left to commit.
+
+Verification
+------------
+
+``make test-fetch`` runs ``tb_fetch`` (dv/unit/fetch) in both configurations from random
+initial state with the checker ``wh_fetch_chk`` bound. A generated program (leaf functions,
+functions calling them, a main loop of straight code, counted loops, forward skips, jumps and
+calls, mixed 16-bit and 32-bit encodings) sits behind an in-order I-cache model with random
+extra latency, random access faults and kill, and an identity ITLB with random misses. The
+bench plays decode, execute and commit from a reference model of the program: it checks the PC,
+bits and length of every correct-path instruction, redirects every misprediction after a random
+delay (branch or decode redirect, sometimes with a losing lower-priority redirect in the same
+cycle), injects commit refetches, recovers from faults, sends one ``bp_update`` a cycle and
+commits in order. Once the code changes under a commit redirect (stale BTB entries then point
+into 32-bit instructions or at non-branches), and once the unit is reset under traffic. It
+checks that loop, always-taken, never-taken, jump and return mispredictions stay within
+bounds in the second half, that returns predicted from the stack are right, that each
+alignment case, fault, redirect source and the self-redirect occurred, and that the first
+instruction after a redirect is offered to decode 4 cycles after it (measured: 4). A second run
+(``+loop_only``) checks that a five-trip loop is predicted exactly by the global history.
+Measured throughput of the random program: 0.85 instructions per cycle (vision-host,
+85 % decode readiness, 10 % slow I-cache answers) and 0.79 (bringup-min).

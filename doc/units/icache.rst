@@ -31,8 +31,8 @@ Interfaces
   demand refill, tag 1 the prefetch. Beats of the two may interleave; each is routed by
   ``r_tag``.
 * ``wh_ctrl_if.sink`` (``ctrl_i``): ``fence_i``.
-* ``wh_perf_if.source`` (``perf_o``): ``EV_ICACHE_MISS``, one per request that misses both
-  the array and the prefetch buffer (a request replayed after a refill is not counted again).
+* ``wh_perf_if.source`` (``perf_o``): ``EV_ICACHE_MISS``, one per demand refill started (a
+  miss answered from the prefetch buffer or waiting for a prefetch is not counted).
 
 Pipeline and timing
 -------------------
@@ -99,12 +99,13 @@ Hazards
   cached is never used and is dropped at the next prefetch).
 * A refill beat that reports ``r_err`` keeps the line invalid. A demand refill with an error
   answers its request with ``resp_fault``; a prefetch with an error leaves the buffer empty.
-* ``fence_i`` clears every valid bit and the prefetch buffer. A refill or prefetch in flight
-  during ``fence_i`` finishes without setting its valid bit (its data may predate the fence),
-  and an S2 lookup in the ``fence_i`` cycle is treated as a miss. Fetch must not have requests
-  for the post-fence path answered from before the pulse: ``fence_i`` arrives with or before
-  the commit redirect that follows FENCE.I (a later pulse would let lines read before it
-  hit).
+* ``fence_i`` clears every valid bit and the prefetch buffer at the end of its cycle. A refill
+  or prefetch in flight during ``fence_i`` finishes without setting its valid bit (its data may
+  predate the fence). Requests accepted up to two cycles before the pulse may still be answered
+  with the old contents; every later one sees only lines read after it. So ``fence_i`` must
+  come no later than the cycle after the commit redirect that restarts fetch behind FENCE.I.
+* The prefetch read waits behind a demand read on AR, but once presented it stays on AR until
+  accepted.
 
 Not built yet
 -------------
@@ -112,3 +113,17 @@ Not built yet
 * Critical-word-first forwarding: a demand miss is answered by the replay, two cycles after the
   last beat.
 * Hit under miss: requests behind a miss wait.
+
+Verification
+------------
+
+``make test-icache`` runs ``tb_icache`` (dv/unit/icache) in both configurations from random
+initial state with the checker ``wh_icache_chk`` bound. A memory model behind a ``wh_mem_if``
+slave captures each line at AR, answers after a random delay (sometimes long), interleaves the
+beats of the demand and prefetch reads, applies random and bursty AR back-pressure and returns
+a bus error on a fixed set of lines. Directed phases: a prefetched line copied into the array
+while an orphaned refill of the same set arrives slowly, then back-to-back hits (measured: 400
+hits in 400 cycles, hit latency 2 cycles). A random phase of 60,000 requests mixes a hot set,
+sequential streams, far addresses, kills, code changes under ``fence_i`` (lines in flight
+included, requested again afterwards) and one reset; every response is checked in order
+(data, or ``resp_fault`` exactly for the failing lines).

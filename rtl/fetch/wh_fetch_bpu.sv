@@ -22,6 +22,7 @@ module wh_fetch_bpu
     input  ftq_decode_t rr_dec_i,
     // FTQ allocation (P0) and prediction record (P1)
     output logic        alloc_req_o,
+    output logic        s0_direct_o,       // the P0 PC comes from a register, not from P1
     output ftq_start_t  alloc_rec_o,
     input  logic        alloc_i,
     input  ftq_idx_t    alloc_idx_i,
@@ -204,6 +205,7 @@ module wh_fetch_bpu
   end
 
   assign alloc_req_o               = s0_valid;
+  assign s0_direct_o               = redirect_i.valid || !p1_valid_q;
   assign alloc_rec_o.pc            = s0_pc;
   assign alloc_rec_o.ghist         = ghist_d;
   assign alloc_rec_o.ras_ptr       = ras_ptr_next;

@@ -5,8 +5,9 @@
 // is written in P1; the aligner ORs in its pre-decode. A redirect from entry X keeps X and
 // moves both the prediction and fetch pointers to X+1 in the same cycle, so the allocation of
 // that cycle is X+1. if_bypass_o says the fetch pointer is the entry allocated this cycle (its
-// PC is the P0 PC, not yet stored). Commit moves the head to the entry of its youngest
-// retiring instruction. Reads are combinational.
+// PC is the P0 PC, not yet stored); it is offered only when bypass_ok_i says that PC comes from
+// a register (a redirect or the pending PC), not from this cycle's prediction. Commit moves
+// the head to the entry of its youngest retiring instruction. Reads are combinational.
 module wh_fetch_ftq
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -17,6 +18,7 @@ module wh_fetch_ftq
     // Allocation (P0)
     input  logic                          alloc_req_i,
     input  ftq_start_t                    alloc_rec_i,
+    input  logic                          bypass_ok_i,
     output logic                          alloc_o,
     output ftq_idx_t                      alloc_idx_o,
     // Prediction write (P1)
@@ -85,7 +87,7 @@ module wh_fetch_ftq
   assign alloc_o     = alloc_req_i && (count != (FtqIdxWidth + 1)'(FtqEntries));
   assign alloc_idx_o = bp_eff.idx;
   assign if_valid_o  = (if_eff != bp_eff);
-  assign if_bypass_o = (if_eff == bp_eff) && alloc_o;
+  assign if_bypass_o = (if_eff == bp_eff) && alloc_o && bypass_ok_i;
   assign if_idx_o    = if_eff.idx;
   assign if_pc_o     = start_q[if_eff.idx].pc;
 
