@@ -393,18 +393,18 @@ module wh_rename
 
   always_comb begin
     for (int j = 0; j < DecodeWidth; j++) begin
-      eu[j].pc            = s_uop[j].pc;
-      eu[j].is_rvc        = s_uop[j].is_rvc;
-      eu[j].fu            = s_uop[j].fu;
-      eu[j].op            = s_uop[j].op;
-      eu[j].is_word       = s_uop[j].is_word;
-      eu[j].mem_size      = s_uop[j].mem_size;
-      eu[j].mem_signed    = s_uop[j].mem_signed;
-      eu[j].aq            = s_uop[j].aq;
-      eu[j].rl            = s_uop[j].rl;
-      eu[j].src1_pc       = s_uop[j].src1_pc;
-      eu[j].src2_imm      = s_uop[j].src2_imm;
-      eu[j].imm           = s_uop[j].imm;
+      eu[j].pc         = s_uop[j].pc;
+      eu[j].is_rvc     = s_uop[j].is_rvc;
+      eu[j].fu         = s_uop[j].fu;
+      eu[j].op         = s_uop[j].op;
+      eu[j].is_word    = s_uop[j].is_word;
+      eu[j].mem_size   = s_uop[j].mem_size;
+      eu[j].mem_signed = s_uop[j].mem_signed;
+      eu[j].aq         = s_uop[j].aq;
+      eu[j].rl         = s_uop[j].rl;
+      eu[j].src1_pc    = s_uop[j].src1_pc;
+      eu[j].src2_imm   = s_uop[j].src2_imm;
+      eu[j].imm        = s_uop[j].imm;
       // CSR immediate forms: decode leaves the uimm in the rs1 field; execute takes it from
       // imm[16:12], above the CSR address in imm[11:0].
       if ((s_uop[j].fu == FU_CSR) && s_uop[j].src2_imm) begin
