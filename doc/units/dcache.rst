@@ -163,6 +163,14 @@ LR sets a reservation on its line; SC succeeds only while the reservation holds 
 in either case; any store or AMO to the line and the eviction of the line clear it. An SC
 without a reservation fails in A+1 without touching the arrays.
 
+``OP_FENCE_I`` on the store port writes back every dirty line: a walk over the sets (one set
+a cycle when it holds no dirty line) hands each dirty way to the install engine, which reads
+it (tag and 8 banks), pushes it to the write-back buffer and clears its dirty bit in two
+cycles; refills go first. The lines stay valid. The port answers once the walk is over and
+every write-back entry has its B response, so memory then holds everything the program
+stored. The store port accepts nothing else meanwhile, so no line becomes dirty during the
+walk.
+
 Uncached requests go to the bus as single transfers in the request's size at its address:
 device loads with ``ar_len`` 0 and ``ar_cacheable`` 0 (``ar_tag`` 8), device stores with one
 AW and one W beat (``aw_tag`` 8, strobes from ``req_mask``). Bus errors come back on
@@ -197,7 +205,7 @@ Not built yet
 
 * A next-line stream prefetcher (the streaming-miss target needs it, see the architecture
   document); no MSHR is allocated ahead of demand.
-* FENCE.I does not clean the data cache: code written by stores becomes visible to
-  instruction fetch only after its lines are evicted.
+* The FENCE.I clean makes the stores visible in memory only when the store port answers; the
+  ROB must hold the instruction-fetch restart until then (see the LSU section).
 * Store throughput is one per two cycles; full 8-byte stores could skip the read.
 * Device accesses and a store-port miss are served one at a time.

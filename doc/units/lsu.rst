@@ -147,6 +147,10 @@ Head operations and the store port
   result placed in its lane. An AMO or SC that entered a pipe is marked performed and freed
   at commit without a second write. A bus error gives an access fault on completion.
 
+* FENCE.I: on ``ctrl_i.fence_i`` the port asks the cache to write back every dirty line
+  (``OP_FENCE_I``) once the stores committed before the FENCE.I have drained, so that
+  instruction fetch reads what the program stored. Nothing withdraws that request.
+
 Faults: misaligned accesses raise ``EXC_LOAD_MISALIGNED`` or ``EXC_STORE_MISALIGNED`` (AMO,
 SC) with the address in ``tval``, as Spike does; nothing misaligned reaches the cache.
 
@@ -166,6 +170,10 @@ Hazards and limits
 
 * A head operation that the cache has accepted is performed even if ``flush_all`` follows
   (an interrupt must not be taken on an instruction whose store-port access has started).
+* FENCE.I: the clean starts with the ``fence_i`` pulse, after the pipeline flush that
+  accompanies it, and takes a walk of the sets plus the write-backs; nothing tells the ROB or
+  fetch when it is done, so fetch can read stale instructions in between. An interlock
+  (FENCE.I held at the head until the clean is answered) is needed at the top level.
 * The ordering machinery (speculative loads past unknown store addresses, violation
   detection, the store-set predictor) is not built: loads wait instead, and
   ``EV_ORDER_VIOLATION`` stays zero.

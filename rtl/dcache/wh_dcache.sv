@@ -47,6 +47,13 @@ module wh_dcache
   localparam int unsigned P = DcLoadPipes;
 
   typedef enum logic [1:0] {
+    CL_IDLE  = 2'd0,
+    CL_WALK  = 2'd1,  // sets in turn; each dirty way is written back through the engine
+    CL_DRAIN = 2'd2,  // every write-back entry answered
+    CL_DONE  = 2'd3   // clean_done to the store port
+  } clean_state_e;
+
+  typedef enum logic [1:0] {
     INS_IDLE  = 2'd0,
     INS_READ  = 2'd1,  // victim tag and data read
     INS_WRITE = 2'd2   // line and tag written, victim pushed, refill pulse
@@ -176,6 +183,16 @@ module wh_dcache
   dc_line_addr_t                                       evict_line;
   logic                                                refill_valid;
   dc_mshr_id_t                                         refill_mshr;
+  // Clean walk (FENCE.I)
+  clean_state_e                                        clean_state_q;
+  clean_state_e                                        clean_state_d;
+  dc_set_t                                             clean_set_q;
+  logic                                                clean_req;
+  logic                                                clean_done;
+  logic                                                clean_start;
+  logic                                                clean_next_set;
+  dc_way_t                                             clean_way;
+  logic                                                ins_clean_q;
   // AR stage
   logic                                                ar_valid_q;
   logic                                                ar_load;
@@ -335,7 +352,7 @@ module wh_dcache
       .mshr_wait_o    (mshr_store_wait),
       .refill_valid_i (refill_valid),
       .refill_mshr_i  (refill_mshr),
-      .evict_valid_i  ((ins_state_q == INS_WRITE) && ins_victim_valid_q),
+      .evict_valid_i  ((ins_state_q == INS_WRITE) && ins_victim_valid_q && !ins_clean_q),
       .evict_line_i   (evict_line),
       .dev_ar_valid_o (dev_ar_valid),
       .dev_ar_taken_i (dev_ar_taken),
@@ -350,6 +367,8 @@ module wh_dcache
       .dev_size_o     (dev_size),
       .dev_wdata_o    (dev_wdata),
       .dev_mask_o     (dev_mask),
+      .clean_req_o    (clean_req),
+      .clean_done_i   (clean_done),
       .miss_o         (st_miss)
   );
 
@@ -387,7 +406,7 @@ module wh_dcache
       bank_wdata[b] = st_bank_wdata;
       if (ins_busy) begin
         bank_en[b]    = 1'b1;
-        bank_we[b]    = (ins_state_q == INS_WRITE);
+        bank_we[b]    = (ins_state_q == INS_WRITE) && !ins_clean_q;
         bank_addr[b]  = {ins_set_q, ins_way_q};
         bank_wdata[b] = fill_data[64*b+:64];
       end else if (st_owns) begin
@@ -494,12 +513,60 @@ module wh_dcache
   assign victim_dirty = victim_valid && dirty_q[fill_set][victim_way];
   assign ins_start    = (ins_state_q == INS_IDLE) && fill_valid && !st_arr_busy &&
                         (!victim_dirty || wbb_free);
-  assign fill_done = (ins_state_q == INS_WRITE);
+  assign fill_done = (ins_state_q == INS_WRITE) && !ins_clean_q;
+
+  // Clean walk: one set per cycle, a dirty way in two cycles (read, push to the write-back
+  // buffer, clear dirty). Refills go first; the store port is busy with the FENCE.I request,
+  // so no line becomes dirty during the walk.
+  always_comb begin
+    clean_way = '0;
+    for (int w = DcacheWays - 1; w >= 0; w--) begin
+      if (dirty_q[clean_set_q][w]) begin
+        clean_way = dc_way_t'(w);
+      end
+    end
+  end
+
+  logic clean_slot;
+  assign clean_slot     = (clean_state_q == CL_WALK) && (ins_state_q == INS_IDLE) &&
+                          !fill_valid && !st_arr_busy;
+  assign clean_start = clean_slot && (|dirty_q[clean_set_q]) && wbb_free;
+  assign clean_next_set = clean_slot && !(|dirty_q[clean_set_q]);
+  assign clean_done = (clean_state_q == CL_DONE);
+
+  always_comb begin
+    clean_state_d = clean_state_q;
+    unique case (clean_state_q)
+      CL_IDLE:  clean_state_d = clean_req ? CL_WALK : CL_IDLE;
+      CL_WALK: begin
+        if (clean_next_set && (clean_set_q == dc_set_t'(DcSets - 1))) begin
+          clean_state_d = CL_DRAIN;
+        end
+      end
+      CL_DRAIN: clean_state_d = (|wbb_busy) ? CL_DRAIN : CL_DONE;
+      CL_DONE:  clean_state_d = CL_IDLE;
+      default:  clean_state_d = CL_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      clean_state_q <= CL_IDLE;
+      clean_set_q   <= '0;
+    end else begin
+      clean_state_q <= clean_state_d;
+      if (clean_state_q == CL_IDLE) begin
+        clean_set_q <= '0;
+      end else if (clean_next_set) begin
+        clean_set_q <= clean_set_q + 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     ins_state_d = ins_state_q;
     unique case (ins_state_q)
-      INS_IDLE:  ins_state_d = ins_start ? INS_READ : INS_IDLE;
+      INS_IDLE:  ins_state_d = (ins_start || clean_start) ? INS_READ : INS_IDLE;
       INS_READ:  ins_state_d = INS_WRITE;
       INS_WRITE: ins_state_d = INS_IDLE;
       default:   ins_state_d = INS_IDLE;
@@ -512,7 +579,7 @@ module wh_dcache
     tag_wdata[ins_way_q] = fill_line[DcLineBits-1-:DcTagBits];
   end
 
-  assign tag_we        = (ins_state_q == INS_WRITE);
+  assign tag_we        = (ins_state_q == INS_WRITE) && !ins_clean_q;
   assign tag_wset      = ins_set_q;
   assign evict_line    = {st_tag_rdata[ins_way_q], ins_set_q};
   assign wbb_push      = (ins_state_q == INS_WRITE) && ins_victim_dirty_q;
@@ -530,8 +597,14 @@ module wh_dcache
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
       ins_state_q <= INS_IDLE;
+      ins_clean_q <= 1'b0;
     end else begin
       ins_state_q <= ins_state_d;
+      if (ins_start) begin
+        ins_clean_q <= 1'b0;
+      end else if (clean_start) begin
+        ins_clean_q <= 1'b1;
+      end
     end
   end
 
@@ -543,6 +616,11 @@ module wh_dcache
       ins_victim_valid_q <= victim_valid;
       ins_victim_dirty_q <= victim_dirty;
       ins_err_q          <= fill_err;
+    end else if (clean_start) begin
+      ins_set_q          <= clean_set_q;
+      ins_way_q          <= clean_way;
+      ins_victim_valid_q <= 1'b1;
+      ins_victim_dirty_q <= 1'b1;
     end
   end
 
@@ -553,6 +631,8 @@ module wh_dcache
       dirty_q  <= '0;
       poison_q <= '0;
       repl_q   <= '0;
+    end else if ((ins_state_q == INS_WRITE) && ins_clean_q) begin
+      dirty_q[ins_set_q][ins_way_q] <= 1'b0;
     end else if (ins_state_q == INS_WRITE) begin
       valid_q[ins_set_q][ins_way_q]  <= 1'b1;
       dirty_q[ins_set_q][ins_way_q]  <= 1'b0;

@@ -9,7 +9,8 @@
 // single bus transfers (dev_ar_* through wh_dcache's AR stage, dev_aw_* through the
 // write-back buffer's engine). arr_busy_o keeps the install engine off the arrays while a
 // lookup is in progress; ins_block_i keeps this port from starting one while an install is
-// pending or running.
+// pending or running. OP_FENCE_I writes back every dirty line (the lines stay valid and
+// become clean) and responds when the last write-back has its B response.
 module wh_dcache_store
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -67,6 +68,9 @@ module wh_dcache_store
     output logic [63:0] dev_wdata_o,
     output logic [7:0] dev_mask_o,
     // Events
+    // Write-back of every dirty line (FENCE.I)
+    output logic clean_req_o,
+    input logic clean_done_i,
     output logic miss_o
 );
 
@@ -83,7 +87,8 @@ module wh_dcache_store
     ST_DEV_R     = 4'd9,
     ST_DEV_AW    = 4'd10,
     ST_DEV_B     = 4'd11,
-    ST_ERR       = 4'd12   // uncached AMO, LR or SC: access fault
+    ST_ERR       = 4'd12,  // uncached AMO, LR or SC: access fault
+    ST_CLEAN     = 4'd13   // FENCE.I: every dirty line written back
   } st_state_e;
 
   st_state_e                      state_q;
@@ -146,8 +151,8 @@ module wh_dcache_store
   assign poisoned = |(match & way_poison_i);
   assign resv_ok = resv_valid_q && (resv_line_q == paddr_q[PAddrWidth-1:DcOffsetBits]);
   assign sc_fail = is_sc && !resv_ok;
-
-  assign tag_re_o = (accept && !st_i.req_uncached) || ((state_q == ST_REREAD) && !ins_block_i);
+  assign tag_re_o = (accept && !st_i.req_uncached && (st_i.req_op != OP_FENCE_I)) ||
+                    ((state_q == ST_REREAD) && !ins_block_i);
   assign tag_set_o = accept ? st_i.req_paddr[DcOffsetBits+:DcIndexBits] :
                               paddr_q[DcOffsetBits+:DcIndexBits];
   assign set_o = paddr_q[DcOffsetBits+:DcIndexBits];
@@ -168,7 +173,9 @@ module wh_dcache_store
       ST_IDLE, ST_WRITE: begin
         state_d = ST_IDLE;
         if (accept) begin
-          if (!st_i.req_uncached) begin
+          if (st_i.req_op == OP_FENCE_I) begin
+            state_d = ST_CLEAN;
+          end else if (!st_i.req_uncached) begin
             state_d = ST_LOOKUP;
           end else if (st_i.req_op == OP_LOAD) begin
             state_d = ST_DEV_AR;
@@ -229,8 +236,9 @@ module wh_dcache_store
           state_d = ST_IDLE;
         end
       end
-      ST_ERR:  state_d = ST_IDLE;
-      default: state_d = ST_IDLE;
+      ST_ERR:   state_d = ST_IDLE;
+      ST_CLEAN: state_d = clean_done_i ? ST_IDLE : ST_CLEAN;
+      default:  state_d = ST_IDLE;
     endcase
   end
 
@@ -257,6 +265,9 @@ module wh_dcache_store
       ST_DEV_B: begin
         st_i.resp_valid = dev_b_i;
         st_i.resp_err   = dev_b_err_i;
+      end
+      ST_CLEAN: begin
+        st_i.resp_valid = clean_done_i;
       end
       ST_ERR: begin
         st_i.resp_valid = 1'b1;
@@ -304,6 +315,7 @@ module wh_dcache_store
 
   // Device requests
   assign dev_ar_valid_o = (state_q == ST_DEV_AR);
+  assign clean_req_o = (state_q == ST_CLEAN);
   assign dev_aw_req_o = (state_q == ST_DEV_AW);
   assign dev_paddr_o = paddr_q;
   assign dev_size_o = size_q;

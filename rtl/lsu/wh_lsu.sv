@@ -385,6 +385,7 @@ module wh_lsu
       .clk_i           (clk_i),
       .rst_i           (rst_i),
       .flush_all_i     (flush_i.flush_all),
+      .fence_i_i       (ctrl_i.fence_i),
       .drain_valid_i   (drain_valid),
       .drain_paddr_i   (drain_paddr),
       .drain_size_i    (drain_size),
@@ -431,7 +432,7 @@ module wh_lsu
   // Not used by this unit: the translation controls are the MMU's, pipe 1 carries no stores
   logic unused_inputs;
   assign unused_inputs = ^{ctrl_i.priv, ctrl_i.ld_st_priv, ctrl_i.satp, ctrl_i.sum, ctrl_i.mxr,
-                           ctrl_i.grouping_off, ctrl_i.fence_i, ctrl_i.sfence_vma,
+                           ctrl_i.grouping_off, ctrl_i.sfence_vma,
                            ctrl_i.sfence_use_vaddr, ctrl_i.sfence_vaddr, ctrl_i.sfence_use_asid,
                            ctrl_i.sfence_asid, commit_i.rd_valid, commit_i.rd, commit_i.rd_preg,
                            commit_i.old_preg, commit_i.has_ckpt, commit_i.ckpt,

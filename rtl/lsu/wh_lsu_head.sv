@@ -6,7 +6,9 @@
 // drain request stays until accepted and its response frees the store-queue head
 // (drain_done_o). A head operation starts only when no committed store waits (drained_i) and
 // no drain response is due; it is withdrawn before acceptance by flush_all, and a response
-// after flush_all is dropped. The result (res_*) is offered until pipe 0 takes it.
+// after flush_all is dropped. The result (res_*) is offered until pipe 0 takes it. After a
+// FENCE.I (fence_i_i) the port asks the cache to write back every dirty line (OP_FENCE_I)
+// once the older stores have drained; nothing withdraws that request.
 module wh_lsu_head
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -15,6 +17,7 @@ module wh_lsu_head
     input  logic                     clk_i,
     input  logic                     rst_i,
     input  logic                     flush_all_i,
+    input  logic                     fence_i_i,         // FENCE.I committed: clean the cache
     // Drain of committed stores
     input  logic                     drain_valid_i,
     input  paddr_t                   drain_paddr_i,
@@ -73,24 +76,32 @@ module wh_lsu_head
   logic        [63:0] data_q;
   logic               err_q;
   logic               start_lq;
+  logic               start_clean;
+  logic               clean_pend_q;  // a FENCE.I clean waits for the drain
+  logic               clean_q;  // the request in service is the clean
   logic               start_sq;
   logic               drain_req;
 
   assign drain_req = (state_q == H_IDLE) && drain_valid_i && !drain_busy_q;
-  assign start_lq = (state_q == H_IDLE) && !drain_busy_q && drained_i && lq_valid_i && !flush_all_i;
-  assign start_sq  = (state_q == H_IDLE) && !drain_busy_q && drained_i && !lq_valid_i &&
-                     sq_valid_i && !flush_all_i;
+  // FENCE.I: once the stores committed before it have drained, the cache writes back every
+  // dirty line, so that instruction fetch reads what the program stored.
+  assign start_clean = (state_q == H_IDLE) && !drain_busy_q && drained_i && clean_pend_q;
+  assign start_lq = (state_q == H_IDLE) && !drain_busy_q && drained_i && lq_valid_i &&
+                    !flush_all_i && !clean_pend_q;
+  assign start_sq = (state_q == H_IDLE) && !drain_busy_q && drained_i && !lq_valid_i &&
+                    sq_valid_i && !flush_all_i && !clean_pend_q;
 
   // Store port request: the head operation while it is offered, else the drain
   always_comb begin
     if (state_q == H_REQ) begin
-      dc_st_o.req_valid    = !flush_all_i;
-      dc_st_o.req_op       = from_sq_q ? op_q.op : (uncached_q ? OP_LOAD : OP_LR);
-      dc_st_o.req_uncached = uncached_q;
-      dc_st_o.req_paddr    = paddr_q;
-      dc_st_o.req_size     = op_q.size;
-      dc_st_o.req_wdata    = wword_q;
-      dc_st_o.req_mask     = mask_q;
+      dc_st_o.req_valid = clean_q || !flush_all_i;
+      dc_st_o.req_op       = clean_q ? OP_FENCE_I :
+                             (from_sq_q ? op_q.op : (uncached_q ? OP_LOAD : OP_LR));
+      dc_st_o.req_uncached = uncached_q && !clean_q;
+      dc_st_o.req_paddr = paddr_q;
+      dc_st_o.req_size = op_q.size;
+      dc_st_o.req_wdata = wword_q;
+      dc_st_o.req_mask = mask_q;
     end else begin
       dc_st_o.req_valid    = drain_req;
       dc_st_o.req_op       = OP_STORE;
@@ -107,9 +118,9 @@ module wh_lsu_head
   always_comb begin
     state_d = state_q;
     unique case (state_q)
-      H_IDLE:   state_d = (start_lq || start_sq) ? H_REQ : H_IDLE;
+      H_IDLE:   state_d = (start_lq || start_sq || start_clean) ? H_REQ : H_IDLE;
       H_REQ: begin
-        if (flush_all_i) begin
+        if (flush_all_i && !clean_q) begin
           state_d = H_IDLE;
         end else if (dc_st_o.req_ready) begin
           state_d = H_WAIT;
@@ -117,7 +128,7 @@ module wh_lsu_head
       end
       H_WAIT: begin
         if (dc_st_o.resp_valid) begin
-          state_d = (drop_q || flush_all_i) ? H_IDLE : H_RESULT;
+          state_d = (drop_q || flush_all_i || clean_q) ? H_IDLE : H_RESULT;
         end
       end
       H_RESULT: state_d = (res_taken_i || flush_all_i) ? H_IDLE : H_RESULT;
@@ -149,8 +160,20 @@ module wh_lsu_head
       state_q      <= H_IDLE;
       drain_busy_q <= 1'b0;
       drop_q       <= 1'b0;
+      clean_pend_q <= 1'b0;
+      clean_q      <= 1'b0;
     end else begin
       state_q <= state_d;
+      if (fence_i_i) begin
+        clean_pend_q <= 1'b1;
+      end else if (start_clean) begin
+        clean_pend_q <= 1'b0;
+      end
+      if (start_clean) begin
+        clean_q <= 1'b1;
+      end else if (start_lq || start_sq) begin
+        clean_q <= 1'b0;
+      end
       if (drain_req && dc_st_o.req_ready) begin
         drain_busy_q <= 1'b1;
       end else if (dc_st_o.resp_valid) begin

@@ -148,6 +148,7 @@ module tb;
   int unsigned            n_sc_fail;
   int unsigned            n_dev;
   int unsigned            n_st_err;
+  int unsigned            n_clean;
   longint unsigned        touched                                             [$];
   int unsigned            ev_miss;
   int unsigned            ev_mshr_full;
@@ -254,11 +255,16 @@ module tb;
       sd_uncached = 1'b1;
       a = (($urandom_range(9) == 0) ? ErrDevLo : 64'h1000_1000) + longint'($urandom_range(127));
       sd_size = mem_size_e'($urandom_range(3));
-    end else begin
+    end else if (kind < 98) begin
       sd_op = OP_LOAD;
       sd_uncached = 1'b1;
       a = (($urandom_range(9) == 0) ? ErrDevLo : 64'h1000_1000) + longint'($urandom_range(127));
       sd_size = mem_size_e'($urandom_range(3));
+    end else begin
+      // FENCE.I: every dirty line is written back
+      sd_op   = OP_FENCE_I;
+      a       = 64'h8000_0000;
+      sd_size = MEM_D;
     end
     // Natural alignment
     a = (a >> sd_size) << sd_size;
@@ -295,6 +301,17 @@ module tb;
       return;
     end
     unique case (sd_op)
+      OP_FENCE_I: begin
+        // No dirty line is left: the bus memory holds every value written
+        foreach (hist[k]) begin
+          if ((hist[k].size() > 0) && (word_now(k) != bus_word(k))) begin
+            $fatal(1, "FAIL dcache: after FENCE.I the bus memory at %h holds %h, expected %h",
+                   k * 8, bus_word(k), word_now(k));
+          end
+        end
+        n_clean++;
+        return;
+      end
       OP_STORE: begin
         write(w, r, sd_wdata, sd_mask);
         if (!sd_uncached && resv_valid && (resv_line == line)) begin
@@ -364,6 +381,7 @@ module tb;
       n_sc_fail <= 0;
       n_dev     <= 0;
       n_st_err  <= 0;
+      n_clean   <= 0;
     end else begin
       now <= now + 1;
       unique case (sd_state)
@@ -549,12 +567,13 @@ module tb;
     $write("dcache %0d ways %0d KiB: loads hit %0d/%0d/%0d miss %0d merge %0d nack %0d", DcacheWays,
            DcacheBytes / 1024, hits[0], hits[1], hits[2], misses[0] + misses[1] + misses[2],
            merges[0] + merges[1] + merges[2], nacks[0] + nacks[1] + nacks[2]);
+    $write(" fence.i %0d;", n_clean);
     $write(" err %0d; stores %0d amo %0d sc %0d/%0d dev %0d err %0d;", errs[0] + errs[1] + errs[2],
            n_store, n_amo, n_sc_ok, n_sc_fail, n_dev, n_st_err);
     $display(" writebacks %0d conflicts %0d mshr-full cycles %0d; swept %0d words", ev_wb,
              ev_conflict, ev_mshr_full, touched.size());
     if ((ev_wb == 0) || (ev_conflict == 0) || (ev_miss == 0) || (n_sc_ok == 0) ||
-        (n_sc_fail == 0) || (n_amo == 0) || (n_dev == 0) || (n_st_err == 0) ||
+        (n_sc_fail == 0) || (n_amo == 0) || (n_dev == 0) || (n_st_err == 0) || (n_clean == 0) ||
         ((errs[0] + errs[1]) == 0) || ((merges[0] + merges[1]) == 0) || (hits[2] == 0)) begin
       $fatal(1, "FAIL dcache: a feature was not exercised (counts above)");
     end

@@ -43,6 +43,14 @@ package tb_dcache_ref_pkg;
     return v;
   endfunction
 
+  function automatic longint unsigned bus_word(longint unsigned w);
+    longint unsigned v = 0;
+    for (int i = 0; i < 8; i++) begin
+      v[8*i+:8] = bus_byte(w * 8 + longint'(i));
+    end
+    return v;
+  endfunction
+
   function automatic void reset_history();
     hist.delete();
   endfunction

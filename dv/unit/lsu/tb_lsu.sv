@@ -80,7 +80,7 @@ module tb;
   assign ctrl.sum              = 1'b0;
   assign ctrl.mxr              = 1'b0;
   assign ctrl.grouping_off     = 1'b0;
-  assign ctrl.fence_i          = 1'b0;
+
   assign ctrl.sfence_vma       = 1'b0;
   assign ctrl.sfence_use_vaddr = 1'b0;
   assign ctrl.sfence_vaddr     = '0;
@@ -138,26 +138,29 @@ module tb;
     logic [7:0]      mask;
     bit              uncached;
   } drain_t;
-  drain_t             drain_q         [         $];
-  bit                 sinfo_chk;
-  rob_id_t            sinfo_chk_rob;
-  xlen_t              sinfo_chk_vaddr;
-  mem_size_e          sinfo_chk_size;
-  logic        [63:0] sinfo_chk_data;
+  drain_t drain_q[$];
+  bit sinfo_chk;
+  bit fence_pending;
+  int unsigned n_fence;
+  int unsigned fence_older;  // committed stores older than the FENCE.I not yet sent
+  rob_id_t sinfo_chk_rob;
+  xlen_t sinfo_chk_vaddr;
+  mem_size_e sinfo_chk_size;
+  logic [63:0] sinfo_chk_data;
   // Expected register writes after a wakeup
-  bit                 exp_wb          [         2];
-  preg_t              exp_wb_preg     [         2];
+  bit exp_wb[2];
+  preg_t exp_wb_preg[2];
   // Counters
-  int unsigned        n_commit_ld;
-  int unsigned        n_commit_st;
-  int unsigned        n_commit_amo;
-  int unsigned        n_commit_dev;
-  int unsigned        n_sc_ok;
-  int unsigned        n_traps;
-  int unsigned        n_kills;
-  int unsigned        n_stlf;
-  int unsigned        min_lat;
-  int                 agu_cycle       [RobEntries];
+  int unsigned n_commit_ld;
+  int unsigned n_commit_st;
+  int unsigned n_commit_amo;
+  int unsigned n_commit_dev;
+  int unsigned n_sc_ok;
+  int unsigned n_traps;
+  int unsigned n_kills;
+  int unsigned n_stlf;
+  int unsigned min_lat;
+  int agu_cycle[RobEntries];
 
   function automatic rob_id_t rob_inc(rob_id_t r);
     rob_id_t n = r;
@@ -442,9 +445,18 @@ module tb;
         end
         if (lat < int'(min_lat)) min_lat = lat;
       end
+    end  // --- store port order: each accepted store is the oldest committed one; a FENCE.I clean
+    // follows every store committed before it
+    if (st_fire && (dcs.req_op == OP_FENCE_I)) begin
+      if (!fence_pending || (fence_older != 0)) begin
+        $fatal(1, "FAIL lsu: cache clean without FENCE.I or before the older stores");
+      end
+      fence_pending = 1'b0;
+      n_fence++;
     end
-
-    // --- store port order: each accepted store is the oldest committed one
+    if (st_fire && (dcs.req_op == OP_STORE) && (fence_older != 0)) begin
+      fence_older--;
+    end
     if (st_fire && (dcs.req_op == OP_STORE)) begin
       drain_t d;
       if (drain_q.size() == 0) begin
@@ -595,6 +607,13 @@ module tb;
       count   = 0;
     end
     flush.flush_all <= trapping;
+    // A FENCE.I commits now and then (the pulse follows its flush); one at a time
+    ctrl.fence_i <= 1'b0;
+    if (!trapping && !fence_pending && ($urandom_range(999) < 2)) begin
+      ctrl.fence_i <= 1'b1;
+      fence_pending = 1'b1;
+      fence_older   = drain_q.size();
+    end
 
     // Branch resolution: the oldest ready mispredicted branch kills what follows it
     if (!trapping) begin
@@ -685,6 +704,8 @@ module tb;
       // A reset loses the committed stores not yet in the cache
       arch_mem = cache_mem;
       drain_q.delete();
+      fence_pending = 1'b0;
+      ctrl.fence_i <= 1'b0;
     end else begin
       step();
     end
@@ -709,6 +730,7 @@ module tb;
     n_traps      = 0;
     n_kills      = 0;
     n_stlf       = 0;
+    n_fence      = 0;
     min_lat      = 1000;
     rst          = 1'b1;
     enable       = 1'b0;
@@ -753,8 +775,9 @@ module tb;
              n_commit_ld, n_commit_st, n_commit_amo, n_sc_ok, n_commit_dev, n_traps, n_kills);
     $display("lsu: forwarded %0d, dtlb misses %0d, cache misses %0d, agu-to-wakeup %0d cycles",
              n_stlf, tlb_misses, dc_misses, min_lat);
+    $display("lsu: FENCE.I cleans %0d", n_fence);
     if ((n_stlf == 0) || (n_sc_ok == 0) || (n_commit_dev == 0) || (n_traps == 0) ||
-        (n_kills == 0) || (n_commit_amo == 0) || (tlb_misses == 0)) begin
+        (n_kills == 0) || (n_commit_amo == 0) || (tlb_misses == 0) || (n_fence == 0)) begin
       $fatal(1, "FAIL lsu: a feature was not exercised (counts above)");
     end
     if (min_lat != 3) begin

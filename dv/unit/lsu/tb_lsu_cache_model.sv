@@ -281,6 +281,7 @@ module tb_lsu_cache_model
               if (resv_valid && (resv_line == (addr_q >> 6))) resv_valid = 1'b0;
             end
             OP_LOAD: ;
+            OP_FENCE_I: ;
             OP_LR: begin
               resv_valid = 1'b1;
               resv_line  = addr_q >> 6;
