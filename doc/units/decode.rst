@@ -42,7 +42,7 @@ Pipeline and timing
 D1 is one stage. In the cycle a group is on ``fetch_i`` and ``fetch_i.ready`` is high, it is
 expanded, decoded, checked for redirects and for pairs, and written into the output register
 at the clock edge. ``fetch_i.ready`` is high when the output register is empty or is being
-taken by rename (``decode_o.ready``), and no decode redirect is being sent.
+taken by rename (``decode_o.ready``), no decode redirect is being sent, and reset is low.
 
 * Output: ``decode_o`` is a register; the group stays until ``decode_o.ready``.
 * Redirect: decided in D1 for the oldest slot that needs one, registered with the group and
@@ -255,7 +255,8 @@ Verification
 ------------
 
 ``make test-decode`` (both configurations) runs the unit bench ``dv/unit/decode`` with the
-checker ``wh_decode_chk`` bound: about 120,000 cycles on a fixed seed. The bench's decoder
+checker ``wh_decode_chk`` bound: about 120,000 cycles on a fixed seed, unreset registers
+started from random values, and one reset in the middle of traffic. The bench's decoder
 model recognises instructions by mask and match values and expands compressed instructions from
 the format tables; the stimulus draws every encoding class from templates, near misses (a fixed
 bit flipped), random 32-bit and 16-bit words, the all-zero parcel and fetch faults, with random

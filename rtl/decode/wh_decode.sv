@@ -188,7 +188,7 @@ module wh_decode
   logic             in_fire;
 
   assign out_fire      = (out_valid_q != '0) && decode_o.ready;
-  assign fetch_i.ready = ((out_valid_q == '0) || decode_o.ready) && !redir_q;
+  assign fetch_i.ready = ((out_valid_q == '0) || decode_o.ready) && !redir_q && !rst_i;
   assign in_fire       = fetch_i.valid[0] && fetch_i.ready && !kill;
 
   // ---------------------------------------------------------------------------------------

@@ -495,6 +495,38 @@ module tb;
     grp_pending   = 0;
   endtask
 
+  // Reset in the middle of traffic: fetch keeps offering groups, events keep being summed (the
+  // registered counts of the cycle before the reset still appear), everything else restarts.
+  task automatic reset_under_traffic();
+    for (int i = 0; i < 3; i++) begin
+      @(negedge clk);
+      cycle++;
+      rst = 1'b1;
+      if (!grp_pending) new_group();
+      grp_pending = 1;
+      fetch_if.valid = grp_valid;
+      fetch_if.slot = grp_slot;
+      decode_if.ready = 1'b1;
+      #1;
+      for (int ev = 0; ev < int'(NumPerfEvents); ev++) begin
+        ev_total[ev] += perf_if.inc[ev];
+      end
+    end
+    @(negedge clk);
+    rst = 1'b0;
+    fetch_if.valid = '0;
+    mm.clear();
+    mm.table_invalidate();
+    exp_q.delete();
+    arrivals.delete();
+    exp_wr.delete();
+    redir_pending = 0;
+    look_hit[0] = 0;
+    look_hit[1] = 0;
+    grp_pending = 0;
+    if (phase_prog) prog.idx = 0;
+  endtask
+
   task automatic drain();
     for (int i = 0; i < 12; i++) begin
       ready_pct = 100;
@@ -536,6 +568,7 @@ module tb;
         end
       endcase
       grouping_off_req = 1'b0;
+      if (p == progs / 2) reset_under_traffic();
       for (int i = 0; i < cycles_each; i++) begin
         int r;
         bit fence;
