@@ -56,6 +56,7 @@ class wh_rand_program;
     bit [2:0] rdc = creg();
     bit [2:0] rs2c = creg();
     int unsigned kind = $urandom % 10;
+    int unsigned br_kind = $urandom % 3;
     if (rs2 == 0) rs2 = 5'd1;
     unique case (kind)
       0: emit16({3'b000, nz[5], rd, nz[4:0], 2'b01});  // c.addi
@@ -74,7 +75,7 @@ class wh_rand_program;
       7: emit16({3'b100, 1'b0, rd, rs2, 2'b10});  // c.mv
       8: emit16({3'b100, 1'b1, rd, rs2, 2'b10});  // c.add
       default: begin  // c.beqz / c.bnez / c.j over one c.addi
-        unique case ($urandom % 3)
+        unique case (br_kind)
           0: emit16({3'b110, 3'b000, rdc, 5'b00100, 2'b01});  // c.beqz +4
           1: emit16({3'b111, 3'b000, rdc, 5'b00100, 2'b01});  // c.bnez +4
           default: emit16({3'b101, 11'b000_0000_0100, 2'b01});  // c.j +4
