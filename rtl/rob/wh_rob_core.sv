@@ -210,11 +210,15 @@ module wh_rob_core
   logic [ RobEntries-1:0] done_d;
   logic [NumComplete-1:0] report_ok;
 
-  // A report counts unless a flush or a kill of the same cycle removes its instruction.
+  // A report counts unless a flush or a kill of the same cycle removes its instruction, or
+  // it names no entry in flight (a late report of a killed instruction; the checker flags it).
+  logic [NumComplete-1:0] report_in_window;
   always_comb begin
     for (int p = 0; p < NumComplete; p++) begin
-      report_ok[p] = complete_i[p].valid && !flush_i &&
-          !(br_kill_i && rob_younger(complete_i[p].rob_id, br_rob_id_i));
+      report_in_window[p] = !rob_younger(head_q, complete_i[p].rob_id) &&
+          rob_younger(tail_q, complete_i[p].rob_id);
+      report_ok[p] = complete_i[p].valid && !flush_i && report_in_window[p] &&
+                     !(br_kill_i && rob_younger(complete_i[p].rob_id, br_rob_id_i));
     end
   end
 

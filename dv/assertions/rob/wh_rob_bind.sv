@@ -2,17 +2,27 @@
 module wh_rob_bind;
 
   bind wh_rob wh_rob_chk i_wh_rob_chk (
-      .clk_i         (clk_i),
-      .rst_i         (rst_i),
-      .retire        (retire),
-      .head_valid    (head_valid),
-      .head_done     (head_done),
-      .head_entry    (head_entry),
-      .flush         (flush),
-      .trap          (trap),
+      .clk_i(clk_i),
+      .rst_i(rst_i),
+      .retire(retire),
+      .head_valid(head_valid),
+      .head_done(head_done),
+      .head_entry(head_entry),
+      .flush(flush),
+      .trap(trap),
       .redirect_valid(redirect_o.valid),
-      .alloc_valid   (alloc_i.valid),
-      .alloc_ready   (alloc_i.ready)
+      .alloc_valid(alloc_i.valid),
+      .alloc_ready(alloc_i.ready),
+      .report_valid({
+        lsu_complete_i.port[2].valid,
+        lsu_complete_i.port[1].valid,
+        lsu_complete_i.port[0].valid,
+        exec_complete_i.port[3].valid,
+        exec_complete_i.port[2].valid,
+        exec_complete_i.port[1].valid,
+        exec_complete_i.port[0].valid
+      }),
+      .report_in_window(i_core.report_in_window)
   );
 
 endmodule

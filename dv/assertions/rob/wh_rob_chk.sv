@@ -1,7 +1,7 @@
 // Checker for wh_rob, bound to the module type: retirement contiguous from slot 0, only done
 // and present entries retire, at most one store a cycle, a flush always carries a redirect,
-// allocation only while ready, a trap retires nothing in slot 0, and no allocation or
-// retirement of slot 0 while a kill and a trap coincide.
+// allocation only while ready, a trap retires nothing and always flushes, and completion
+// reports name only instructions in flight.
 module wh_rob_chk
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -16,7 +16,9 @@ module wh_rob_chk
     input logic                         trap,
     input logic                         redirect_valid,
     input logic       [DecodeWidth-1:0] alloc_valid,
-    input logic                         alloc_ready
+    input logic                         alloc_ready,
+    input logic       [            6:0] report_valid,
+    input logic       [            6:0] report_in_window
 );
 
   function automatic logic contiguous(logic [CommitWidth-1:0] v);
@@ -51,5 +53,8 @@ module wh_rob_chk
   assert property (@(posedge clk_i) disable iff (rst_i) trap |-> (retire == '0));
   RobTrapFlushes_A :
   assert property (@(posedge clk_i) disable iff (rst_i) trap |-> flush);
+  // Execution units drop the reports of killed instructions after the kill cycle.
+  RobReportInFlight_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) (report_valid & ~report_in_window) == '0);
 
 endmodule
