@@ -267,10 +267,23 @@ address with the same table index and another tag, and fetched across taken bran
 output group, table write, redirect and event total is compared; the run fails if an
 instruction class, a refusal reason or pairing was never exercised.
 
+Timing estimate
+---------------
+
+Run once on this unit alone (vision-host, not part of CI): Yosys mapping to the ASAP7 RVT
+slow-corner cells, OpenROAD global placement, ``repair_design`` and ``repair_timing``, the RAMs
+as black boxes, a 2.5 ns clock and 100 ps input delay on the fetch slots. Worst setup slack
+-28 ps, on the path fetch slot -> JAL target check (20-bit add) -> redirect slot selection ->
+kept slots -> output register; the formation check (expansion, decode, pair checks, claims) is
+next. A real synthesis with the wrapper's RAM macros is still to be run.
+
 Not built yet
 -------------
 
-* Pairs whose tail is in the next group (the reference's pending-tail insertion).
+* Pairs whose tail is in the next group (the reference's pending-tail insertion). With fetch
+  groups of ``DecodeWidth`` instructions many trained pointers end in split refusals (in the
+  unit bench's random programs about as many split refusals as pairs formed at vision-host,
+  five times as many at bringup-min, where only offset 1 can ever form).
 * Deleting pointers on observed last-arriving operands at execute (the reference filters at
   execution time; here the filter is static, at detection).
 * Training of heads cut off by a flush; merging partial passes through a block.

@@ -521,9 +521,9 @@ module tb;
     arrivals.delete();
     exp_wr.delete();
     redir_pending = 0;
-    look_hit[0] = 0;
-    look_hit[1] = 0;
-    grp_pending = 0;
+    look_hit[0]   = 0;
+    look_hit[1]   = 0;
+    grp_pending   = 0;
     if (phase_prog) prog.idx = 0;
   endtask
 
@@ -635,6 +635,9 @@ module tb;
     $display("decode: formed %0d trained %0d split %0d path %0d/%0d cycle %0d lastarr %0d",
              pairs_seen, mm.n_pairs_trained, mm.n_split, mm.n_form_path, mm.n_path, mm.n_cycle,
              mm.n_lastarr);
+    $display("decode: trained pairs by offset 1..7: %0d %0d %0d %0d %0d %0d %0d",
+             mm.n_trained_at[1], mm.n_trained_at[2], mm.n_trained_at[3], mm.n_trained_at[4],
+             mm.n_trained_at[5], mm.n_trained_at[6], mm.n_trained_at[7]);
     if (ev_total[EV_DECODE_REDIRECT] != redirects_expected) fail("EV_DECODE_REDIRECT total");
     if (ev_total[EV_MOP_REF_SPLIT] != mm.n_split) fail("EV_MOP_REF_SPLIT total");
     if (ev_total[EV_MOP_REF_CYCLE] != mm.n_cycle) fail("EV_MOP_REF_CYCLE total");

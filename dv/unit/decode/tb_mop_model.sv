@@ -18,7 +18,7 @@ class tb_mop_model;
   } entry_t;
 
   // Detector state since the last clear.
-  inst_t     stream          [$];
+  inst_t     stream          [       $];
   int        next_eval;
   bit        cur_vld;
   blk_t      cur_blk;
@@ -36,6 +36,7 @@ class tb_mop_model;
   int        n_form_path;
   int        n_pairs_formed;
   int        n_pairs_trained;
+  int        n_trained_at    [MopScope];  // accepted pairs by offset
 
   function new();
     clear();
@@ -46,6 +47,7 @@ class tb_mop_model;
     n_form_path = 0;
     n_pairs_formed = 0;
     n_pairs_trained = 0;
+    foreach (n_trained_at[i]) n_trained_at[i] = 0;
   endfunction
 
   function void clear();
@@ -164,6 +166,7 @@ class tb_mop_model;
         ptr.offset = MopOffsetWidth'(t - h);
         stream[t].claimed = 1;
         if (train) n_pairs_trained++;
+        if (train) n_trained_at[t-h]++;
       end
     end
     return ptr;
