@@ -10,8 +10,11 @@ Modules
 -------
 
 ``wh_dcache``
-  Top: load-port and page-walker mapping onto the two load pipes, data banks, valid, dirty and
-  replacement state, bank arbitration, the line-install engine, the AR channel stage.
+  Top: load-port and page-walker mapping onto the two load pipes, data banks and their
+  arbitration, the store port's tag copy, the AR channel stage, events.
+``wh_dcache_fill``
+  The line-install engine with the valid, dirty, poisoned and replacement state of every line,
+  and the FENCE.I clean walk.
 ``wh_dcache_load_pipe`` (two instances)
   One load pipe: request register, its own copy of the tag array, tag compare, response
   registers.

@@ -46,18 +46,6 @@ module wh_dcache
 
   localparam int unsigned P = DcLoadPipes;
 
-  typedef enum logic [1:0] {
-    CL_IDLE  = 2'd0,
-    CL_WALK  = 2'd1,  // sets in turn; each dirty way is written back through the engine
-    CL_DRAIN = 2'd2,  // every write-back entry answered
-    CL_DONE  = 2'd3   // clean_done to the store port
-  } clean_state_e;
-
-  typedef enum logic [1:0] {
-    INS_IDLE  = 2'd0,
-    INS_READ  = 2'd1,  // victim tag and data read
-    INS_WRITE = 2'd2   // line and tag written, victim pushed, refill pulse
-  } ins_state_e;
 
   // ---------------------------------------------------------------------------------------
   // Declarations
@@ -94,13 +82,10 @@ module wh_dcache
   dc_mshr_id_t   [              P-1:0]                 r_mshr;
   dc_bank_t      [              P-1:0]                 r_bank;
   logic          [              P-1:0][          63:0] r_data;
-  // Valid, dirty, replacement
+  // Line state
   logic          [         DcSets-1:0][DcacheWays-1:0] valid_q;
-  logic          [         DcSets-1:0][DcacheWays-1:0] dirty_q;
   logic          [         DcSets-1:0][DcacheWays-1:0] poison_q;  // refill had a bus error
   logic          [              P-1:0][DcacheWays-1:0] s1_way_poison;
-  logic                                                ins_err_q;
-  dc_way_t       [         DcSets-1:0]                 repl_q;
   // Tag arrays
   logic                                                tag_we;
   dc_set_t                                             tag_wset;
@@ -166,33 +151,18 @@ module wh_dcache
   logic          [DcacheWbEntries-1:0]                 wbb_busy;
   dc_line_addr_t [DcacheWbEntries-1:0]                 wbb_line;
   // Install engine
-  ins_state_e                                          ins_state_q;
-  ins_state_e                                          ins_state_d;
-  dc_mshr_id_t                                         ins_mshr_q;
-  dc_set_t                                             ins_set_q;
-  dc_way_t                                             ins_way_q;
-  logic                                                ins_victim_valid_q;
-  logic                                                ins_victim_dirty_q;
   logic                                                ins_busy;
+  logic                                                ins_read;
+  logic                                                ins_bank_we;
+  dc_set_t                                             ins_set;
+  dc_way_t                                             ins_way;
   logic                                                ins_block;
-  logic                                                ins_start;
-  dc_set_t                                             fill_set;
-  dc_way_t                                             victim_way;
-  logic                                                victim_valid;
-  logic                                                victim_dirty;
+  logic                                                evict_valid;
   dc_line_addr_t                                       evict_line;
   logic                                                refill_valid;
   dc_mshr_id_t                                         refill_mshr;
-  // Clean walk (FENCE.I)
-  clean_state_e                                        clean_state_q;
-  clean_state_e                                        clean_state_d;
-  dc_set_t                                             clean_set_q;
   logic                                                clean_req;
   logic                                                clean_done;
-  logic                                                clean_start;
-  logic                                                clean_next_set;
-  dc_way_t                                             clean_way;
-  logic                                                ins_clean_q;
   // AR stage
   logic                                                ar_valid_q;
   logic                                                ar_load;
@@ -352,7 +322,7 @@ module wh_dcache
       .mshr_wait_o    (mshr_store_wait),
       .refill_valid_i (refill_valid),
       .refill_mshr_i  (refill_mshr),
-      .evict_valid_i  ((ins_state_q == INS_WRITE) && ins_victim_valid_q && !ins_clean_q),
+      .evict_valid_i  (evict_valid),
       .evict_line_i   (evict_line),
       .dev_ar_valid_o (dev_ar_valid),
       .dev_ar_taken_i (dev_ar_taken),
@@ -372,8 +342,8 @@ module wh_dcache
       .miss_o         (st_miss)
   );
 
-  assign st_tag_en   = st_tag_re || (ins_state_q == INS_READ) || tag_we;
-  assign st_tag_addr = tag_we ? tag_wset : ((ins_state_q == INS_READ) ? ins_set_q : st_tag_set);
+  assign st_tag_en   = st_tag_re || ins_read || tag_we;
+  assign st_tag_addr = tag_we ? tag_wset : (ins_read ? ins_set : st_tag_set);
 
   wh_ram_1p #(
       .Width($bits(dc_tag_row_t)),
@@ -406,8 +376,8 @@ module wh_dcache
       bank_wdata[b] = st_bank_wdata;
       if (ins_busy) begin
         bank_en[b]    = 1'b1;
-        bank_we[b]    = (ins_state_q == INS_WRITE) && !ins_clean_q;
-        bank_addr[b]  = {ins_set_q, ins_way_q};
+        bank_we[b]    = ins_bank_we;
+        bank_addr[b]  = {ins_set, ins_way};
         bank_wdata[b] = fill_data[64*b+:64];
       end else if (st_owns) begin
         bank_en[b]   = st_bank_re || st_bank_we;
@@ -492,156 +462,47 @@ module wh_dcache
   );
 
   // ---------------------------------------------------------------------------------------
-  // Install engine
+  // Install engine, line state, FENCE.I clean
   // ---------------------------------------------------------------------------------------
-  assign fill_sel  = (ins_state_q == INS_IDLE) ? fill_mshr : ins_mshr_q;
-  assign fill_set  = fill_line[DcIndexBits-1:0];
-  assign ins_busy  = (ins_state_q != INS_IDLE);
-  assign ins_block = fill_valid || ins_busy;
+  wh_dcache_fill u_fill (
+      .clk_i          (clk_i),
+      .rst_i          (rst_i),
+      .fill_valid_i   (fill_valid),
+      .fill_mshr_i    (fill_mshr),
+      .fill_line_i    (fill_line),
+      .fill_err_i     (fill_err),
+      .fill_sel_o     (fill_sel),
+      .fill_done_o    (fill_done),
+      .st_arr_busy_i  (st_arr_busy),
+      .block_o        (ins_block),
+      .st_dirty_we_i  (st_dirty_we),
+      .st_set_i       (st_set),
+      .st_way_i       (st_bank_addr[DcWayBits-1:0]),
+      .clean_req_i    (clean_req),
+      .clean_done_o   (clean_done),
+      .valid_o        (valid_q),
+      .poison_o       (poison_q),
+      .busy_o         (ins_busy),
+      .read_o         (ins_read),
+      .bank_we_o      (ins_bank_we),
+      .set_o          (ins_set),
+      .way_o          (ins_way),
+      .tag_rdata_i    (st_tag_rdata),
+      .bank_rdata_i   (bank_rdata),
+      .tag_we_o       (tag_we),
+      .tag_wdata_o    (tag_wdata),
+      .wbb_free_i     (wbb_free),
+      .wbb_busy_i     (|wbb_busy),
+      .wbb_push_o     (wbb_push),
+      .wbb_push_line_o(wbb_push_line),
+      .wbb_push_data_o(wbb_push_data),
+      .refill_valid_o (refill_valid),
+      .refill_mshr_o  (refill_mshr),
+      .evict_valid_o  (evict_valid),
+      .evict_line_o   (evict_line)
+  );
 
-  // Victim: the first invalid way of the set, else its round-robin pointer.
-  always_comb begin
-    victim_way = repl_q[fill_set];
-    for (int w = DcacheWays - 1; w >= 0; w--) begin
-      if (!valid_q[fill_set][w]) begin
-        victim_way = dc_way_t'(w);
-      end
-    end
-  end
-
-  assign victim_valid = valid_q[fill_set][victim_way];
-  assign victim_dirty = victim_valid && dirty_q[fill_set][victim_way];
-  assign ins_start    = (ins_state_q == INS_IDLE) && fill_valid && !st_arr_busy &&
-                        (!victim_dirty || wbb_free);
-  assign fill_done = (ins_state_q == INS_WRITE) && !ins_clean_q;
-
-  // Clean walk: one set per cycle, a dirty way in two cycles (read, push to the write-back
-  // buffer, clear dirty). Refills go first; the store port is busy with the FENCE.I request,
-  // so no line becomes dirty during the walk.
-  always_comb begin
-    clean_way = '0;
-    for (int w = DcacheWays - 1; w >= 0; w--) begin
-      if (dirty_q[clean_set_q][w]) begin
-        clean_way = dc_way_t'(w);
-      end
-    end
-  end
-
-  logic clean_slot;
-  assign clean_slot     = (clean_state_q == CL_WALK) && (ins_state_q == INS_IDLE) &&
-                          !fill_valid && !st_arr_busy;
-  assign clean_start = clean_slot && (|dirty_q[clean_set_q]) && wbb_free;
-  assign clean_next_set = clean_slot && !(|dirty_q[clean_set_q]);
-  assign clean_done = (clean_state_q == CL_DONE);
-
-  always_comb begin
-    clean_state_d = clean_state_q;
-    unique case (clean_state_q)
-      CL_IDLE:  clean_state_d = clean_req ? CL_WALK : CL_IDLE;
-      CL_WALK: begin
-        if (clean_next_set && (clean_set_q == dc_set_t'(DcSets - 1))) begin
-          clean_state_d = CL_DRAIN;
-        end
-      end
-      CL_DRAIN: clean_state_d = (|wbb_busy) ? CL_DRAIN : CL_DONE;
-      CL_DONE:  clean_state_d = CL_IDLE;
-      default:  clean_state_d = CL_IDLE;
-    endcase
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      clean_state_q <= CL_IDLE;
-      clean_set_q   <= '0;
-    end else begin
-      clean_state_q <= clean_state_d;
-      if (clean_state_q == CL_IDLE) begin
-        clean_set_q <= '0;
-      end else if (clean_next_set) begin
-        clean_set_q <= clean_set_q + 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    ins_state_d = ins_state_q;
-    unique case (ins_state_q)
-      INS_IDLE:  ins_state_d = (ins_start || clean_start) ? INS_READ : INS_IDLE;
-      INS_READ:  ins_state_d = INS_WRITE;
-      INS_WRITE: ins_state_d = INS_IDLE;
-      default:   ins_state_d = INS_IDLE;
-    endcase
-  end
-
-  // Tag row with the victim way replaced (the other ways from the victim read)
-  always_comb begin
-    tag_wdata            = st_tag_rdata;
-    tag_wdata[ins_way_q] = fill_line[DcLineBits-1-:DcTagBits];
-  end
-
-  assign tag_we        = (ins_state_q == INS_WRITE) && !ins_clean_q;
-  assign tag_wset      = ins_set_q;
-  assign evict_line    = {st_tag_rdata[ins_way_q], ins_set_q};
-  assign wbb_push      = (ins_state_q == INS_WRITE) && ins_victim_dirty_q;
-  assign wbb_push_line = evict_line;
-  always_comb begin
-    for (int b = 0; b < DcBanks; b++) begin
-      wbb_push_data[64*b+:64] = bank_rdata[b];
-    end
-  end
-
-  // refill_valid: the line is in the array (or its refill failed) from the next cycle on.
-  assign refill_valid = fill_done;
-  assign refill_mshr  = fill_sel;
-
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      ins_state_q <= INS_IDLE;
-      ins_clean_q <= 1'b0;
-    end else begin
-      ins_state_q <= ins_state_d;
-      if (ins_start) begin
-        ins_clean_q <= 1'b0;
-      end else if (clean_start) begin
-        ins_clean_q <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ins_start) begin
-      ins_mshr_q         <= fill_mshr;
-      ins_set_q          <= fill_set;
-      ins_way_q          <= victim_way;
-      ins_victim_valid_q <= victim_valid;
-      ins_victim_dirty_q <= victim_dirty;
-      ins_err_q          <= fill_err;
-    end else if (clean_start) begin
-      ins_set_q          <= clean_set_q;
-      ins_way_q          <= clean_way;
-      ins_victim_valid_q <= 1'b1;
-      ins_victim_dirty_q <= 1'b1;
-    end
-  end
-
-  // Valid, dirty and replacement state
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      valid_q  <= '0;
-      dirty_q  <= '0;
-      poison_q <= '0;
-      repl_q   <= '0;
-    end else if ((ins_state_q == INS_WRITE) && ins_clean_q) begin
-      dirty_q[ins_set_q][ins_way_q] <= 1'b0;
-    end else if (ins_state_q == INS_WRITE) begin
-      valid_q[ins_set_q][ins_way_q]  <= 1'b1;
-      dirty_q[ins_set_q][ins_way_q]  <= 1'b0;
-      poison_q[ins_set_q][ins_way_q] <= ins_err_q;
-      repl_q[ins_set_q]              <= repl_q[ins_set_q] + 1'b1;
-    end else if (st_dirty_we) begin
-      dirty_q[st_set][st_bank_addr[DcWayBits-1:0]] <= 1'b1;
-    end
-  end
+  assign tag_wset      = ins_set;
 
   // ---------------------------------------------------------------------------------------
   // AR stage: one registered request, device access first

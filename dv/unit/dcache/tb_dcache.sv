@@ -516,18 +516,6 @@ module tb;
       @(posedge clk);
       t++;
       if (t > 20000) begin
-        $display("ptw retry %0d wait %0d mshr %0d; mshr states %p wbb %p ins %0d st %0d",
-                 u_drv2.retry_q.size(), u_drv2.wait_q.size(),
-                 (u_drv2.wait_q.size() > 0) ? u_drv2.wait_q[0].mshr : -1, dut.u_mshr.state_q,
-                 dut.u_wbb.state_q, dut.ins_state_q, dut.u_store.state_q);
-        $display("slave cycle %0d rdq %0d first ready_at %0d sent %0d", u_mem.cycle,
-                 u_mem.rd_q.size(), (u_mem.rd_q.size() > 0) ? u_mem.rd_q[0].ready_at : 0,
-                 (u_mem.rd_q.size() > 0) ? u_mem.rd_q[0].sent : 0);
-        $display("store_wait %0d any_free %0d wait_q %0d", dut.mshr_store_wait, dut.mshr_any_free,
-                 dut.u_store.wait_mshr_q);
-        $display("fill v%0d m%0d err%0d stbusy%0d vd%0d wf%0d beats %p", dut.fill_valid,
-                 dut.fill_mshr, dut.fill_err, dut.st_arr_busy, dut.victim_dirty, dut.wbb_free,
-                 dut.u_mshr.beat_q);
         $fatal(1, "FAIL dcache: traffic did not drain (idle %b store %0d)", idle, sd_state);
       end
     end
