@@ -53,20 +53,23 @@ help:
 # ------------------------------------------------------------------------------------------
 lint: $(addprefix lint-,$(CONFIGS)) lint-format
 
-lint-%:
+$(addprefix lint-,$(CONFIGS)): lint-%:
 	$(VERILATOR) --lint-only -Wall --top-module wh_core lint/verilator_waivers.vlt \
 	  -f $(FLIST_$*)
-	$(SLANG) --top wh_core -f $(FLIST_$*) --error-limit=50 -Wextra
+	$(SLANG) --top wh_core -f $(FLIST_$*) --error-limit=50 -Wextra -Wno-case-redundant-default
 
 lint-format:
-	$(VERIBLE_FMT) --verify $(VERIBLE_ARGS) $(RTL_SOURCES) $(DV_SOURCES)
+	@bad=0; for f in $(RTL_SOURCES) $(DV_SOURCES); do \
+	  $(VERIBLE_FMT) --verify $(VERIBLE_ARGS) $$f > /dev/null 2>&1 || \
+	    { echo "not formatted: $$f"; bad=1; }; \
+	done; [ $$bad -eq 0 ]
 
 # ------------------------------------------------------------------------------------------
 # elab: Yosys reads the whole design through slang and checks the netlist
 # ------------------------------------------------------------------------------------------
 elab: $(addprefix elab-,$(CONFIGS))
 
-elab-%:
+$(addprefix elab-,$(CONFIGS)): elab-%:
 	@mkdir -p $(BUILD)/elab
 	FLIST=$(FLIST_$*) $(YOSYS) -q -l $(BUILD)/elab/$*.log -c lint/elab.tcl
 

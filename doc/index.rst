@@ -1,0 +1,25 @@
+============
+Whistler-CPU
+============
+
+.. toctree::
+   :maxdepth: 2
+
+   architecture
+   macro-op
+   units/fetch
+   units/icache
+   units/decode
+   units/rename
+   units/sched
+   units/exec
+   units/lsu
+   units/dcache
+   units/mmu
+   units/biu
+   units/rob
+   units/perf
+   units/common
+   registers
+   integration
+   testplan

@@ -1,0 +1,78 @@
+===========
+Integration
+===========
+
+This section is for the SoC team that instantiates ``wh_core``.
+
+Files
+=====
+
+* ``rtl/vision_host.f``: the main configuration. ``rtl/bringup_min.f``: the small one (it adds
+  ``+define+WH_CONFIG_BRINGUP_MIN``). Both list packages first, then the interfaces, the units
+  and ``rtl/top/wh_core.sv``. Paths are relative to the repository root.
+* The RAM wrappers ``wh_ram_1p`` and ``wh_ram_2p`` in ``rtl/common/`` are behavioural models.
+  For synthesis on ASAP7 replace them with the versions in ``rtl/common/asap7/``, which map
+  arrays over 4,096 bits to the platform's fakeram and fakeregfile macros.
+* ``syn/wh_core.sdc``: the clocks and I/O delays.
+
+Clocks and resets
+=================
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Description
+   * - ``clk_i``
+     - core clock, 400 MHz
+   * - ``rst_i``
+     - core reset, active high, synchronous to ``clk_i``; hold for at least 4 cycles
+   * - ``sys_clk_i``
+     - AXI clock, 250 MHz, asynchronous to ``clk_i``
+   * - ``sys_rst_i``
+     - AXI-side reset, active high, synchronous to ``sys_clk_i``
+
+Both resets must be asserted together and released after both clocks run; an asynchronous
+system reset is brought to each domain with ``wh_rst_sync`` (asynchronous assertion,
+synchronous release). The only paths between the domains are inside the bus interface unit's
+asynchronous FIFOs.
+
+Static inputs
+=============
+
+``hart_id_i`` (mhartid) and ``boot_addr_i`` (reset PC) must be stable from before reset
+release.
+
+Interrupts, time and debug
+==========================
+
+``irq_m_ext_i``, ``irq_m_timer_i``, ``irq_m_soft_i``, ``irq_s_ext_i``, ``irq_s_timer_i`` and
+``irq_s_soft_i`` are level-sensitive and synchronous to ``clk_i`` (synchronize asynchronous
+sources with ``wh_sync``); they set the corresponding ``mip`` bits. ``time_i`` is the
+platform's ``mtime`` in the core clock domain, read by ``rdtime``. ``debug_req_i`` requests a
+halt; ``halted_o`` reports debug mode and ``wfi_o`` that the hart waits in WFI.
+
+AXI4 master
+===========
+
+128-bit data, 40-bit addresses, 3-bit IDs (8 read and 8 write IDs), in the ``sys_clk_i``
+domain. Cacheable accesses are whole 64-byte lines, INCR bursts of four 16-byte beats;
+device accesses are single beats of the access size. AxLOCK is 0 (LR/SC and AMOs are
+performed in the L1 data cache). AxPROT[0] marks privileged accesses and AxPROT[2] instruction
+fetches. Responses on different IDs may return in any order. SLVERR and DECERR become access
+faults on the instruction that caused the access; a refill that fails is not installed.
+
+Commit trace
+============
+
+One retirement group per cycle, registered: for each retired instruction its PC, encoding,
+whether it is compressed, its E-Trace ``itype`` (0 none, 4 not-taken branch, 5 taken
+branch), and its destination write; per group the number retired, the privilege, a trap with
+its cause, ``tval`` and PC, and the memory write of the group's store. This follows the
+instruction trace ingress port of the RISC-V Efficient Trace specification where it fits
+(itype, iaddr, iretire, cause, tval, priv).
+
+Memory map
+==========
+
+See "Physical memory attributes" in the architecture document.
