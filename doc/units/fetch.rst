@@ -105,9 +105,9 @@ Structures and sizes
    * - Return stack entries
      - 16
      - 8
-   * - Block queue (16-byte blocks) / fetch buffer (instructions)
-     - 4 / 8
-     - 4 / 4
+   * - Block queue (16-byte blocks) / aligner width / fetch buffer (instructions)
+     - 4 / 8 / 16
+     - 4 / 4 / 8
 
 The BTB is indexed by the block address bits above the 16-byte offset and tagged with the
 remaining bits of a 39-bit virtual address. Each entry records one control-flow instruction of
@@ -165,7 +165,11 @@ Alignment
 
 The aligner works on a window of the head block: a saved lower half (from the previous block)
 followed by the eight parcels, from the start offset to the end slot (the taken slot, or 7).
-Each cycle it takes up to ``FetchWidth`` instructions from the window in order. A 32-bit
+Instruction starts are found in parallel (a parcel starts an instruction when it is the first
+of the window or the previous instruction ends just before it) and packed in order into up to
+``AlignWidth`` = min(2 x ``FetchWidth``, 8) slots a cycle, so one block a cycle enters the
+fetch buffer and the buffer, which merges blocks, can feed decode ``FetchWidth`` a cycle.
+The buffer accepts a cut only when it has room for ``AlignWidth`` more. A 32-bit
 instruction starting in parcel 7 of a block that falls through saves its lower half and
 continues with parcel 0 of the next block, which has the next FTQ entry; the instruction
 carries the later entry's ``ftq_idx``. The instruction that ends at a taken slot carries
@@ -211,8 +215,8 @@ search or forbid both; this is not built.
 Not built yet
 -------------
 
-* Delivery does not combine two blocks in one cycle: at most one block's instructions enter
-  the fetch buffer per cycle (the buffer itself merges blocks towards decode).
+* The aligner cuts one block a cycle; a taken branch early in a block therefore limits that
+  cycle's supply (the fetch buffer evens it out towards decode).
 * The return stack restores its pointer and top entry; an entry below the top overwritten on
   a wrong path (two returns then a call before the redirect) stays overwritten.
 * Instruction fetch from the device region is not refused (``resp_cacheable`` is ignored).
@@ -236,6 +240,9 @@ checks that loop, always-taken, never-taken, jump and return mispredictions stay
 bounds in the second half, that returns predicted from the stack are right, that each
 alignment case, fault, redirect source and the self-redirect occurred, and that the first
 instruction after a redirect is offered to decode 4 cycles after it (measured: 4). A second run
-(``+loop_only``) checks that a five-trip loop is predicted exactly by the global history.
-Measured throughput of the random program: 0.85 instructions per cycle (vision-host,
-85 % decode readiness, 10 % slow I-cache answers) and 0.79 (bringup-min).
+(``+loop_only``) checks that a five-trip loop is predicted exactly by the global history
+(measured: no misprediction in the second half). A third (``+stream``) measures the bandwidth
+on 3,000 straight instructions of mixed encodings closed by a jump, with decode always ready:
+at least 0.95 x ``FetchWidth`` required, measured 4.00 (vision-host) and 2.00 (bringup-min)
+instructions per cycle. Throughput of the random program: 0.87 instructions per cycle
+(vision-host, 85 % decode readiness, 10 % slow I-cache answers) and 0.81 (bringup-min).

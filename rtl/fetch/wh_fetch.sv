@@ -35,6 +35,7 @@ module wh_fetch
 
   // FTQ connections
   logic                alloc_req;
+  logic                s0_direct;
   ftq_start_t          alloc_rec;
   logic                alloc;
   ftq_idx_t            alloc_idx;

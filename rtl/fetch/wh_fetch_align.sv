@@ -1,10 +1,10 @@
-// Fetch aligner and fetch buffer (F3). Cuts up to FetchWidth instructions a cycle from the
+// Fetch aligner and fetch buffer (F3). Cuts up to AlignWidth instructions a cycle from the
 // head block of the block queue, from its start offset (or a lower half saved from the
 // previous block) to its end slot, marks the instruction at a taken slot with the
 // prediction, records a pre-decode of what it delivered in the FTQ, and writes the fetch
 // buffer, whose first FetchWidth entries are offered to decode (wh_fetch_if).
 // Timing: a block at the queue head is cut in the cycle it is there, if the buffer has room
-// for FetchWidth more; its instructions are offered from the next cycle. Decode takes the
+// for AlignWidth more; its instructions are offered from the next cycle. Decode takes the
 // offered group when ready. A redirect empties the buffer and drops the offered group, except
 // the self-redirect, which keeps it. A taken slot inside a 32-bit instruction (stale BTB
 // entry) stops the aligner and raises a self-redirect to that instruction in the next cycle.
@@ -40,8 +40,7 @@ module wh_fetch_align
 );
 
   localparam int unsigned WinSize = FetchParcels + 1;  // saved half + the block's parcels
-  localparam int unsigned PosWidth = $clog2(WinSize + 2 * FetchWidth + 1);
-  localparam int unsigned IbufEntries = 2 * FetchWidth;
+  localparam int unsigned PosWidth = $clog2(WinSize + 1);
   localparam int unsigned IbufPtrWidth = $clog2(IbufEntries);
 
   typedef logic [PosWidth-1:0] pos_t;
@@ -71,12 +70,15 @@ module wh_fetch_align
   pos_t last;
   logic adv;
   logic flush_all;
-  fetch_slot_t [FetchWidth-1:0] cut_slot;
-  logic [FetchWidth-1:0] cut_valid;
-  pos_t [FetchWidth-1:0] cut_st;
-  logic [FetchWidth-1:0] cut_is32;
+  fetch_slot_t [AlignWidth-1:0] cut_slot;
+  logic [AlignWidth-1:0] cut_valid;
+  pos_t [AlignWidth-1:0] cut_st;
+  logic [AlignWidth-1:0] cut_is32;
   pos_t end_st;
   logic end_is32;
+  logic end_valid;
+  logic [WinSize-1:0] par_is32;  // the parcel's low bits mark a 32-bit encoding
+  logic [WinSize-1:0] is_start;  // the parcel starts an instruction inside [first, last]
   logic block_done;
   logic straddle;
   logic bad_slot;
@@ -118,38 +120,60 @@ module wh_fetch_align
                  pos_t'(ra_start_i.pc[BlockOffWidth-1:1]) + 1'b1);
   assign last = pos_t'(ra_pred_i.end_slot) + 1'b1;
 
+  // Instruction starts in the window, found in parallel: a parcel in [first, last] starts an
+  // instruction when it is `first` or the previous instruction ends just before it. The
+  // starts are then packed into up to AlignWidth slots in order; the first start not packed
+  // (cap reached, or a 32-bit start at the last parcel) is where the block goes on.
+  for (genvar k = 0; k < WinSize; k++) begin : gen_start
+    logic prev_end;
+    logic in_range;
+    assign par_is32[k] = (win[k][1:0] == 2'b11);
+    if (k >= 2) begin : gen_prev2
+      assign prev_end = (is_start[k-1] && !par_is32[k-1]) || (is_start[k-2] && par_is32[k-2]);
+      assign in_range = (first <= pos_t'(k)) && (pos_t'(k) <= last);
+    end else if (k == 1) begin : gen_prev1
+      assign prev_end = is_start[0] && !par_is32[0];
+      assign in_range = (first <= pos_t'(k)) && (pos_t'(k) <= last);
+    end else begin : gen_prev0
+      assign prev_end = 1'b0;
+      assign in_range = (first == '0);  // last is at least 1
+    end
+    assign is_start[k] = in_range && ((pos_t'(k) == first) || prev_end);
+  end
+
   always_comb begin
-    pos_t st;
-    logic run;
-    logic is32;
-    st        = first;
-    run       = 1'b1;
+    int unsigned c;
     cut_valid = '0;
     cut_st    = '0;
     cut_is32  = '0;
-    for (int i = 0; i < FetchWidth; i++) begin
-      is32 = (win_at(win, st) [1:0] == 2'b11);
-      if (run && (st <= last) && (!is32 || (st + 1'b1 <= last))) begin
-        cut_valid[i] = 1'b1;
-        cut_st[i]    = st;
-        cut_is32[i]  = is32;
-        st           = st + (is32 ? pos_t'(2) : pos_t'(1));
-      end else begin
-        run = 1'b0;
+    end_st    = '0;
+    end_valid = 1'b0;
+    end_is32  = 1'b0;
+    c         = 0;
+    for (int k = 0; k < WinSize; k++) begin
+      if (is_start[k]) begin
+        if ((c < AlignWidth) && (!par_is32[k] || (pos_t'(k) < last)) && !end_valid) begin
+          cut_valid[c] = 1'b1;
+          cut_st[c]    = pos_t'(k);
+          cut_is32[c]  = par_is32[k];
+        end else if (!end_valid) begin
+          end_valid = 1'b1;
+          end_st    = pos_t'(k);
+          end_is32  = par_is32[k];
+        end
+        c++;
       end
     end
-    end_st   = st;
-    end_is32 = (win_at(win, st) [1:0] == 2'b11);
   end
 
   // The block ends when the cut passes its last parcel; a 32-bit start at the last parcel
   // either continues in the next block (fall-through) or contradicts the taken slot.
-  assign block_done = (end_st > last);
-  assign straddle   = (end_st == last) && end_is32 && !ra_pred_i.taken;
-  assign bad_slot   = (end_st == last) && end_is32 && ra_pred_i.taken;
+  assign block_done = !end_valid;
+  assign straddle   = end_valid && (end_st == last) && end_is32 && !ra_pred_i.taken;
+  assign bad_slot   = end_valid && (end_st == last) && end_is32 && ra_pred_i.taken;
 
   always_comb begin
-    for (int i = 0; i < FetchWidth; i++) begin
+    for (int i = 0; i < AlignWidth; i++) begin
       pos_t e;
       e = cut_st[i] + pos_t'(cut_is32[i]);
       cut_slot[i].pc = win_pc(base, half_pc_q, cut_st[i]);
@@ -187,7 +211,7 @@ module wh_fetch_align
   // ---------------------------------------------------------------------------------------
   assign flush_all = redirect_i.valid && !redirect_i.keep_ibuf;
   assign adv = bq_valid_i && !stopped_q && !redirect_i.valid &&
-               ((ibuf_cnt_t'(IbufEntries) - ibuf_cnt_q) >= ibuf_cnt_t'(FetchWidth));
+               ((ibuf_cnt_t'(IbufEntries) - ibuf_cnt_q) >= ibuf_cnt_t'(AlignWidth));
   assign bq_pop_o = adv && (bq_fault_i || block_done || straddle);
 
   always_comb begin
@@ -196,7 +220,7 @@ module wh_fetch_align
       if (bq_fault_i) begin
         push_n = 1;
       end else begin
-        for (int i = 0; i < FetchWidth; i++) begin
+        for (int i = 0; i < AlignWidth; i++) begin
           push_n += ibuf_cnt_t'(cut_valid[i]);
         end
       end
@@ -255,7 +279,7 @@ module wh_fetch_align
   // Pre-decode of the delivered instructions: 32-bit starts inside this block, first call.
   always_comb begin
     dec_o = '0;
-    for (int i = FetchWidth - 1; i >= 0; i--) begin
+    for (int i = AlignWidth - 1; i >= 0; i--) begin
       if (cut_valid[i] && cut_is32[i] && (cut_st[i] != '0)) begin
         dec_o.start32[slot_t'(cut_st[i]-1'b1)] = 1'b1;
       end
@@ -279,7 +303,7 @@ module wh_fetch_align
   end
 
   always_ff @(posedge clk_i) begin
-    for (int i = 0; i < FetchWidth; i++) begin
+    for (int i = 0; i < AlignWidth; i++) begin
       if (ibuf_cnt_t'(i) < push_n) begin
         ibuf_q[ibuf_wr_q+IbufPtrWidth'(i)] <= cut_slot[i];
       end

@@ -26,6 +26,12 @@ package wh_fetch_pkg;
 
   localparam int unsigned RasPtrWidth = $clog2(RasEntries);
 
+  // Aligner: instructions cut from one block per cycle (a whole block of 16-bit instructions
+  // at vision-host), and the fetch buffer that merges blocks towards decode.
+  localparam int unsigned AlignWidth = (2 * FetchWidth < FetchParcels) ? 2 * FetchWidth :
+                                       FetchParcels;
+  localparam int unsigned IbufEntries = 2 * AlignWidth;
+
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [GhistWidth-1:0] ghist_t;
   typedef logic [RasPtrWidth-1:0] ras_ptr_t;

@@ -7,8 +7,7 @@ module wh_fetch_chk
   import wh_cfg_pkg::*;
   import wh_fetch_pkg::*;
 #(
-    parameter int unsigned BqDepth = 4,
-    parameter int unsigned IbufEntries = 2 * FetchWidth
+    parameter int unsigned BqDepth = 4
 ) (
     input logic                                clk_i,
     input logic                                rst_i,

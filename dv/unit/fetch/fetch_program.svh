@@ -181,6 +181,15 @@ class fetch_program;
     emit32(enc_jal(int'(longint'(entry) - longint'(here())), 5'd0));
   endfunction
 
+  // Straight code of mixed encodings closed by one jump: fetch bandwidth.
+  function void generate_stream_program(int unsigned n);
+    pos   = 1;
+    entry = here();
+    is_target[pos] = 1'b1;
+    filler(n);
+    emit32(enc_jal(int'(longint'(entry) - longint'(here())), 5'd0));
+  endfunction
+
   function void generate_program(int unsigned leaves, int unsigned mids,
                                   int unsigned main_segments);
     for (int unsigned f = 0; f < leaves; f++) begin

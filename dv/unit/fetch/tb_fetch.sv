@@ -144,6 +144,8 @@ module tb_fetch;
   bit patched = 1'b0;
   bit reset_done = 1'b0;
   bit loop_only = 1'b0;  // +loop_only: the single-loop history test
+  bit stream = 1'b0;  // +stream: bandwidth on straight code, no stalls
+  longint unsigned half_cycle = 0;  // cycle at which the second half started
   int unsigned n_patched = 0;
   int unsigned n_self = 0;
 
@@ -244,6 +246,7 @@ module tb_fetch;
       n_ras_pred++;
       if (pred_next != next) n_ras_miss++;
     end
+    if (seq == TargetInstrs / 2) half_cycle = cycle;
     if (seq > TargetInstrs / 2) begin
       cls = class_of(s.pc, kind);
       n_exec[cls] = n_exec.exists(cls) ? n_exec[cls] + 1 : 1;
@@ -258,7 +261,7 @@ module tb_fetch;
       end else begin
         schedule(R_BR, next, s.ftq_idx, taken, kind, 2 + rnd(7));
       end
-    end else if (kind == BR_NONE && !loop_only && rnd(400) == 0) begin
+    end else if (kind == BR_NONE && !loop_only && !stream && rnd(400) == 0) begin
       schedule(R_COM, next, s.ftq_idx, 1'b0, BR_NONE, 1 + rnd(6));
     end
     expected_pc = next;
@@ -293,7 +296,7 @@ module tb_fetch;
       end
       // Once, a quarter into the run, the code changes under a commit redirect (which
       // flushes everything fetched so far, as FENCE.I would).
-      if (pend.src == R_COM && !patched && !loop_only && seq > TargetInstrs / 4) begin
+      if (pend.src == R_COM && !patched && !loop_only && !stream && seq > TargetInstrs / 4) begin
         n_patched = prog.patch_code(pend.pc);
         $display("  code patch at cycle %0d", cycle);
         patched = 1'b1;
@@ -324,17 +327,17 @@ module tb_fetch;
     commit_if.valid = '0;
     n = 0;
     while (n < CommitWidth && cmt_q.size() != 0 && cmt_q[0].ready <= cycle &&
-           cmt_q[0].seq < oldest_upd && rnd(
+           cmt_q[0].seq < oldest_upd && (stream || rnd(
         8
-    ) != 0) begin
+    ) != 0)) begin
       cmt_t c = cmt_q.pop_front();
       commit_if.valid[n]   = 1'b1;
       commit_if.ftq_idx[n] = c.ftq_idx;
       n++;
     end
-    fetch_if.ready  = (rnd(100) < 85);
-    ic_if.req_ready = (rnd(100) < 80);
-    tlb_hit         = (rnd(100) < 95);
+    fetch_if.ready  = stream || (rnd(100) < 85);
+    ic_if.req_ready = stream || (rnd(100) < 80);
+    tlb_hit         = stream || (rnd(100) < 95);
   endtask
 
   // I-cache model: answers in order from T+2, cancels on kill.
@@ -359,8 +362,8 @@ module tb_fetch;
       r.addr = {24'h0, ic_if.req_paddr};
       r.due  = cycle + 2;
       if (ic_last_due + 1 > r.due) r.due = ic_last_due + 1;
-      if (rnd(10) == 0) r.due += 3 + rnd(18);
-      r.fault = !loop_only && (rnd(400) == 0);
+      if (!stream && rnd(10) == 0) r.due += 3 + rnd(18);
+      r.fault = !loop_only && !stream && (rnd(400) == 0);
       ic_last_due = r.due;
       ic_q.push_back(r);
     end
@@ -414,6 +417,21 @@ module tb_fetch;
     foreach (n_exec[c]) begin
       $display("  %-6s executed %6d mispredicted %5d (%.3f)", c, n_exec[c], n_miss.exists(c
                ) ? n_miss[c] : 0, rate(c));
+    end
+    if (stream) begin
+      // One 16-byte block a cycle holds more than FetchWidth instructions of mixed encodings
+      // (5.3 on average), so decode is fed FetchWidth a cycle less the jump's restart.
+      real ipc = real'(TargetInstrs / 2) / real'(cycle - half_cycle);
+      if (ipc < 0.95 * FetchWidth) begin
+        ok = 0;
+        $display("  fetch bandwidth %.2f instructions per cycle, below 0.95 x FetchWidth", ipc);
+      end
+      if (ok) $display("PASS fetch stream: %.2f instructions per cycle", ipc);
+      else begin
+        $display("FAIL fetch stream");
+        $fatal(1);
+      end
+      return;
     end
     if (loop_only) begin
       // A five-trip loop and its re-entry jump make a period-6 history pattern, within the
@@ -495,10 +513,12 @@ module tb_fetch;
 
   initial begin
     loop_only = $test$plusargs("loop_only");
+    stream    = $test$plusargs("stream");
     // The first program from the fixed seed sequence whose branches fit the BTB sets.
     for (int unsigned k = 0; k < 64; k++) begin
       prog = new(Seed + k);
       if (loop_only) prog.generate_loop_program(5);
+      else if (stream) prog.generate_stream_program(3000);
       else prog.generate_program(Leaves, Mids, MainSegments);
       if (btb_set_load() <= BtbWays) break;
     end
@@ -543,7 +563,7 @@ module tb_fetch;
         $fatal(1);
       end
       // Reset under traffic, once: the unit restarts from the entry point with empty tables.
-      if (!reset_done && !loop_only && seq > 2 * TargetInstrs / 5) begin
+      if (!reset_done && !loop_only && !stream && seq > 2 * TargetInstrs / 5) begin
         reset_done = 1'b1;
         $display("  reset under traffic at cycle %0d", cycle);
         rst              = 1'b1;

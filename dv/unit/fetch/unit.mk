@@ -18,6 +18,8 @@ test-fetch-$(1):
 	  { echo "FAIL fetch $(1)"; exit 1; }
 	@$$(BUILD)/fetch/$(1)/Vtb_fetch +verilator+rand+reset+2 +verilator+seed+7 +loop_only || \
 	  { echo "FAIL fetch $(1) loop"; exit 1; }
+	@$$(BUILD)/fetch/$(1)/Vtb_fetch +verilator+rand+reset+2 +verilator+seed+7 +stream || \
+	  { echo "FAIL fetch $(1) stream"; exit 1; }
 endef
 $(foreach c,vision-host bringup-min,$(eval $(call FETCH_CONFIG_RULE,$(c))))
 
