@@ -39,6 +39,8 @@ module tb;
       .perf_o(perf)
   );
 
+  int unsigned mem_latency;  // 0: random bus latency; else fixed (streaming phase)
+
   tb_mem_slave u_mem (
       .clk_i(clk),
       .rst_i(rst),
@@ -49,7 +51,6 @@ module tb;
   logic                  enable;
   logic                  sweep;
   logic                  stream;
-  int unsigned           mem_latency;
   longint unsigned       stream_addr1;
   int unsigned           stream_idx   [2];
   longint unsigned       sweep_addr;
