@@ -137,7 +137,8 @@ Not built yet and known limits
 * ``tval`` of an instruction fetch fault is the instruction's pc, also for an instruction
   that crosses into a faulting page (the address of its second half would be exact).
 * The commit decision and the redirect are combinational from the head slots in one cycle.
-* FENCE.I invalidates the instruction cache but nothing writes dirty data-cache lines back or
-  waits for committed stores to drain first, so code written by stores that are still in the
-  store queue or in a dirty data-cache line is not seen by the refetch (the ``fencei``
-  program fails at the top level).
+* FENCE.I: the refetch starts in the flush cycle; the instruction cache invalidates and the
+  LSU starts its data-cache clean on the ``ctrl_o.fence_i`` pulse of the next cycle, and the
+  ROB does not wait for the clean to finish. The refill of the new code is ordered after the
+  write-back only by the memory latency, not by a handshake (a "clean done" input that holds
+  the refetch is the proposed fix).
