@@ -47,7 +47,8 @@ Interfaces
 * ``wh_ctrl_if.sink`` (``ctrl_i``): not used by the current design (kept for privilege-based
   fetch checks).
 * ``wh_perf_if.source`` (``perf_o``): ``EV_FETCH_BUBBLE`` (cycles in which decode was ready and
-  fetch offered nothing) and ``EV_ITLB_MISS`` (ITLB misses seen by a block request).
+  fetch offered nothing). ITLB misses are counted by the MMU (``EV_ITLB_MISS``), once per miss;
+  fetch does not count them again.
 
 Pipeline and timing
 -------------------

@@ -24,7 +24,7 @@ module wh_fetch
           wh_bp_update_if.fetch bp_update_i,        // predictor training
           wh_commit_if.sink     commit_i,           // frees FTQ entries
           wh_ctrl_if.sink       ctrl_i,             // not used yet
-          wh_perf_if.source     perf_o              // EV_FETCH_BUBBLE, EV_ITLB_MISS
+          wh_perf_if.source     perf_o              // EV_FETCH_BUBBLE
 );
 
   redirect_t           redirect;
@@ -67,7 +67,6 @@ module wh_fetch
   ftq_idx_t            bq_idx;
   logic                bq_pop;
   logic                bubble;
-  logic                itlb_miss;
 
   // ---------------------------------------------------------------------------------------
   // Redirect priority
@@ -189,8 +188,7 @@ module wh_fetch
       .bq_fault_o    (bq_fault),
       .bq_cause_o    (bq_cause),
       .bq_idx_o      (bq_idx),
-      .bq_pop_i      (bq_pop),
-      .itlb_miss_o   (itlb_miss)
+      .bq_pop_i      (bq_pop)
   );
 
   wh_fetch_align u_align (
@@ -221,7 +219,6 @@ module wh_fetch
   always_comb begin
     perf_o.inc                  = '0;
     perf_o.inc[EV_FETCH_BUBBLE] = 3'(bubble);
-    perf_o.inc[EV_ITLB_MISS]    = 3'(itlb_miss);
   end
 
   logic unused_fetch;

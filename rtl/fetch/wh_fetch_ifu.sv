@@ -34,9 +34,7 @@ module wh_fetch_ifu
     output logic                      bq_fault_o,
     output exc_cause_e                bq_cause_o,
     output ftq_idx_t                  bq_idx_o,
-    input  logic                      bq_pop_i,
-    // Events
-    output logic                      itlb_miss_o
+    input  logic                      bq_pop_i
 );
 
   localparam int unsigned BqPtrWidth = $clog2(BqDepth);
@@ -61,7 +59,6 @@ module wh_fetch_ifu
   bq_cnt_t                   inflight_q;
   ftq_idx_t                  resp_idx_q;
   logic                      stop_q;
-  logic                      itlb_wait_q;
 
   bq_cnt_t                   bq_count_eff;
   bq_cnt_t                   inflight_eff;
@@ -134,13 +131,12 @@ module wh_fetch_ifu
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
-      bq_head_q   <= '0;
-      bq_tail_q   <= '0;
-      bq_count_q  <= '0;
-      inflight_q  <= '0;
-      resp_idx_q  <= '0;
-      stop_q      <= 1'b0;
-      itlb_wait_q <= 1'b0;
+      bq_head_q  <= '0;
+      bq_tail_q  <= '0;
+      bq_count_q <= '0;
+      inflight_q <= '0;
+      resp_idx_q <= '0;
+      stop_q     <= 1'b0;
     end else begin
       if (redirect_i) begin
         bq_head_q <= '0;
@@ -149,10 +145,9 @@ module wh_fetch_ifu
         bq_head_q <= bq_head_q + BqPtrWidth'(bq_pop);
         bq_tail_q <= bq_tail_q + BqPtrWidth'(bq_push);
       end
-      bq_count_q  <= bq_count_eff + bq_cnt_t'(bq_push) - bq_cnt_t'(bq_pop);
-      inflight_q  <= inflight_eff + bq_cnt_t'(req_fire) - bq_cnt_t'(resp_push);
-      resp_idx_q  <= resp_idx_eff + ftq_idx_t'(bq_push);
-      itlb_wait_q <= cand && !itlb_o.resp_hit;
+      bq_count_q <= bq_count_eff + bq_cnt_t'(bq_push) - bq_cnt_t'(bq_pop);
+      inflight_q <= inflight_eff + bq_cnt_t'(req_fire) - bq_cnt_t'(resp_push);
+      resp_idx_q <= resp_idx_eff + ftq_idx_t'(bq_push);
       if (redirect_i) begin
         stop_q <= fault_push;
       end else if (fault_push || (resp_push && icache_o.resp_fault)) begin
@@ -161,12 +156,11 @@ module wh_fetch_ifu
     end
   end
 
-  assign bq_valid_o  = (bq_count_q != '0);
-  assign bq_data_o   = bq_q[bq_head_q].data;
-  assign bq_fault_o  = bq_q[bq_head_q].fault;
-  assign bq_cause_o  = bq_q[bq_head_q].cause;
-  assign bq_idx_o    = bq_q[bq_head_q].idx;
-  assign itlb_miss_o = cand && !itlb_o.resp_hit && !itlb_wait_q;
+  assign bq_valid_o = (bq_count_q != '0);
+  assign bq_data_o  = bq_q[bq_head_q].data;
+  assign bq_fault_o = bq_q[bq_head_q].fault;
+  assign bq_cause_o = bq_q[bq_head_q].cause;
+  assign bq_idx_o   = bq_q[bq_head_q].idx;
 
   logic unused_ifu;
   assign unused_ifu = ^{
