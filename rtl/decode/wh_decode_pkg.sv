@@ -53,7 +53,7 @@ package wh_decode_pkg;
     logic    tail_st;    // store: only the base (rs1) may link
     logic    long_lat;   // result from memory, multiplier or divider
     logic    taken;      // taken control transfer on the decoded path
-    logic    indirect;   // JALR
+    logic    ckpt_br;    // conditional branch or JALR: rename forms no pair across it
     logic    brk;        // serialising or excepting: no pair spans it
   } det_rec_t;
 

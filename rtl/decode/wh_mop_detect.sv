@@ -85,7 +85,7 @@ module wh_mop_detect
       in_rec[s].long_lat = (fu == FU_LD) || (fu == FU_MUL) || (fu == FU_DIV) ||
           (fu == FU_ST && op != OP_STORE);
       in_rec[s].taken = (op == OP_JAL) || (cond && in_uop_i[s].pred_taken);
-      in_rec[s].indirect = (op == OP_JALR);
+      in_rec[s].ckpt_br = (fu == FU_BRU) && (op != OP_JAL);
       in_rec[s].brk = in_uop_i[s].serialize || exc;
     end
   end
@@ -186,7 +186,7 @@ module wh_mop_detect
       logic  ext_long;
       logic  head_out;
       logic  taken_one;
-      logic  taken_many;
+      logic  path_bad;
       logic  between_prod;
       int    fk;
       eval_now[p] = win_vld_q[p] && !win_eval_q[p];
@@ -224,22 +224,22 @@ module wh_mop_detect
         ext_long = win_q[p-fk].long2;
       end
       // Readers of the head's result and control transfers between head and tail.
-      head_out   = 1'b0;
-      taken_one  = 1'b0;
-      taken_many = 1'b0;
+      head_out  = 1'b0;
+      taken_one = 1'b0;
+      path_bad  = 1'b0;
       for (int m = 1; m < int'(Succ); m++) begin
         if (m < fk) begin
           head_out = head_out ||
               (win_q[p-m].rec.rs1_valid && win_q[p-m].d1 == dist_t'(m)) ||
               (win_q[p-m].rec.rs2_valid && win_q[p-m].d2 == dist_t'(m));
-          taken_many = taken_many || (taken_one && win_q[p-m].rec.taken) || win_q[p-m].rec.indirect;
+          path_bad = path_bad || (taken_one && win_q[p-m].rec.taken) || win_q[p-m].rec.ckpt_br;
           taken_one = taken_one || win_q[p-m].rec.taken;
         end
       end
       between_prod = ext && (ext_d != '0) && (int'(ext_d) < fk);
-      hd_path[p] = taken_many;
-      hd_cycle[p] = !taken_many && between_prod && head_out;
-      hd_lastarr[p] = !taken_many && !(between_prod && head_out) &&
+      hd_path[p] = path_bad;
+      hd_cycle[p] = !path_bad && between_prod && head_out;
+      hd_lastarr[p] = !path_bad && !(between_prod && head_out) &&
           (between_prod || (ext && int'(ext_d) > fk && ext_long));
       hd_ctrl[p] = taken_one;
       hd_k[p] = DistWidth'(fk);

@@ -31,7 +31,7 @@ module wh_mop_form
   logic [Slots-1:0] tail_any;
   logic [Slots-1:0] tail_st;
   logic [Slots-1:0] taken;
-  logic [Slots-1:0] indirect;
+  logic [Slots-1:0] ckpt_br;  // conditional branch or JALR: no pair across it
   logic [Slots-1:0] brk;
 
   always_comb begin
@@ -41,7 +41,7 @@ module wh_mop_form
                      (uop_i[s].fu == FU_BRU && uop_i[s].br_kind == BR_COND));
       tail_st[s] = !uop_i[s].exc_valid && (uop_i[s].fu == FU_ST) && (uop_i[s].op == OP_STORE);
       taken[s] = (uop_i[s].op == OP_JAL) || (uop_i[s].br_kind == BR_COND && uop_i[s].pred_taken);
-      indirect[s] = (uop_i[s].op == OP_JALR);
+      ckpt_br[s] = (uop_i[s].fu == FU_BRU) && (uop_i[s].op != OP_JAL);
       brk[s] = uop_i[s].serialize || uop_i[s].exc_valid;
     end
   end
@@ -59,29 +59,29 @@ module wh_mop_form
         logic  ext2;
         logic  clobber;
         logic  stop;
-        logic  many_taken;
+        logic  path_bad;
         logic  one_taken;
         areg_t hrd;
-        hrd        = uop_i[h].rd;
-        link1      = uop_i[t].rs1_valid && (uop_i[t].rs1 == hrd);
-        link2      = uop_i[t].rs2_valid && (uop_i[t].rs2 == hrd);
-        ext1       = uop_i[t].rs1_valid && !link1;
-        ext2       = uop_i[t].rs2_valid && !link2;
-        clobber    = 1'b0;
-        stop       = 1'b0;
-        many_taken = 1'b0;
-        one_taken  = 1'b0;
+        hrd       = uop_i[h].rd;
+        link1     = uop_i[t].rs1_valid && (uop_i[t].rs1 == hrd);
+        link2     = uop_i[t].rs2_valid && (uop_i[t].rs2 == hrd);
+        ext1      = uop_i[t].rs1_valid && !link1;
+        ext2      = uop_i[t].rs2_valid && !link2;
+        clobber   = 1'b0;
+        stop      = 1'b0;
+        path_bad  = 1'b0;
+        one_taken = 1'b0;
         for (int unsigned m = h + 1; m < t; m++) begin
           clobber = clobber || (uop_i[m].rd_valid && ((uop_i[m].rd == hrd) ||
                     (ext1 && uop_i[m].rd == uop_i[t].rs1) ||
                     (ext2 && uop_i[m].rd == uop_i[t].rs2)));
           stop = stop || brk[m];
-          many_taken = many_taken || (one_taken && taken[m]) || indirect[m];
+          path_bad = path_bad || (one_taken && taken[m]) || ckpt_br[m];
           one_taken = one_taken || taken[m];
         end
         pair_ok[h][t] = (t > h) && head_cand[h] && !clobber && !stop &&
                         ((tail_any[t] && (link1 || link2)) || (tail_st[t] && link1));
-        path_ok[h][t] = !many_taken && (one_taken == ptr_i[h].ctrl);
+        path_ok[h][t] = !path_bad && (one_taken == ptr_i[h].ctrl);
       end
     end
   end

@@ -122,19 +122,19 @@ class tb_mop_model;
     begin
       uop_t tu;
       int   n_taken;
-      bit   indir;
+      bit   ckpt;
       bit   head_out;
       bit   ext_between;
       bit   ext_long;
       tu       = stream[t].u;
       n_taken  = 0;
-      indir    = 0;
+      ckpt     = 0;
       head_out = 0;
       for (int m = h + 1; m < t; m++) begin
         uop_t mu;
         mu = stream[m].u;
         if (is_taken(mu)) n_taken++;
-        if (mu.op == OP_JALR) indir = 1;
+        if (mu.fu == FU_BRU && mu.op != OP_JAL) ckpt = 1;
         if ((mu.rs1_valid && mu.rs1 == hu.rd) || (mu.rs2_valid && mu.rs2 == hu.rd)) head_out = 1;
       end
       ext_between = 0;
@@ -155,7 +155,7 @@ class tb_mop_model;
           end
         end
       end
-      if (indir || n_taken > 1) begin
+      if (ckpt || n_taken > 1) begin
         if (train) n_path++;
       end else if (ext_between && head_out) begin
         if (train) n_cycle++;
@@ -269,20 +269,20 @@ class tb_mop_model;
       end
       begin
         int n_taken;
-        bit indir;
+        bit ckpt;
         bit ok;
         n_taken = 0;
-        indir   = 0;
+        ckpt    = 0;
         ok      = tail_reads(us[t], us[h].rd);
         for (int m = h + 1; m < t; m++) begin
           if (is_taken(us[m])) n_taken++;
-          if (us[m].op == OP_JALR) indir = 1;
+          if (us[m].fu == FU_BRU && us[m].op != OP_JAL) ckpt = 1;
           if (is_brk(us[m])) ok = 0;
           if (writes(us[m], us[h].rd)) ok = 0;
           if (us[t].rs1_valid && us[t].rs1 != us[h].rd && writes(us[m], us[t].rs1)) ok = 0;
           if (us[t].rs2_valid && us[t].rs2 != us[h].rd && writes(us[m], us[t].rs2)) ok = 0;
         end
-        if (indir || n_taken > 1 || (n_taken == 1) != ptrs[h].ctrl) begin
+        if (ckpt || n_taken > 1 || (n_taken == 1) != ptrs[h].ctrl) begin
           n_path_g++;
           continue;
         end

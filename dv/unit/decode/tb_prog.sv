@@ -105,8 +105,8 @@ class tb_prog;
     idx = 0;
   endfunction
 
-  // Changes k non-control instructions at the same addresses: either a new instruction of the
-  // same size, or the same instruction with another destination register.
+  // Changes k non-control instructions at the same addresses: a new instruction of the same
+  // size, the same instruction with another destination register, or a forward branch.
   function void mutate(int k);
     if (insts.size() < 3) return;
     for (int j = 0; j < k; j++) begin
@@ -116,6 +116,14 @@ class tb_prog;
       if (insts[i].is_branch || insts[i].is_jal) continue;
       if ($urandom_range(1)) begin
         insts[i].bits[11:7] = rnd_reg();
+        continue;
+      end
+      if (!insts[i].rvc && $urandom_range(4) == 0) begin
+        // A branch appears where the table may hold a pointer across it.
+        insts[i].is_branch = 1;
+        insts[i].target    = (i + 2 < insts.size()) ? i + 2 : insts.size() - 1;
+        insts[i].dir       = $urandom_range(1);
+        place();
         continue;
       end
       do begin
