@@ -44,6 +44,8 @@ module wh_lsu_head
     input  logic              [ 7:0] sq_mask_i,
     input  logic                     sq_uncached_i,
     output logic                     sq_performed_o,
+    output logic              [63:0] sq_wword_o,        // memory value the AMO wrote
+    output logic                     sq_nowrite_o,      // the SC failed: nothing was written
     // Result to pipe 0
     output logic                     res_valid_o,
     output lsu_op_t                  res_op_o,
@@ -154,6 +156,17 @@ module wh_lsu_head
   assign lq_start_o     = start_lq;
   assign lq_done_o      = (state_q == H_RESULT) && res_taken_i && !from_sq_q;
   assign sq_performed_o = (state_q == H_RESULT) && res_taken_i && from_sq_q;
+  assign sq_nowrite_o   = (op_q.op == OP_SC) && (data_q != '0);
+
+  // The value an AMO wrote, for the commit trace (the cache returns the old value only)
+  wh_dcache_amo u_amo (
+      .op_i     (op_q.op),
+      .size_i   (op_q.size),
+      .word_hi_i(paddr_q[2]),
+      .old_i    (data_q),
+      .src_i    (wword_q),
+      .result_o (sq_wword_o)
+  );
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin

@@ -78,6 +78,8 @@ module wh_lsu_sq
     output logic [7:0] hd_mask_o,
     output logic hd_uncached_o,
     input logic hd_performed_i,
+    input logic [63:0] hd_perf_wword_i,  // AMO: the value written
+    input logic hd_perf_nowrite_i,  // SC failed
     // Commit trace
     wh_store_info_if.lsu store_info_o
 );
@@ -99,6 +101,7 @@ module wh_lsu_sq
   logic      [       N-1:0] exc_q;
   logic      [       N-1:0] committed_q;
   logic      [       N-1:0] performed_q;
+  logic      [       N-1:0] nowrite_q;  // performed SC that failed
   logic      [       N-1:0] tlb_wait_q;
   logic      [       N-1:0] tlb_ready_q;
   sq_entry_t [       N-1:0] ent_q;
@@ -284,7 +287,9 @@ module wh_lsu_sq
   assign hd_mask_o = ent_q[cmt_q].mask;
   assign hd_uncached_o = ent_q[cmt_q].uncached;
 
-  assign store_info_o.valid = valid_q[cmt_q] && !committed_q[cmt_q] && addr_valid_q[cmt_q];
+  // An AMO shows the value it wrote; a failed SC wrote nothing and shows no store.
+  assign store_info_o.valid = valid_q[cmt_q] && !committed_q[cmt_q] && addr_valid_q[cmt_q] &&
+                              !nowrite_q[cmt_q];
   assign store_info_o.rob_id = ent_q[cmt_q].rob_id;
   assign store_info_o.vaddr = ent_q[cmt_q].vaddr;
   assign store_info_o.data = ent_q[cmt_q].wword >> {ent_q[cmt_q].vaddr[2:0], 3'b000};
@@ -300,6 +305,7 @@ module wh_lsu_sq
       exc_q        <= '0;
       committed_q  <= '0;
       performed_q  <= '0;
+      nowrite_q    <= '0;
       tlb_wait_q   <= '0;
       tlb_ready_q  <= '0;
       head_q       <= '0;
@@ -325,6 +331,7 @@ module wh_lsu_sq
         end
         if (hd_performed_i && (sq_idx_t'(i) == cmt_q)) begin
           performed_q[i] <= 1'b1;
+          nowrite_q[i]   <= hd_perf_nowrite_i;
         end
         if (kill[i] || (head_free && (sq_idx_t'(i) == head_q))) begin
           valid_q[i] <= 1'b0;
@@ -335,6 +342,7 @@ module wh_lsu_sq
           exc_q[i]        <= 1'b0;
           committed_q[i]  <= 1'b0;
           performed_q[i]  <= 1'b0;
+          nowrite_q[i]    <= 1'b0;
           tlb_wait_q[i]   <= 1'b0;
         end
       end
@@ -357,6 +365,9 @@ module wh_lsu_sq
         ent_q[i].uncached <= x_uncached_i;
         ent_q[i].wword    <= x_wword_i;
         ent_q[i].mask     <= x_mask_i;
+      end
+      if (hd_performed_i && (sq_idx_t'(i) == cmt_q) && op_is_amo(ent_q[i].op.op)) begin
+        ent_q[i].wword <= hd_perf_wword_i;
       end
     end
   end

@@ -141,6 +141,8 @@ module tb;
   drain_t drain_q[$];
   bit sinfo_chk;
   bit fence_pending;
+  bit sinfo_none;
+  rob_id_t sinfo_none_rob;
   int unsigned n_fence;
   int unsigned fence_older;  // committed stores older than the FENCE.I not yet sent
   rob_id_t sinfo_chk_rob;
@@ -383,6 +385,11 @@ module tb;
       end
     end
     sinfo_chk = 1'b0;
+    // A failed SC shows no store
+    if (sinfo_none && sinfo.valid && (sinfo.rob_id == sinfo_none_rob)) begin
+      $fatal(1, "FAIL lsu: failed SC rob %0d shown as a store", sinfo_none_rob.idx);
+    end
+    sinfo_none = 1'b0;
 
     // --- register writes and wakeups of the previous cycle
     for (int p = 0; p < 2; p++) begin
@@ -574,6 +581,15 @@ module tb;
           end
           wr_arch(e.addr, u_model.amo(e.op, e.size, e.addr[2], old, e.data << (8 * e.addr[2:0])),
                   mask_of(e.size, e.addr));
+          // The trace shows the value the AMO wrote
+          if (!is_err(e.addr)) begin
+            sinfo_chk = 1'b1;
+            sinfo_chk_rob = r;
+            sinfo_chk_vaddr = xlen_t'(e.addr);
+            sinfo_chk_size = e.size;
+            sinfo_chk_data = u_model.amo(e.op, e.size, e.addr[2], old,
+                                         e.data << (8 * e.addr[2:0])) >> (8 * e.addr[2:0]);
+          end
           if (resv_valid && (resv_line == (e.addr >> 6))) resv_valid = 1'b0;
           n_commit_amo++;
         end
@@ -585,6 +601,14 @@ module tb;
           if (ok) begin
             wr_arch(e.addr, e.data << (8 * e.addr[2:0]), mask_of(e.size, e.addr));
             n_sc_ok++;
+            sinfo_chk       = 1'b1;
+            sinfo_chk_rob   = r;
+            sinfo_chk_vaddr = xlen_t'(e.addr);
+            sinfo_chk_size  = e.size;
+            sinfo_chk_data  = e.data;
+          end else begin
+            sinfo_none     = 1'b1;
+            sinfo_none_rob = r;
           end
           resv_valid = 1'b0;
           n_commit_amo++;
@@ -696,6 +720,7 @@ module tb;
       lr_pending = 1'b0;
       exp_wb     = '{1'b0, 1'b0};
       sinfo_chk  = 1'b0;
+      sinfo_none = 1'b0;
       agu.valid    <= '0;
       commit.valid <= '0;
       commit.head_valid <= 1'b0;

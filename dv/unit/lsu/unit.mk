@@ -10,7 +10,7 @@ $(addprefix test-lsu-,$(CONFIGS)): test-lsu-%:
 	@mkdir -p $(BUILD)
 	$(VERILATOR) --binary --timing --assert -Wno-fatal --build-jobs 2 --top-module tb \
 	  --x-assign unique --x-initial unique -Mdir $(BUILD)/lsu-$* $(CONFIG_DEFINES_$*) \
-	  -f rtl/common/common.f -f rtl/interfaces/interfaces.f -f rtl/lsu/lsu.f \
+	  -f rtl/common/common.f -f rtl/interfaces/interfaces.f -f rtl/lsu/lsu.f rtl/dcache/wh_dcache_amo.sv \
 	  $(wildcard dv/assertions/lsu/*.sv) $(LSU_TB_SRCS) -o Vtb > $(BUILD)/lsu-$*.build.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/lsu-$*.build.log; exit 1; }
 	$(BUILD)/lsu-$*/Vtb +verilator+rand+reset+2 +verilator+seed+5 | tee $(BUILD)/lsu-$*.log
