@@ -4,7 +4,7 @@
 yosys read_slang -f $::env(FLIST) --top wh_core
 yosys hierarchy -check -top wh_core
 yosys proc
-yosys select -assert-none {t:$dlatch t:$adlatch t:$dlatchsr %u %u} {m:wh_clk_gate %n} %i
+yosys select -assert-none */t:\$dlatch */t:\$adlatch */t:\$dlatchsr %u %u wh_clk_gate/* %d
 yosys flatten
 yosys opt_clean
 yosys check -assert
