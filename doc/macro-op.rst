@@ -50,7 +50,9 @@ Pairs are recorded as forward pointers stored with the head (section 6.3.5): ``m
 ``{ctrl, offset}``. ``offset`` is the instruction count from head to tail, zero meaning no
 pair. ``ctrl`` is set when exactly one taken direct branch or jump lies between head and tail;
 the pointer then applies only while the predictor follows that path. A pair across an indirect
-jump or across more than one taken transfer is not recorded.
+jump or across more than one taken transfer is not recorded. Rename forms no pair across a
+branch that takes a checkpoint (conditional branches and JALR), so the detector does not record
+those either, and ``ctrl`` in practice marks one JAL between head and tail.
 
 Pointers live in the MOP pointer table in decode rather than in the instruction cache: one
 entry per 16-byte fetch block, indexed and partially tagged by the block address, with one
@@ -68,7 +70,8 @@ and, for each candidate head, takes the first candidate consumer of the head's d
 within the scope (the destination must not be overwritten before it). The pairing is then
 filtered:
 
-* Control: an indirect jump, or more than one taken control transfer, between head and tail.
+* Control: a conditional branch, an indirect jump, or more than one jump, between head and
+  tail.
 * Cycle (section 6.3.1): grouping abstracts dependences, so a pair whose tail depends on an
   instruction that itself depends on the head would deadlock. The conservative heuristic of
   the reference is used: the pair is refused when some instruction between head and tail reads

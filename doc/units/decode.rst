@@ -146,8 +146,8 @@ formed when all of the following hold, else it is not formed:
 
 1. Slot i+k is a valid slot of this group (after the redirect drop); else the pair is refused
    as ``MOP_REFUSE_SPLIT`` (counted in ``EV_MOP_REF_SPLIT`` and ``EV_MOP_REFUSED``).
-2. The slots between have exactly ``ctrl`` predicted-taken control transfers (conditional
-   branches with ``pred_taken``, or JAL) and no JALR; else refused as ``MOP_REFUSE_PATH``
+2. The slots between hold no conditional branch and no JALR, and exactly ``ctrl`` JALs; else
+   refused as ``MOP_REFUSE_PATH``
    (counted in ``EV_MOP_REFUSED``).
 3. Re-verification (the table may be stale): slot i is a head candidate, slot i+k a tail
    candidate reading slot i's rd in an allowed operand, no slot between writes that rd or the
@@ -190,15 +190,17 @@ with no serialising or excepting uop between. (A tail is never claimed twice, fo
 given under formation, so the search needs no claim check.) A head whose rd is overwritten
 before any consumer has no candidate pair and is not counted. Then, in this order:
 
-* Path: a JALR between, or more than one taken control transfer between: refused
-  (``EV_MOP_REFUSED``).
+* Path: a conditional branch or a JALR between, or more than one JAL between: refused
+  (``EV_MOP_REFUSED``). Rename takes a checkpoint for every conditional branch and JALR and
+  forms no pair across one (a kill at the branch would have to split the pair's entry), so
+  such pairs are not recorded; the reference's control bit then covers one JAL.
 * Cycle: the tail's other source is produced between h and t, and some uop between reads h's
   rd (the head has an outgoing edge before the tail and the tail an incoming one, the heuristic
   of "Macro-op Scheduling and Execution" (Kim), section 6.3.1): ``MOP_REFUSE_CYCLE``.
 * Last-arriving: the tail's other source is produced between h and t without such an edge, or
   by a long-latency uop within the scope before h: ``MOP_REFUSE_LAST_ARR``.
-* Otherwise the pair is accepted: pointer ``{ctrl, k}`` with ``ctrl`` set when one taken
-  control transfer lies between; t is claimed and will not be a head.
+* Otherwise the pair is accepted: pointer ``{ctrl, k}`` with ``ctrl`` set when a JAL lies
+  between; t is claimed and will not be a head.
 
 A pair never has more than three external sources (head rs1, head rs2, the tail's other
 source), so the ``IqSources`` filter holds by construction; this is checked at elaboration.

@@ -587,6 +587,21 @@ module tb;
     end
   endtask
 
+  // Directed: pointers trained across a jump meet the path without it, and the other way.
+  task automatic phase_path_case(int rounds);
+    phase_prog = 1;
+    grouping_off_req = 1'b0;
+    prog.build_path_case(64'h8000_4000);
+    for (int r = 0; r < rounds; r++) begin
+      for (int i = 0; i < 200; i++) begin
+        ready_pct  = 100;
+        bubble_pct = 0;
+        run_cycle(1, 0, 0, 0);
+      end
+      prog.toggle_jump();
+    end
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -617,6 +632,8 @@ module tb;
     phase_words(30000);
     drain();
     phase_programs(24, 5000);
+    drain();
+    phase_path_case(10);
     drain();
     check_totals();
     if (errors == 0) begin

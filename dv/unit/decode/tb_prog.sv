@@ -106,13 +106,20 @@ class tb_prog;
   endfunction
 
   // Changes k non-control instructions at the same addresses: a new instruction of the same
-  // size, the same instruction with another destination register, or a forward branch.
+  // size, the same instruction with another destination register, or a forward branch; or
+  // replaces a forward jump by an ALU instruction.
   function void mutate(int k);
     if (insts.size() < 3) return;
     for (int j = 0; j < k; j++) begin
       int    i;
       inst_t e;
       i = $urandom_range(insts.size() - 2);
+      if (insts[i].is_jal && $urandom_range(1)) begin
+        // A jump disappears under pointers trained across it.
+        insts[i].is_jal = 0;
+        insts[i].bits   = i_type(12'($urandom_range(40)), rnd_reg(), 3'b000, rnd_reg(), 7'h13);
+        continue;
+      end
       if (insts[i].is_branch || insts[i].is_jal) continue;
       if ($urandom_range(1)) begin
         insts[i].bits[11:7] = rnd_reg();
@@ -131,6 +138,35 @@ class tb_prog;
       end while (e.rvc != insts[i].rvc || e.is_branch || e.is_jal);
       insts[i].bits = e.bits;
     end
+  endfunction
+
+  // Directed program for the control bit: a head, a jump over one instruction, and a consumer
+  // of the head both right after the jump and at its target, so that a pointer trained with the
+  // jump taken is checked against a path without it (toggle_jump) and the other way round.
+  function void build_path_case(xlen_t b);
+    base = b;
+    reg_pool = 6;
+    insts.delete();
+    for (int i = 0; i < 8; i++) insts.push_back('{default: 0});
+    insts[0].bits   = i_type(12'd5, 5'd0, 3'b000, 5'd1, 7'h13);  // addi x1, x0, 5
+    insts[1].is_jal = 1;  // jal x0, +8
+    insts[1].target = 3;
+    insts[2].bits   = r_type(7'h00, 5'd5, 5'd1, 3'b000, 5'd4, 7'h33);  // add x4, x1, x5
+    insts[3].bits   = r_type(7'h00, 5'd3, 5'd1, 3'b000, 5'd2, 7'h33);  // add x2, x1, x3
+    insts[4].bits   = i_type(12'd1, 5'd2, 3'b000, 5'd6, 7'h13);  // addi x6, x2, 1
+    insts[5].bits   = i_type(12'd2, 5'd6, 3'b000, 5'd7, 7'h13);  // addi x7, x6, 2
+    insts[6].bits   = i_type(12'd3, 5'd7, 3'b000, 5'd3, 7'h13);  // addi x3, x7, 3
+    insts[7].is_jal = 1;  // back to the start
+    insts[7].target = 0;
+    place();
+    idx = 0;
+  endfunction
+
+  // Turns the directed program's jump into an ALU instruction, or back.
+  function void toggle_jump();
+    insts[1].is_jal = !insts[1].is_jal;
+    if (!insts[1].is_jal) insts[1].bits = i_type(12'd1, 5'd0, 3'b000, 5'd6, 7'h13);
+    place();
   endfunction
 
   // Addresses, then the control-transfer encodings.
