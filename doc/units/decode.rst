@@ -185,8 +185,8 @@ that producer is long-latency; zero when no producer lies within the scope.
 Stage 2 (evaluation window of ``MopScope - 1 + DecodeWidth`` records): a uop is evaluated as a
 head once ``MopScope - 1`` younger uops are present, oldest first, up to ``DecodeWidth`` a
 cycle. For head h (not itself the tail of an accepted pair) the tail is the nearest t = h+k
-(k = 1..7) that is a tail candidate reading h's rd at distance k (so h's rd is not overwritten between),
-with no serialising or excepting uop between. (A tail is never claimed twice, for the reason
+(k = 1..7) that is a tail candidate reading h's rd at distance k (so h's rd is not overwritten
+between), with no serialising or excepting uop between. (A tail is never claimed twice, for the reason
 given under formation, so the search needs no claim check.) A head whose rd is overwritten
 before any consumer has no candidate pair and is not counted. Then, in this order:
 
@@ -265,7 +265,8 @@ bit flipped), random 32-bit and 16-bit words, the all-zero parcel and fetch faul
 fetch predictions, bubbles, rename backpressure, kills and fences. Its macro-op model searches
 the stream directly, mirrors the table and re-checks formation; loop programs with dependence
 chains over small register pools are changed under the table (stale pointers), moved to an
-address with the same table index and another tag, and fetched across taken branches. Every
+address with the same table index and another tag, and fetched across taken branches; a
+directed program removes and restores a jump under a pointer trained across it. Every
 output group, table write, redirect and event total is compared; the run fails if an
 instruction class, a refusal reason or pairing was never exercised.
 
