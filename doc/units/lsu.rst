@@ -25,8 +25,8 @@ Interfaces
    * - ``ldwb_o`` (N=2), ``wakeup_o`` (N=2)
      - load values to the register file in S+5; their tags one cycle before, in S+4
    * - ``complete_o`` (N=3)
-     - [0], [1]: loads and head results of pipe 0 / 1 with the register write; [2]: stores
-       (and AMO/SC that fault in the pipe) in S+3
+     - [0], [1]: loads and head results of pipe 0 / 1 with the register write; [2]: cacheable
+       stores (and device stores, AMO, SC that fault in the pipe) in S+3
    * - ``commit_i``, ``flush_i``
      - retirement (loads free their entry, stores become committed), ``head_id``; kills
    * - ``dtlb0_o``, ``dtlb1_o``
@@ -88,7 +88,8 @@ For an operation selected in S (register read in S+1):
   (not LR) sends its data-cache request (T = S+2); the load-queue entry (loads) or the
   store-queue entry (stores: address, data, mask) is written. A DTLB miss leaves the pipe here
   and its entry waits for the walker's ``refill``.
-* S+3 (W): a store completes on ``complete_o[2]`` (address and data known, or its exception).
+* S+3 (W): a cacheable store completes on ``complete_o[2]`` (address and data known, or its
+  exception); a device store completes when it is performed at the head.
   A load searches the store queue (see below); the result is registered.
 * S+4 (R): the load's outcome. A value (a hit, or a forwarded store) broadcasts
   ``wakeup_o[p]``; otherwise the load-queue entry moves to a wait state.
@@ -136,16 +137,19 @@ Head operations and the store port
 
 ``wh_lsu_head`` owns ``dc_st_o``:
 
-* Drain: the oldest committed store that was not performed is sent (address, aligned data,
-  mask, uncached bit); its response frees the store-queue head. One store is in service at a
+* Drain: the oldest committed cacheable store is sent (address, aligned data, mask); its
+  response frees the store-queue head. One store is in service at a
   time, so the drain rate follows the cache's store port (one per two cycles). A bus error on
   a committed store cannot be reported precisely and is dropped.
-* Device loads and LR (load queue) and AMO and SC (store queue) are performed when they are
-  the ROB head and no committed store waits to drain (and none commits in that cycle). The
+* Device loads and LR (load queue) and device stores, AMO and SC (store queue) are performed
+  when they are the ROB head and no committed store waits to drain (and none commits in that
+  cycle), so that a bus error on them is a precise access fault. The
   response value goes back as a result operation through pipe 0 (address stage, then the
   pipe's wakeup, write and completion), LR/AMO/SC sign-extended from their size, the SC
-  result placed in its lane. An AMO or SC that entered a pipe is marked performed and freed
-  at commit without a second write. A bus error gives an access fault on completion.
+  result placed in its lane. A store-queue entry performed this way is marked performed and
+  freed at commit without a second write. A bus error gives an access fault on completion.
+  For the commit trace, an AMO's entry then holds the value it wrote, and a failed SC shows
+  no store (``store_info_o.valid`` low).
 
 * FENCE.I: on ``ctrl_i.fence_i`` the port asks the cache to write back every dirty line
   (``OP_FENCE_I``) once the stores committed before the FENCE.I have drained, so that

@@ -274,15 +274,17 @@ module wh_lsu_pipe
   assign w_is_store = (w_op_q.kind == LK_STORE) || (w_op_q.kind == LK_REPLAY_STORE);
   assign w_is_load  = (w_op_q.kind == LK_LOAD) || (w_op_q.kind == LK_REPLAY_LOAD);
 
-  // A store completes once its address and data are known; AMO and SC complete when they
-  // are performed at the head, unless they already fault here.
+  // A cacheable store completes once its address and data are known; a device store, AMO and
+  // SC complete when they are performed at the head (a bus error is then a precise fault),
+  // unless they already fault here.
   always_comb begin
-    st_complete_o           = '0;
-    st_complete_o.valid     = w_live && w_is_store && ((w_op_q.op == OP_STORE) || w_exc_q.valid);
-    st_complete_o.rob_id    = w_op_q.rob_id;
+    st_complete_o = '0;
+    st_complete_o.valid     = w_live && w_is_store &&
+                              (((w_op_q.op == OP_STORE) && !w_uncached_q) || w_exc_q.valid);
+    st_complete_o.rob_id = w_op_q.rob_id;
     st_complete_o.exc_valid = w_exc_q.valid;
     st_complete_o.exc_cause = w_exc_q.cause;
-    st_complete_o.exc_tval  = w_vaddr_q;
+    st_complete_o.exc_tval = w_vaddr_q;
   end
 
   assign w_search_valid_o = w_live && w_is_load && !w_exc_q.valid;

@@ -7,8 +7,9 @@
 // for a load, the youngest older store that has no address or overlaps it, and return the
 // verdict of wh_lsu_pkg::sq_verdict_e with the forwarding word. A store whose DTLB lookup
 // missed is offered for replay (rp_*) after a walk finishes. drain_* presents the oldest
-// committed store; hd_* the oldest uncommitted entry when it is an AMO or SC at the ROB head
-// with nothing committed ahead of it. store_info_o shows the oldest uncommitted store.
+// committed store; hd_* the oldest uncommitted entry when it is an AMO, SC or device store at
+// the ROB head with nothing committed ahead of it (performed there, so that a bus error is a
+// precise fault). store_info_o shows the oldest uncommitted store.
 module wh_lsu_sq
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -278,7 +279,8 @@ module wh_lsu_sq
   assign drained_o = (head_q == cmt_q) && !(valid_q[head_q] && committed_q[head_q]);
 
   assign hd_valid_o    = drained_o && valid_q[cmt_q] && addr_valid_q[cmt_q] && !exc_q[cmt_q] &&
-                         (ent_q[cmt_q].op.op != OP_STORE) && !performed_q[cmt_q] &&
+                         ((ent_q[cmt_q].op.op != OP_STORE) || ent_q[cmt_q].uncached) &&
+                         !performed_q[cmt_q] &&
                          head_valid_i && (ent_q[cmt_q].rob_id == head_id_i) && !kill[cmt_q];
   assign hd_op_o = ent_q[cmt_q].op;
   assign hd_vaddr_o = ent_q[cmt_q].vaddr;

@@ -249,11 +249,11 @@ module tb;
       lr_pending = 1'b1;
     end else if (k < 78) begin
       i.kind = K_LOAD;
-      i.addr = TbDevBase + longint'($urandom_range(63));
+      i.addr = (($urandom_range(9) == 0) ? TbDevErrBase : TbDevBase) + longint'($urandom_range(63));
     end else if (k < 81) begin
       i.kind = K_STORE;
-      i.op   = OP_STORE;
-      i.addr = TbDevBase + longint'($urandom_range(63));
+      i.op = OP_STORE;
+      i.addr = (($urandom_range(9) == 0) ? TbDevErrBase : TbDevBase) + longint'($urandom_range(63));
     end else if (k < 83) begin
       i.kind = K_LOAD;
       i.addr = (($urandom_range(1) != 0) ? TbErrBase : TbFaultBase) + longint'($urandom_range(63));
@@ -429,7 +429,7 @@ module tb;
           end
           e.has_value = 1'b1;
           e.value     = ldwb.data[p];
-        end else if ((p < 2) && e.rd_valid && !e.exc) begin
+        end else if ((p < 2) && e.rd_valid && (e.kind != K_STORE) && !e.exc) begin
           $fatal(1, "FAIL lsu: rob %0d completed without its register write", c.idx);
         end
         rob[c.idx] = e;
@@ -464,7 +464,14 @@ module tb;
     if (st_fire && (dcs.req_op == OP_STORE) && (fence_older != 0)) begin
       fence_older--;
     end
-    if (st_fire && (dcs.req_op == OP_STORE)) begin
+    if (st_fire && (dcs.req_op == OP_STORE) && dcs.req_uncached) begin
+      // A device store is performed when it is the oldest instruction, before it commits
+      if ((count == 0) || (rob[head_id.idx].kind != K_STORE) ||
+          (xlen_t'(rob[head_id.idx].addr) != xlen_t'(dcs.req_paddr)) || (drain_q.size() != 0)) begin
+        $fatal(1, "FAIL lsu: device store %h sent while not the oldest instruction", dcs.req_paddr);
+      end
+    end
+    if (st_fire && (dcs.req_op == OP_STORE) && !dcs.req_uncached) begin
       drain_t d;
       if (drain_q.size() == 0) begin
         $fatal(1, "FAIL lsu: store %h sent to the cache before it committed", dcs.req_paddr);
@@ -568,7 +575,10 @@ module tb;
           d.wword    = w;
           d.mask     = mask_of(e.size, e.addr);
           d.uncached = (e.addr < TbMemBase);
-          drain_q.push_back(d);
+          // A device store was performed at the head already
+          if (!d.uncached) begin
+            drain_q.push_back(d);
+          end
           if (e.addr < TbMemBase) n_commit_dev++;
           n_commit_st++;
         end

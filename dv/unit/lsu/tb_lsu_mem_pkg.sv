@@ -9,6 +9,7 @@ package tb_lsu_mem_pkg;
   localparam longint unsigned TbMemBase = 64'h8000_0000;
   localparam longint unsigned TbDevBase = 64'h1000_0000;
   localparam longint unsigned TbErrBase = 64'h8100_0000;  // bus error on every access
+  localparam longint unsigned TbDevErrBase = 64'h1100_0000;  // device bus error
   localparam longint unsigned TbFaultBase = 64'h8200_0000;  // page fault on every access
 
   function automatic byte unsigned init_byte(longint unsigned a);
@@ -56,7 +57,7 @@ package tb_lsu_mem_pkg;
   endfunction
 
   function automatic bit is_err(longint unsigned a);
-    return (a >> 12) == (TbErrBase >> 12);
+    return ((a >> 12) == (TbErrBase >> 12)) || ((a >> 12) == (TbDevErrBase >> 12));
   endfunction
 
   function automatic bit is_fault(longint unsigned a);
