@@ -25,7 +25,7 @@ Modules
                        history, return stack pointer, training.
 ``wh_fetch_btb``       Branch target buffer: one ``wh_ram_2p`` per way, valid bits in flops.
 ``wh_fetch_bht``       gshare direction counters: eight ``wh_ram_2p`` banks, one per parcel.
-``wh_fetch_ras``       Return address stack with per-entry valid bits.
+``wh_fetch_ras``       Linked return address stack with per-slot written bits.
 ``wh_fetch_ftq``       FTQ storage and its head, prediction and fetch pointers.
 ``wh_fetch_ifu``       I-cache request side: ITLB, request credits, block queue.
 ``wh_fetch_align``     Parcel aligner and the fetch buffer feeding ``wh_fetch_if``.
@@ -56,7 +56,7 @@ Pipeline and timing
 ============  ===============================================================================
 P0 / F0       Next-PC select: redirect, pending block, or the P1 prediction of the previous
               block. BTB and BHT read addresses from it; FTQ entry allocated and its start
-              state (PC, global history, return stack pointer and top) written. If the fetch
+              state (PC, global history, return stack pointers) written. If the fetch
               side has caught up with prediction and the PC comes from a register (a redirect
               or the pending PC), the same PC is translated and requested from the I-cache in
               this cycle (bypass).
@@ -131,16 +131,19 @@ shifts in the redirecting instruction's outcome when that instruction is a branc
 
 The return stack is pushed when a block ends with a predicted call (return address: the parcel
 after the end slot) and popped when it ends with a predicted return, whose target is the stack
-top when that entry is valid (else the BTB target). The FTQ entry keeps the stack pointer and
-the top entry before its block; a redirect restores both (a wrong path that popped and then
-pushed has overwritten that entry), then pushes for a call or pops for a return. The return
+top when that entry has been written (else the BTB target). It is a linked stack: each of its
+``RasEntries`` slots holds a return address and the slot below it; a push writes the next slot
+in allocation order and links it to the top, a pop only moves the top to its link. A wrong
+path therefore never overwrites an entry an older block still uses (unless its calls wrap the
+allocation pointer around), and the FTQ keeps just the top and allocation pointers before each
+block: a redirect restores both, then pushes for a call or pops for a return. The return
 address of a redirecting call comes from the FTQ entry's pre-decode record (below).
 
 FTQ
 ---
 
-Each entry holds: block start PC (with its start offset), global history, return stack
-pointer and top entry before the block; the prediction (taken, end slot, kind, way, target, slots with a
+Each entry holds: block start PC (with its start offset), global history, return stack top
+and allocation pointers before the block; the prediction (taken, end slot, kind, way, target, slots with a
 hit, the raw tag match and end slot of every way, and the eight counters read); and a
 pre-decode record written by the aligner (which parcels start a 32-bit instruction, and the
 end slot of the first call in the block). Pointers carry a wrap bit: head (oldest live entry),
@@ -218,8 +221,8 @@ Not built yet
 
 * The aligner cuts one block a cycle; a taken branch early in a block therefore limits that
   cycle's supply (the fetch buffer evens it out towards decode).
-* The return stack restores its pointer and top entry; an entry below the top overwritten on
-  a wrong path (two returns then a call before the redirect) stays overwritten.
+* The return stack loses entries when calls nest deeper than ``RasEntries``, or when
+  wrong-path calls wrap its allocation pointer onto live entries.
 * Instruction fetch from the device region is not refused (``resp_cacheable`` is ignored).
 * The trap value of a fault on the upper half of a straddling instruction is left to commit.
 
@@ -234,7 +237,8 @@ extra latency, random access faults and kill, and an identity ITLB with random m
 bench plays decode, execute and commit from a reference model of the program: it checks the PC,
 bits and length of every correct-path instruction, redirects every misprediction after a random
 delay (branch or decode redirect, sometimes with a losing lower-priority redirect in the same
-cycle), injects commit refetches, recovers from faults, sends one ``bp_update`` a cycle and
+cycle), injects commit refetches, recovers from I-cache access faults and ITLB page and access
+faults, sends one ``bp_update`` a cycle and
 commits in order. Once the code changes under a commit redirect (stale BTB entries then point
 into 32-bit instructions or at non-branches), and once the unit is reset under traffic. It
 checks that loop, always-taken, never-taken, jump and return mispredictions stay within
@@ -245,5 +249,5 @@ instruction after a redirect is offered to decode 4 cycles after it (measured: 4
 (measured: no misprediction in the second half). A third (``+stream``) measures the bandwidth
 on 3,000 straight instructions of mixed encodings closed by a jump, with decode always ready:
 at least 0.95 x ``FetchWidth`` required, measured 4.00 (vision-host) and 2.00 (bringup-min)
-instructions per cycle. Throughput of the random program: 0.87 instructions per cycle
-(vision-host, 85 % decode readiness, 10 % slow I-cache answers) and 0.81 (bringup-min).
+instructions per cycle. Throughput of the random program: 0.84 instructions per cycle
+(vision-host, 85 % decode readiness, 10 % slow I-cache answers) and 0.75 (bringup-min).

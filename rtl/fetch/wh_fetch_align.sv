@@ -332,9 +332,18 @@ module wh_fetch_align
   assign bubble_o = fetch_o.ready && (ibuf_cnt_q == '0);
 
   logic unused_align;
-  assign unused_align = ^{redirect_i.pc, redirect_i.ftq_idx, redirect_i.taken, redirect_i.kind,
-                          ra_start_i.ghist, ra_start_i.ras_ptr, ra_start_i.ras_top,
-                          ra_start_i.ras_top_valid, ra_pred_i.way,
-                          ra_pred_i.way_match, ra_pred_i.way_slot, ra_pred_i.ctr};
+  assign unused_align = ^{
+    redirect_i.pc,
+    redirect_i.ftq_idx,
+    redirect_i.taken,
+    redirect_i.kind,
+    ra_start_i.ghist,
+    ra_start_i.ras_tos,
+    ra_start_i.ras_alloc,
+    ra_pred_i.way,
+    ra_pred_i.way_match,
+    ra_pred_i.way_slot,
+    ra_pred_i.ctr
+  };
 
 endmodule

@@ -60,9 +60,8 @@ module wh_fetch_bpu
   logic                            bht_ready;
   xlen_t                           ras_top;
   logic                            ras_top_valid;
-  ras_ptr_t                        ras_ptr_next;
-  xlen_t                           ras_top_next;
-  logic                            ras_top_next_valid;
+  ras_ptr_t                        ras_tos_next;
+  ras_ptr_t                        ras_alloc_next;
 
   // P1 prediction
   slot_t                           p1_off;
@@ -204,13 +203,12 @@ module wh_fetch_bpu
     end
   end
 
-  assign alloc_req_o               = s0_valid;
-  assign s0_direct_o               = redirect_i.valid || !p1_valid_q;
-  assign alloc_rec_o.pc            = s0_pc;
-  assign alloc_rec_o.ghist         = ghist_d;
-  assign alloc_rec_o.ras_ptr       = ras_ptr_next;
-  assign alloc_rec_o.ras_top       = ras_top_next;
-  assign alloc_rec_o.ras_top_valid = ras_top_next_valid;
+  assign alloc_req_o           = s0_valid;
+  assign s0_direct_o           = redirect_i.valid || !p1_valid_q;
+  assign alloc_rec_o.pc        = s0_pc;
+  assign alloc_rec_o.ghist     = ghist_d;
+  assign alloc_rec_o.ras_tos   = ras_tos_next;
+  assign alloc_rec_o.ras_alloc = ras_alloc_next;
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
@@ -342,23 +340,21 @@ module wh_fetch_bpu
   );
 
   wh_fetch_ras u_ras (
-      .clk_i             (clk_i),
-      .rst_i             (rst_i),
-      .push_i            (p1_valid_q && p1_taken && (p1_kind == BR_CALL)),
-      .pop_i             (p1_valid_q && p1_taken && (p1_kind == BR_RET)),
-      .push_addr_i       (p1_base + xlen_t'({p1_slot, 1'b0}) + xlen_t'(2)),
-      .repair_i          (redirect_i.valid),
-      .repair_ptr_i      (rr_start_i.ras_ptr),
-      .repair_push_i     (rep_push),
-      .repair_pop_i      (rep_pop),
-      .repair_addr_i     (rep_ret_addr),
-      .repair_top_i      (rr_start_i.ras_top),
-      .repair_top_valid_i(rr_start_i.ras_top_valid),
-      .top_o             (ras_top),
-      .top_valid_o       (ras_top_valid),
-      .ptr_next_o        (ras_ptr_next),
-      .top_next_o        (ras_top_next),
-      .top_next_valid_o  (ras_top_next_valid)
+      .clk_i         (clk_i),
+      .rst_i         (rst_i),
+      .push_i        (p1_valid_q && p1_taken && (p1_kind == BR_CALL)),
+      .pop_i         (p1_valid_q && p1_taken && (p1_kind == BR_RET)),
+      .push_addr_i   (p1_base + xlen_t'({p1_slot, 1'b0}) + xlen_t'(2)),
+      .repair_i      (redirect_i.valid),
+      .repair_tos_i  (rr_start_i.ras_tos),
+      .repair_alloc_i(rr_start_i.ras_alloc),
+      .repair_push_i (rep_push),
+      .repair_pop_i  (rep_pop),
+      .repair_addr_i (rep_ret_addr),
+      .top_o         (ras_top),
+      .top_valid_o   (ras_top_valid),
+      .tos_next_o    (ras_tos_next),
+      .alloc_next_o  (ras_alloc_next)
   );
 
   logic unused_bpu;
@@ -375,9 +371,8 @@ module wh_fetch_bpu
     ru_pred_i.way,
     ru_pred_i.target,
     ru_pred_i.hit_slots,
-    ru_start_i.ras_ptr,
-    ru_start_i.ras_top,
-    ru_start_i.ras_top_valid,
+    ru_start_i.ras_tos,
+    ru_start_i.ras_alloc,
     ru_dec_i.call_valid,
     ru_dec_i.call_end,
     rr_pred_i.end_slot,

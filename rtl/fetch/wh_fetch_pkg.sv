@@ -55,11 +55,10 @@ package wh_fetch_pkg;
 
   // State before a block, written when the block is allocated (P0).
   typedef struct packed {
-    xlen_t    pc;             // first instruction of the block (start offset in bits [3:1])
-    ghist_t   ghist;          // global history before the block
-    ras_ptr_t ras_ptr;        // return stack pointer before the block
-    xlen_t    ras_top;        // return stack top entry before the block
-    logic     ras_top_valid;
+    xlen_t    pc;         // first instruction of the block (start offset in bits [3:1])
+    ghist_t   ghist;      // global history before the block
+    ras_ptr_t ras_tos;    // return stack top slot before the block
+    ras_ptr_t ras_alloc;  // return stack allocation pointer before the block
   } ftq_start_t;
 
   // Prediction of a block, written in P1.

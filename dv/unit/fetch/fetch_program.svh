@@ -16,14 +16,14 @@ class fetch_program;
     BEH_NEVER
   } beh_e;
 
-  bit [15:0]        mem      [Parcels];
-  beh_e             beh_kind [int unsigned];  // by parcel index of the branch
-  int unsigned      beh_param[int unsigned];  // trip count, or pattern {len, bits}
-  longint unsigned  entry;
-  int unsigned      pos;
-  int unsigned      rng;
-  longint unsigned  funcs    [$];
-  bit               is_target[Parcels];  // a control transfer can land on this parcel
+  bit [15:0] mem[Parcels];
+  beh_e beh_kind[int unsigned];  // by parcel index of the branch
+  int unsigned beh_param[int unsigned];  // trip count, or pattern {len, bits}
+  longint unsigned entry;
+  int unsigned pos;
+  int unsigned rng;
+  longint unsigned funcs[$];
+  bit is_target[Parcels];  // a control transfer can land on this parcel
 
   function new(int unsigned seed);
     rng = seed | 1;
@@ -155,8 +155,17 @@ class fetch_program;
         cond_branch(top, BEH_LOOP, 2 + rnd(7));
       end else if (r < 68) begin
         skip(1'b0);
-      end else if (r < 78) begin
+      end else if (r < 74) begin
         skip(1'b1);
+      end else if (r < 78) begin
+        // A jump and, right at its target, a short loop: the loop re-enters its block at an
+        // offset past the jump, which must then not be predicted.
+        longint unsigned top;
+        skip(1'b1);
+        top = here();
+        is_target[pos] = 1'b1;
+        filler(1 + rnd(2));
+        cond_branch(top, BEH_LOOP, 2 + rnd(5));
       end else if (ncallees != 0) begin
         call(funcs[rnd(ncallees)]);
       end else begin
@@ -169,7 +178,7 @@ class fetch_program;
   // predict exactly once trained.
   function void generate_loop_program(int unsigned trips);
     longint unsigned top;
-    pos   = 3;
+    pos = 3;
     entry = here();
     is_target[pos] = 1'b1;
     filler(3);
@@ -183,7 +192,7 @@ class fetch_program;
 
   // Straight code of mixed encodings closed by one jump: fetch bandwidth.
   function void generate_stream_program(int unsigned n);
-    pos   = 1;
+    pos = 1;
     entry = here();
     is_target[pos] = 1'b1;
     filler(n);
@@ -191,7 +200,7 @@ class fetch_program;
   endfunction
 
   function void generate_program(int unsigned leaves, int unsigned mids,
-                                  int unsigned main_segments);
+                                 int unsigned main_segments);
     for (int unsigned f = 0; f < leaves; f++) begin
       pos += rnd(3);  // vary the alignment of entry points
       funcs.push_back(here());
@@ -225,11 +234,11 @@ class fetch_program;
       bit [15:0] nx = mem[i+1];
       bit        bnez = (lo[1:0] == 2'b01) && (lo[15:13] == 3'b111);
       bit        addi_next = (nx[1:0] == 2'b01) && (nx[15:13] == 3'b000);
-      if (bnez && addi_next && !is_target[i+1] && (here_of(i + 1) != avoid) && rnd(2) == 0) begin
+      if (bnez && addi_next && !is_target[i+1] && (here_of(i + 1) != avoid)) begin
         {mem[i+1], mem[i]} = {12'h001, 5'd3, 3'b000, 5'd3, 7'b0010011};  // ADDI x3, x3, 1
         i += 2;
         n++;
-      end else if (bnez && rnd(3) == 0) begin
+      end else if (bnez && rnd(2) == 0) begin
         mem[i] = {3'b000, 1'b0, 5'd10, 5'd1, 2'b01};  // C.ADDI x10, 1
         i += 1;
         n++;

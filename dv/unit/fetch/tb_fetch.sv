@@ -67,6 +67,8 @@ module tb_fetch;
   logic  rst = 1'b1;
   xlen_t boot_addr;
   logic  tlb_hit;
+  logic  tlb_page_fault;
+  logic  tlb_access_fault;
 
   always #5 clk = ~clk;
 
@@ -102,8 +104,8 @@ module tb_fetch;
   // Identity translation with random misses.
   assign itlb_if.resp_hit          = tlb_hit;
   assign itlb_if.resp_paddr        = itlb_if.req_vaddr[PAddrWidth-1:0];
-  assign itlb_if.resp_page_fault   = 1'b0;
-  assign itlb_if.resp_access_fault = 1'b0;
+  assign itlb_if.resp_page_fault   = tlb_page_fault;
+  assign itlb_if.resp_access_fault = tlb_access_fault;
   assign itlb_if.resp_cacheable    = 1'b1;
   assign itlb_if.refill            = 1'b0;
 
@@ -137,6 +139,9 @@ module tb_fetch;
   int unsigned n_offset_entry = 0;
   int unsigned n_redirect[redir_src_e];
   int unsigned n_faults = 0;
+  int unsigned n_page_faults = 0;
+  bit faulted[longint unsigned];  // blocks answered with a fault, by address
+  int unsigned n_none_miss_late = 0;  // taken predictions on non-branches after the patch
   int unsigned n_ret_hits = 0;
   int unsigned n_ras_pred = 0;  // returns predicted from the return stack
   int unsigned n_ras_miss = 0;
@@ -214,7 +219,13 @@ module tb_fetch;
       return;
     end
     if (s.exc_valid) begin
-      if (s.exc_cause != EXC_INSTR_ACCESS) fail("fault cause");
+      // The fault must belong to the instruction's own block (or, for one that straddles, to
+      // the next block).
+      if (!faulted.exists(s.pc & ~64'hf) && !faulted.exists((s.pc + 2) & ~64'hf)) begin
+        fail($sformatf("fault at %h, whose blocks were not faulted", s.pc));
+      end
+      if (s.exc_cause == EXC_INSTR_PAGE_FAULT) n_page_faults++;
+      else if (s.exc_cause != EXC_INSTR_ACCESS) fail("fault cause");
       n_faults++;
       schedule(R_COM, s.pc, s.ftq_idx, 1'b0, BR_NONE, 2 + rnd(5));
       return;
@@ -254,6 +265,7 @@ module tb_fetch;
       if (kind == BR_RET && pred_next == next) n_ret_hits++;
     end
     if (pred_next != next) begin
+      if (kind == BR_NONE && patched) n_none_miss_late++;
       if (kind == BR_NONE) begin
         schedule(R_DEC, next, s.ftq_idx, 1'b0, BR_NONE, 1);
       end else if ((kind == BR_JUMP || kind == BR_CALL) && rnd(2) == 0) begin
@@ -335,9 +347,12 @@ module tb_fetch;
       commit_if.ftq_idx[n] = c.ftq_idx;
       n++;
     end
-    fetch_if.ready  = stream || (rnd(100) < 85);
-    ic_if.req_ready = stream || (rnd(100) < 80);
-    tlb_hit         = stream || (rnd(100) < 95);
+    fetch_if.ready   = stream || (rnd(100) < 85);
+    ic_if.req_ready  = stream || (rnd(100) < 80);
+    tlb_hit          = stream || (rnd(100) < 95);
+    // Occasional translation faults (a handler then returns to the instruction).
+    tlb_page_fault   = !stream && !loop_only && (rnd(500) == 0);
+    tlb_access_fault = !stream && !loop_only && !tlb_page_fault && (rnd(1000) == 0);
   endtask
 
   // I-cache model: answers in order from T+2, cancels on kill.
@@ -364,6 +379,7 @@ module tb_fetch;
       if (ic_last_due + 1 > r.due) r.due = ic_last_due + 1;
       if (!stream && rnd(10) == 0) r.due += 3 + rnd(18);
       r.fault = !loop_only && !stream && (rnd(400) == 0);
+      if (r.fault) faulted[r.addr] = 1'b1;
       ic_last_due = r.due;
       ic_q.push_back(r);
     end
@@ -454,6 +470,17 @@ module tb_fetch;
       ok = 0;
       $display("  the stale-BTB cases were not exercised");
     end
+    // A stale entry predicting a non-branch is dropped at its first decode redirect.
+    $display("  taken predictions on non-branches after the patch %0d; page faults %0d",
+             n_none_miss_late, n_page_faults);
+    if (n_none_miss_late > n_patched) begin
+      ok = 0;
+      $display("  stale BTB entries not invalidated");
+    end
+    if (n_page_faults == 0 || n_page_faults == n_faults) begin
+      ok = 0;
+      $display("  page and access faults not both exercised");
+    end
     $display("  redirects: branch %0d decode %0d commit %0d; min redirect-to-decode %0d",
              n_redirect.exists(R_BR) ? n_redirect[R_BR] : 0, n_redirect.exists(R_DEC
              ) ? n_redirect[R_DEC] : 0, n_redirect.exists(R_COM) ? n_redirect[R_COM] : 0,
@@ -478,8 +505,8 @@ module tb_fetch;
       ok = 0;
       $display("  jumps not trained");
     end
-    // A return predicted from the stack is wrong only after a wrong path of two returns and a
-    // call overwrote the entry below the restored top: rare, at most one in 200 here.
+    // A return predicted from the stack is wrong only when wrong-path calls wrapped the
+    // linked stack around onto live entries: rare, at most one in 200 here.
     $display("  returns predicted from the stack %0d, wrong %0d", n_ras_pred, n_ras_miss);
     if (n_ras_miss * 200 > n_ras_pred) begin
       ok = 0;
@@ -536,6 +563,8 @@ module tb_fetch;
     ic_if.resp_data   = '0;
     ic_if.resp_fault  = 1'b0;
     tlb_hit           = 1'b1;
+    tlb_page_fault    = 1'b0;
+    tlb_access_fault  = 1'b0;
     br_if.valid       = 1'b0;
     dec_if.valid      = 1'b0;
     com_if.valid      = 1'b0;
@@ -552,9 +581,15 @@ module tb_fetch;
       drive_inputs(redirected);
       #1;
       icache_model();
+      if (itlb_if.req_valid && tlb_hit && (tlb_page_fault || tlb_access_fault)) begin
+        faulted[itlb_if.req_vaddr] = 1'b1;
+      end
       #1;
       if (redir_watch && fetch_if.valid[0] && !redirected) begin
-        if (cycle - redir_cycle < min_redir_lat) min_redir_lat = cycle - redir_cycle;
+        // A translation fault is answered without the I-cache; it does not count.
+        if (!fetch_if.slot[0].exc_valid && cycle - redir_cycle < min_redir_lat) begin
+          min_redir_lat = cycle - redir_cycle;
+        end
         redir_watch = 1'b0;
       end
       if (!redirected) consume();
