@@ -90,7 +90,9 @@ because the tail's sources are never produced between head and tail, a pair neve
 instruction younger than its head, so neither a store-to-load wait nor a commit wait can close
 a cycle through it.
 
-A tail of an accepted pair is not itself a head: a uop is in at most one pair. Refusals are counted
+The detector does not reserve tails (a tail keeps its own pointer as a head); formation keeps
+each uop in at most one pair within the group it decodes, so a chain pairs up along the group
+boundaries of each pass. Refusals are counted
 by reason (``EV_MOP_REF_CYCLE``, ``EV_MOP_REF_LASTARR``, and all of them in
 ``EV_MOP_REFUSED``).
 

@@ -184,11 +184,10 @@ that producer is long-latency; zero when no producer lies within the scope.
 
 Stage 2 (evaluation window of ``MopScope - 1 + DecodeWidth`` records): a uop is evaluated as a
 head once ``MopScope - 1`` younger uops are present, oldest first, up to ``DecodeWidth`` a
-cycle. For head h (not itself the tail of an accepted pair) the tail is the nearest t = h+k
-(k = 1..7) that is a tail candidate reading h's rd at distance k (so h's rd is not overwritten
-between), with no serialising or excepting uop between. (A tail is never claimed twice, for the reason
-given under formation, so the search needs no claim check.) A head whose rd is overwritten
-before any consumer has no candidate pair and is not counted. Then, in this order:
+cycle, each independently. For head h the tail is the nearest t = h+k (k = 1..7) that is a
+tail candidate reading h's rd at distance k (so h's rd is not overwritten between), with no
+serialising or excepting uop between. A head whose rd is overwritten before any consumer has no
+candidate pair and is not counted. Then, in this order:
 
 * Path: a conditional branch or a JALR between, or more than one JAL between: refused
   (``EV_MOP_REFUSED``). Rename takes a checkpoint for every conditional branch and JALR and
@@ -200,7 +199,14 @@ before any consumer has no candidate pair and is not counted. Then, in this orde
 * Last-arriving: the tail's other source is produced between h and t without such an edge, or
   by a long-latency uop within the scope before h: ``MOP_REFUSE_LAST_ARR``.
 * Otherwise the pair is accepted: pointer ``{ctrl, k}`` with ``ctrl`` set when a JAL lies
-  between; t is claimed and will not be a head.
+  between.
+
+The detector does not reserve tails: a tail of one accepted pair keeps its own pointer as a
+head. Formation keeps each uop in at most one pair, oldest head first, within the group it
+decodes, so overlapping pointers of a chain (a1 to a2, a2 to a3, ...) pair up along whatever
+group boundaries fetch produces on each pass. In the unit bench's chain of dependent adds
+under random group boundaries this pairs 0.68 of the instructions at vision-host, against 0.54
+when the detector reserved tails as in the reference's detection matrices.
 
 A pair never has more than three external sources (head rs1, head rs2, the tail's other
 source), so the ``IqSources`` filter holds by construction; this is checked at elaboration.

@@ -109,7 +109,6 @@ module wh_mop_detect
   // Evaluation window: position 0 is the youngest record.
   // ---------------------------------------------------------------------------------------
   logic     [WinSize-1:0] win_vld_q;
-  logic     [WinSize-1:0] win_claim_q;
   logic     [WinSize-1:0] win_eval_q;
   det_ent_t [WinSize-1:0] win_q;
 
@@ -153,9 +152,10 @@ module wh_mop_detect
   end
 
   // ---------------------------------------------------------------------------------------
-  // Evaluation of the heads at positions Succ..WinSize-1 not evaluated yet. Each position's
-  // search and filters are independent of the others; only the claims are resolved in order,
-  // oldest first (a tail of an accepted pair is not a head).
+  // Evaluation of the heads at positions Succ..WinSize-1 not evaluated yet, each independent of
+  // the others. A tail of one accepted pair may head another: formation keeps each uop in at
+  // most one pair within the group it actually decodes, so the choice between overlapping
+  // pairs follows the group boundaries of each pass rather than those of the training pass.
   // ---------------------------------------------------------------------------------------
   localparam int unsigned HeadPos = Succ;  // lowest position with a full scope
 
@@ -246,27 +246,24 @@ module wh_mop_detect
     end
   end
 
-  logic     [WinSize-1:0] claim_upd;  // claims after this cycle's evaluation
   mop_ptr_t [WinSize-1:0] eval_ptr;
   logic     [        2:0] cnt_cycle;
   logic     [        2:0] cnt_lastarr;
   logic     [        2:0] cnt_path;
 
   always_comb begin
-    claim_upd   = win_claim_q;
     eval_ptr    = '0;
     cnt_cycle   = '0;
     cnt_lastarr = '0;
     cnt_path    = '0;
-    for (int p = int'(WinSize) - 1; p >= int'(HeadPos); p--) begin
-      if (eval_now[p] && hd_found[p] && !claim_upd[p]) begin
+    for (int p = int'(HeadPos); p < int'(WinSize); p++) begin
+      if (eval_now[p] && hd_found[p]) begin
         cnt_path    = cnt_path + 3'(hd_path[p] && train_i);
         cnt_cycle   = cnt_cycle + 3'(hd_cycle[p] && train_i);
         cnt_lastarr = cnt_lastarr + 3'(hd_lastarr[p] && train_i);
         if (!hd_path[p] && !hd_cycle[p] && !hd_lastarr[p]) begin
-          eval_ptr[p].ctrl           = hd_ctrl[p];
-          eval_ptr[p].offset         = hd_k[p];
-          claim_upd[p-int'(hd_k[p])] = 1'b1;
+          eval_ptr[p].ctrl   = hd_ctrl[p];
+          eval_ptr[p].offset = hd_k[p];
         end
       end
     end
@@ -275,24 +272,20 @@ module wh_mop_detect
   // Window update: evaluation flags, then the shift by the number of new records.
   always_ff @(posedge clk_i) begin
     if (rst_i || clear_i) begin
-      win_vld_q   <= '0;
-      win_claim_q <= '0;
-      win_eval_q  <= '0;
+      win_vld_q  <= '0;
+      win_eval_q <= '0;
     end else if (in_cnt != '0) begin
       for (int p = 0; p < int'(WinSize); p++) begin
         if (p < int'(in_cnt)) begin
-          win_vld_q[p]   <= 1'b1;
-          win_claim_q[p] <= 1'b0;
-          win_eval_q[p]  <= 1'b0;
+          win_vld_q[p]  <= 1'b1;
+          win_eval_q[p] <= 1'b0;
         end else begin
-          win_vld_q[p]   <= win_vld_q[p-int'(in_cnt)];
-          win_claim_q[p] <= claim_upd[p-int'(in_cnt)];
-          win_eval_q[p]  <= win_eval_q[p-int'(in_cnt)] || eval_now[p-int'(in_cnt)];
+          win_vld_q[p]  <= win_vld_q[p-int'(in_cnt)];
+          win_eval_q[p] <= win_eval_q[p-int'(in_cnt)] || eval_now[p-int'(in_cnt)];
         end
       end
     end else begin
-      win_claim_q <= claim_upd;
-      win_eval_q  <= win_eval_q | eval_now;
+      win_eval_q <= win_eval_q | eval_now;
     end
   end
 

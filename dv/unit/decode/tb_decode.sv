@@ -65,47 +65,49 @@ module tb;
     mop_ptrs_t ptrs;
   } write_t;
 
-  tb_decode_model                  dm;
-  tb_mop_model                     mm;
-  tb_prog                          prog;
+  tb_decode_model dm;
+  tb_mop_model mm;
+  tb_prog prog;
 
-  group_t                          exp_q                                          [            $];
-  arrival_t                        arrivals                                       [            $];
-  write_t                          exp_wr                                         [            $];
+  group_t exp_q[$];
+  arrival_t arrivals[$];
+  write_t exp_wr[$];
 
-  int                              cycle;
-  int                              errors;
-  int                              groups_checked;
-  int                              uops_checked;
-  int                              pairs_seen;
-  int                              redirects_expected;
-  int                              illegal_seen;
-  int                              rvc_seen;
-  longint                          ev_total                                       [NumPerfEvents];
+  int cycle;
+  int errors;
+  int groups_checked;
+  int uops_checked;
+  int pairs_seen;
+  int paired_uops;  // uops checked with mop_head or mop_tail
+  real chain_share;  // share of paired uops in the chain phase
+  int redirects_expected;
+  int illegal_seen;
+  int rvc_seen;
+  longint ev_total[NumPerfEvents];
 
   // Expected redirect of the group taken in the previous cycle.
-  bit                              redir_pending;
-  xlen_t                           redir_pc;
-  bit                              redir_taken;
-  br_kind_e                        redir_kind;
-  ftq_idx_t                        redir_ftq;
+  bit redir_pending;
+  xlen_t redir_pc;
+  bit redir_taken;
+  br_kind_e redir_kind;
+  ftq_idx_t redir_ftq;
 
   // Lookup issued in the previous cycle, for the group decoded in this cycle.
-  blk_t                            look_blk;
-  bit                              look_hit                                       [            2];
-  mop_ptrs_t                       look_ptrs                                      [            2];
-  blk_t                            expect_blk;
+  blk_t look_blk;
+  bit look_hit[2];
+  mop_ptrs_t look_ptrs[2];
+  blk_t expect_blk;
 
   // Fetch driver.
-  bit                              phase_prog;
-  bit                              grp_pending;
-  logic           [FetchWidth-1:0] grp_valid;
-  fetch_slot_t    [FetchWidth-1:0] grp_slot;
-  xlen_t                           rand_pc;
-  int                              ready_pct;
-  int                              bubble_pct;
-  int                              kill_pct;
-  bit                              grouping_off_req;  // applied at the next drive
+  bit phase_prog;
+  bit grp_pending;
+  logic [FetchWidth-1:0] grp_valid;
+  fetch_slot_t [FetchWidth-1:0] grp_slot;
+  xlen_t rand_pc;
+  int ready_pct;
+  int bubble_pct;
+  int kill_pct;
+  bit grouping_off_req;  // applied at the next drive
 
   function void fail(string msg);
     errors++;
@@ -374,6 +376,7 @@ module tb;
             uops_checked++;
             dm.note_checked(e.u[s]);
             if (e.u[s].mop_head) pairs_seen++;
+            if (e.u[s].mop_head || e.u[s].mop_tail) paired_uops++;
             if (e.u[s].exc_valid) illegal_seen++;
             if (e.u[s].is_rvc) rvc_seen++;
           end
@@ -602,12 +605,31 @@ module tb;
     end
   endtask
 
+  // Directed: a chain of dependent adds under random fetch group boundaries. Reports the share
+  // of the chain's instructions that leave decode in a pair.
+  task automatic phase_chain(int cycles);
+    int paired0;
+    int uops0;
+    phase_prog = 1;
+    grouping_off_req = 1'b0;
+    prog.build_chain(64'h8000_8000, 12);
+    paired0 = paired_uops;
+    uops0   = uops_checked;
+    for (int i = 0; i < cycles; i++) begin
+      ready_pct  = 100;
+      bubble_pct = 0;
+      run_cycle(1, 0, 0, 0);
+    end
+    chain_share = real'(paired_uops - paired0) / real'(uops_checked - uops0);
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
     groups_checked = 0;
     uops_checked = 0;
     pairs_seen = 0;
+    paired_uops = 0;
     redirects_expected = 0;
     illegal_seen = 0;
     rvc_seen = 0;
@@ -634,6 +656,8 @@ module tb;
     phase_programs(24, 5000);
     drain();
     phase_path_case(10);
+    drain();
+    phase_chain(3000);
     drain();
     check_totals();
     if (errors == 0) begin
@@ -668,6 +692,9 @@ module tb;
         fail($sformatf("event %0d counted by decode", ev));
       end
     end
+    $display("decode: dependent-add chain: %0.2f of the instructions leave decode paired",
+             chain_share);
+    if (chain_share < ((W > 2) ? 0.6 : 0.5)) fail("dependent-add chain paired too rarely");
     // The run must have exercised what it checks.
     if (pairs_seen < 100) fail("too few pairs formed");
     if (mm.n_cycle == 0 || mm.n_lastarr == 0 || mm.n_split == 0 || mm.n_path == 0) begin

@@ -101,7 +101,7 @@ class tb_mop_model;
     int       t;
     ptr = '0;
     hu  = stream[h].u;
-    if (!is_head_cand(hu) || stream[h].claimed) return ptr;
+    if (!is_head_cand(hu)) return ptr;
     t = -1;
     for (int k = 1; k < MopScope; k++) begin
       bit blocked;
@@ -113,7 +113,7 @@ class tb_mop_model;
         if (writes(stream[m].u, hu.rd)) clob = 1;
       end
       if (blocked || clob) break;
-      if (!stream[h+k].claimed && tail_reads(stream[h+k].u, hu.rd)) begin
+      if (tail_reads(stream[h+k].u, hu.rd)) begin
         t = h + k;
         break;
       end
@@ -162,9 +162,8 @@ class tb_mop_model;
       end else if (ext_between || ext_long) begin
         if (train) n_lastarr++;
       end else begin
-        ptr.ctrl = (n_taken == 1);
+        ptr.ctrl   = (n_taken == 1);
         ptr.offset = MopOffsetWidth'(t - h);
-        stream[t].claimed = 1;
         if (train) n_pairs_trained++;
         if (train) n_trained_at[t-h]++;
       end

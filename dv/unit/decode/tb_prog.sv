@@ -162,6 +162,23 @@ class tb_prog;
     idx = 0;
   endfunction
 
+  // Directed program: a loop of n dependent adds (add x1, x1, x2), every one a candidate head
+  // and tail, closed by a jump.
+  function void build_chain(xlen_t b, int n);
+    base = b;
+    reg_pool = 2;
+    insts.delete();
+    for (int i = 0; i < n; i++) begin
+      insts.push_back('{default: 0});
+      insts[i].bits = r_type(7'h00, 5'd2, 5'd1, 3'b000, 5'd1, 7'h33);
+    end
+    insts.push_back('{default: 0});
+    insts[n].is_jal = 1;
+    insts[n].target = 0;
+    place();
+    idx = 0;
+  endfunction
+
   // Turns the directed program's jump into an ALU instruction, or back.
   function void toggle_jump();
     insts[1].is_jal = !insts[1].is_jal;
