@@ -189,9 +189,10 @@ redirect priority; the fetch buffer keeps the older instructions). A decode redi
 Faults
 ------
 
-An ITLB page fault or access fault on a block stops requests; when every older response has
+An ITLB page fault or access fault on a block, or a translation to a non-cacheable address
+(the device region is not executable, and fetch reads whole lines), stops requests; when every older response has
 arrived, a fault block enters the block queue and the aligner delivers one slot with
-``exc_valid`` at the next instruction's PC (``EXC_INSTR_PAGE_FAULT`` or ``EXC_INSTR_ACCESS``).
+``exc_valid`` at the next instruction's PC (``EXC_INSTR_PAGE_FAULT``, else ``EXC_INSTR_ACCESS``).
 An I-cache response with ``resp_fault`` gives ``EXC_INSTR_ACCESS`` in the same way. After a
 fault slot fetch delivers nothing until a redirect. A 32-bit instruction whose upper half is in
 a faulting block takes the fault at its own PC. An ITLB miss (``resp_hit`` low) holds the
@@ -223,7 +224,6 @@ Not built yet
   cycle's supply (the fetch buffer evens it out towards decode).
 * The return stack loses entries when calls nest deeper than ``RasEntries``, or when
   wrong-path calls wrap its allocation pointer onto live entries.
-* Instruction fetch from the device region is not refused (``resp_cacheable`` is ignored).
 * The trap value of a fault on the upper half of a straddling instruction is left to commit.
 
 Verification
@@ -249,5 +249,5 @@ instruction after a redirect is offered to decode 4 cycles after it (measured: 4
 (measured: no misprediction in the second half). A third (``+stream``) measures the bandwidth
 on 3,000 straight instructions of mixed encodings closed by a jump, with decode always ready:
 at least 0.95 x ``FetchWidth`` required, measured 4.00 (vision-host) and 2.00 (bringup-min)
-instructions per cycle. Throughput of the random program: 0.84 instructions per cycle
+instructions per cycle. Throughput of the random program: 0.85 instructions per cycle
 (vision-host, 85 % decode readiness, 10 % slow I-cache answers) and 0.75 (bringup-min).

@@ -90,7 +90,10 @@ module wh_fetch_ifu
   assign itlb_o.req_store = 1'b0;
   assign itlb_o.req_exec = 1'b1;
 
-  assign tlb_fault = itlb_o.resp_hit && (itlb_o.resp_page_fault || itlb_o.resp_access_fault);
+  // Instructions are fetched only from cacheable (main) memory: the device region is not
+  // executable, and its reads could have side effects, so it gives an access fault.
+  assign tlb_fault = itlb_o.resp_hit &&
+                     (itlb_o.resp_page_fault || itlb_o.resp_access_fault || !itlb_o.resp_cacheable);
 
   assign icache_o.req_valid = cand && itlb_o.resp_hit && !tlb_fault;
   assign icache_o.req_paddr = {
@@ -166,7 +169,6 @@ module wh_fetch_ifu
   assign unused_ifu = ^{
     cand_pc[BlockOffWidth-1:0],
     itlb_o.resp_paddr[BlockOffWidth-1:0],
-    itlb_o.resp_cacheable,
     itlb_o.refill
   };
 

@@ -69,6 +69,7 @@ module tb_fetch;
   logic  tlb_hit;
   logic  tlb_page_fault;
   logic  tlb_access_fault;
+  logic  tlb_uncached;
 
   always #5 clk = ~clk;
 
@@ -106,7 +107,7 @@ module tb_fetch;
   assign itlb_if.resp_paddr        = itlb_if.req_vaddr[PAddrWidth-1:0];
   assign itlb_if.resp_page_fault   = tlb_page_fault;
   assign itlb_if.resp_access_fault = tlb_access_fault;
-  assign itlb_if.resp_cacheable    = 1'b1;
+  assign itlb_if.resp_cacheable    = !tlb_uncached;
   assign itlb_if.refill            = 1'b0;
 
   virtual wh_redirect_if br_vif = br_if;
@@ -347,12 +348,14 @@ module tb_fetch;
       commit_if.ftq_idx[n] = c.ftq_idx;
       n++;
     end
-    fetch_if.ready   = stream || (rnd(100) < 85);
-    ic_if.req_ready  = stream || (rnd(100) < 80);
-    tlb_hit          = stream || (rnd(100) < 95);
+    fetch_if.ready = stream || (rnd(100) < 85);
+    ic_if.req_ready = stream || (rnd(100) < 80);
+    tlb_hit = stream || (rnd(100) < 95);
     // Occasional translation faults (a handler then returns to the instruction).
-    tlb_page_fault   = !stream && !loop_only && (rnd(500) == 0);
+    tlb_page_fault = !stream && !loop_only && (rnd(500) == 0);
     tlb_access_fault = !stream && !loop_only && !tlb_page_fault && (rnd(1000) == 0);
+    tlb_uncached = !stream && !loop_only && !tlb_page_fault && !tlb_access_fault &&
+        (rnd(1000) == 0);
   endtask
 
   // I-cache model: answers in order from T+2, cancels on kill.
@@ -565,6 +568,7 @@ module tb_fetch;
     tlb_hit           = 1'b1;
     tlb_page_fault    = 1'b0;
     tlb_access_fault  = 1'b0;
+    tlb_uncached      = 1'b0;
     br_if.valid       = 1'b0;
     dec_if.valid      = 1'b0;
     com_if.valid      = 1'b0;
@@ -581,7 +585,8 @@ module tb_fetch;
       drive_inputs(redirected);
       #1;
       icache_model();
-      if (itlb_if.req_valid && tlb_hit && (tlb_page_fault || tlb_access_fault)) begin
+      if (itlb_if.req_valid && tlb_hit && (tlb_page_fault || tlb_access_fault || tlb_uncached))
+      begin
         faulted[itlb_if.req_vaddr] = 1'b1;
       end
       #1;
