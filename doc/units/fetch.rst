@@ -190,13 +190,13 @@ Faults
 ------
 
 An ITLB page fault or access fault on a block, or a translation to a non-cacheable address
-(the device region is not executable, and fetch reads whole lines), stops requests; when every older response has
-arrived, a fault block enters the block queue and the aligner delivers one slot with
-``exc_valid`` at the next instruction's PC (``EXC_INSTR_PAGE_FAULT``, else ``EXC_INSTR_ACCESS``).
-An I-cache response with ``resp_fault`` gives ``EXC_INSTR_ACCESS`` in the same way. After a
-fault slot fetch delivers nothing until a redirect. A 32-bit instruction whose upper half is in
-a faulting block takes the fault at its own PC. An ITLB miss (``resp_hit`` low) holds the
-request until a hit.
+(the device region is not executable, and fetch reads whole lines), stops requests; when every
+older response has arrived, a fault block enters the block queue and the aligner delivers one
+slot with ``exc_valid`` at the next instruction's PC (``EXC_INSTR_PAGE_FAULT`` for a page
+fault, else ``EXC_INSTR_ACCESS``). An I-cache response with ``resp_fault`` gives
+``EXC_INSTR_ACCESS`` in the same way. After a fault slot fetch delivers nothing until a
+redirect. A 32-bit instruction whose upper half is in a faulting block takes the fault at its
+own PC. An ITLB miss (``resp_hit`` low) holds the request until a hit.
 
 Flush behaviour
 ---------------
