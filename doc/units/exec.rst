@@ -64,7 +64,9 @@ S+1    head in RR; the tail is held in the lane's waiting station
 S+2    head in EX; the tail reads its external operands on the lane's read ports (the
        scheduler gives the lane nothing in S+1, so its RR stage is free)
 S+3    head in WB; tail in EX with the head's result forwarded from the lane's own
-       write-back register (``rs1_from_head``/``rs2_from_head``)
+       write-back register (``rs1_from_head``/``rs2_from_head``); an operand marked
+       ``from_head`` takes no part in the bypass compares, so this local path is the only
+       source of the head's value
 S+4    tail in WB
 =====  ======================================================================================
 
@@ -170,6 +172,45 @@ Performance events
 branches not yet killed); ``EV_BR_MISPREDICT`` counts the mispredicts that drive ``br_kill``.
 Both are counted in the cycle after resolution.
 
+Timing notes
+------------
+
+The longest paths of the block, for the 400 MHz target (not yet synthesized):
+
+* RR: register-file read (128:1 multiplexer per port), bypass compare and select, then the
+  RR-to-EX register; in parallel pc + imm (a 64-bit add) and its compare with the predicted
+  target.
+* EX: bypass select, 64-bit ALU or branch compare, mispredict arbitration between three
+  resolutions, register.
+* Memory RR: register-file read and bypass select, including the forward of a tail's EX
+  result (ALU output into ``agu_o``), which the LSU registers. This path is the longest and
+  is the first candidate for a change of the contract (a cycle later on ``agu_o``).
+* Multiplier: a 16x16 product per digit pair in EX1, 19-row carry-save tree in EX2, 128-bit
+  add in EX3.
+* Divider: a 65-bit subtract per cycle.
+
+Verification
+------------
+
+``make test-exec``, ``test-mul`` and ``test-div`` build the benches with the checkers of
+``dv/assertions/exec`` bound and run them on a fixed seed in both configurations, from random
+initial register values.
+
+``tb_exec`` plays the scheduler, the ROB, the LSU and the CSR file. It generates a random
+program (single ALU operations, pairs with ALU, branch and store tails, branches and jumps,
+multiplies, divides, loads, stores, CSR accesses alone in the machine), issues each operation
+at the earliest cycle the wakeup contract allows, and checks against its own model every
+completion (port, cycle, ROB entry, exception), every register value through the trace
+ports, every ``agu_o`` and ``csr_o`` request, the divider and CSR broadcasts, ``br_kill``,
+the redirect, the predictor update and the branch events. It injects mispredicts on the BRU
+and on branch tails (often in the same cycle), ``flush_all`` and resets under traffic, and
+honours ``port_block``. It also measures a chain of dependent adds issued at the earliest
+cycles: 0.50 per cycle as single operations and 0.99 per cycle as pairs.
+
+``tb_mul`` and ``tb_div`` check the multiplier and the divider against 128-bit and integer
+arithmetic written from the M extension, on corner and random operands, back to back, with
+kills; ``tb_div`` also checks the latency bound per operand and the early outs.
+
 Assumptions on other units
 --------------------------
 
@@ -187,3 +228,4 @@ Not built yet
 * Speculative load wakeup and replay: the load write-back ports are used as given; no replay
   kill of operations in RR or EX.
 * Training of more than one correctly predicted branch per cycle.
+* Synthesis and timing of the block.

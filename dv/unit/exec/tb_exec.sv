@@ -25,6 +25,7 @@ module tb_exec;
   localparam int LiveTarget = (PhysRegs > 64) ? 40 : 20;
   localparam int LoadLatency = 4;  // RR to load write-back
   localparam int DivTimeout = 90;  // RR to tag broadcast, longest divide
+  localparam int ChainOps = 200;  // instructions per dependence-chain measurement
 
   // Producer classes, for the bypass coverage counts.
   typedef enum int {
@@ -153,6 +154,7 @@ module tb_exec;
   logic generating;
   int rob_count;
   bit debug;
+  int chain_mode;  // 0 random program, 1 chain of adds, 2 chain of pairs
 
   // Coverage of the scenarios the bench must reach.
   int cnt_issued;
@@ -170,6 +172,9 @@ module tb_exec;
   int cnt_divs;
   int cnt_csrs;
   int cnt_trace_checks;
+  int cnt_resets;
+  real chain_ipc_single;
+  real chain_ipc_pair;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -333,13 +338,40 @@ module tb_exec;
     return u;
   endfunction
 
+  // One link of a dependence chain: rd = (newest register) + 1.
+  function automatic exec_uop_t gen_chain_add();
+    exec_uop_t u;
+    int        p;
+    u           = base_uop(FU_ALU, OP_ADD);
+    p           = live_regs[live_regs.size()-1];
+    u.rs1_valid = 1'b1;
+    u.rs1_preg  = preg_t'(p);
+    preaders[p]++;
+    u.src2_imm = 1'b1;
+    u.imm      = 32'd1;
+    return with_dest(u);
+  endfunction
+
   function automatic tb_exec_inst gen_inst(bit csr);
     tb_exec_inst i;
     int          r;
     i = new();
     i.gen_cycle = cycle;
     r = $urandom_range(99);
-    if (csr) begin
+    if (chain_mode == 1) begin
+      i.kind = IkAlu;
+      i.head = gen_chain_add();
+    end else if (chain_mode == 2) begin
+      i.kind               = IkPair;
+      i.head               = gen_chain_add();
+      i.tail               = base_uop(FU_ALU, OP_ADD);
+      i.tail.rs1_valid     = 1'b1;
+      i.tail.rs1_preg      = i.head.rd_preg;
+      i.tail.rs1_from_head = 1'b1;
+      i.tail.src2_imm      = 1'b1;
+      i.tail.imm           = 32'd1;
+      i.tail               = with_dest(i.tail);
+    end else if (csr) begin
       // CSR access: alone in the machine, nothing generated after it until it completes.
       op_e             csr_ops[3];
       csr_addr_t       addrs  [4];
@@ -1170,6 +1202,59 @@ module tb_exec;
     end
   endtask
 
+  // Reset in the middle of traffic: everything in flight is lost, nothing completes after the
+  // reset, and the register file keeps its contents (it has no reset).
+  task automatic reset_under_traffic();
+    exp_kill_t none;
+    none = '0;
+    rst  = 1'b1;
+    drive_idle();
+    apply_kill(1'b1, none);
+    rob.delete();
+    csr_pending = 1'b0;
+    csr_wanted  = 1'b0;
+    for (int c = 0; c < 2; c++) begin
+      flush_at[cycle]       = 1'b1;
+      exp_kill[cycle+1]     = '0;
+      exp_update[cycle+1]   = '0;
+      exp_resolved[cycle+1] = 0;
+      @(negedge clk);
+      drive_idle();
+    end
+    rst = 1'b0;
+    cnt_resets++;
+    drive_cycle(1'b0);
+  endtask
+
+  // A dependence chain of single-cycle adds, issued at the earliest cycle the wakeup contract
+  // allows: one add every other cycle as single operations, one add per cycle as pairs.
+  // Returns completions per cycle from the first issue to the last completion.
+  task automatic measure_chain(int mode, int ops, output real ipc);
+    longint first;
+    int     done0;
+    int     want;
+    chain_mode = mode;
+    done0      = cnt_completed;
+    first      = -1;
+    want       = 0;
+    generating = 1'b1;
+    while (cnt_completed - done0 < ops) begin
+      @(negedge clk);
+      if (want >= ops) generating = 1'b0;
+      drive_cycle(1'b0);
+      if (first < 0 && cnt_issued > 0 && inflight.size() > 0) first = cycle;
+      want = cnt_issued * ((mode == 2) ? 2 : 1);
+      if (cycle > Watchdog) break;
+    end
+    ipc = real'(ops) / real'(cycle - first);
+    generating = 1'b0;
+    chain_mode = 0;
+    while (inflight.size() > 0 || checks.size() > 0) begin
+      @(negedge clk);
+      drive_cycle(1'b0);
+    end
+  endtask
+
   // ---------------------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------------------
@@ -1186,6 +1271,7 @@ module tb_exec;
     csr_pending = 1'b0;
     csr_wanted  = 1'b0;
     generating  = 1'b0;
+    chain_mode  = 0;
     lane_busy   = '{-1, -1};
     for (int p = 0; p < PhysRegs; p++) begin
       pstate[p]     = 0;
@@ -1213,11 +1299,21 @@ module tb_exec;
         ldwb.data[l]  = pval[p+l];
       end
     end
+    // Dependence-chain throughput, single operations and pairs.
+    begin
+      int issued0;
+      issued0 = cnt_issued;
+      measure_chain(1, ChainOps, chain_ipc_single);
+      cnt_issued = issued0;
+      measure_chain(2, ChainOps, chain_ipc_pair);
+      cnt_issued = issued0;
+    end
     generating = 1'b1;
     end_cycle  = cycle + NumCycles;
     while (cycle < end_cycle) begin
       @(negedge clk);
-      drive_cycle(1'b1);
+      if ((end_cycle - cycle) % (NumCycles / 3) == 0) reset_under_traffic();
+      else drive_cycle(1'b1);
     end
     // Drain: no new instructions; everything in flight finishes.
     generating = 1'b0;
@@ -1251,13 +1347,16 @@ module tb_exec;
              cnt_mul_bypass);
     $display("exec: mispredicts %0d (tails %0d), multi-resolve %0d, RR kills %0d, flushes %0d",
              cnt_mispredicts, cnt_tail_mispredicts, cnt_multi_resolve, cnt_kills_rr, cnt_flushes);
-    $display("exec: divides %0d, CSR %0d", cnt_divs, cnt_csrs);
+    $display("exec: divides %0d, CSR %0d, resets %0d", cnt_divs, cnt_csrs, cnt_resets);
+    $display("exec: dependent add chain %.2f per cycle as single operations, %.2f as pairs",
+             chain_ipc_single, chain_ipc_pair);
     if (errors == 0 && cnt_pairs[0] > 0 && cnt_pairs[1] > 0 && cnt_pairs[2] > 0 &&
         cnt_rr_bypass > 0 && cnt_ex_bypass > 0 && cnt_tail_fwd > 0 && cnt_mul_bypass > 0 &&
         cnt_tail_mispredicts > 0 && cnt_multi_resolve > 0 && cnt_kills_rr > 0 &&
-        cnt_flushes > 0 && cnt_divs > 0 && cnt_csrs > 0 && cnt_trace_checks > 1000) begin
-      $display("PASS exec: %0d operations, %0d register checks, seed %0d", cnt_issued,
-               cnt_trace_checks, seed);
+        cnt_flushes > 0 && cnt_divs > 0 && cnt_csrs > 0 && cnt_resets > 0 &&
+        chain_ipc_pair >= 0.9 && chain_ipc_single >= 0.45 && cnt_trace_checks > 1000) begin
+      $display("PASS exec: %0d operations, %0d register checks, add chain %.2f/%.2f, seed %0d",
+               cnt_issued, cnt_trace_checks, chain_ipc_single, chain_ipc_pair, seed);
     end else begin
       $display("FAIL exec: %0d errors, seed %0d (or a scenario not reached)", errors, seed);
       $fatal(1);
