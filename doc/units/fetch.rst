@@ -142,15 +142,15 @@ address of a redirecting call comes from the FTQ entry's pre-decode record (belo
 FTQ
 ---
 
-Each entry holds: block start PC (with its start offset), global history, return stack top
-and allocation pointers before the block; the prediction (taken, end slot, kind, way,
-target, slots with a hit, the raw tag match and end slot of every way, and the eight
-counters read); and a pre-decode record written by the aligner (which parcels start a 32-bit instruction, and the
-end slot of the first call in the block). Pointers carry a wrap bit: head (oldest live entry),
+Each entry holds: block start PC (with its start offset), global history, return stack top and
+allocation pointers before the block; the prediction (taken, end slot, kind, way, target, slots
+with a hit, the raw tag match and end slot of every way, and the eight counters read); and a
+pre-decode record written by the aligner (which parcels start a 32-bit instruction, and the end
+slot of the first call in the block). Pointers carry a wrap bit: head (oldest live entry),
 prediction pointer (next entry to allocate) and fetch pointer (next entry to request). Commit
-moves the head to the ``ftq_idx`` of its youngest retiring instruction, which frees every
-older entry. A redirect from entry X keeps X and moves the prediction and fetch pointers to
-X+1; the new path starts in X+1 in the same cycle.
+moves the head to the ``ftq_idx`` of its youngest retiring instruction, which frees every older
+entry. A redirect from entry X keeps X and moves the prediction and fetch pointers to X+1; the
+new path starts in X+1 in the same cycle.
 
 Training
 --------
