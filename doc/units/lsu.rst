@@ -150,6 +150,9 @@ Head operations and the store port
   freed at commit without a second write. A bus error gives an access fault on completion.
   For the commit trace, an AMO's entry then holds the value it wrote, and a failed SC shows
   no store (``store_info_o.valid`` low).
+* Reservation: the port keeps a copy of the LR reservation's existence, set when an LR is
+  performed and cleared by an SC and by every ``flush_all`` (a trap between LR and SC fails
+  the SC, as in Spike). An SC without it fails in the unit, without reaching the cache.
 
 * FENCE.I: on ``ctrl_i.fence_i`` the port asks the cache to write back every dirty line
   (``OP_FENCE_I``) once the stores committed before the FENCE.I have drained, so that

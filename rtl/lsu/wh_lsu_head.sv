@@ -79,6 +79,8 @@ module wh_lsu_head
   logic               err_q;
   logic               start_lq;
   logic               start_clean;
+  logic               resv_q;  // an LR was performed since the last flush
+  logic               sc_local_fail;
   logic               clean_pend_q;  // a FENCE.I clean waits for the drain
   logic               clean_q;  // the request in service is the clean
   logic               start_sq;
@@ -87,6 +89,7 @@ module wh_lsu_head
   assign drain_req = (state_q == H_IDLE) && drain_valid_i && !drain_busy_q;
   // FENCE.I: once the stores committed before it have drained, the cache writes back every
   // dirty line, so that instruction fetch reads what the program stored.
+  assign sc_local_fail = (sq_op_i.op == OP_SC) && !resv_q;
   assign start_clean = (state_q == H_IDLE) && !drain_busy_q && drained_i && clean_pend_q;
   assign start_lq = (state_q == H_IDLE) && !drain_busy_q && drained_i && lq_valid_i &&
                     !flush_all_i && !clean_pend_q;
@@ -120,7 +123,13 @@ module wh_lsu_head
   always_comb begin
     state_d = state_q;
     unique case (state_q)
-      H_IDLE:   state_d = (start_lq || start_sq || start_clean) ? H_REQ : H_IDLE;
+      H_IDLE: begin
+        if (start_sq && sc_local_fail) begin
+          state_d = H_RESULT;
+        end else if (start_lq || start_sq || start_clean) begin
+          state_d = H_REQ;
+        end
+      end
       H_REQ: begin
         if (flush_all_i && !clean_q) begin
           state_d = H_IDLE;
@@ -175,6 +184,7 @@ module wh_lsu_head
       drop_q       <= 1'b0;
       clean_pend_q <= 1'b0;
       clean_q      <= 1'b0;
+      resv_q       <= 1'b0;
     end else begin
       state_q <= state_d;
       if (fence_i_i) begin
@@ -186,6 +196,13 @@ module wh_lsu_head
         clean_q <= 1'b1;
       end else if (start_lq || start_sq) begin
         clean_q <= 1'b0;
+      end
+      // The reservation does not survive a flush (trap, interrupt): an SC after one fails
+      // here without reaching the cache, whose own reservation may still be set.
+      if (flush_all_i || (sq_performed_o && (op_q.op == OP_SC))) begin
+        resv_q <= 1'b0;
+      end else if (lq_done_o && (op_q.op == OP_LR) && !err_q) begin
+        resv_q <= 1'b1;
       end
       if (drain_req && dc_st_o.req_ready) begin
         drain_busy_q <= 1'b1;
@@ -221,6 +238,9 @@ module wh_lsu_head
     if ((state_q == H_WAIT) && dc_st_o.resp_valid) begin
       data_q <= dc_st_o.resp_rdata;
       err_q  <= dc_st_o.resp_err;
+    end else if (start_sq && sc_local_fail) begin
+      data_q <= 64'd1;
+      err_q  <= 1'b0;
     end
   end
 

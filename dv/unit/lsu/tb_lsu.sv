@@ -121,7 +121,7 @@ module tb;
     bit              mispredict;
   } ins_t;
 
-  ins_t            rob        [RobEntries];
+  ins_t            rob                                              [RobEntries];
   rob_id_t         head_id;
   rob_id_t         tail_id;
   int unsigned     count;
@@ -131,6 +131,7 @@ module tb;
   longint unsigned resv_line;
   longint unsigned lr_addr;
   bit              lr_pending;
+  int unsigned     lr_gap;  // instructions between an LR and its SC
   // Committed stores waiting to reach the cache, in order
   typedef struct {
     longint unsigned addr;
@@ -206,6 +207,7 @@ module tb;
   function automatic ins_t gen();
     ins_t i;
     int   k = $urandom_range(99);
+    bit   sc_now;
     i          = '{kind: K_LOAD, op: OP_LOAD, size: MEM_B, cause: EXC_LOAD_ACCESS, default: '0};
     i.kind     = K_LOAD;
     i.op       = OP_LOAD;
@@ -216,7 +218,11 @@ module tb;
     i.imm      = 32'($signed($urandom_range(4095)) - 2048);
     i.rd_valid = ($urandom_range(9) != 0);
     i.ready_at = int'(now) + (($urandom_range(3) == 0) ? $urandom_range(40) : $urandom_range(4));
-    if (lr_pending) begin
+    sc_now     = lr_pending && (lr_gap == 0);
+    if (lr_pending && (lr_gap != 0)) begin
+      lr_gap--;
+    end
+    if (sc_now) begin
       i.kind     = K_SC;
       i.op       = OP_SC;
       i.size     = ($urandom_range(1) != 0) ? MEM_D : MEM_W;
@@ -247,6 +253,7 @@ module tb;
       i.op       = OP_LR;
       i.size     = ($urandom_range(1) != 0) ? MEM_D : MEM_W;
       lr_pending = 1'b1;
+      lr_gap     = ($urandom_range(2) == 0) ? $urandom_range(4) : 0;
     end else if (k < 78) begin
       i.kind = K_LOAD;
       i.addr = (($urandom_range(9) == 0) ? TbDevErrBase : TbDevBase) + longint'($urandom_range(63));
@@ -636,6 +643,14 @@ module tb;
       count--;
     end
     if (trapping) begin
+      // A trap clears the LR reservation; the program may resume with an SC to the LR's
+      // address (a handler returning between LR and SC)
+      if (resv_valid && ($urandom_range(1) != 0)) begin
+        lr_pending = 1'b1;
+        lr_gap     = 0;
+        lr_addr    = resv_line << 6;
+      end
+      resv_valid = 1'b0;
       n_traps++;
       head_id = tail_id;
       count   = 0;
