@@ -28,8 +28,6 @@ module tb;
   wh_ctrl_if ctrl_if ();
   wh_perf_if perf_if ();
 
-  wh_decode_bind u_bind ();
-
   wh_decode u_dut (
       .clk_i     (clk),
       .rst_i     (rst),
