@@ -34,6 +34,7 @@ module tb_icache;
   logic rst = 1'b1;
   always #5 clk = ~clk;
 
+
   wh_icache_if ic_if ();
   wh_mem_if mem_if ();
   wh_ctrl_if ctrl_if ();
@@ -67,12 +68,18 @@ module tb_icache;
   int unsigned misses = 0;
   bit reset_done = 1'b0;
   int unsigned ar_stall = 0;
+  int unsigned n_miss_ev = 0;  // EV_ICACHE_MISS increments
   bit slow_mem = 1'b0;  // directed phase: 40 cycles to the first beat, 8 between
   // Request generator state
   bit req_on;
   longint unsigned req_addr;
   longint unsigned stream_addr = Base;
   longint unsigned revisit[$];  // lines changed at the last fence, to request again
+
+  // Demand refills counted by the unit's event output.
+  always @(posedge clk) begin
+    if (!rst) n_miss_ev += int'(perf_if.inc[EV_ICACHE_MISS]);
+  end
 
   function automatic int unsigned rnd(int unsigned n);
     rng ^= rng << 13;
@@ -297,6 +304,25 @@ module tb_icache;
     settle();
   endtask
 
+  // Directed: a sequential stream over cold lines of good memory. With the next-line
+  // prefetch at most every other line needs a demand refill (counted by EV_ICACHE_MISS).
+  task automatic sequential_stream();
+    longint unsigned base = Base + 64'h10_0000;  // lines not touched elsewhere
+    int unsigned     lines = 64;
+    int unsigned     good = 0;
+    longint unsigned start = cycle;
+    int unsigned     misses_before = n_miss_ev;
+    for (int unsigned l = 0; l < lines + 16 && good < lines; l++) begin
+      if (bad_line((base >> 6) + l)) continue;
+      good++;
+      for (int b = 0; b < 4; b++) one_request(base + 64 * l + 16 * b);
+    end
+    settle();
+    $display("  stream: %0d lines, %0d demand refills, %0d cycles", good,
+             n_miss_ev - misses_before, cycle - start);
+    if (n_miss_ev - misses_before > good / 2 + 2) fail("next-line prefetch not effective");
+  endtask
+
   initial begin
     ic_if.req_valid = 1'b0;
     ic_if.req_paddr = '0;
@@ -351,6 +377,7 @@ module tb_icache;
              "hit throughput %0d %0d %0d", n_resp - hits_before, cycle - start, exp_q.size()));
       if (min_lat != 2) fail($sformatf("hit latency %0d, specified 2", min_lat));
       $display("  directed: 400 hits in %0d cycles, hit latency %0d", cycle - start - 3, min_lat);
+      sequential_stream();
     end
     // Random traffic, with one reset in the middle of it (the bus side is reset with it).
     misses = 0;
