@@ -141,21 +141,22 @@ MOP pointer table
 MOP formation (D1)
 ------------------
 
-For each valid slot i in order whose pointer has a nonzero offset k: the pair (i, i+k) is
-formed when all of the following hold, else it is not formed:
+For each valid slot i in order whose pointer has a nonzero offset k, the checks below apply in
+this order; the pair (i, i+k) is formed when all hold:
 
-1. Slot i+k is a valid slot of this group (after the redirect drop); else the pair is refused
+1. Slot i is a head candidate and not already the tail of an older pair; else the pointer is
+   ignored (not counted).
+2. Slot i+k is a valid slot of this group (after the redirect drop); else the pair is refused
    as ``MOP_REFUSE_SPLIT`` (counted in ``EV_MOP_REF_SPLIT`` and ``EV_MOP_REFUSED``).
-2. The slots between hold no conditional branch and no JALR, and exactly ``ctrl`` JALs; else
-   refused as ``MOP_REFUSE_PATH``
-   (counted in ``EV_MOP_REFUSED``).
-3. Re-verification (the table may be stale): slot i is a head candidate, slot i+k a tail
-   candidate reading slot i's rd in an allowed operand, no slot between writes that rd or the
-   tail's other source, and no slot between serialises or has an exception. A failure here is
-   a stale pointer: not formed and not counted.
-4. Slot i is not already the tail of an older pair. (A tail cannot be named by two heads that
-   both pass rule 3: the second head would lie between the first head and the tail and write
-   the first head's rd or the tail's other source.)
+3. The slots between hold no conditional branch and no JALR, and exactly ``ctrl`` JALs; else
+   refused as ``MOP_REFUSE_PATH`` (counted in ``EV_MOP_REFUSED``).
+4. Re-verification (the table may be stale): slot i+k is a tail candidate reading slot i's rd
+   in an allowed operand, no slot between writes that rd or the tail's other source, and no
+   slot between serialises or has an exception. A failure here is a stale pointer: not formed
+   and not counted.
+
+A tail cannot be named by two heads that both pass rule 4: the second head would lie between
+the first head and the tail and write the first head's rd or the tail's other source.
 
 Timing: the checks run on the group as fetch delivered it, in parallel with the redirect
 decision; the slots kept after a redirect only gate the results at the end (a pair whose tail
@@ -166,7 +167,7 @@ between the head and the tail stay in the group; pairs may interleave (a slot be
 or end another pair) but a uop is in at most one pair. With ``grouping_off`` no pair is formed
 and nothing is counted.
 
-Rule 3 guarantees deadlock freedom even for stale pointers: the tail's sources are produced by
+Rule 4 guarantees deadlock freedom even for stale pointers: the tail's sources are produced by
 the head or by instructions older than the head, so every wait edge between schedulable units
 points to a unit whose oldest instruction is older.
 
