@@ -36,6 +36,7 @@ DV_SOURCES  := $(shell find dv -name '*.sv' -not -path '*/stub/*' 2>/dev/null | 
 
 UNIT_TESTS :=
 TOP_TESTS  :=
+TOP_SERIAL :=
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/dv.mk
 -include dv/formal/formal.mk
@@ -76,24 +77,14 @@ $(addprefix elab-,$(CONFIGS)): elab-%:
 # ------------------------------------------------------------------------------------------
 # test: every check counted; known issues are listed in dv/known_failures.txt
 # ------------------------------------------------------------------------------------------
-CHECKS := $(addprefix lint-,$(CONFIGS)) lint-format $(addprefix elab-,$(CONFIGS)) \
-          $(UNIT_TESTS) $(TOP_TESTS)
+# Builds shared by later checks run first and in order; the rest run in parallel.
+SERIAL_CHECKS   = $(addprefix lint-,$(CONFIGS)) lint-format $(addprefix elab-,$(CONFIGS)) \
+                  $(TOP_SERIAL)
+PARALLEL_CHECKS = $(UNIT_TESTS) $(TOP_TESTS)
+TEST_PARALLEL  ?= $(shell echo $$(( $(JOBS) > 2 ? $(JOBS) / 2 : 1 )))
 
 test:
-	@pass=0; fail=0; known=0; \
-	for t in $(CHECKS); do \
-	  if $(MAKE) --no-print-directory $$t > $(BUILD)/$$t.log 2>&1; then \
-	    echo "PASS  $$t"; pass=$$((pass+1)); \
-	  elif grep -qx "$$t" dv/known_failures.txt 2>/dev/null; then \
-	    echo "KNOWN-FAIL  $$t (listed in dv/known_failures.txt; log $(BUILD)/$$t.log)"; \
-	    known=$$((known+1)); \
-	  else \
-	    echo "FAIL  $$t (log $(BUILD)/$$t.log)"; tail -n 20 $(BUILD)/$$t.log; \
-	    fail=$$((fail+1)); \
-	  fi; \
-	done; \
-	echo "known failures: $$known"; \
-	echo "$$pass passed, $$fail failed" | tee $(BUILD)/test-summary.txt; \
-	[ $$fail -eq 0 ]
+	@dv/scripts/run_checks.sh $(BUILD) $(TEST_PARALLEL) dv/known_failures.txt \
+	  -- $(SERIAL_CHECKS) -- $(PARALLEL_CHECKS)
 
 $(shell mkdir -p $(BUILD))

@@ -38,7 +38,14 @@ MODEL_DEPS    := $(wildcard dv/model/*.sv dv/env/*.sv dv/tb/*.sv dv/coverage/*.s
                  dv/tb/wh_elf_loader.c
 TB_MODEL      := $(BUILD)/tb_model/tb_model
 
-TOP_TESTS += test-model test-programs test-random
+# Checks that make test counts: the program suite and the random seeds one check each, per
+# configuration; the benches and the programs are built first, in TOP_SERIAL.
+PROG_NAMES     = $(basename $(notdir $(SUITE_ELFS)))
+TB_CHECKS      = $(addprefix tb.,$(CONFIGS))
+PROGRAM_CHECKS = $(foreach c,$(CONFIGS),$(foreach p,$(PROG_NAMES),prog.$(c).$(p)))
+RANDOM_CHECKS  = $(foreach c,$(CONFIGS),$(foreach s,$(RANDOM_SEEDS),random.$(c).$(s)))
+TOP_SERIAL    += programs $(TB_CHECKS)
+TOP_TESTS     += test-model $(PROGRAM_CHECKS) $(RANDOM_CHECKS)
 
 # The bench builds against the product file list; DUT=stub builds it against the stand-in
 # core of dv/tb/stub/ (bench development only).
@@ -50,7 +57,10 @@ TB_IFS     := dv/tb/wh_tb_axi_if.sv dv/tb/wh_tb_irq_if.sv dv/tb/wh_tb_trace_if.s
 TB_SOURCES := dv/tb/tb.sv dv/tb/wh_elf_loader.c
 # Cover points of the specification's corner cases, bound into wh_core (not in the stand-in).
 TB_COV     := dv/coverage/wh_core_cov.sv dv/coverage/wh_core_cov_bind.sv
-TB_FILES_rtl  = $(CONFIG_DEFINES_$(CONFIG)) -f $(FLIST_$(CONFIG)) $(TB_IFS) $(TB_PKGS) \
+# Every unit's bound checker runs in the top-level bench (assertions on).
+TB_CHECKERS := $(sort $(wildcard dv/assertions/*/*_chk.sv)) \
+               $(sort $(wildcard dv/assertions/*/*_bind.sv))
+TB_FILES_rtl  = $(CONFIG_DEFINES_$(CONFIG)) -f $(FLIST_$(CONFIG)) $(TB_CHECKERS) $(TB_IFS) $(TB_PKGS) \
                 $(TB_COV) $(TB_SOURCES)
 TB_FILES_stub = $(CONFIG_DEFINES_$(CONFIG)) rtl/common/wh_cfg_pkg.sv rtl/common/wh_pkg.sv \
                 $(TB_IFS) $(TB_PKGS) -f dv/tb/stub/stub.f $(TB_SOURCES)
@@ -191,6 +201,21 @@ test-programs: programs
 	  done; \
 	done; \
 	echo "test-programs: $$pass passed, $$fail failed"; [ $$fail -eq 0 ]
+
+# One check of the suite: prog.<config>.<program>; one random seed: random.<config>.<seed>.
+CHECK_WORD = $(word $(1),$(subst ., ,$(2)))
+
+.PHONY: $(TB_CHECKS) $(PROGRAM_CHECKS) $(RANDOM_CHECKS)
+$(TB_CHECKS): tb.%:
+	@$(MAKE) --no-print-directory tb CONFIG=$*
+
+$(PROGRAM_CHECKS): prog.%:
+	@$(MAKE) --no-print-directory -s run CONFIG=$(call CHECK_WORD,1,$*) \
+	  ELF=$(DV_PROGS)/$(call CHECK_WORD,2,$*).elf
+
+$(RANDOM_CHECKS): random.%:
+	@$(MAKE) --no-print-directory -s run-random CONFIG=$(call CHECK_WORD,1,$*) \
+	  SEED=$(call CHECK_WORD,2,$*) RUN_ARGS="+axi_stall_pct=20"
 
 # Random streams on fixed seeds, both configurations, checked by the model.
 run-random: $(TB_BIN) $(BOOT_ELF)
