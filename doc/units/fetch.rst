@@ -150,7 +150,11 @@ slot of the first call in the block). Pointers carry a wrap bit: head (oldest li
 prediction pointer (next entry to allocate) and fetch pointer (next entry to request). Commit
 moves the head to the ``ftq_idx`` of its youngest retiring instruction, which frees every older
 entry. A redirect from entry X keeps X and moves the prediction and fetch pointers to X+1; the
-new path starts in X+1 in the same cycle.
+new path starts in X+1 in the same cycle. Branch and decode redirects must name a live entry
+(the checker asserts it). A commit redirect taken with an empty ROB may carry a stale index; an
+index outside the live entries is taken as the head (the entry of the last retired instruction),
+and the history and return stack are then repaired from whatever that index holds, which
+affects prediction only.
 
 Training
 --------

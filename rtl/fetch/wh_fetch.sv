@@ -172,23 +172,23 @@ module wh_fetch
   );
 
   wh_fetch_ifu u_ifu (
-      .clk_i         (clk_i),
-      .rst_i         (rst_i),
-      .redirect_i    (redirect.valid),
-      .redirect_idx_i(redirect.ftq_idx),
-      .if_valid_i    (if_valid),
-      .if_bypass_i   (if_bypass),
-      .if_pc_i       (if_pc),
-      .s0_pc_i       (alloc_rec.pc),
-      .if_adv_o      (if_adv),
-      .itlb_o        (itlb_o),
-      .icache_o      (icache_o),
-      .bq_valid_o    (bq_valid),
-      .bq_data_o     (bq_data),
-      .bq_fault_o    (bq_fault),
-      .bq_cause_o    (bq_cause),
-      .bq_idx_o      (bq_idx),
-      .bq_pop_i      (bq_pop)
+      .clk_i      (clk_i),
+      .rst_i      (rst_i),
+      .redirect_i (redirect.valid),
+      .if_valid_i (if_valid),
+      .if_bypass_i(if_bypass),
+      .if_idx_i   (if_idx),
+      .if_pc_i    (if_pc),
+      .s0_pc_i    (alloc_rec.pc),
+      .if_adv_o   (if_adv),
+      .itlb_o     (itlb_o),
+      .icache_o   (icache_o),
+      .bq_valid_o (bq_valid),
+      .bq_data_o  (bq_data),
+      .bq_fault_o (bq_fault),
+      .bq_cause_o (bq_cause),
+      .bq_idx_o   (bq_idx),
+      .bq_pop_i   (bq_pop)
   );
 
   wh_fetch_align u_align (
@@ -222,7 +222,7 @@ module wh_fetch
   end
 
   logic unused_fetch;
-  assign unused_fetch = ^{if_idx, commit_i.rd_valid, commit_i.rd, commit_i.rd_preg,
+  assign unused_fetch = ^{commit_i.rd_valid, commit_i.rd, commit_i.rd_preg,
                           commit_i.old_preg, commit_i.has_ckpt, commit_i.ckpt, commit_i.is_load,
                           commit_i.is_store, commit_i.head_id, commit_i.head_valid, ctrl_i.priv,
                           ctrl_i.ld_st_priv, ctrl_i.satp, ctrl_i.sum, ctrl_i.mxr,

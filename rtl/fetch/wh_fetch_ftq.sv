@@ -4,10 +4,11 @@
 // Timing: an entry is allocated and its start record written in P0 (alloc_o); its prediction
 // is written in P1; the aligner ORs in its pre-decode. A redirect from entry X keeps X and
 // moves both the prediction and fetch pointers to X+1 in the same cycle, so the allocation of
-// that cycle is X+1. if_bypass_o says the fetch pointer is the entry allocated this cycle (its
-// PC is the P0 PC, not yet stored); it is offered only when bypass_ok_i says that PC comes from
-// a register (a redirect or the pending PC), not from this cycle's prediction. Commit moves
-// the head to the entry of its youngest retiring instruction. Reads are combinational.
+// that cycle is X+1 (X is taken as the head if it names no live entry). if_bypass_o says the
+// fetch pointer is the entry allocated this cycle (its PC is the P0 PC, not yet stored); it is
+// offered only when bypass_ok_i says that PC comes from a register (a redirect or the pending
+// PC), not from this cycle's prediction. Commit moves the head to the entry of its youngest
+// retiring instruction. Reads are combinational.
 module wh_fetch_ftq
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -55,18 +56,20 @@ module wh_fetch_ftq
     output ftq_decode_t                   ru_dec_o
 );
 
-  ftq_start_t start_q[FtqEntries];
-  ftq_pred_t pred_q[FtqEntries];
-  ftq_decode_t dec_q[FtqEntries];
+  ftq_start_t                  start_q    [FtqEntries];
+  ftq_pred_t                   pred_q     [FtqEntries];
+  ftq_decode_t                 dec_q      [FtqEntries];
 
-  ftq_ptr_t head_q;
-  ftq_ptr_t bp_q;
-  ftq_ptr_t if_q;
-  ftq_ptr_t redir_ptr;
-  ftq_ptr_t bp_eff;
-  ftq_ptr_t if_eff;
-  ftq_ptr_t head_d;
-  logic [FtqIdxWidth:0] count;
+  ftq_ptr_t                    head_q;
+  ftq_ptr_t                    bp_q;
+  ftq_ptr_t                    if_q;
+  ftq_ptr_t                    redir_ptr;
+  logic        [FtqIdxWidth:0] live_count;
+  logic                        redir_live;
+  ftq_ptr_t                    bp_eff;
+  ftq_ptr_t                    if_eff;
+  ftq_ptr_t                    head_d;
+  logic        [FtqIdxWidth:0] count;
 
   if ((FtqEntries & (FtqEntries - 1)) != 0 || FtqEntries < 4) begin : gen_size_check
     $error("wh_fetch_ftq: FtqEntries must be a power of two, at least 4");
@@ -80,7 +83,12 @@ module wh_fetch_ftq
     return p;
   endfunction
 
-  assign redir_ptr   = ftq_ptr_inc(live_ptr(head_q, redirect_idx_i));
+  // A redirect names a live entry. One that does not (a commit redirect taken with an empty
+  // ROB may carry a stale index) restarts after the head, the entry of the last retired
+  // instruction, which is where such a redirect belongs.
+  assign live_count  = bp_q - head_q;
+  assign redir_live  = (FtqIdxWidth + 1)'(ftq_idx_t'(redirect_idx_i - head_q.idx)) < live_count;
+  assign redir_ptr   = ftq_ptr_inc(redir_live ? live_ptr(head_q, redirect_idx_i) : head_q);
   assign bp_eff      = redirect_i ? redir_ptr : bp_q;
   assign if_eff      = redirect_i ? redir_ptr : if_q;
   assign count       = bp_eff - head_q;

@@ -18,10 +18,10 @@ module wh_fetch_ifu
     input  logic                      rst_i,
     // Redirect (kill)
     input  logic                      redirect_i,
-    input  ftq_idx_t                  redirect_idx_i,
     // FTQ fetch pointer
     input  logic                      if_valid_i,
     input  logic                      if_bypass_i,
+    input  ftq_idx_t                  if_idx_i,
     input  xlen_t                     if_pc_i,
     input  xlen_t                     s0_pc_i,
     output logic                      if_adv_o,
@@ -76,7 +76,9 @@ module wh_fetch_ifu
   // State after this cycle's redirect: nothing in flight, queue empty.
   assign bq_count_eff = redirect_i ? '0 : bq_count_q;
   assign inflight_eff = redirect_i ? '0 : inflight_q;
-  assign resp_idx_eff = redirect_i ? redirect_idx_i + 1'b1 : resp_idx_q;
+  // After a redirect the first response is for the fetch pointer's entry, which the FTQ has
+  // already moved past the redirecting entry.
+  assign resp_idx_eff = redirect_i ? if_idx_i : resp_idx_q;
 
   // ---------------------------------------------------------------------------------------
   // Request

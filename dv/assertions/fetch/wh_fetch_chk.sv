@@ -16,6 +16,11 @@ module wh_fetch_chk
     input fetch_slot_t [       FetchWidth-1:0] fetch_slot,
     input logic                                fetch_ready,
     input redirect_t                           redirect,
+    input logic                                br_valid,
+    input ftq_idx_t                            br_ftq_idx,
+    input logic                                dec_valid,
+    input ftq_idx_t                            dec_ftq_idx,
+    input logic                                com_valid,
     // FTQ pointers
     input ftq_ptr_t                            head_q,
     input ftq_ptr_t                            bp_q,
@@ -64,10 +69,17 @@ module wh_fetch_chk
   FtqFetchBehindPrediction_A :
   assert property (@(posedge clk_i) disable iff (rst_i) (if_q - head_q) <= live_count);
 
-  // Entries named by other units must be live.
-  FtqRedirectLive_A :
-  assert property (@(posedge clk_i) disable iff (rst_i) redirect.valid |-> is_live(
-      head_q, live_count, redirect.ftq_idx
+  // Entries named by other units must be live. A redirect that loses to a higher-priority one
+  // in its cycle is not checked, nor is a commit redirect: with an empty ROB it may carry a
+  // stale index, and the FTQ then restarts after its head.
+  FtqBranchRedirectLive_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) (br_valid && !com_valid) |-> is_live(
+      head_q, live_count, br_ftq_idx
+  ));
+  FtqDecodeRedirectLive_A :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+    (dec_valid && !br_valid && !com_valid) |-> is_live(
+      head_q, live_count, dec_ftq_idx
   ));
   FtqUpdateLive_A :
   assert property (@(posedge clk_i) disable iff (rst_i) bp_valid |-> is_live(

@@ -141,6 +141,7 @@ module tb_fetch;
   int unsigned n_redirect[redir_src_e];
   int unsigned n_faults = 0;
   int unsigned n_page_faults = 0;
+  int unsigned n_stale_idx = 0;  // commit redirects with a stale FTQ index
   bit faulted[longint unsigned];  // blocks answered with a fault, by address
   int unsigned n_none_miss_late = 0;  // taken predictions on non-branches after the patch
   int unsigned n_ret_hits = 0;
@@ -301,6 +302,12 @@ module tb_fetch;
     dec_if.valid = 1'b0;
     com_if.valid = 1'b0;
     if (pend.valid && pend.due <= cycle) begin
+      // A commit redirect with nothing left to retire (an empty ROB) may carry a stale
+      // entry index; fetch then restarts after its head.
+      if (pend.src == R_COM && cmt_q.size() == 0 && rnd(4) == 0) begin
+        pend.ftq_idx = ftq_idx_t'(rnd(FtqEntries));
+        n_stale_idx++;
+      end
       drive_redirect(pend.pc, pend.ftq_idx, pend.taken, pend.kind, pend.src);
       // A lower-priority redirect in the same cycle must lose.
       if (pend.src != R_DEC && rnd(4) == 0) begin
@@ -476,6 +483,11 @@ module tb_fetch;
     // A stale entry predicting a non-branch is dropped at its first decode redirect.
     $display("  taken predictions on non-branches after the patch %0d; page faults %0d",
              n_none_miss_late, n_page_faults);
+    $display("  commit redirects with a stale entry index %0d", n_stale_idx);
+    if (n_stale_idx == 0) begin
+      ok = 0;
+      $display("  stale redirect index not exercised");
+    end
     if (n_none_miss_late > n_patched) begin
       ok = 0;
       $display("  stale BTB entries not invalidated");
