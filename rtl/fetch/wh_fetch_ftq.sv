@@ -66,6 +66,7 @@ module wh_fetch_ftq
   ftq_ptr_t                    redir_ptr;
   logic        [FtqIdxWidth:0] live_count;
   logic                        redir_live;
+  ftq_idx_t                    redir_dist;
   ftq_ptr_t                    bp_eff;
   ftq_ptr_t                    if_eff;
   ftq_ptr_t                    head_d;
@@ -87,7 +88,8 @@ module wh_fetch_ftq
   // ROB may carry a stale index) restarts after the head, the entry of the last retired
   // instruction, which is where such a redirect belongs.
   assign live_count  = bp_q - head_q;
-  assign redir_live  = (FtqIdxWidth + 1)'(ftq_idx_t'(redirect_idx_i - head_q.idx)) < live_count;
+  assign redir_dist  = redirect_idx_i - head_q.idx;  // entries from the head, modulo FtqEntries
+  assign redir_live  = {1'b0, redir_dist} < live_count;
   assign redir_ptr   = ftq_ptr_inc(redir_live ? live_ptr(head_q, redirect_idx_i) : head_q);
   assign bp_eff      = redirect_i ? redir_ptr : bp_q;
   assign if_eff      = redirect_i ? redir_ptr : if_q;
