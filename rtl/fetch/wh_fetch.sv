@@ -71,36 +71,40 @@ module wh_fetch
   // ---------------------------------------------------------------------------------------
   // Redirect priority
   // ---------------------------------------------------------------------------------------
+  function automatic redirect_t to_redirect(xlen_t pc, ftq_idx_t idx, logic taken, br_kind_e kind,
+                                            logic keep_ibuf);
+    redirect_t r;
+    r.valid     = 1'b1;
+    r.pc        = pc;
+    r.ftq_idx   = idx;
+    r.taken     = taken;
+    r.kind      = kind;
+    r.keep_ibuf = keep_ibuf;
+    return r;
+  endfunction
+
   always_comb begin
     redirect     = '0;
     redirect_inv = 1'b0;
     if (commit_redirect_i.valid) begin
-      redirect.valid   = 1'b1;
-      redirect.pc      = commit_redirect_i.pc;
-      redirect.ftq_idx = commit_redirect_i.ftq_idx;
-      redirect.taken   = commit_redirect_i.taken;
-      redirect.kind    = commit_redirect_i.kind;
+      redirect = to_redirect(
+        commit_redirect_i.pc,
+        commit_redirect_i.ftq_idx,
+        commit_redirect_i.taken,
+        commit_redirect_i.kind,
+        1'b0
+      );
     end else if (br_redirect_i.valid) begin
-      redirect.valid   = 1'b1;
-      redirect.pc      = br_redirect_i.pc;
-      redirect.ftq_idx = br_redirect_i.ftq_idx;
-      redirect.taken   = br_redirect_i.taken;
-      redirect.kind    = br_redirect_i.kind;
+      redirect = to_redirect(br_redirect_i.pc, br_redirect_i.ftq_idx, br_redirect_i.taken,
+                             br_redirect_i.kind, 1'b0);
     end else if (dec_redirect_i.valid) begin
-      redirect.valid   = 1'b1;
-      redirect.pc      = dec_redirect_i.pc;
-      redirect.ftq_idx = dec_redirect_i.ftq_idx;
-      redirect.taken   = dec_redirect_i.taken;
-      redirect.kind    = dec_redirect_i.kind;
+      redirect = to_redirect(dec_redirect_i.pc, dec_redirect_i.ftq_idx, dec_redirect_i.taken,
+                             dec_redirect_i.kind, 1'b0);
       // A taken prediction on a non-branch: the predicting BTB way is wrong.
-      redirect_inv     = (dec_redirect_i.kind == BR_NONE);
+      redirect_inv = (dec_redirect_i.kind == BR_NONE);
     end else if (self_valid) begin
-      redirect.valid     = 1'b1;
-      redirect.pc        = self_pc;
-      redirect.ftq_idx   = self_idx;
-      redirect.kind      = BR_NONE;
-      redirect.keep_ibuf = 1'b1;
-      redirect_inv       = 1'b1;
+      redirect     = to_redirect(self_pc, self_idx, 1'b0, BR_NONE, 1'b1);
+      redirect_inv = 1'b1;
     end
   end
 
