@@ -36,6 +36,7 @@ module wh_fetch
   // FTQ connections
   logic                alloc_req;
   logic                s0_direct;
+  xlen_t               s0_direct_pc;
   ftq_start_t          alloc_rec;
   logic                alloc;
   ftq_idx_t            alloc_idx;
@@ -122,6 +123,7 @@ module wh_fetch
       .rr_dec_i        (rr_dec),
       .alloc_req_o     (alloc_req),
       .s0_direct_o     (s0_direct),
+      .s0_direct_pc_o  (s0_direct_pc),
       .alloc_rec_o     (alloc_rec),
       .alloc_i         (alloc),
       .alloc_idx_i     (alloc_idx),
@@ -183,7 +185,7 @@ module wh_fetch
       .if_bypass_i(if_bypass),
       .if_idx_i   (if_idx),
       .if_pc_i    (if_pc),
-      .s0_pc_i    (alloc_rec.pc),
+      .s0_pc_i    (s0_direct_pc),
       .if_adv_o   (if_adv),
       .itlb_o     (itlb_o),
       .icache_o   (icache_o),

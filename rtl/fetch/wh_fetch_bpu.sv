@@ -23,6 +23,7 @@ module wh_fetch_bpu
     // FTQ allocation (P0) and prediction record (P1)
     output logic        alloc_req_o,
     output logic        s0_direct_o,       // the P0 PC comes from a register, not from P1
+    output xlen_t       s0_direct_pc_o,    // that PC (valid with s0_direct_o)
     output ftq_start_t  alloc_rec_o,
     input  logic        alloc_i,
     input  ftq_idx_t    alloc_idx_i,
@@ -205,6 +206,9 @@ module wh_fetch_bpu
 
   assign alloc_req_o           = s0_valid;
   assign s0_direct_o           = redirect_i.valid || !p1_valid_q;
+  // A separate select for the I-cache bypass, so no path runs from the P1 prediction into
+  // the ITLB and the I-cache request.
+  assign s0_direct_pc_o        = redirect_i.valid ? redirect_i.pc : pend_pc_q;
   assign alloc_rec_o.pc        = s0_pc;
   assign alloc_rec_o.ghist     = ghist_d;
   assign alloc_rec_o.ras_tos   = ras_tos_next;

@@ -23,7 +23,7 @@ module wh_fetch_ifu
     input  logic                      if_bypass_i,
     input  ftq_idx_t                  if_idx_i,
     input  xlen_t                     if_pc_i,
-    input  xlen_t                     s0_pc_i,
+    input  xlen_t                     s0_pc_i,      // P0 PC from a register (bypass)
     output logic                      if_adv_o,
     // Translation and I-cache
            wh_tlb_if.req              itlb_o,
