@@ -22,7 +22,7 @@ Modules
 ``wh_fetch``           Unit top: redirect priority, wiring, performance events.
 ``wh_fetch_pkg``       Local types and sizes: FTQ records, BTB and history widths.
 ``wh_fetch_bpu``       Predictor pipeline (P0 address, P1 result), next-PC select, global
-                       history, return stack pointer, training.
+                       history, return stack control, training.
 ``wh_fetch_btb``       Branch target buffer: one ``wh_ram_2p`` per way, valid bits in flops.
 ``wh_fetch_bht``       gshare direction counters: eight ``wh_ram_2p`` banks, one per parcel.
 ``wh_fetch_ras``       Linked return address stack with per-slot written bits.
@@ -39,7 +39,8 @@ Interfaces
 * ``wh_icache_if.fetch`` (``icache_o``): one 16-byte block request a cycle; ``kill`` on every
   redirect cancels the requests made before that cycle (the request made in the redirect cycle
   itself is the first of the new path and is kept).
-* ``wh_tlb_if.req`` (``itlb_o``): translation of the block address in the request cycle.
+* ``wh_tlb_if.req`` (``itlb_o``): translation of the block address in the request cycle (F0);
+  a miss holds the request and it is retried every cycle until a hit.
 * ``wh_redirect_if.fetch``: ``commit_redirect_i`` > ``br_redirect_i`` > ``dec_redirect_i``
   when several arrive in one cycle.
 * ``wh_bp_update_if.fetch`` (``bp_update_i``): one resolved control-flow instruction a cycle.
@@ -59,13 +60,13 @@ P0 / F0       Next-PC select: redirect, pending block, or the P1 prediction of t
               state (PC, global history, return stack pointers) written. If the fetch
               side has caught up with prediction and the PC comes from a register (a redirect
               or the pending PC), the same PC is translated and requested from the I-cache in
-              this cycle (bypass).
+              this cycle (bypass, through its own select of those two registers).
 P1            BTB and BHT data for the block: hit ways, first taken slot, target (the return
               stack top for a return). The prediction record is written into the FTQ; global
               history and return stack are updated; the next block's PC feeds P0 in this same
               cycle (one block per cycle, no bubble on a taken prediction).
 F1, F2        I-cache array read and hit/way select (``wh_icache``); response in F2 = T+2.
-F3            The response sits in the block queue; the aligner cuts up to ``FetchWidth``
+F3            The response sits in the block queue; the aligner cuts up to ``AlignWidth``
               instructions from the head block into the fetch buffer.
 D1            Decode reads the fetch buffer through ``wh_fetch_if``.
 ============  ===============================================================================

@@ -120,13 +120,14 @@ Verification
 ``make test-icache`` runs ``tb_icache`` (dv/unit/icache) in both configurations from random
 initial state with the checker ``wh_icache_chk`` bound. A memory model behind a ``wh_mem_if``
 slave captures each line at AR, answers after a random delay (sometimes long), interleaves the
-beats of the demand and prefetch reads, applies random and bursty AR back-pressure and returns
-a bus error on a fixed set of lines. Directed phases: a prefetched line copied into the array
+beats of the demand and prefetch reads, applies random and bursty AR back-pressure and returns a
+bus error on a fixed set of lines. Directed phases: a prefetched line copied into the array
 while an orphaned refill of the same set arrives slowly, then back-to-back hits (measured: 400
-hits in 400 cycles, hit latency 2 cycles), and a sequential stream over 64 cold lines, which
-may need a demand refill for at most every other line (measured: 34 refills for 64 lines; the
-extra ones come after lines with bus errors and at the page end, where no prefetch is sent). A
-random phase of 60,000 requests mixes a hot set,
-sequential streams, far addresses, kills, code changes under ``fence_i`` (lines in flight
-included, requested again afterwards) and one reset; every response is checked in order
-(data, or ``resp_fault`` exactly for the failing lines).
+hits in 400 cycles, hit latency 2 cycles), and a sequential stream over 64 cold lines, which may
+need a demand refill for at most every other line (measured: 34 refills for 64 lines; the extra
+ones come after lines with bus errors and at the page end, where no prefetch is sent). A random
+phase of 60,000 requests mixes a hot set, sequential streams, far addresses, kills, code changes
+under ``fence_i`` (lines in flight included, requested again afterwards) and one reset; every
+response is checked in order (data, or ``resp_fault`` exactly for the failing lines). The bench
+was also run once, outside ``make test``, with the ASAP7 RAM mapping (rtl/common/asap7 and its
+macro models) in place of the behavioural RAMs: it passed.

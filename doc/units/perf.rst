@@ -13,7 +13,8 @@ Interfaces
 * ``csr_i`` (``wh_hpm_if.hpm``): read of the address ``rd_addr`` in the same cycle
   (``rd_data``, ``rd_hit``), a write ``wr_valid``/``wr_addr``/``wr_data`` applied at the end of
   the cycle (the CSR file raises it when the CSR instruction commits), ``instret`` (the
-  retirements of the cycle) and ``inhibit`` (``mcountinhibit``, held in the CSR file).
+  retirements of the cycle) and ``inhibit`` (``mcountinhibit``, held in the CSR file; all ones
+  in debug mode when ``dcsr.stopcount`` is set, which stops every counter).
 * ``events_i`` (``wh_perf_if.monitor``): merged increments.
 
 Function and timing

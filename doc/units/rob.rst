@@ -21,7 +21,8 @@ Interfaces
 ``csr_i``                ``wh_csr_if.csr``: CSR access from the MDU port
 ``ctrl_o``               ``wh_ctrl_if.csr``: privilege, translation, grouping switch, fences
 ``hpm_o``                ``wh_hpm_if.csr``: counters and selectors in ``wh_hpm``
-``sys_i``                ``wh_sys_if.core``: interrupt lines, time, hart id, status
+``sys_i``                ``wh_sys_if.core``: interrupt lines, time, hart id, debug
+                         request; ``halted`` (debug mode), ``wfi_sleep``
 ``trace_o``              ``wh_trace_if.rob``: registered commit trace
 ``prf_o``                ``wh_prf_read_if.reader`` (N=CommitWidth): retiring values
 ``store_i``              ``wh_store_info_if.rob``: memory write of the retiring store
@@ -31,7 +32,8 @@ Interfaces
 
 Submodules: ``wh_rob_core`` (entries, pointers, done bits, exception record), ``wh_trap``
 (commit decision), ``wh_csr_file`` (CSRs, privilege, trap entry and return state),
-``wh_rob_trace`` (trace register); ``wh_csr_pkg`` holds the CSR field positions and masks.
+``wh_rob_trace`` (trace register); ``wh_csr_pkg`` holds the CSR field positions and masks and
+the debug program addresses.
 
 Structures and sizes
 --------------------
@@ -87,9 +89,10 @@ store. The following are handled only in slot 0, alone:
   instruction encoding for illegal instructions and the pc for fetch faults. An illegal
   instruction reported by an execution unit (a CSR access) also gets the encoding as
   ``tval``, which the unit does not have.
-* ECALL (cause 8/9/11 by privilege, tval 0), EBREAK (tval = pc), MRET (M only), SRET (S with
-  TSR clear, or M), DRET (illegal: no debug mode), WFI (illegal in U, or below M with TW),
-  SFENCE.VMA (illegal in U, or in S with TVM).
+* ECALL (cause 8/9/11 by privilege, tval 0), EBREAK (tval = pc; enters debug mode instead
+  when ``dcsr.ebreakm``/``ebreaks``/``ebreaku`` is set for the current privilege), MRET (M
+  only), SRET (S with TSR clear, or M), DRET (debug mode only, illegal outside), WFI (illegal
+  in U, or below M with TW), SFENCE.VMA (illegal in U, or in S with TVM).
 * Refetch (ordering violation): flush and restart at the instruction, which does not retire.
 * CSR instruction: illegal if the access was (recorded at execute); otherwise it retires, the
   pending write is applied, and a write flushes and restarts after it.
@@ -98,8 +101,8 @@ store. The following are handled only in slot 0, alone:
   filters: rename places the registers of ``rs1`` and ``rs2`` in the entry's ``rd_preg`` and
   ``old_preg``, commit reads them through ``prf_o`` ports 0 and 1; a filter is used when its
   register is not x0.
-* WFI: retires once ``mip & mie`` is not zero; before that ``sys_i.wfi_sleep`` is high and
-  nothing retires. FENCE retires, flushes and restarts after it (a serialising no-op: no
+* WFI: retires once ``mip & mie`` is not zero or a halt request is pending (at once in debug
+  mode); before that ``sys_i.wfi_sleep`` is high and nothing retires. FENCE retires, flushes and restarts after it (a serialising no-op: no
   younger instruction has executed before it).
 
 Trap entry (to S when the privilege is below M and the cause is delegated): ``xepc`` = pc,
@@ -107,6 +110,56 @@ Trap entry (to S when the privilege is below M and the cause is delegated): ``xe
 ``xtvec`` base, plus 4 x cause for an interrupt in vectored mode. MRET/SRET restore the
 privilege from ``xPP``, ``xIE`` from ``xPIE``, set ``xPIE``, set ``xPP`` to U, and clear
 ``MPRV`` when leaving M.
+
+Debug mode
+----------
+
+The core has no debug module. Following the RISC-V debug specification's core parts
+("RISC-V External Debug Support", chapter "RISC-V Debug", sections "Debug Mode", "Single
+Step" and "Core Debug Registers"), debug mode runs a debug program from a fixed address in
+main memory: ``DebugHaltAddr`` = 0x8FFF_E000 (``wh_csr_pkg``), and an exception in debug mode
+goes to ``DebugExceptionAddr`` = 0x8FFF_E008. The integration guide describes what the
+program must provide.
+
+Entry (``wh_trap`` action ``ACT_DEBUG``, slot 0, nothing retires, flush and redirect to
+``DebugHaltAddr``; the CSR file updates at the end of the cycle):
+
+* Halt request: ``sys_i.debug_req`` is registered (``halt_req_q``, set by a request seen
+  outside debug mode, cleared by the entry; one cycle of request is enough). It is taken like
+  the highest-priority interrupt at an instruction boundary, also between a pair's head and
+  tail, before slot 0 whether or not it is done, except that it waits for a memory access at
+  the head to retire (as an interrupt does) and lets a waiting WFI retire first (the request
+  wakes it), so ``dpc`` is the instruction after the WFI. ``dcsr.cause`` = 3.
+* EBREAK with ``dcsr.ebreakm``/``ebreaks``/``ebreaku`` set for the current privilege:
+  ``dpc`` = the EBREAK's pc, ``dcsr.cause`` = 1; no ``mepc``/``mcause`` update.
+* Single step (``dcsr.step`` set outside debug mode): after the DRET, only slot 0 may retire
+  (``step_one``); when one instruction retired or a trap was taken (``step_done_q``), the
+  entry is taken before the next instruction that reaches the head, whatever it is (its
+  memory access has not started: the LSU starts one at the head, and the flush of the entry
+  cycle stops it). ``dpc`` = that instruction (the trap handler's first instruction after a
+  trap), ``dcsr.cause`` = 4 (3 when a halt request is also pending). With ``dcsr.stepie``
+  clear no interrupt is taken during the step; with it set an interrupt may be the step's
+  event.
+* On entry: ``dpc`` = the pc of slot 0, ``dcsr.cause``, ``dcsr.prv`` = the privilege,
+  privilege = M, ``sys_i.halted`` = 1 from the next cycle.
+
+In debug mode: ``dcsr``, ``dpc``, ``dscratch0`` are accessible (illegal instruction outside);
+no interrupt and no further halt request is taken; WFI retires at once; an EBREAK (or any
+breakpoint exception) goes to ``DebugHaltAddr`` again and every other exception to
+``DebugExceptionAddr``, updating no CSR (``ACT_DEBUG_EXC``); ``mstatus.MPRV`` does not apply
+(``dcsr.mprven`` reads 0); with ``dcsr.stopcount`` set the CSR file drives every bit of
+``hpm_o.inhibit``, so ``mcycle``, ``minstret`` and the hpm counters stop (the readable
+``mcountinhibit`` is unchanged). ``dcsr.stoptime`` is stored only: ``time`` comes from the
+platform. DRET (``ACT_DRET``) retires, flushes, redirects to ``dpc``, sets the privilege to
+``dcsr.prv`` (clearing ``mstatus.MPRV`` when it is below M) and leaves debug mode
+(``halted`` = 0 from the next cycle).
+
+Commit trace of debug mode: an entry is shown as a trap with ``interrupt`` = 1, ``cause`` =
+16 + ``dcsr.cause`` (17 EBREAK, 19 halt request, 20 step: above every interrupt cause the core
+implements, so a trace consumer tells them apart), ``tval`` = 0, ``trap_pc`` = ``dpc`` and
+``priv`` = the privilege before the entry. The debug program's instructions and the DRET
+retire and are traced as usual (``priv`` = M); an exception in debug mode is traced as an
+exception (``interrupt`` = 0, its cause and ``tval``) although no CSR changes.
 
 Flush behaviour
 ---------------
@@ -122,14 +175,39 @@ reported no earlier than the register write), which the trace relies on.
 Performance events
 ------------------
 
-EV_CYCLES (1 every cycle), EV_INSTRET (retirements), EV_EXCEPTION, EV_INTERRUPT.
+EV_CYCLES (1 every cycle), EV_INSTRET (retirements), EV_EXCEPTION (also an exception in
+debug mode), EV_INTERRUPT. A debug-mode entry counts as neither.
+
+Verification
+------------
+
+``make test-rob`` (``dv/unit/rob/``, both configurations, the bound checker
+``wh_rob_chk`` on): random allocation, out-of-order completion and branch kills; directed
+traps, pairs, interrupts, CSRs and xRET; and the debug cases of ``tb_rob_debug.svh``: halt
+request (before an ALU op, between a pair's head and tail, after a load at the head, ending a
+WFI), EBREAK into debug mode from U and M and a breakpoint exception from S without
+``ebreaks``, single step (one instruction of a full group, a pair's head, a faulting load
+followed by the handler's first instruction, interrupts masked with ``stepie`` clear and
+taken with it set), DRET (privilege, ``dpc``, ``MPRV``), DRET and debug CSRs illegal outside
+debug mode, interrupts, halt requests, exceptions and EBREAK in debug mode, WFI in debug mode,
+``stopcount``, the ``dcsr.prv`` WARL rule and the trace of each entry. The checker asserts
+that an entry retires nothing and flushes, no interrupt is taken in debug mode, DRET retires
+only in debug mode and at most slot 0 retires during a step.
+
+``dv/unit/rob/cases/debug.S`` is the top-level program of debug mode (halt request from the
+bench's debug agent, EBREAK, three single steps over a taken jump, EBREAK and an exception
+inside the debug program, ``stopcount``, EBREAK from U). It needs the top-level bench's debug agent
+to raise ``debug_req`` (``+debug_req_at``) and a reference model that follows debug mode,
+which the bench and the model do not have yet, so the program is not part of the suite.
 
 Not built yet and known limits
 ------------------------------
 
-* Debug mode: ``sys_i.debug_req`` is ignored and ``halted`` is low; dcsr, dpc and dscratch0
-  hold their values but are accessible only in debug mode, which is never entered, so they
-  raise illegal instruction like the specification requires outside debug mode.
+* Debug mode has no debug module, abstract commands, program buffer, triggers (``tselect``
+  and ``tdata``), ``dscratch1``, ``resethaltreq`` or ``dcsr.nmip``; ``stoptime`` has no effect.
+  The debug program lives in main memory and is fetched and cached like any code.
+* A halt request waits behind a memory access at the head like an interrupt; a load that
+  never completes delays the halt.
 * Trace ``slot_itype`` of a conditional branch is inferred from the next instruction in the
   head window; without a visible successor (the last retiring slot of a full group, or a
   successor not yet dispatched) the branch is reported as not taken, which is wrong when it
