@@ -174,16 +174,15 @@ Alignment
 
 The aligner works on a window of the head block: a saved lower half (from the previous block)
 followed by the eight parcels, from the start offset to the end slot (the taken slot, or 7).
-Instruction starts are found in parallel (a parcel starts an instruction when it is the first
-of the window or the previous instruction ends just before it) and packed in order into up to
-``AlignWidth`` = min(2 x ``FetchWidth``, 8) slots a cycle, so one block a cycle enters the
-fetch buffer and the buffer, which merges blocks, can feed decode ``FetchWidth`` a cycle.
-The buffer accepts a cut only when it has room for ``AlignWidth`` more. A 32-bit
-instruction starting in parcel 7 of a block that falls through saves its lower half and
-continues with parcel 0 of the next block, which has the next FTQ entry; the instruction
-carries the later entry's ``ftq_idx``. The instruction that ends at a taken slot carries
-``pred_taken``, the kind and the target. Hits at other slots (not-taken conditional branches)
-carry ``pred_kind = BR_COND``.
+Instruction starts are found in parallel (a parcel starts an instruction when it is the first of
+the window or the previous instruction ends just before it) and packed in order into up to
+``AlignWidth`` = min(2 x ``FetchWidth``, 8) slots a cycle, so one block a cycle enters the fetch
+buffer and the buffer, which merges blocks, can feed decode ``FetchWidth`` a cycle. The buffer
+accepts a cut only when it has room for ``AlignWidth`` more. A 32-bit instruction starting in
+parcel 7 of a block that falls through saves its lower half and continues with parcel 0 of the
+next block, which has the next FTQ entry; the instruction carries the later entry's ``ftq_idx``.
+The instruction that ends at a taken slot carries ``pred_taken``, the kind and the target. Hits
+at other slots (not-taken conditional branches) carry ``pred_kind = BR_COND``.
 
 If a taken slot falls in the first half of a 32-bit instruction (possible only with a stale
 BTB entry, e.g. after the code changed), the instructions before it are delivered, the BTB way
@@ -234,25 +233,27 @@ Not built yet
 Verification
 ------------
 
-``make test-fetch`` runs ``tb_fetch`` (dv/unit/fetch) in both configurations from random
-initial state with the checker ``wh_fetch_chk`` bound. A generated program (leaf functions,
-functions calling them, a main loop of straight code, counted loops, forward skips, jumps and
-calls, mixed 16-bit and 32-bit encodings) sits behind an in-order I-cache model with random
-extra latency, random access faults and kill, and an identity ITLB with random misses. The
-bench plays decode, execute and commit from a reference model of the program: it checks the PC,
-bits and length of every correct-path instruction, redirects every misprediction after a random
-delay (branch or decode redirect, sometimes with a losing lower-priority redirect in the same
-cycle), injects commit refetches, recovers from I-cache access faults and ITLB page and access
-faults, sends one ``bp_update`` a cycle and
-commits in order. Once the code changes under a commit redirect (stale BTB entries then point
-into 32-bit instructions or at non-branches), and once the unit is reset under traffic. It
-checks that loop, always-taken, never-taken, jump and return mispredictions stay within
-bounds in the second half, that returns predicted from the stack are right, that each
+``make test-fetch`` runs ``tb_fetch`` (dv/unit/fetch) in both configurations from random initial
+state with the checker ``wh_fetch_chk`` bound. A generated program (leaf functions, functions
+calling them, a main loop of straight code, counted loops, forward skips, jumps and calls, mixed
+16-bit and 32-bit encodings) sits behind an in-order I-cache model with random extra latency,
+random access faults and kill, and an identity ITLB with random misses. The bench plays decode,
+execute and commit from a reference model of the program: it checks the PC, bits and length of
+every correct-path instruction, redirects every misprediction after a random delay (branch or
+decode redirect, sometimes with a losing lower-priority redirect in the same cycle), injects
+commit refetches, recovers from I-cache access faults and ITLB page and access faults, sends one
+``bp_update`` a cycle and commits in order; some commit redirects taken with nothing left to
+retire carry a stale FTQ index. Once the code changes under a commit redirect (stale BTB entries
+then point into 32-bit instructions or at non-branches), and once the unit is reset under
+traffic. It checks that loop, always-taken, never-taken, jump and return mispredictions stay
+within bounds in the second half, that returns predicted from the stack are right, that each
 alignment case, fault, redirect source and the self-redirect occurred, and that the first
 instruction after a redirect is offered to decode 4 cycles after it (measured: 4). A second run
 (``+loop_only``) checks that a five-trip loop is predicted exactly by the global history
-(measured: no misprediction in the second half). A third (``+stream``) measures the bandwidth
-on 3,000 straight instructions of mixed encodings closed by a jump, with decode always ready:
-at least 0.95 x ``FetchWidth`` required, measured 4.00 (vision-host) and 2.00 (bringup-min)
+(measured: no misprediction in the second half). A third (``+stream``) measures the bandwidth on
+3,000 straight instructions of mixed encodings closed by a jump, with decode always ready: at
+least 0.95 x ``FetchWidth`` required, measured 4.00 (vision-host) and 2.00 (bringup-min)
 instructions per cycle. Throughput of the random program: 0.85 instructions per cycle
-(vision-host, 85 % decode readiness, 10 % slow I-cache answers) and 0.75 (bringup-min).
+(vision-host, 85 % decode readiness, 10 % slow I-cache answers) and 0.74 (bringup-min). The
+benches were also run once, outside ``make test``, with the ASAP7 RAM mapping (rtl/common/asap7
+and its macro models) in place of the behavioural RAMs: both passed.
