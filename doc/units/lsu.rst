@@ -49,7 +49,10 @@ Modules
 
 ``wh_lsu`` (top, injection multiplexers, events), ``wh_lsu_pipe`` (one memory pipe, two
 instances), ``wh_lsu_lq`` (load queue), ``wh_lsu_sq`` (store queue with the two search ports),
-``wh_lsu_head`` (store-port sequencing), ``wh_lsu_pkg`` (records, states, byte-lane helpers).
+``wh_lsu_head`` (store-port sequencing), ``wh_lsu_ring`` (ring pointers of both queues:
+allocation, release, occupancy, for any queue size), ``wh_lsu_pkg`` (records, states,
+byte-lane helpers). The head port reuses the data cache's ``wh_dcache_amo`` to show an AMO's
+written value in the commit trace.
 
 Sizes
 -----

@@ -85,14 +85,11 @@ module wh_lsu_lq
   logic      [       N-1:0]        valid;
   logic      [       N-1:0]        kill;
   logic      [       N-1:0]        commit_free;
+  logic      [       N-1:0]        keep;
   logic      [       N-1:0]        alloc_hit;
   rob_id_t   [       N-1:0]        alloc_rob;
   logic      [       N-1:0]        st_resolved;
   logic      [LsuPipes-1:0][N-1:0] ready;
-
-  if (DecodeWidth > N) begin : gen_width_check
-    $error("wh_lsu_lq: the load queue must hold at least one rename group");
-  end
 
   function automatic lq_idx_t lq_add(lq_idx_t a, logic [LqIdxWidth:0] n);
     logic [LqIdxWidth+1:0] s;
@@ -113,37 +110,30 @@ module wh_lsu_lq
 
   // Commit frees the oldest entries; allocation takes the next free ones. Allocation in a
   // kill cycle is dropped (rename allocates nothing then).
+  assign head_d = lq_add(head_q, (LqIdxWidth + 1)'(commit_loads_i));
   always_comb begin
-    int unsigned pos;
-    commit_free = '0;
-    for (int k = 0; k < CommitWidth; k++) begin
-      if (k < int'(commit_loads_i)) begin
-        commit_free[lq_add(head_q, (LqIdxWidth+1)'(k))] = 1'b1;
-      end
-    end
-    alloc_hit = '0;
-    alloc_rob = '0;
-    pos       = 0;
-    for (int j = 0; j < DecodeWidth; j++) begin
-      if (alloc_valid_i[j] && !br_kill_i && !flush_all_i) begin
-        alloc_hit[lq_add(tail_q, (LqIdxWidth+1)'(pos))] = 1'b1;
-        alloc_rob[lq_add(tail_q, (LqIdxWidth+1)'(pos))] = alloc_rob_i[j];
-        pos++;
-      end
+    for (int i = 0; i < N; i++) begin
+      keep[i] = valid[i] && !kill[i] && !commit_free[i];
     end
   end
 
-  // Occupancy after commit, kill and allocation
-  always_comb begin
-    logic [LqIdxWidth:0] live;
-    live = '0;
-    for (int i = 0; i < N; i++) begin
-      live = live + (LqIdxWidth + 1)'(valid[i] && !kill[i] && !commit_free[i]);
-    end
-    head_d  = lq_add(head_q, (LqIdxWidth + 1)'(commit_loads_i));
-    count_d = live + (LqIdxWidth + 1)'($countones(alloc_hit));
-    tail_d  = lq_add(head_d, count_d);
-  end
+  wh_lsu_ring #(
+      .Entries(N)
+  ) u_ring (
+      .alloc_valid_i (alloc_valid_i),
+      .alloc_rob_i   (alloc_rob_i),
+      .block_i       (br_kill_i || flush_all_i),
+      .tail_i        (tail_q),
+      .alloc_hit_o   (alloc_hit),
+      .alloc_rob_o   (alloc_rob),
+      .release_base_i(head_q),
+      .release_cnt_i ((LqIdxWidth + 1)'(commit_loads_i)),
+      .release_o     (commit_free),
+      .keep_i        (keep),
+      .head_i        (head_d),
+      .count_o       (count_d),
+      .tail_o        (tail_d)
+  );
 
   assign tail_o = tail_q;
   assign free_o = (LqIdxWidth + 1)'(N) - count_q;

@@ -118,12 +118,9 @@ module wh_lsu_sq
   logic      [       N-1:0] alloc_hit;
   rob_id_t   [       N-1:0] alloc_rob;
   logic      [       N-1:0] commit_set;
+  logic      [       N-1:0] keep;
   logic                     head_free;
   logic      [       N-1:0] rp_ready;
-
-  if (DecodeWidth > N) begin : gen_width_check
-    $error("wh_lsu_sq: the store queue must hold at least one rename group");
-  end
 
   function automatic sq_idx_t sq_add(sq_idx_t a, logic [SqIdxWidth:0] n);
     logic [SqIdxWidth+1:0] s;
@@ -146,38 +143,33 @@ module wh_lsu_sq
   assign head_free = drain_done_i ||
                      (valid_q[head_q] && committed_q[head_q] && performed_q[head_q]);
 
+  // Commit marks the oldest uncommitted entries; allocation takes the next free ones.
+  // Allocation in a kill cycle is dropped (rename allocates nothing then).
+  assign head_d = head_free ? sq_add(head_q, (SqIdxWidth + 1)'(1)) : head_q;
+  assign cmt_d = sq_add(cmt_q, (SqIdxWidth + 1)'(commit_stores_i));
   always_comb begin
-    int unsigned pos;
-    commit_set = '0;
-    for (int k = 0; k < CommitWidth; k++) begin
-      if (k < int'(commit_stores_i)) begin
-        commit_set[sq_add(cmt_q, (SqIdxWidth+1)'(k))] = 1'b1;
-      end
-    end
-    alloc_hit = '0;
-    alloc_rob = '0;
-    pos       = 0;
-    for (int j = 0; j < DecodeWidth; j++) begin
-      if (alloc_valid_i[j] && !br_kill_i && !flush_all_i) begin
-        alloc_hit[sq_add(tail_q, (SqIdxWidth+1)'(pos))] = 1'b1;
-        alloc_rob[sq_add(tail_q, (SqIdxWidth+1)'(pos))] = alloc_rob_i[j];
-        pos++;
-      end
+    for (int i = 0; i < N; i++) begin
+      keep[i] = valid_q[i] && !kill[i] && !(head_free && (sq_idx_t'(i) == head_q));
     end
   end
 
-  always_comb begin
-    logic [SqIdxWidth:0] live;
-    live = '0;
-    for (int i = 0; i < N; i++) begin
-      live = live + (SqIdxWidth + 1)'(valid_q[i] && !kill[i] &&
-                                      !(head_free && (sq_idx_t'(i) == head_q)));
-    end
-    head_d  = head_free ? sq_add(head_q, (SqIdxWidth + 1)'(1)) : head_q;
-    cmt_d   = sq_add(cmt_q, (SqIdxWidth + 1)'(commit_stores_i));
-    count_d = live + (SqIdxWidth + 1)'($countones(alloc_hit));
-    tail_d  = sq_add(head_d, count_d);
-  end
+  wh_lsu_ring #(
+      .Entries(N)
+  ) u_ring (
+      .alloc_valid_i (alloc_valid_i),
+      .alloc_rob_i   (alloc_rob_i),
+      .block_i       (br_kill_i || flush_all_i),
+      .tail_i        (tail_q),
+      .alloc_hit_o   (alloc_hit),
+      .alloc_rob_o   (alloc_rob),
+      .release_base_i(cmt_q),
+      .release_cnt_i ((SqIdxWidth + 1)'(commit_stores_i)),
+      .release_o     (commit_set),
+      .keep_i        (keep),
+      .head_i        (head_d),
+      .count_o       (count_d),
+      .tail_o        (tail_d)
+  );
 
   assign tail_o       = tail_q;
   assign free_o       = (SqIdxWidth + 1)'(N) - count_q;

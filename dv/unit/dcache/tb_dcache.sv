@@ -156,37 +156,6 @@ module tb;
   int unsigned            ev_conflict;
   int unsigned            ev_wb;
 
-  function automatic logic [63:0] amo_model(op_e op, mem_size_e size, logic hi, logic [63:0] old,
-                                            logic [63:0] src);
-    logic signed [63:0] a;
-    logic signed [63:0] b;
-    logic [63:0] r;
-    if (size == MEM_W) begin
-      a = hi ? {{32{old[63]}}, old[63:32]} : {{32{old[31]}}, old[31:0]};
-      b = hi ? {{32{src[63]}}, src[63:32]} : {{32{src[31]}}, src[31:0]};
-    end else begin
-      a = old;
-      b = src;
-    end
-    unique case (op)
-      OP_AMOADD: r = a + b;
-      OP_AMOXOR: r = a ^ b;
-      OP_AMOAND: r = a & b;
-      OP_AMOOR: r = a | b;
-      OP_AMOMIN: r = (a < b) ? a : b;
-      OP_AMOMAX: r = (a > b) ? a : b;
-      OP_AMOMINU:
-      r = (size == MEM_W) ? ((a[31:0] < b[31:0]) ? a : b) : (($unsigned(a) < $unsigned(b)) ? a : b);
-      OP_AMOMAXU:
-      r = (size == MEM_W) ? ((a[31:0] > b[31:0]) ? a : b) : (($unsigned(a) > $unsigned(b)) ? a : b);
-      default: r = b;
-    endcase
-    if (size == MEM_W) begin
-      r = {r[31:0], r[31:0]};
-    end
-    return r;
-  endfunction
-
   function automatic logic [7:0] size_mask(mem_size_e size, longint unsigned a);
     unique case (size)
       MEM_B:   return 8'h01 << a[2:0];
@@ -356,7 +325,7 @@ module tb;
           $fatal(1, "FAIL dcache: %s %h old value %h expected %h", sd_op.name(), sd_addr,
                  st.resp_rdata, old);
         end
-        write(w, r, amo_model(sd_op, sd_size, sd_addr[2], old, sd_wdata), sd_mask);
+        write(w, r, tb_amo_ref_pkg::amo_ref(sd_op, sd_size, sd_addr[2], old, sd_wdata), sd_mask);
         if (resv_valid && (resv_line == line)) begin
           resv_valid = 1'b0;
         end

@@ -1,5 +1,5 @@
 # Unit bench of the L1 data cache, both configurations.
-DCACHE_TB_SRCS := dv/unit/dcache/tb_dcache_ref_pkg.sv dv/unit/dcache/tb_mem_slave.sv \
+DCACHE_TB_SRCS := dv/unit/dcache/tb_amo_ref_pkg.sv dv/unit/dcache/tb_dcache_ref_pkg.sv dv/unit/dcache/tb_mem_slave.sv \
                   dv/unit/dcache/tb_load_driver.sv dv/unit/dcache/tb_dcache.sv
 
 .PHONY: test-dcache $(addprefix test-dcache-,$(CONFIGS))

@@ -596,16 +596,17 @@ module tb;
             $fatal(1, "FAIL lsu: rob %0d %s %h got %h expected %h", r.idx, e.op.name(), e.addr,
                    e.value, want);
           end
-          wr_arch(e.addr, u_model.amo(e.op, e.size, e.addr[2], old, e.data << (8 * e.addr[2:0])),
-                  mask_of(e.size, e.addr));
+          wr_arch(e.addr, tb_amo_ref_pkg::amo_ref(
+                  e.op, e.size, e.addr[2], old, e.data << (8 * e.addr[2:0])), mask_of(e.size, e.addr
+                  ));
           // The trace shows the value the AMO wrote
           if (!is_err(e.addr)) begin
             sinfo_chk = 1'b1;
             sinfo_chk_rob = r;
             sinfo_chk_vaddr = xlen_t'(e.addr);
             sinfo_chk_size = e.size;
-            sinfo_chk_data = u_model.amo(e.op, e.size, e.addr[2], old,
-                                         e.data << (8 * e.addr[2:0])) >> (8 * e.addr[2:0]);
+            sinfo_chk_data = tb_amo_ref_pkg::amo_ref(
+                e.op, e.size, e.addr[2], old, e.data << (8 * e.addr[2:0])) >> (8 * e.addr[2:0]);
           end
           if (resv_valid && (resv_line == (e.addr >> 6))) resv_valid = 1'b0;
           n_commit_amo++;

@@ -213,34 +213,6 @@ module tb_lsu_cache_model
   assign st.req_ready = ready_q && !busy;
   assign st_fire_o    = st.req_valid && st.req_ready;
 
-  function automatic logic [63:0] amo(op_e op, mem_size_e size, logic hi, logic [63:0] old,
-                                      logic [63:0] src);
-    logic signed [63:0] a;
-    logic signed [63:0] b;
-    logic [63:0] r;
-    if (size == MEM_W) begin
-      a = hi ? {{32{old[63]}}, old[63:32]} : {{32{old[31]}}, old[31:0]};
-      b = hi ? {{32{src[63]}}, src[63:32]} : {{32{src[31]}}, src[31:0]};
-    end else begin
-      a = old;
-      b = src;
-    end
-    unique case (op)
-      OP_AMOADD: r = a + b;
-      OP_AMOXOR: r = a ^ b;
-      OP_AMOAND: r = a & b;
-      OP_AMOOR: r = a | b;
-      OP_AMOMIN: r = (a < b) ? a : b;
-      OP_AMOMAX: r = (a > b) ? a : b;
-      OP_AMOMINU:
-      r = (size == MEM_W) ? ((a[31:0] < b[31:0]) ? a : b) : (($unsigned(a) < $unsigned(b)) ? a : b);
-      OP_AMOMAXU:
-      r = (size == MEM_W) ? ((a[31:0] > b[31:0]) ? a : b) : (($unsigned(a) > $unsigned(b)) ? a : b);
-      default: r = b;
-    endcase
-    return (size == MEM_W) ? {r[31:0], r[31:0]} : r;
-  endfunction
-
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
       busy          <= 1'b0;
@@ -296,7 +268,8 @@ module tb_lsu_cache_model
               resv_valid = 1'b0;
             end
             default: begin
-              wr_cache(addr_q, amo(op_q, size_q, addr_q[2], old, wdata_q), mask_q);
+              wr_cache(addr_q, tb_amo_ref_pkg::amo_ref(op_q, size_q, addr_q[2], old, wdata_q),
+                       mask_q);
               if (resv_valid && (resv_line == (addr_q >> 6))) resv_valid = 1'b0;
             end
           endcase

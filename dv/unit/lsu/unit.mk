@@ -1,5 +1,5 @@
 # Unit bench of the load-store unit, both configurations.
-LSU_TB_SRCS := dv/unit/lsu/tb_lsu_mem_pkg.sv dv/unit/lsu/tb_lsu_cache_model.sv dv/unit/lsu/tb_lsu.sv
+LSU_TB_SRCS := dv/unit/dcache/tb_amo_ref_pkg.sv dv/unit/lsu/tb_lsu_mem_pkg.sv dv/unit/lsu/tb_lsu_cache_model.sv dv/unit/lsu/tb_lsu.sv
 
 .PHONY: test-lsu $(addprefix test-lsu-,$(CONFIGS))
 UNIT_TESTS += test-lsu

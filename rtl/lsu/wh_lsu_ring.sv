@@ -1,0 +1,74 @@
+// Pointer arithmetic of a load or store queue kept as a ring of Entries (any size, not only
+// a power of two), shared by wh_lsu_lq and wh_lsu_sq (combinational).
+//
+// Allocation: the valid slots of a rename group take the entries from tail_i on, in slot
+// order (alloc_hit_o, with the slot's ROB identifier in alloc_rob_o); nothing is allocated
+// while block_i (a kill) is high. Release: release_cnt_i entries from release_base_i on are
+// marked in release_o (commit of loads, commit marking of stores). Occupancy: the entries
+// that stay (keep_i) plus the allocated ones give count_o, and the tail follows the new head
+// (tail_o = head_i + count_o), so a kill moves the tail back to the first freed entry.
+module wh_lsu_ring
+  import wh_pkg::*;
+  import wh_cfg_pkg::*;
+#(
+    parameter  int unsigned Entries  = 4,
+    localparam int unsigned IdxWidth = (Entries > 1) ? $clog2(Entries) : 1
+) (
+    input  logic    [DecodeWidth-1:0] alloc_valid_i,
+    input  rob_id_t [DecodeWidth-1:0] alloc_rob_i,
+    input  logic                      block_i,
+    input  logic    [   IdxWidth-1:0] tail_i,
+    output logic    [    Entries-1:0] alloc_hit_o,
+    output rob_id_t [    Entries-1:0] alloc_rob_o,
+    input  logic    [   IdxWidth-1:0] release_base_i,
+    input  logic    [     IdxWidth:0] release_cnt_i,
+    output logic    [    Entries-1:0] release_o,
+    input  logic    [    Entries-1:0] keep_i,
+    input  logic    [   IdxWidth-1:0] head_i,
+    output logic    [     IdxWidth:0] count_o,
+    output logic    [   IdxWidth-1:0] tail_o
+);
+
+  if ((DecodeWidth > Entries) || (CommitWidth > Entries)) begin : gen_size_check
+    $error("wh_lsu_ring: a queue must hold at least one rename or commit group");
+  end
+
+  // a + n within the ring, for n <= Entries
+  function automatic logic [IdxWidth-1:0] ring_add(logic [IdxWidth-1:0] a, logic [IdxWidth:0] n);
+    logic [IdxWidth+1:0] s;
+    s = {2'b00, a} + {1'b0, n};
+    if (s >= (IdxWidth + 2)'(Entries)) begin
+      s = s - (IdxWidth + 2)'(Entries);
+    end
+    return s[IdxWidth-1:0];
+  endfunction
+
+  always_comb begin
+    logic [IdxWidth:0] pos;
+    alloc_hit_o = '0;
+    alloc_rob_o = '0;
+    pos         = '0;
+    for (int j = 0; j < DecodeWidth; j++) begin
+      if (alloc_valid_i[j] && !block_i) begin
+        alloc_hit_o[ring_add(tail_i, pos)] = 1'b1;
+        alloc_rob_o[ring_add(tail_i, pos)] = alloc_rob_i[j];
+        pos = pos + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    release_o = '0;
+    for (int k = 0; k < CommitWidth; k++) begin
+      if ((IdxWidth + 1)'(k) < release_cnt_i) begin
+        release_o[ring_add(release_base_i, (IdxWidth+1)'(k))] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    count_o = (IdxWidth + 1)'($countones(keep_i)) + (IdxWidth + 1)'($countones(alloc_hit_o));
+    tail_o  = ring_add(head_i, count_o);
+  end
+
+endmodule
