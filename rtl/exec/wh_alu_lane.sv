@@ -195,19 +195,37 @@ module wh_alu_lane
     end
   end
 
+  // Operands and PC-relative values as they enter EX. An operand taken from the head is not
+  // compared in EX: the local forward is its only source.
+  xlen_t rr_a;
+  xlen_t rr_b;
+  logic  rr_a_is_reg;
+  logic  rr_b_is_reg;
+  logic  rr_a_from_head;
+  logic  rr_b_from_head;
+  logic  rr_pc_imm_is_pred;
+
+  assign rr_a              = rr_a_is_pc ? rr_uop.pc : rr_rs1;
+  assign rr_b              = rr_b_is_imm ? rr_imm : rr_rs2;
+  assign rr_a_from_head    = rr_is_tail && rr_uop.rs1_from_head;
+  assign rr_b_from_head    = rr_is_tail && rr_uop.rs2_from_head;
+  assign rr_a_is_reg       = rr_uop.rs1_valid && !rr_a_is_pc && !rr_a_from_head;
+  assign rr_b_is_reg       = rr_uop.rs2_valid && !rr_b_is_imm && !rr_b_from_head;
+  assign rr_pc_imm_is_pred = rr_pc_imm == rr_uop.pred_target;
+
   always_ff @(posedge clk_i) begin
     if (rr_live) begin
-      ex_uop_q <= rr_uop;
-      ex_is_tail_q <= rr_is_tail;
-      ex_a_q <= rr_a_is_pc ? rr_uop.pc : rr_rs1;
-      ex_b_q <= rr_b_is_imm ? rr_imm : rr_rs2;
-      ex_a_is_reg_q <= rr_uop.rs1_valid && !rr_a_is_pc && !(rr_is_tail && rr_uop.rs1_from_head);
-      ex_b_is_reg_q <= rr_uop.rs2_valid && !rr_b_is_imm && !(rr_is_tail && rr_uop.rs2_from_head);
-      ex_a_from_head_q <= rr_is_tail && rr_uop.rs1_from_head;
-      ex_b_from_head_q <= rr_is_tail && rr_uop.rs2_from_head;
-      ex_pc_imm_q <= rr_pc_imm;
-      ex_fall_through_q <= rr_fall_through;
-      ex_pc_imm_is_pred_q <= (rr_pc_imm == rr_uop.pred_target);
+      ex_uop_q            <= rr_uop;
+      ex_is_tail_q        <= rr_is_tail;
+      ex_a_q              <= rr_a;
+      ex_b_q              <= rr_b;
+      ex_a_is_reg_q       <= rr_a_is_reg;
+      ex_b_is_reg_q       <= rr_b_is_reg;
+      ex_a_from_head_q    <= rr_a_from_head;
+      ex_b_from_head_q    <= rr_b_from_head;
+      ex_pc_imm_q         <= rr_pc_imm;
+      ex_fall_through_q   <= rr_fall_through;
+      ex_pc_imm_is_pred_q <= rr_pc_imm_is_pred;
     end
   end
 

@@ -201,39 +201,68 @@ module wh_div
   end
 
   // ---------------------------------------------------------------------------------------
-  // Datapath registers, each written in the state that owns it
+  // Datapath next values, each owned by one state
+  // ---------------------------------------------------------------------------------------
+  logic                   mag_load;  // DivAbs: magnitudes and signs
+  logic                   work_load;  // DivNorm, DivIter: dividend, remainder, count
+  logic                   result_load;  // DivFix
+  xlen_t                  dividend_d;
+  xlen_t                  rem_d;
+  logic  [CountWidth-1:0] count_d;
+
+  assign mag_load    = state_q == DivAbs;
+  assign work_load   = (state_q == DivNorm) || (state_q == DivIter);
+  assign result_load = state_q == DivFix;
+
+  always_comb begin
+    if (state_q == DivNorm) begin
+      count_d = CountWidth'(XLEN) - CountWidth'(lead_zeros);
+      if (divisor_larger) begin
+        // Quotient zero, remainder the whole dividend.
+        dividend_d = '0;
+        rem_d      = dividend_q;
+      end else begin
+        dividend_d = dividend_q << lead_zeros;
+        rem_d      = '0;
+      end
+    end else begin
+      count_d    = count_q - CountWidth'(1);
+      dividend_d = {dividend_q[XLEN-2:0], q_bit};
+      rem_d      = q_bit ? trial[XLEN-1:0] : {rem_q[XLEN-2:0], dividend_q[XLEN-1]};
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Datapath registers
   // ---------------------------------------------------------------------------------------
   always_ff @(posedge clk_i) begin
-    unique case (state_q)
-      DivAbs: begin
-        dividend_q <= a_neg ? (~a_q + xlen_t'(1)) : a_q;
-        divisor_q  <= b_neg ? (~b_q + xlen_t'(1)) : b_q;
-        q_neg_q    <= a_neg ^ b_neg;
-        r_neg_q    <= a_neg;
-        by_zero_q  <= (b_q == '0);
-      end
-      DivNorm: begin
-        rem_q   <= '0;
-        count_q <= CountWidth'(XLEN) - CountWidth'(lead_zeros);
-        if (divisor_larger) begin
-          // Quotient zero, remainder the whole dividend.
-          rem_q      <= dividend_q;
-          dividend_q <= '0;
-        end else begin
-          dividend_q <= dividend_q << lead_zeros;
-        end
-      end
-      DivIter: begin
-        rem_q      <= q_bit ? trial[XLEN-1:0] : {rem_q[XLEN-2:0], dividend_q[XLEN-1]};
-        dividend_q <= {dividend_q[XLEN-2:0], q_bit};
-        count_q    <= count_q - CountWidth'(1);
-      end
-      DivFix: begin
-        result_q <= fix_result;
-      end
-      default: begin
-      end
-    endcase
+    if (mag_load) begin
+      divisor_q <= b_neg ? (~b_q + xlen_t'(1)) : b_q;
+      q_neg_q   <= a_neg ^ b_neg;
+      r_neg_q   <= a_neg;
+      by_zero_q <= (b_q == '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mag_load) begin
+      dividend_q <= a_neg ? (~a_q + xlen_t'(1)) : a_q;
+    end else if (work_load) begin
+      dividend_q <= dividend_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (work_load) begin
+      rem_q   <= rem_d;
+      count_q <= count_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (result_load) begin
+      result_q <= fix_result;
+    end
   end
 
   assign busy_o          = state_q != DivIdle;
