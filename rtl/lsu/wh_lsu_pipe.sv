@@ -227,7 +227,11 @@ module wh_lsu_pipe
 
   assign dc_o.req_valid = x_live && x_is_load && (x_op_q.op != OP_LR) && tlb_o.resp_hit &&
                           !x_exc.valid && tlb_o.resp_cacheable;
-  assign dc_o.req_paddr = tlb_o.resp_paddr;
+  // The page offset (which holds the cache's set index and bank) comes straight from the
+  // adder, so the tag-array address does not wait for the DTLB; only the page number does.
+  assign dc_o.req_paddr = {
+    tlb_o.resp_paddr[PAddrWidth-1:PageOffsetBits], x_vaddr[PageOffsetBits-1:0]
+  };
 
   assign x_lq_we_o = x_live && x_is_load;
   assign x_sq_we_o = x_live && x_is_store;

@@ -6,6 +6,7 @@ package wh_lsu_pkg;
   import wh_cfg_pkg::*;
 
   localparam int unsigned LsuPipes = 2;
+  localparam int unsigned PageOffsetBits = 12;  // 4 KiB pages: untranslated address bits
   localparam int unsigned LsuMshrBits = (DcacheMshrs > 1) ? $clog2(DcacheMshrs) : 1;
 
   typedef logic [LsuMshrBits-1:0] lsu_mshr_t;
