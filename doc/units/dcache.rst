@@ -201,7 +201,13 @@ model; the bus model fails the run on a second refill of a line in flight (mergi
 refill of a line whose write-back has not completed, on unstable payloads or reused tags. A
 reset half way through restarts the cache under traffic. After the run every word written is
 loaded again and checked. The run requires write-backs, bank conflicts, merges, load and store
-errors, SC successes and failures, AMOs and device accesses to have occurred.
+errors, SC successes and failures, AMOs, FENCE.I cleans and device accesses to have occurred.
+After each FENCE.I clean every value written must be in the bus memory. A last phase streams
+512 untouched lines through both load ports at a fixed 100-cycle bus latency without
+back-pressure and reports the bandwidth: 4.5 bytes per cycle at vision-host (8 MSHRs), 1.4 at
+bringup-min (2 MSHRs), measured by ``make test-dcache``. The requirement's 4 bytes per cycle
+is a core-level target; there, demand loads alone cannot keep 8 lines in flight (see the
+architecture document), which is why a prefetcher is listed below.
 
 Not built yet
 -------------

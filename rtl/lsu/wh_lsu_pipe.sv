@@ -382,8 +382,11 @@ module wh_lsu_pipe
   end
 
   assign wakeup_o.valid = r_live && r_value && r_op_q.rd_valid;
-  assign wakeup_o.tag   = r_op_q.rd_preg;
-  assign ev_load_o      = r_live && (r_value || r_fault) && (r_op_q.kind != LK_RESULT);
+  assign wakeup_o.tag = r_op_q.rd_preg;
+  // Loads completed, device loads and LR (head results) included
+  assign ev_load_o      = r_live && (r_value || r_fault) &&
+                          ((r_op_q.kind != LK_RESULT) || (r_op_q.op == OP_LOAD) ||
+                           (r_op_q.op == OP_LR));
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
