@@ -132,8 +132,9 @@ a refill in the response cycle itself is taken as already done), an older store,
 with its virtual address (so it is translated again). The pipe takes it in a cycle when
 ``agu_i`` brings nothing; the unit raises ``port_block[p]`` while an offer is pending, so the
 scheduler leaves the slot free within a cycle. Pipe 0 gives priority to a head result, then
-to a store replay (DTLB miss), then to a load replay. Among ready loads the lowest index goes
-first.
+to a store replay (DTLB miss), then to a load replay. Among ready loads the oldest (in ring
+order from the load-queue head) goes first, so a load that keeps being refused cannot hold
+back an older one.
 
 Head operations and the store port
 ----------------------------------
@@ -188,7 +189,7 @@ Hazards and limits
   detection, the store-set predictor) is not built: loads wait instead, and
   ``EV_ORDER_VIOLATION`` stays zero.
 * Speculative wakeup of load consumers is not built (see Pipeline).
-* Replay selection is by lowest index, not by age.
+
 
 Verification
 ------------

@@ -195,20 +195,33 @@ module wh_lsu_lq
     end
   end
 
-  // Replay offers: the lowest ready entry of each pipe
+  // Replay offers: the oldest ready entry of each pipe, in ring order from the head (the
+  // entries from the head to the top of the array first, then those below the head), so a
+  // load that keeps being refused cannot hold back an older one.
   always_comb begin
     for (int p = 0; p < LsuPipes; p++) begin
-      rp_valid_o[p] = 1'b0;
-      rp_op_o[p]    = ent_q[0].op;
-      rp_vaddr_o[p] = ent_q[0].vaddr;
-      for (int i = N - 1; i >= 0; i--) begin
+      logic    found;
+      lq_idx_t pick;
+      found = 1'b0;
+      pick  = '0;
+      for (int i = 0; i < N; i++) begin
         ready[p][i] = (state_q[i] == LQ_RETRY) && (ent_q[i].pipe == 1'(p)) && !kill[i];
-        if (ready[p][i]) begin
-          rp_valid_o[p] = 1'b1;
-          rp_op_o[p]    = ent_q[i].op;
-          rp_vaddr_o[p] = ent_q[i].vaddr;
+      end
+      for (int i = N - 1; i >= 0; i--) begin
+        if (ready[p][i] && (lq_idx_t'(i) < head_q)) begin
+          found = 1'b1;
+          pick  = lq_idx_t'(i);
         end
       end
+      for (int i = N - 1; i >= 0; i--) begin
+        if (ready[p][i] && (lq_idx_t'(i) >= head_q)) begin
+          found = 1'b1;
+          pick  = lq_idx_t'(i);
+        end
+      end
+      rp_valid_o[p]   = found;
+      rp_op_o[p]      = ent_q[pick].op;
+      rp_vaddr_o[p]   = ent_q[pick].vaddr;
       rp_op_o[p].kind = LK_REPLAY_LOAD;
     end
   end
