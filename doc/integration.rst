@@ -49,8 +49,25 @@ Interrupts, time and debug
 ``irq_m_ext_i``, ``irq_m_timer_i``, ``irq_m_soft_i``, ``irq_s_ext_i``, ``irq_s_timer_i`` and
 ``irq_s_soft_i`` are level-sensitive and synchronous to ``clk_i`` (synchronize asynchronous
 sources with ``wh_sync``); they set the corresponding ``mip`` bits. ``time_i`` is the
-platform's ``mtime`` in the core clock domain, read by ``rdtime``. ``debug_req_i`` requests a
-halt; ``halted_o`` reports debug mode and ``wfi_o`` that the hart waits in WFI.
+platform's ``mtime`` in the core clock domain, read by ``rdtime``. ``wfi_o`` reports that the
+hart waits in WFI.
+
+Debug: the core has no debug module; it runs a debug program from main memory. ``debug_req_i``
+(synchronous to ``clk_i``) requests a halt: a request seen in one cycle outside debug mode is
+held until the hart enters debug mode at the next instruction boundary; a request seen in debug
+mode is ignored, so a platform that wants to halt again after a resume holds ``debug_req_i``
+until ``halted_o`` rises. ``halted_o`` is high while the hart is in debug mode. On every entry
+(halt request, EBREAK with ``dcsr.ebreakm``/``ebreaks``/``ebreaku``, end of a single step) and on
+an EBREAK in debug mode the hart runs in M-mode from ``DebugHaltAddr`` = 0x8FFF_E000
+(``rtl/rob/wh_csr_pkg.sv``); any other exception in debug mode continues at
+``DebugExceptionAddr`` = 0x8FFF_E008 without changing a CSR. The system must place the debug
+program there, in cacheable main memory below the boot stub: an instruction at 0x8FFF_E000 and
+one at 0x8FFF_E008 (for example two jumps). The program reads ``dcsr.cause`` and ``dpc``, may use
+``dscratch0``, and ends with DRET, which resumes at ``dpc`` in ``dcsr.prv``; setting
+``dcsr.step`` before DRET executes one instruction and re-enters debug mode.
+``dcsr.stopcount`` stops ``mcycle``, ``minstret`` and the hpm counters in debug mode. Writing
+the debug program into memory is the platform's (or a debugger's) task; code written by the
+hart itself needs FENCE.I before it runs.
 
 AXI4 master
 ===========
@@ -70,7 +87,10 @@ whether it is compressed, its E-Trace ``itype`` (0 none, 4 not-taken branch, 5 t
 branch), and its destination write; per group the number retired, the privilege, a trap with
 its cause, ``tval`` and PC, and the memory write of the group's store. This follows the
 instruction trace ingress port of the RISC-V Efficient Trace specification where it fits
-(itype, iaddr, iretire, cause, tval, priv).
+(itype, iaddr, iretire, cause, tval, priv). A debug-mode entry is shown as a trap with
+``interrupt`` = 1 and ``cause`` = 16 + ``dcsr.cause`` (17 EBREAK, 19 halt request, 20 single
+step; the core has no interrupt cause of 16 or above), ``tval`` = 0 and the PC = ``dpc``; the
+instructions of the debug program and the DRET are traced as retired instructions in M-mode.
 
 Memory map
 ==========

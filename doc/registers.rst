@@ -17,8 +17,8 @@ Access rules
 * ``cycle``, ``time``, ``instret`` and ``hpmcounterN`` below M need bit N of ``mcounteren``,
   and in U also bit N of ``scounteren``.
 * ``satp`` in S-mode with ``mstatus.TVM`` set is illegal.
-* ``dcsr``, ``dpc``, ``dscratch0`` are accessible only in debug mode; debug mode is not built
-  yet, so every access is illegal. Their storage exists (reset values below).
+* ``dcsr``, ``dpc``, ``dscratch0`` are accessible only in debug mode (any access outside it
+  is illegal); see "Debug mode" in the ROB specification.
 * A CSR instruction executes alone: rename dispatches it into an empty ROB. It reads the
   register at execute and writes it when it commits; a write is followed by a pipeline flush
   and a refetch of the next instruction, so every side effect (translation, privilege fields,
@@ -35,7 +35,9 @@ Address     Name             Implemented fields (writable unless stated)   Reset
                              TVM 20, TW 21, TSR 22; UXL = SXL = 2 fixed;
                              FS, VS, XS, SD, UBE, SBE, MBE read 0
 0x301       misa             read-only value: MXL 64, A C I M S U          0x8000000000141105
-0x302       medeleg          bits 0-9, 12, 13, 15 (mask 0xB3FF)            0
+0x302       medeleg          bits 1-9, 12, 13, 15 (mask 0xB3FE); bit 0     0
+                             (instruction address misaligned) is not
+                             delegable: with RVC it cannot occur
 0x303       mideleg          SSI 1, STI 5, SEI 9 (mask 0x222)              0
 0x304       mie              SSIE, MSIE, STIE, MTIE, SEIE, MEIE (0xAAA)    0
 0x305       mtvec            BASE 63:2, MODE bit 0 (direct, vectored)      0
@@ -51,10 +53,9 @@ Address     Name             Implemented fields (writable unless stated)   Reset
 0x344       mip              MEIP 11, MTIP 7, MSIP 3 from the platform     0
                              (read-only); SEIP 9, STIP 5, SSIP 1: platform
                              line OR the software-writable bit
-0x7B0       dcsr             debug mode only: xdebugver 4, prv, step,      0x40000003
-                             ebreakm/s/u, stepie, stopcount, stoptime
-0x7B1       dpc              debug mode only                               0
-0x7B2       dscratch0        debug mode only                               0
+0x7B0       dcsr             debug mode only; fields below                 0x40000003
+0x7B1       dpc              debug mode only; 63:1, set on debug entry     0
+0x7B2       dscratch0        debug mode only; all                          0
 0x7C0       mwhctl           custom core control, bit 0 GROUPING_OFF       0
 0xB00       mcycle           all                                           0
 0xB02       minstret         all                                           0
@@ -86,6 +87,28 @@ Address     Name             Implemented fields                            Reset
                              another mode is ignored), ASID 59:44,
                              PPN 43:0
 ==========  ===============  ============================================  ==================
+
+dcsr (0x7B0)
+------------
+
+Fields of the RISC-V debug specification ("RISC-V External Debug Support", "Core Debug
+Registers"); bits not listed read 0 (``ebreakvs``, ``ebreakvu``, ``v``, ``nmip``, ``mprven``:
+``mstatus.MPRV`` does not apply in debug mode).
+
+=======  ==========  ===================================================================
+Bits     Name        Function
+=======  ==========  ===================================================================
+31:28    xdebugver   4, read-only
+15       ebreakm     1: EBREAK in M-mode enters debug mode
+13       ebreaks     1: EBREAK in S-mode enters debug mode
+12       ebreaku     1: EBREAK in U-mode enters debug mode
+11       stepie      1: interrupts may be taken during a single step
+10       stopcount   1: ``mcycle``, ``minstret`` and the hpm counters stop in debug mode
+9        stoptime    stored; ``time`` comes from the platform and does not stop
+8:6      cause       read-only: 1 EBREAK, 3 halt request, 4 single step
+2        step        1: DRET resumes for one instruction, then debug mode is entered
+1:0      prv         privilege at entry, restored by DRET; 2 is written as 0 (U)
+=======  ==========  ===================================================================
 
 User registers
 --------------

@@ -1,7 +1,8 @@
 // Performance monitor: mcycle, minstret and HpmCounters programmable counters
 // (mhpmcounter3.., selected by mhpmevent3..). Each cycle a counter adds the increment of the
 // event its selector names (0..CommitWidth from the merged unit vectors), unless its bit of
-// mcountinhibit is set; mcycle adds one, minstret the retirements of the cycle.
+// csr_i.inhibit is set (mcountinhibit, all ones in debug mode with dcsr.stopcount); mcycle
+// adds one, minstret the retirements of the cycle.
 // Read: csr_i.rd_addr is answered in the same cycle for the machine counters (0xB00..0xB1F),
 // their user aliases (0xC00..0xC1F without time) and the selectors (0x323..0x33F);
 // counters and selectors beyond the implemented ones read zero. Write: applied at the end of

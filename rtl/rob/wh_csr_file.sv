@@ -5,8 +5,9 @@
 // Counters and event selectors are read from and written to the performance monitor through
 // hpm_o. Trap entry (trap_i), MRET/SRET and CSR writes update the state at the end of the
 // commit cycle; FENCE.I and SFENCE.VMA raise their ctrl_o pulses in the following cycle.
-// Debug CSRs (dcsr, dpc, dscratch0) hold their values but are reachable only in debug mode,
-// which this core does not enter yet.
+// Debug mode: a halt request (debug_req_i, latched until the entry), an EBREAK with
+// dcsr.ebreakX or the end of a single step enters it (debug_entry_i) at the end of the commit
+// cycle; DRET leaves it. dcsr, dpc and dscratch0 are accessible only in debug mode.
 module wh_csr_file
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -38,6 +39,10 @@ module wh_csr_file
     input logic sfence_use_asid_i,
     input logic [15:0] sfence_asid_i,
     input logic [2:0] instret_i,
+    input logic debug_req_i,  // halt request from the platform
+    input logic debug_entry_i,
+    input dbg_cause_e debug_cause_i,
+    input logic dret_i,
     // State for the commit decision
     output priv_e priv_o,
     output logic irq_valid_o,  // an enabled interrupt is pending
@@ -52,7 +57,14 @@ module wh_csr_file
     output logic pend_valid_o,  // a CSR access waits for its commit
     output rob_id_t pend_rob_id_o,
     output logic pend_illegal_o,
-    output logic pend_write_o
+    output logic pend_write_o,
+    // Debug state for the commit decision
+    output logic debug_mode_o,
+    output logic halt_req_o,  // a halt request waits for an instruction boundary
+    output logic step_one_o,  // single-stepping: at most one instruction retires
+    output logic step_done_o,  // the step's instruction retired or trapped
+    output logic ebreak_debug_o,  // EBREAK enters debug mode at this privilege
+    output xlen_t dpc_o
 );
 
   // ------------------------------------------------------------------------------------
@@ -82,6 +94,7 @@ module wh_csr_file
   logic  [31:0] dcsr_q;
   xlen_t        dpc_q;
   xlen_t        dscratch0_q;
+  logic         debug_mode_q;
 
   // Machine-level pending bits come from the platform only; supervisor-level bits are the
   // platform lines ORed with the software-writable bits.
@@ -169,7 +182,7 @@ module wh_csr_file
   logic illegal;
   assign illegal = !exists || !priv_ok || !counter_ok || tvm_block ||
                    (csr_i.write && read_only) ||
-                   ((csr_i.addr inside {CSR_DCSR, CSR_DPC, CSR_DSCRATCH0}));
+                   ((csr_i.addr inside {CSR_DCSR, CSR_DPC, CSR_DSCRATCH0}) && !debug_mode_q);
 
   assign csr_i.rdata = rdata;
   assign csr_i.illegal = illegal;
@@ -225,7 +238,8 @@ module wh_csr_file
   assign hpm_o.wr_addr = pend_addr_q;
   assign hpm_o.wr_data = pend_value_q;
   assign hpm_o.instret = instret_i;
-  assign hpm_o.inhibit = mcountinhibit_q;
+  // dcsr.stopcount stops every counter in debug mode, as if mcountinhibit were all ones.
+  assign hpm_o.inhibit = mcountinhibit_q | {32{debug_mode_q && dcsr_q[DcsrStopcount]}};
 
   // ------------------------------------------------------------------------------------
   // Interrupts
@@ -243,9 +257,15 @@ module wh_csr_file
   assign s_enabled  = pending & mideleg_q & {12{s_ie}};
   assign wfi_wake_o = (pending != '0);
 
-  // Priority: MEI, MSI, MTI, SEI, SSI, STI; machine-level before supervisor-level.
+  // Priority: MEI, MSI, MTI, SEI, SSI, STI; machine-level before supervisor-level. No
+  // interrupt is taken in debug mode, nor during a single step with dcsr.stepie clear.
+  logic stepping;
+  logic irq_masked;
+  assign stepping   = dcsr_q[DcsrStep] && !debug_mode_q;
+  assign irq_masked = debug_mode_q || (stepping && !dcsr_q[DcsrStepie]);
+
   always_comb begin
-    irq_valid_o = 1'b1;
+    irq_valid_o = !irq_masked;
     irq_cause_o = '0;
     if (m_enabled != '0) begin
       irq_cause_o = irq_pick({m_enabled[11], m_enabled[3], m_enabled[7], m_enabled[9], m_enabled[1],
@@ -257,6 +277,50 @@ module wh_csr_file
       irq_valid_o = 1'b0;
     end
   end
+
+  // ------------------------------------------------------------------------------------
+  // Debug mode: halt request, single step
+  // ------------------------------------------------------------------------------------
+  logic halt_req_q;
+  logic step_done_q;
+
+  // A request seen outside debug mode is held until the entry; one seen in the entry cycle
+  // or in debug mode is dropped (the platform holds it until halted_o if it wants a halt).
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      halt_req_q <= 1'b0;
+    end else if (debug_entry_i || debug_mode_q) begin
+      halt_req_q <= 1'b0;
+    end else if (debug_req_i) begin
+      halt_req_q <= 1'b1;
+    end
+  end
+
+  // The step ends when one instruction retires or a trap is taken; debug mode is entered
+  // before the next instruction (the first of the handler after a trap).
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      step_done_q <= 1'b0;
+    end else if (debug_entry_i || !stepping) begin
+      step_done_q <= 1'b0;
+    end else if ((instret_i != '0) || trap_i) begin
+      step_done_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    unique case (priv_q)
+      PRIV_M:  ebreak_debug_o = dcsr_q[DcsrEbreakm];
+      PRIV_S:  ebreak_debug_o = dcsr_q[DcsrEbreaks];
+      default: ebreak_debug_o = dcsr_q[DcsrEbreaku];
+    endcase
+  end
+
+  assign debug_mode_o = debug_mode_q;
+  assign halt_req_o   = halt_req_q;
+  assign step_one_o   = stepping && !step_done_q;
+  assign step_done_o  = step_done_q;
+  assign dpc_o        = dpc_q;
 
   // ------------------------------------------------------------------------------------
   // Trap target
@@ -313,6 +377,16 @@ module wh_csr_file
       dcsr_q          <= DcsrReset;
       dpc_q           <= '0;
       dscratch0_q     <= '0;
+    end else if (debug_entry_i) begin
+      dpc_q                           <= trap_epc_i;
+      dcsr_q[DcsrCauseHi:DcsrCauseLo] <= debug_cause_i;
+      dcsr_q[DcsrPrvHi:DcsrPrvLo]     <= priv_q;
+      priv_q                          <= PRIV_M;
+    end else if (dret_i) begin
+      priv_q <= priv_e'(dcsr_q[DcsrPrvHi:DcsrPrvLo]);
+      if (dcsr_q[DcsrPrvHi:DcsrPrvLo] != PRIV_M) begin
+        mstatus_q[MstatusMprv] <= 1'b0;
+      end
     end else if (trap_i) begin
       if (trap_to_s) begin
         sepc_q                 <= trap_epc_i;
@@ -374,12 +448,22 @@ module wh_csr_file
         CSR_MCAUSE: mcause_q <= wv;
         CSR_MTVAL: mtval_q <= wv;
         CSR_MIP: mip_sw_q <= wv[11:0] & SIrqMask;
-        CSR_DCSR: dcsr_q <= (dcsr_q & ~DcsrWMask) | (wv[31:0] & DcsrWMask);
+        CSR_DCSR: dcsr_q <= dcsr_write(dcsr_q, wv[31:0]);
         CSR_DPC: dpc_q <= {wv[63:1], 1'b0};
         CSR_DSCRATCH0: dscratch0_q <= wv;
         CSR_MWHCTL: mwhctl_q <= {63'd0, wv[MwhctlGroupingOff]};
         default: ;
       endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      debug_mode_q <= 1'b0;
+    end else if (debug_entry_i) begin
+      debug_mode_q <= 1'b1;
+    end else if (dret_i) begin
+      debug_mode_q <= 1'b0;
     end
   end
 
@@ -412,17 +496,19 @@ module wh_csr_file
     end
   end
 
-  assign ctrl_o.priv             = priv_q;
-  assign ctrl_o.ld_st_priv       = mstatus_q[MstatusMprv] ? priv_e'(mstatus_q[12:11]) : priv_q;
-  assign ctrl_o.satp             = satp_q;
-  assign ctrl_o.sum              = mstatus_q[MstatusSum];
-  assign ctrl_o.mxr              = mstatus_q[MstatusMxr];
-  assign ctrl_o.grouping_off     = mwhctl_q[MwhctlGroupingOff];
-  assign ctrl_o.fence_i          = fence_i_q;
-  assign ctrl_o.sfence_vma       = sfence_q;
+  assign ctrl_o.priv = priv_q;
+  // dcsr.mprven is 0: mstatus.MPRV does not apply in debug mode.
+  assign ctrl_o.ld_st_priv       = (mstatus_q[MstatusMprv] && !debug_mode_q) ?
+                                   priv_e'(mstatus_q[12:11]) : priv_q;
+  assign ctrl_o.satp = satp_q;
+  assign ctrl_o.sum = mstatus_q[MstatusSum];
+  assign ctrl_o.mxr = mstatus_q[MstatusMxr];
+  assign ctrl_o.grouping_off = mwhctl_q[MwhctlGroupingOff];
+  assign ctrl_o.fence_i = fence_i_q;
+  assign ctrl_o.sfence_vma = sfence_q;
   assign ctrl_o.sfence_use_vaddr = sfence_use_vaddr_q;
-  assign ctrl_o.sfence_vaddr     = sfence_vaddr_q;
-  assign ctrl_o.sfence_use_asid  = sfence_use_asid_q;
-  assign ctrl_o.sfence_asid      = sfence_asid_q;
+  assign ctrl_o.sfence_vaddr = sfence_vaddr_q;
+  assign ctrl_o.sfence_use_asid = sfence_use_asid_q;
+  assign ctrl_o.sfence_asid = sfence_asid_q;
 
 endmodule

@@ -35,15 +35,46 @@ package wh_csr_pkg;
   localparam logic [11:0] IrqMask = 12'hAAA;
   localparam logic [11:0] SIrqMask = 12'h222;  // supervisor interrupts: delegable
   localparam logic [11:0] SipWMask = 12'h002;  // SSIP, written through sip
-  // Delegable exceptions: all causes but ECALL from M-mode and the reserved ones.
-  localparam logic [15:0] MedelegMask = 16'hB3FF;
+  // Delegable exceptions: all causes but instruction-address-misaligned (cannot occur with
+  // RVC), ECALL from M-mode and the reserved ones.
+  localparam logic [15:0] MedelegMask = 16'hB3FE;
   // mcountinhibit: CY, IR and HPM3..31 (TM is read-only zero).
   localparam logic [31:0] InhibitMask = 32'hFFFF_FFFD;
 
   // dcsr: debug version 4, prv = M at reset; writable ebreakm/s/u, stepie, stopcount,
-  // stoptime, step, prv.
+  // stoptime, step, prv. mprven (bit 4) reads 0: mstatus.MPRV is ignored in debug mode.
   localparam logic [31:0] DcsrReset = 32'h4000_0003;
   localparam logic [31:0] DcsrWMask = 32'h0000_BE07;
+  localparam int unsigned DcsrPrvLo = 0;
+  localparam int unsigned DcsrPrvHi = 1;
+  localparam int unsigned DcsrStep = 2;
+  localparam int unsigned DcsrCauseLo = 6;
+  localparam int unsigned DcsrCauseHi = 8;
+  localparam int unsigned DcsrStopcount = 10;
+  localparam int unsigned DcsrStepie = 11;
+  localparam int unsigned DcsrEbreaku = 12;
+  localparam int unsigned DcsrEbreaks = 13;
+  localparam int unsigned DcsrEbreakm = 15;
+
+  // dcsr.cause values of a debug-mode entry.
+  typedef enum logic [2:0] {
+    DBG_CAUSE_NONE    = 3'd0,
+    DBG_CAUSE_EBREAK  = 3'd1,
+    DBG_CAUSE_HALTREQ = 3'd3,
+    DBG_CAUSE_STEP    = 3'd4
+  } dbg_cause_e;
+
+  // The core has no debug module: debug-mode entry (halt request, EBREAK with dcsr.ebreakX,
+  // end of a single step) and an EBREAK in debug mode jump to the debug program at
+  // DebugHaltAddr, in main memory; any other exception in debug mode jumps to
+  // DebugExceptionAddr without updating a CSR.
+  localparam xlen_t DebugHaltAddr = 64'h0000_0000_8FFF_E000;
+  localparam xlen_t DebugExceptionAddr = 64'h0000_0000_8FFF_E008;
+
+  // The commit trace shows a debug-mode entry as an interrupt with cause
+  // TraceDebugCause + dcsr.cause (17 EBREAK, 19 halt request, 20 step): above every
+  // interrupt cause the core implements.
+  localparam logic [4:0] TraceDebugCause = 5'd16;
 
   // satp: MODE in [63:60], Bare (0) or Sv39 (8); other modes leave satp unchanged.
   localparam logic [3:0] SatpModeBare = 4'd0;
@@ -69,6 +100,16 @@ package wh_csr_pkg;
       r[MstatusMppHi:MstatusMppLo] = 2'b00;
     end
     return (r & MstatusWMask) | MstatusFixed;
+  endfunction
+
+  // dcsr.prv written with the reserved value 2 becomes U.
+  function automatic logic [31:0] dcsr_write(logic [31:0] old, logic [31:0] val);
+    logic [31:0] r;
+    r = (old & ~DcsrWMask) | (val & DcsrWMask);
+    if (r[DcsrPrvHi:DcsrPrvLo] == 2'b10) begin
+      r[DcsrPrvHi:DcsrPrvLo] = 2'b00;
+    end
+    return r;
   endfunction
 
 endpackage

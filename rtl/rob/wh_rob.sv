@@ -5,10 +5,12 @@
 // least two cycles (the head slots are read from RAM banks one cycle ahead). Traps,
 // returns, refetches and serialising instructions with side effects are decided at the
 // head and raise flush_o.flush_all and redirect_o in the same cycle. A branch kill moves the
-// tail to br_rob_id + 1 in the cycle it arrives.
+// tail to br_rob_id + 1 in the cycle it arrives. Debug mode (halt request, EBREAK, single
+// step, DRET) is entered and left at the head like a trap; sys_i.halted shows it.
 module wh_rob
   import wh_pkg::*;
   import wh_cfg_pkg::*;
+  import wh_csr_pkg::*;
 (
     input logic clk_i,
     input logic rst_i,
@@ -21,7 +23,7 @@ module wh_rob
     wh_csr_if.csr csr_i,  // CSR access from the MDU port
     wh_ctrl_if.csr ctrl_o,  // machine state for the units
     wh_hpm_if.csr hpm_o,  // counters in the performance monitor
-    wh_sys_if.core sys_i,  // interrupts, time, hart id, status
+    wh_sys_if.core sys_i,  // interrupts, time, hart id, debug request, status
     wh_trace_if.rob trace_o,  // commit trace
     wh_prf_read_if.reader prf_o,  // N=CommitWidth: retiring destination values
     wh_store_info_if.rob store_i,  // memory write of a retiring store
@@ -79,31 +81,41 @@ module wh_rob
   // ------------------------------------------------------------------------------------
   // Commit decision and CSR file
   // ------------------------------------------------------------------------------------
-  priv_e         priv;
-  logic          irq_valid;
-  logic    [4:0] irq_cause;
-  logic          wfi_wake;
-  logic          tsr;
-  logic          tvm;
-  logic          tw;
-  xlen_t         trap_vector;
-  xlen_t         mepc;
-  xlen_t         sepc;
-  logic          pend_valid;
-  rob_id_t       pend_rob_id;
-  logic          pend_illegal;
-  logic          pend_write;
-  logic          trap;
-  logic          trap_interrupt;
-  logic    [4:0] trap_cause;
-  xlen_t         trap_tval;
-  logic          mret;
-  logic          sret;
-  logic          csr_commit;
-  logic          fence_i;
-  logic          sfence;
-  logic          wfi_wait;
-  xlen_t         redirect_pc;
+  priv_e            priv;
+  logic             irq_valid;
+  logic       [4:0] irq_cause;
+  logic             wfi_wake;
+  logic             tsr;
+  logic             tvm;
+  logic             tw;
+  xlen_t            trap_vector;
+  xlen_t            mepc;
+  xlen_t            sepc;
+  logic             pend_valid;
+  rob_id_t          pend_rob_id;
+  logic             pend_illegal;
+  logic             pend_write;
+  logic             trap;
+  logic             trap_interrupt;
+  logic       [4:0] trap_cause;
+  xlen_t            trap_tval;
+  logic             mret;
+  logic             sret;
+  logic             csr_commit;
+  logic             fence_i;
+  logic             sfence;
+  logic             wfi_wait;
+  xlen_t            redirect_pc;
+  logic             debug_mode;
+  logic             halt_req;
+  logic             step_one;
+  logic             step_done;
+  logic             ebreak_debug;
+  xlen_t            dpc;
+  logic             debug_entry;
+  dbg_cause_e       debug_cause;
+  logic             debug_exc;
+  logic             dret;
 
   wh_trap i_trap (
       .head_valid_i    (head_valid),
@@ -128,6 +140,12 @@ module wh_rob
       .pend_rob_id_i   (pend_rob_id),
       .pend_illegal_i  (pend_illegal),
       .pend_write_i    (pend_write),
+      .debug_mode_i    (debug_mode),
+      .halt_req_i      (halt_req),
+      .step_one_i      (step_one),
+      .step_done_i     (step_done),
+      .ebreak_debug_i  (ebreak_debug),
+      .dpc_i           (dpc),
       .retire_o        (retire),
       .trap_o          (trap),
       .trap_interrupt_o(trap_interrupt),
@@ -135,6 +153,10 @@ module wh_rob
       .trap_tval_o     (trap_tval),
       .mret_o          (mret),
       .sret_o          (sret),
+      .debug_entry_o   (debug_entry),
+      .debug_cause_o   (debug_cause),
+      .debug_exc_o     (debug_exc),
+      .dret_o          (dret),
       .csr_commit_o    (csr_commit),
       .fence_i_o       (fence_i),
       .sfence_o        (sfence),
@@ -182,6 +204,10 @@ module wh_rob
       .sfence_use_asid_i(head_entry[0].instr[24:20] != 5'd0),
       .sfence_asid_i(prf_o.data[1][15:0]),
       .instret_i(commit_count),
+      .debug_req_i(sys_i.debug_req),
+      .debug_entry_i(debug_entry),
+      .debug_cause_i(debug_cause),
+      .dret_i(dret),
       .priv_o(priv),
       .irq_valid_o(irq_valid),
       .irq_cause_o(irq_cause),
@@ -195,7 +221,13 @@ module wh_rob
       .pend_valid_o(pend_valid),
       .pend_rob_id_o(pend_rob_id),
       .pend_illegal_o(pend_illegal),
-      .pend_write_o(pend_write)
+      .pend_write_o(pend_write),
+      .debug_mode_o(debug_mode),
+      .halt_req_o(halt_req),
+      .step_one_o(step_one),
+      .step_done_o(step_done),
+      .ebreak_debug_o(ebreak_debug),
+      .dpc_o(dpc)
   );
 
   // ------------------------------------------------------------------------------------
@@ -228,13 +260,25 @@ module wh_rob
   assign redirect_o.taken   = 1'b0;
   assign redirect_o.kind    = BR_NONE;
 
-  // Debug mode is not built yet: debug_req is ignored and the core never halts. The reset
-  // address is used by fetch.
-  assign sys_i.halted       = 1'b0;
+  // The reset address is used by fetch.
+  assign sys_i.halted       = debug_mode;
   assign sys_i.wfi_sleep    = wfi_wait;
 
   logic unused_sys;
-  assign unused_sys = ^{sys_i.debug_req, sys_i.boot_addr};
+  assign unused_sys = ^sys_i.boot_addr;
+
+  // Trace of a trap: an exception or interrupt, an exception in debug mode (cause and tval
+  // as for a trap, no CSR updated), or a debug-mode entry shown as an interrupt with cause
+  // TraceDebugCause + dcsr.cause and tval 0.
+  logic        trace_trap;
+  logic        trace_interrupt;
+  logic  [4:0] trace_cause;
+  xlen_t       trace_tval;
+
+  assign trace_trap      = trap || debug_exc || debug_entry;
+  assign trace_interrupt = trap_interrupt || debug_entry;
+  assign trace_cause     = debug_entry ? (TraceDebugCause + 5'(debug_cause)) : trap_cause;
+  assign trace_tval      = debug_entry ? '0 : trap_tval;
 
   wh_rob_trace i_trace (
       .clk_i       (clk_i),
@@ -244,10 +288,10 @@ module wh_rob
       .head_id_i   (head_id),
       .head_entry_i(head_entry),
       .rd_data_i   (prf_o.data),
-      .trap_i      (trap),
-      .interrupt_i (trap_interrupt),
-      .cause_i     (trap_cause),
-      .tval_i      (trap_tval),
+      .trap_i      (trace_trap),
+      .interrupt_i (trace_interrupt),
+      .cause_i     (trace_cause),
+      .tval_i      (trace_tval),
       .priv_i      (priv),
       .store_i     (store_i),
       .trace_o     (trace_o)
@@ -257,7 +301,7 @@ module wh_rob
     perf_o.inc               = '0;
     perf_o.inc[EV_CYCLES]    = 3'd1;
     perf_o.inc[EV_INSTRET]   = commit_count;
-    perf_o.inc[EV_EXCEPTION] = 3'(trap && !trap_interrupt);
+    perf_o.inc[EV_EXCEPTION] = 3'((trap && !trap_interrupt) || debug_exc);
     perf_o.inc[EV_INTERRUPT] = 3'(trap && trap_interrupt);
   end
 

@@ -1,17 +1,21 @@
 // Commit decision of the ROB head, combinational. Retires a run of done instructions from
-// slot 0 (at most one store); an interrupt, an exception, a refetch request and every system
-// or CSR instruction are handled only in slot 0 and end the run:
-//   interrupt (pending and enabled): taken before slot 0, done or not, unless slot 0 is a
-//   memory access (then after it retires);
-//   exception: trap with the recorded cause; ECALL/EBREAK, illegal xRET, WFI, SFENCE.VMA and
-//   CSR accesses trap as the privilege rules require; refetch: flush, restart at slot 0;
-//   MRET/SRET: return; FENCE.I, SFENCE.VMA and a CSR write: retire, flush, restart after it;
-//   WFI: retires once an interrupt is pending (mip & mie), waits before; FENCE retires and
-//   restarts after it, like FENCE.I without the invalidation.
-// Every trap, return and restart raises flush_o with the redirect in the same cycle.
+// slot 0 (at most one store; only slot 0 while single-stepping); an interrupt, a debug-mode
+// entry, an exception, a refetch request and every system or CSR instruction are handled
+// only in slot 0 and end the run:
+//   debug entry: at the end of a single step before slot 0, whatever it is; on a halt
+//   request before slot 0 unless it is a memory access or a WFI (then after it retires);
+//   interrupt (pending and enabled): the same, but also before a WFI;
+//   exception: trap with the recorded cause, or in debug mode a jump to the debug program
+//   without a CSR update; ECALL/EBREAK (EBREAK enters debug mode when dcsr.ebreakX is set),
+//   xRET, DRET, WFI, SFENCE.VMA and CSR accesses follow the privilege rules; refetch: flush,
+//   restart at slot 0; FENCE.I, SFENCE.VMA and a CSR write: retire, flush, restart after it;
+//   WFI: retires once an interrupt or a halt request is pending (at once in debug mode).
+// Every trap, return, debug entry and restart raises flush_o with the redirect in the same
+// cycle.
 module wh_trap
   import wh_pkg::*;
   import wh_cfg_pkg::*;
+  import wh_csr_pkg::*;
 (
     // Head slots
     input  logic       [CommitWidth-1:0] head_valid_i,
@@ -37,6 +41,13 @@ module wh_trap
     input  rob_id_t                      pend_rob_id_i,
     input  logic                         pend_illegal_i,
     input  logic                         pend_write_i,
+    // Debug state
+    input  logic                         debug_mode_i,
+    input  logic                         halt_req_i,        // latched request, not in debug
+    input  logic                         step_one_i,        // stepping: retire one at most
+    input  logic                         step_done_i,       // the step ended: enter debug
+    input  logic                         ebreak_debug_i,    // dcsr.ebreakX of the privilege
+    input  xlen_t                        dpc_i,
     // Decision
     output logic       [CommitWidth-1:0] retire_o,
     output logic                         trap_o,
@@ -45,6 +56,10 @@ module wh_trap
     output xlen_t                        trap_tval_o,
     output logic                         mret_o,
     output logic                         sret_o,
+    output logic                         debug_entry_o,     // enter debug mode
+    output dbg_cause_e                   debug_cause_o,
+    output logic                         debug_exc_o,       // exception in debug mode
+    output logic                         dret_o,
     output logic                         csr_commit_o,
     output logic                         fence_i_o,
     output logic                         sfence_o,
@@ -57,11 +72,15 @@ module wh_trap
   xlen_t      next_pc0;
   xlen_t      instr_tval;
   logic       pend_hit;
+  logic       head_mem;
+  logic       head_wfi;
 
   assign e0         = head_entry_i[0];
   assign next_pc0   = e0.pc + (e0.is_rvc ? 64'd2 : 64'd4);
   assign instr_tval = e0.is_rvc ? {48'd0, e0.instr[15:0]} : {32'd0, e0.instr};
   assign pend_hit   = pend_valid_i && (pend_rob_id_i == head_id_i);
+  assign head_mem   = e0.is_load || e0.is_store;
+  assign head_wfi   = (e0.fu == FU_SYS) && (e0.op == OP_WFI);
 
   // Slot 0 fields this decision does not need.
   logic unused_entry;
@@ -82,12 +101,15 @@ module wh_trap
     ACT_NONE,       // nothing at the head, or the head is not done
     ACT_RUN,        // retire a run of ordinary instructions
     ACT_IRQ,        // take an interrupt
+    ACT_DEBUG,      // enter debug mode
     ACT_EXC,        // take an exception
+    ACT_DEBUG_EXC,  // exception in debug mode: jump to the debug program
     ACT_REFETCH,    // flush and restart at slot 0
     ACT_RETIRE,     // retire slot 0 alone, no flush
     ACT_RETIRE_FL,  // retire slot 0 alone, flush and restart after it
     ACT_MRET,
     ACT_SRET,
+    ACT_DRET,
     ACT_WFI_WAIT
   } act_e;
 
@@ -97,17 +119,28 @@ module wh_trap
   logic       is_fence_i;
   logic       is_sfence;
   logic       is_csr;
+  dbg_cause_e dbg_cause;
 
   always_comb begin
     act        = ACT_NONE;
+    dbg_cause  = step_done_i ? DBG_CAUSE_STEP : DBG_CAUSE_HALTREQ;
     exc_cause  = head_cause_i;
     exc_tval   = head_tval_i;
     is_fence_i = 1'b0;
     is_sfence  = 1'b0;
     is_csr     = 1'b0;
+    if (halt_req_i) begin
+      dbg_cause = DBG_CAUSE_HALTREQ;
+    end
     if (!head_valid_i[0]) begin
       act = ACT_NONE;
-    end else if (irq_valid_i && !(e0.is_load || e0.is_store)) begin
+    end else if (step_done_i || (halt_req_i && !head_mem && !head_wfi)) begin
+      // After a step the next instruction has just reached the head: a memory access there
+      // has not started (the LSU starts one at the head, and the flush of this cycle stops
+      // it). A halt request waits like an interrupt for a memory access at the head, and lets
+      // a waiting WFI retire first, so that dpc is the instruction after it.
+      act = ACT_DEBUG;
+    end else if (irq_valid_i && !head_mem) begin
       // A memory access at the head may already be under way to a device; the interrupt
       // is taken after it retires, so that it is not performed twice.
       act = ACT_IRQ;
@@ -146,6 +179,10 @@ module wh_trap
         OP_EBREAK: begin
           exc_cause = EXC_BREAKPOINT;
           exc_tval  = e0.pc;
+          if (ebreak_debug_i && !debug_mode_i) begin
+            act       = ACT_DEBUG;
+            dbg_cause = DBG_CAUSE_EBREAK;
+          end
         end
         OP_MRET: begin
           if (priv_i == PRIV_M) act = ACT_MRET;
@@ -155,8 +192,11 @@ module wh_trap
         end
         OP_WFI: begin
           if (!((tw_i && (priv_i != PRIV_M)) || (priv_i == PRIV_U))) begin
-            act = wfi_wake_i ? ACT_RETIRE : ACT_WFI_WAIT;
+            act = (wfi_wake_i || halt_req_i || debug_mode_i) ? ACT_RETIRE : ACT_WFI_WAIT;
           end
+        end
+        OP_DRET: begin
+          if (debug_mode_i) act = ACT_DRET;
         end
         // FENCE serialises: the instructions after it are fetched again once it retires.
         OP_FENCE: act = ACT_RETIRE_FL;
@@ -170,10 +210,14 @@ module wh_trap
             is_sfence = 1'b1;
           end
         end
-        default:  ;  // OP_DRET outside debug mode and anything else: illegal
+        default:  ;  // anything else: illegal
       endcase
     end else begin
       act = ACT_RUN;
+    end
+    // In debug mode an exception updates no CSR; the debug program is restarted.
+    if (debug_mode_i && (act == ACT_EXC)) begin
+      act = ACT_DEBUG_EXC;
     end
   end
 
@@ -185,32 +229,43 @@ module wh_trap
     run        = (act == ACT_RUN);
     store_seen = 1'b0;
     for (int j = 0; j < CommitWidth; j++) begin
-      run = run && plain[j] && !(store_seen && head_entry_i[j].is_store);
+      run = run && plain[j] && !(store_seen && head_entry_i[j].is_store) &&
+            !(step_one_i && (j > 0));
       retire_o[j] = run;
       store_seen = store_seen || head_entry_i[j].is_store;
     end
-    if (act inside {ACT_RETIRE, ACT_RETIRE_FL, ACT_MRET, ACT_SRET}) begin
+    if (act inside {ACT_RETIRE, ACT_RETIRE_FL, ACT_MRET, ACT_SRET, ACT_DRET}) begin
       retire_o[0] = 1'b1;
     end
   end
 
-  assign trap_o           = (act == ACT_IRQ) || (act == ACT_EXC);
+  assign trap_o = (act == ACT_IRQ) || (act == ACT_EXC);
   assign trap_interrupt_o = (act == ACT_IRQ);
-  assign trap_cause_o     = (act == ACT_IRQ) ? irq_cause_i : 5'(exc_cause);
-  assign trap_tval_o      = (act == ACT_IRQ) ? '0 : exc_tval;
-  assign mret_o           = (act == ACT_MRET);
-  assign sret_o           = (act == ACT_SRET);
-  assign csr_commit_o     = is_csr && (act inside {ACT_RETIRE, ACT_RETIRE_FL, ACT_EXC});
-  assign fence_i_o        = is_fence_i && (act == ACT_RETIRE_FL);
-  assign sfence_o         = is_sfence && (act == ACT_RETIRE_FL);
-  assign wfi_wait_o       = (act == ACT_WFI_WAIT);
-  assign flush_o          = trap_o || (act inside {ACT_REFETCH, ACT_RETIRE_FL, ACT_MRET, ACT_SRET});
+  assign trap_cause_o = (act == ACT_IRQ) ? irq_cause_i : 5'(exc_cause);
+  assign trap_tval_o = (act == ACT_IRQ) ? '0 : exc_tval;
+  assign mret_o = (act == ACT_MRET);
+  assign sret_o = (act == ACT_SRET);
+  assign debug_entry_o = (act == ACT_DEBUG);
+  assign debug_cause_o = dbg_cause;
+  assign debug_exc_o = (act == ACT_DEBUG_EXC);
+  assign dret_o = (act == ACT_DRET);
+  assign csr_commit_o = is_csr && (act inside {ACT_RETIRE, ACT_RETIRE_FL, ACT_EXC, ACT_DEBUG_EXC});
+  assign fence_i_o = is_fence_i && (act == ACT_RETIRE_FL);
+  assign sfence_o = is_sfence && (act == ACT_RETIRE_FL);
+  assign wfi_wait_o = (act == ACT_WFI_WAIT);
+  assign flush_o          = trap_o || (act inside {ACT_REFETCH, ACT_RETIRE_FL, ACT_MRET, ACT_SRET,
+                                                ACT_DEBUG, ACT_DEBUG_EXC, ACT_DRET});
 
   always_comb begin
     unique case (act)
       ACT_IRQ, ACT_EXC: redirect_pc_o = trap_vector_i;
       ACT_MRET:         redirect_pc_o = mepc_i;
       ACT_SRET:         redirect_pc_o = sepc_i;
+      ACT_DRET:         redirect_pc_o = dpc_i;
+      ACT_DEBUG:        redirect_pc_o = DebugHaltAddr;
+      ACT_DEBUG_EXC: begin
+        redirect_pc_o = (exc_cause == EXC_BREAKPOINT) ? DebugHaltAddr : DebugExceptionAddr;
+      end
       ACT_REFETCH:      redirect_pc_o = e0.pc;
       default:          redirect_pc_o = next_pc0;
     endcase

@@ -78,6 +78,28 @@
 #define WH_IRQ_SEI            (1UL << 9)
 #define WH_IRQ_MEI            (1UL << 11)
 
+/* dcsr fields; dcsr, dpc and dscratch0 are accessible in debug mode only */
+#define WH_DCSR_PRV_MASK      (3UL << 0)
+#define WH_DCSR_STEP          (1UL << 2)
+#define WH_DCSR_CAUSE_SHIFT   6
+#define WH_DCSR_CAUSE_MASK    (7UL << 6)
+#define WH_DCSR_STOPTIME      (1UL << 9)
+#define WH_DCSR_STOPCOUNT     (1UL << 10)
+#define WH_DCSR_STEPIE        (1UL << 11)
+#define WH_DCSR_EBREAKU       (1UL << 12)
+#define WH_DCSR_EBREAKS       (1UL << 13)
+#define WH_DCSR_EBREAKM       (1UL << 15)
+#define WH_DCSR_CAUSE_EBREAK  1
+#define WH_DCSR_CAUSE_HALTREQ 3
+#define WH_DCSR_CAUSE_STEP    4
+
+/* Debug program: entered on a debug-mode entry and on EBREAK in debug mode; other
+ * exceptions in debug mode go to the exception address. */
+#define WH_DEBUG_HALT_ADDR      0x8FFFE000UL
+#define WH_DEBUG_EXCEPTION_ADDR 0x8FFFE008UL
+/* Commit trace: a debug-mode entry is an interrupt with cause 16 + dcsr.cause */
+#define WH_TRACE_DEBUG_CAUSE    16
+
 /* mtvec / stvec mode */
 #define WH_TVEC_DIRECT        0UL
 #define WH_TVEC_VECTORED      1UL

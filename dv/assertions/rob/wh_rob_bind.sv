@@ -22,7 +22,12 @@ module wh_rob_bind;
         exec_complete_i.port[1].valid,
         exec_complete_i.port[0].valid
       }),
-      .report_in_window(i_core.report_in_window)
+      .report_in_window(i_core.report_in_window),
+      .trap_interrupt(trap_interrupt),
+      .debug_mode(debug_mode),
+      .debug_entry(debug_entry),
+      .dret(dret),
+      .step_one(step_one)
   );
 
 endmodule

@@ -1,7 +1,9 @@
 // Checker for wh_rob, bound to the module type: retirement contiguous from slot 0, only done
 // and present entries retire, at most one store a cycle, a flush always carries a redirect,
-// allocation only while ready, a trap retires nothing and always flushes, and completion
-// reports name only instructions in flight.
+// allocation only while ready, a trap retires nothing and always flushes, completion
+// reports name only instructions in flight; debug mode: an entry retires nothing, flushes and
+// happens only outside debug mode, no interrupt is taken in debug mode, DRET retires only in
+// debug mode, at most one instruction retires a cycle while single-stepping.
 module wh_rob_chk
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -18,7 +20,12 @@ module wh_rob_chk
     input logic       [DecodeWidth-1:0] alloc_valid,
     input logic                         alloc_ready,
     input logic       [            6:0] report_valid,
-    input logic       [            6:0] report_in_window
+    input logic       [            6:0] report_in_window,
+    input logic                         trap_interrupt,
+    input logic                         debug_mode,
+    input logic                         debug_entry,
+    input logic                         dret,
+    input logic                         step_one
 );
 
   function automatic logic contiguous(logic [CommitWidth-1:0] v);
@@ -56,5 +63,18 @@ module wh_rob_chk
   // Execution units drop the reports of killed instructions after the kill cycle.
   RobReportInFlight_A :
   assert property (@(posedge clk_i) disable iff (rst_i) (report_valid & ~report_in_window) == '0);
+
+  RobDebugEntryFlushes_A :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+                   debug_entry |-> (flush && (retire == '0) && !debug_mode && !trap));
+  RobNoIrqInDebug_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) debug_mode |-> !(trap && trap_interrupt));
+  RobDretInDebug_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) dret |-> (debug_mode && retire[0] && flush));
+  RobStepOne_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) step_one |-> (retire[CommitWidth-1:1] == '0));
+  // After a debug entry the next cycle is in debug mode (halted).
+  RobDebugModeAfterEntry_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) debug_entry |=> debug_mode);
 
 endmodule

@@ -5,6 +5,7 @@
 // the privileged architecture: exceptions in either half of a pair, an interrupt between a
 // pair's head and tail, CSR read/write/illegal cases, trap entry to M and S (delegation),
 // MRET/SRET, vectored mtvec, WFI, FENCE.I, refetch, counter enables and an hpm counter.
+// Part 3, directed: debug mode (tb_rob_debug.svh).
 module tb_rob;
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -709,6 +710,8 @@ module tb_rob;
     expect_eq("mhpmevent3 reads back", rv, 64'(EV_INSTRET));
   endtask
 
+  `include "tb_rob_debug.svh"
+
   // Pulse check: fence_i follows the FENCE.I flush by one cycle.
   int unsigned n_fence_pulses;
   always @(negedge clk) if (!rst && ctrl.fence_i) n_fence_pulses++;
@@ -724,6 +727,7 @@ module tb_rob;
     n_checks       = 0;
     n_resets       = 0;
     n_fence_pulses = 0;
+    n_trace_traps  = 0;
     pc_next        = 64'h8000_0000;
     idle_inputs();
     sys.irq_m_ext   = 1'b0;
@@ -742,6 +746,7 @@ module tb_rob;
     rst = 1'b0;
     random_phase();
     directed_phase();
+    debug_phase();
     if (n_fence_pulses != 1) fail($sformatf("%0d fence_i pulses, expected 1", n_fence_pulses));
     if (errors == 0 && n_retired > 10000 && n_kills > 50 && n_resets == 1) begin
       $display("PASS rob retired %0d kills %0d directed checks %0d", n_retired, n_kills, n_checks);

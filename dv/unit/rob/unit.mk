@@ -1,11 +1,11 @@
 # Unit test of the ROB with the CSR file and the performance monitor: random allocation,
-# out-of-order completion, kills; directed traps, pairs, interrupts, CSRs and xRET; both
-# configurations, assertions bound.
+# out-of-order completion, kills; directed traps, pairs, interrupts, CSRs, xRET and debug
+# mode; both configurations, assertions bound.
 ROB_SRCS := $(shell cat rtl/common/common.f rtl/interfaces/interfaces.f rtl/rob/rob.f \
   rtl/perf/perf.f) dv/assertions/rob/wh_rob_chk.sv dv/assertions/rob/wh_rob_bind.sv \
   dv/unit/rob/tb_rob.sv
 ROB_VFLAGS := --binary --timing --assert -Wno-fatal --build-jobs 2 -Wno-lint -Wno-style \
-  --timescale 1ns/1ps --top-module tb_rob --x-assign unique --x-initial unique
+  --timescale 1ns/1ps --top-module tb_rob +incdir+dv/unit/rob --x-assign unique --x-initial unique
 
 .PHONY: test-rob
 UNIT_TESTS += test-rob
