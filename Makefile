@@ -16,7 +16,8 @@ CONFIG       ?= vision-host
 GROUPING     ?= on
 BUILD        ?= build
 JOBS         ?= $(shell nproc)
-SPIKE        ?= spike
+VENV         ?= build/venv
+SPIKE        ?= $(if $(wildcard $(VENV)/bin/spike),$(abspath $(VENV)/bin/spike),spike)
 RISCV_PREFIX ?= riscv64-unknown-elf-
 
 FLIST_vision-host := rtl/vision_host.f
@@ -41,13 +42,28 @@ TOP_SERIAL :=
 -include dv/dv.mk
 -include dv/formal/formal.mk
 
-.PHONY: all lint elab test run perf help $(addprefix lint-,$(CONFIGS)) \
+.PHONY: all deps lint elab test run perf help $(addprefix lint-,$(CONFIGS)) \
         $(addprefix elab-,$(CONFIGS)) lint-format
 
 all: test
 
 help:
 	@sed -n '2,12p' Makefile
+
+# ------------------------------------------------------------------------------------------
+# deps: what the checks use beyond the EDA tools: the RISC-V bare-metal toolchain and dtc
+# from Debian, Spike from the PyPI package `spike` in a virtual environment ($(VENV)).
+# ------------------------------------------------------------------------------------------
+DEPS_APT := $(if $(shell command -v $(RISCV_PREFIX)gcc),,gcc-riscv64-unknown-elf) \
+            $(if $(shell command -v dtc),,device-tree-compiler)
+
+deps:
+	@if [ -n "$(strip $(DEPS_APT))" ]; then \
+	  apt-get update -qq && DEBIAN_FRONTEND=noninteractive \
+	    apt-get install -y -qq $(DEPS_APT) > /dev/null; fi
+	@[ -x $(VENV)/bin/spike ] || { python3 -m venv $(VENV) && \
+	  PIP_NO_CACHE_DIR=1 $(VENV)/bin/pip install -q spike; }
+	@$(RISCV_PREFIX)gcc --version | head -1; command -v dtc; ls $(VENV)/bin/spike
 
 # ------------------------------------------------------------------------------------------
 # lint
