@@ -11,7 +11,7 @@ module tb;
   import wh_cfg_pkg::*;
   import tb_dcache_ref_pkg::*;
 
-  localparam int unsigned Seed = 7;
+  parameter int unsigned Seed = 7;
   localparam int unsigned RandomCycles = 30000;
   localparam int unsigned Watchdog = 400000;
   // Streaming phase: StreamLines lines never touched before, at a 100-cycle bus latency

@@ -14,7 +14,7 @@ module tb;
   import wh_cfg_pkg::*;
   import tb_lsu_mem_pkg::*;
 
-  localparam int unsigned Seed = 11;
+  parameter int unsigned Seed = 11;
   localparam int unsigned RunCycles = 40000;
   localparam int unsigned Watchdog = 200000;
 
