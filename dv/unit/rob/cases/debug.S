@@ -6,7 +6,11 @@
 # (the program waits up to 100000 loop iterations and fails with code 3 without a halt).
 # The debug program at 0x8FFF_E000 (dcsr.cause, dpc) records what it saw in dbg_data; the
 # test program checks it. Registers t3, t4, a6, a7, s8, s9 belong to the debug program.
-# Built without RVC so that every instruction is 4 bytes (dpc + 4 skips an EBREAK).
+# Built without RVC so that every instruction is 4 bytes (dpc + 4 skips an EBREAK), like the
+# suite's assembly programs but with its own link script:
+#   riscv64-unknown-elf-gcc -march=rv64imac_zicsr_zifencei -mabi=lp64 -mcmodel=medany
+#     -nostdlib -nostartfiles -static -Wl,--no-relax -Idv/tests/common
+#     -T dv/unit/rob/cases/debug_link.ld dv/unit/rob/cases/debug.S -o debug.elf
 #include "test_macros.h"
 
 #define DBG_CNT      0
