@@ -82,6 +82,11 @@ A request in cycle T (the port has no ready) is answered in T+2 (``wh_dc_load_if
 ``kill`` in T+1 suppresses the response; a miss allocated in that cycle still completes into
 the array. The page-walker port has no pipe of its own: its request takes pipe 1 when load
 port 1 is idle in T, else pipe 0 when load port 0 is idle, else it is answered with a nack.
+It is also refused while the store port has a request or is working on one: the load-store
+unit drains committed stores back to back, so a walk after the page tables were written (and
+SFENCE.VMA) reads the new entries and not a line an older committed store is still to update.
+This covers the stores the load-store unit presents; it cannot see a committed store that
+waits behind a head operation (see the load-store unit's limits).
 
 A load is answered with a nack when
 

@@ -58,6 +58,8 @@ module wh_dcache
   logic                                                ptw_on0;
   logic                                                ptw_on1;
   logic                                                ptw_refused;
+  logic                                                ptw_hold;
+  logic                                                st_busy;
   logic          [                1:0]                 ptw_refused_q;
   logic                                                conflict;
   // Pipe lookup stage
@@ -177,9 +179,13 @@ module wh_dcache
   // when load port 0 is idle, else it is refused. Pipe 1 is refused when both pipes address
   // different words of one bank.
   // ---------------------------------------------------------------------------------------
-  assign ptw_on1 = ptw_i.req_valid && !ld1_i.req_valid;
-  assign ptw_on0 = ptw_i.req_valid && ld1_i.req_valid && !ld0_i.req_valid;
-  assign ptw_refused = ptw_i.req_valid && ld1_i.req_valid && ld0_i.req_valid;
+  // A walker read also waits while the store port has a request or works on one: page-table
+  // stores drain through it without a gap, so a walk after SFENCE.VMA does not read a PTE
+  // older than a committed store still being written.
+  assign ptw_hold = st_i.req_valid || st_busy;
+  assign ptw_on1 = ptw_i.req_valid && !ptw_hold && !ld1_i.req_valid;
+  assign ptw_on0 = ptw_i.req_valid && !ptw_hold && ld1_i.req_valid && !ld0_i.req_valid;
+  assign ptw_refused = ptw_i.req_valid && (ptw_hold || (ld1_i.req_valid && ld0_i.req_valid));
 
   assign pipe_req[0] = ld0_i.req_valid || ptw_on0;
   assign pipe_paddr[0] = ld0_i.req_valid ? ld0_i.req_paddr : ptw_i.req_paddr;
@@ -299,6 +305,7 @@ module wh_dcache
       .st_i           (st_i),
       .ins_block_i    (ins_block),
       .arr_busy_o     (st_arr_busy),
+      .busy_o         (st_busy),
       .tag_re_o       (st_tag_re),
       .tag_set_o      (st_tag_set),
       .tag_rdata_i    (st_tag_rdata),

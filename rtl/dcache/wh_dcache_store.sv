@@ -23,6 +23,7 @@ module wh_dcache_store
     // Install interlock
     input logic ins_block_i,
     output logic arr_busy_o,
+    output logic busy_o,  // a request is in service
     // Tag copy of the store port (read only here; the install engine shares the read)
     output logic tag_re_o,
     output dc_set_t tag_set_o,
@@ -295,6 +296,7 @@ module wh_dcache_store
   assign bank_re_o = (state_q == ST_LOOKUP) && hit && !sc_fail && !poisoned;
   assign bank_we_o = (state_q == ST_WRITE) || ((state_q == ST_AMO_WR) && amo_writes);
   assign dirty_we_o = bank_we_o;
+  assign busy_o = (state_q != ST_IDLE);
   assign arr_busy_o  = (state_q == ST_LOOKUP) || (state_q == ST_WRITE) ||
                        (state_q == ST_AMO_RD) || (state_q == ST_AMO_WR);
 
