@@ -85,8 +85,9 @@ port 1 is idle in T, else pipe 0 when load port 0 is idle, else it is answered w
 It is also refused while the store port has a request or is working on one: the load-store
 unit drains committed stores back to back, so a walk after the page tables were written (and
 SFENCE.VMA) reads the new entries and not a line an older committed store is still to update.
-This covers the stores the load-store unit presents; it cannot see a committed store that
-waits behind a head operation (see the load-store unit's limits).
+This holds because the load-store unit presents its next committed store in the cycle after
+a response, so between two drained stores the port is never idle; the cache itself does not
+know how many committed stores remain queued.
 
 A load is answered with a nack when
 
