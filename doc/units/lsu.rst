@@ -189,6 +189,12 @@ Hazards and limits
   detection, the store-set predictor) is not built: loads wait instead, and
   ``EV_ORDER_VIOLATION`` stays zero.
 * Speculative wakeup of load consumers is not built (see Pipeline).
+* The store port drains one committed store per two cycles (the cache's read-modify-write
+  rate); a store burst longer than the store queue stalls rename.
+* Page walks read page tables through the data cache and never see the store queue; the
+  cache holds walker reads while the store port has work, which covers committed stores
+  (see the data-cache section), but a walk that starts before a page-table store commits
+  reads the old entry, as the privileged specification allows before SFENCE.VMA.
 
 
 Verification
@@ -202,4 +208,6 @@ value against the architectural memory, the timing of wakeup, register write and
 completion, the store information, the order and content of every store sent to the cache,
 faults (misaligned, page, access), and after draining that the cache model's memory equals
 the architectural memory. It exercises forwarding, partial-overlap and unknown-address waits,
-device accesses at the head, branch kills and traps.
+device accesses at the head, branch kills and traps, SC after a trap, FENCE.I cleans after
+the older stores, and a reset half way through the traffic; it starts from random initial
+state with the bound checker on. Seeds are fixed (``-GSeed`` selects another).
