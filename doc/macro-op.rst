@@ -104,8 +104,14 @@ each instruction with a pointer, the pair is formed when the tail is in the same
 predicted path between matches ``ctrl``, and the pair still meets the rules above as far as the
 group shows them (head and tail candidates, the tail reads the head's destination, nothing
 between writes that destination or the tail's other source, nothing between serialises or
-faults). A pointer whose tail falls outside the group is refused (``EV_MOP_REF_SPLIT``); the
-reference's insertion of a tail from the next group is not built. Formation marks the head
+faults). When a head's tail falls beyond the instructions of the group but the offset fits
+in a group, decode ends the group before that head (a group cut) and the head leads the next
+group, together with its tail; decode holds the instructions not yet sent. At most one cut is
+made per head (a head at the front of a group is never cut), no cut separates a pair already
+formed, and every cut sends at least one instruction, so decode always makes progress. A
+pointer whose tail still falls outside the group is refused (``EV_MOP_REF_SPLIT``). The
+reference inserts a late tail into a group already sent; the cut keeps both in one group
+instead, so rename and the issue queue see every pair whole. Formation marks the head
 (``mop_head``, ``mop_offset``) and the tail (``mop_tail``) in the uops. The custom CSR
 ``mwhctl`` bit 0 (``grouping_off``) disables formation and training, for A/B measurement.
 

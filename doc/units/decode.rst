@@ -17,6 +17,7 @@ Modules
 
 =====================  =======================================================================
 ``wh_decode``          Unit top: D1 stage, output register, redirect, lookup address, events.
+``wh_decode_hold``     Held slots: the D1 group from held and fetch slots, the slots that stay.
 ``wh_decode_pkg``      Local types: detector record, tracked block-address bits, table sizes.
 ``wh_rvc_expand``      Combinational RVC to 32-bit expansion with reserved-encoding detection.
 ``wh_instr_decode``    Combinational 32-bit decoder producing the ``uop_t`` decode fields.
@@ -39,18 +40,32 @@ Interfaces
 Pipeline and timing
 -------------------
 
-D1 is one stage. In the cycle a group is on ``fetch_i`` and ``fetch_i.ready`` is high, it is
-expanded, decoded, checked for redirects and for pairs, and written into the output register
-at the clock edge. ``fetch_i.ready`` is high when the output register is empty or is being
-taken by rename (``decode_o.ready``), no decode redirect is being sent, and reset is low.
+D1 is one stage. Its group is the first ``DecodeWidth`` instructions of the visible stream:
+the slots decode holds (in program order, with the MOP pointers read for them) followed by the
+group on ``fetch_i`` when it is taken. The group is expanded, decoded, checked for redirects
+and for pairs, and the slots that leave are written into the output register at the clock
+edge; the visible slots that do not leave (beyond the group, or from a cut head on) are held.
+The group leaves whenever the output register is empty or being taken by rename
+(``decode_o.ready``), no decode redirect is being sent, reset is low and some slot is visible.
+``fetch_i.ready`` is high under the same conditions and when fewer than ``DecodeWidth`` slots
+are held; so at most ``2 * DecodeWidth - 2`` slots are ever held (``DecodeWidth - 1`` plus a
+fetch group, less at least one that leaves), and ``fetch_i.ready`` depends on registers only.
+
+* Held slots: the group is a select of held and fetch slots by the registered held count,
+  ahead of expansion; the next held slots are the visible stream shifted by the number of
+  slots that leave, a select driven by the cut at the end of D1. A held slot is decoded again
+  when it enters a group (the raw fetch slot and its pointer are held, not the uop).
 
 * Output: ``decode_o`` is a register; the group stays until ``decode_o.ready``.
-* Redirect: decided in D1 for the oldest slot that needs one, registered with the group and
+* Redirect: decided in D1 for the oldest slot that needs one and sent only when that slot
+  leaves (a cut before it holds it for the next group); registered with the group and
   sent as a one-cycle pulse in the next cycle, whether or not rename takes the group then. In
   that cycle ``fetch_i.ready`` is low and the group on ``fetch_i`` is dropped (fetch drops it
   as well because it is redirected). The slots younger than the redirecting slot are dropped in
-  D1. A ``br_kill`` or ``flush_all`` in the pulse cycle suppresses the pulse.
-* Kill: ``br_kill`` and ``flush_all`` clear the output register and the pending redirect, and
+  D1, and so are every held slot and the fetch group taken in that cycle. A ``br_kill`` or
+  ``flush_all`` in the pulse cycle suppresses the pulse.
+* Kill: ``br_kill`` and ``flush_all`` clear the output register, the held slots and the
+  pending redirect, and
   the group on ``fetch_i`` in that cycle is not taken. Everything in decode is younger than any
   instruction in execute, so ``br_rob_id`` is not needed.
 * Events: ``EV_DECODE_REDIRECT`` is counted with the pulse; the refusal events are registered
@@ -125,15 +140,18 @@ MOP pointer table
   and eight 4-bit ``mop_ptr_t``: 42 bits). Valid bits (one per entry) are flops.
 * Index: the block-address bits above the bank bit; tag: the next ``MopTagWidth`` bits. A false
   tag match is harmless: formation re-verifies every pair.
-* Lookup: the RAM is synchronous, so the read for the group decoded in cycle t is started in
-  cycle t-1 from a predicted block address b, and both banks are read: one returns block b,
-  the other block b+1. The prediction is: if a group is taken in t-1, the block of the address
-  that follows it (the decode redirect target, else the predicted target of a predicted-taken
-  last slot, else the fall-through of the last slot); else if a group is waiting on
-  ``fetch_i``, that group's block; else the last prediction made. In cycle t a slot whose block
-  is b or b+1 gets the pointer of its parcel (``pc[3:1]``) from that entry; other slots get no
-  pointer. The first group after a pipeline flush and a group that does not start where the
-  previous one predicted therefore see no pointers (lost pairing, not an error).
+* Lookup: the RAM is synchronous, so the read for the fetch group on ``fetch_i`` in cycle t is
+  started in cycle t-1 from a predicted block address b, and both banks are read: one returns
+  block b, the other block b+1. The prediction is: if a decode redirect is sent with the group
+  of t-1, the block of its target; else if a fetch group is taken in t-1, the block of the
+  address that follows its last slot by fetch's prediction (the predicted target of a
+  predicted-taken slot, else the fall-through); else if a fetch group is waiting on
+  ``fetch_i``, that group's block; else the last prediction made. In cycle t a fetch slot whose
+  block is b or b+1 gets the pointer of its parcel (``pc[3:1]``) from that entry; other slots
+  get no pointer. The pointer stays with the slot while it is held. The first group after a
+  pipeline flush and a group that does not start where the previous one predicted therefore
+  see no pointers (lost pairing, not an error): decode does not see the redirect address of a
+  flush (``wh_flush_if`` carries none), so the read cannot start before the group arrives.
 * Write: the detector writes whole entries (tag and all eight pointers), one per cycle, through
   the write port; a read and a write of the same word in a cycle return the old word.
 * ``ctrl_i.fence_i`` clears every valid bit.
@@ -147,7 +165,8 @@ this order; the pair (i, i+k) is formed when all hold:
 1. Slot i is a head candidate and not already the tail of an older pair; else the pointer is
    ignored (not counted).
 2. Slot i+k is a valid slot of this group (after the redirect drop); else the pair is refused
-   as ``MOP_REFUSE_SPLIT`` (counted in ``EV_MOP_REF_SPLIT`` and ``EV_MOP_REFUSED``).
+   as ``MOP_REFUSE_SPLIT`` (counted in ``EV_MOP_REF_SPLIT`` and ``EV_MOP_REFUSED`` when slot i
+   leaves, see the group cut below).
 3. The slots between hold no conditional branch and no JALR, and exactly ``ctrl`` JALs; else
    refused as ``MOP_REFUSE_PATH`` (counted in ``EV_MOP_REFUSED``).
 4. Re-verification (the table may be stale): slot i+k is a tail candidate reading slot i's rd
@@ -161,6 +180,18 @@ the first head and the tail and write the first head's rd or the tail's other so
 Timing: the checks run on the group as fetch delivered it, in parallel with the redirect
 decision; the slots kept after a redirect only gate the results at the end (a pair whose tail
 is dropped by the redirect counts as split).
+
+Group cut: the oldest head i other than slot 0 refused under rule 2 because slot i+k is not a
+valid slot of the group (not because a redirect dropped it), with k < ``DecodeWidth``, and with
+no pair formed from an older head whose tail is at slot i or later, is a cut: only the slots
+before i leave, and slot i leads the next group, where its tail fits (the held slots and the
+next fetch group fill that group). A head at slot 0 is never cut, so each head is cut at most
+once and every group sends at least one slot; if the tail is still not there in the next group
+(fetch bubble, taken branch between), the pair is refused as split then. The cut decision uses
+only what the formation check computes (its split result, the offset, the pairs formed), after
+it in D1. Refusals are counted for the slots that leave only; the slots from the cut on are
+checked again in the next group. A decode redirect of the group is not sent when a cut is made
+(the redirecting slot is at or after the cut, since the cut slot is kept).
 
 The head gets ``mop_head = 1`` and ``mop_offset = k``, the tail ``mop_tail = 1``. Instructions
 between the head and the tail stay in the group; pairs may interleave (a slot between may head
@@ -232,11 +263,12 @@ Performance events
                        later cycles, so the total is exact.
 ``EV_MOP_REF_CYCLE``   Detector refusals for a possible dependence cycle.
 ``EV_MOP_REF_LASTARR`` Detector refusals for a last-arriving operand.
-``EV_MOP_REF_SPLIT``   Formation refusals: tail outside the group.
+``EV_MOP_REF_SPLIT``   Formation refusals: tail outside the group, for heads that leave.
 =====================  =======================================================================
 
 Detector refusals are counted each time a head passes the detector; formation refusals each
-time a group with such a pointer is decoded. Pairs formed are counted by rename
+time a group with such a pointer leaves decode (a head cut and sent with its tail in the next
+group is not counted). Pairs formed are counted by rename
 (``EV_MOP_PAIRED``). Stale pointers rejected by formation are not counted.
 
 Flush, fence and grouping
@@ -255,6 +287,7 @@ Structures per configuration
 Structure                      vision-host         bringup-min
 =============================  ==================  =================
 Decode slots                   4                   2
+Held slots (at most)           6                   2
 MOP table entries (banks)      512 (2 x 256)       64 (2 x 32)
 MOP table bits per bank        256 x 42            32 x 42
 Detector window records        11                  9
@@ -273,9 +306,13 @@ fetch predictions, bubbles, rename backpressure, kills and fences. Its macro-op 
 the stream directly, mirrors the table and re-checks formation; loop programs with dependence
 chains over small register pools are changed under the table (stale pointers), moved to an
 address with the same table index and another tag, and fetched across taken branches; a
-directed program removes and restores a jump under a pointer trained across it. Every
-output group, table write, redirect and event total is compared; the run fails if an
-instruction class, a refusal reason or pairing was never exercised.
+directed program removes and restores a jump under a pointer trained across it.
+The bench models the held slots and the group cut from this specification and checks
+``fetch_i.ready`` against the held count. Every output group, table write, redirect and event
+total is compared; the run fails if an instruction class, a refusal reason, pairing or the cut
+(fewer than 100 cuts) was never exercised, or if more slots were held than the capacity. In the
+chain of dependent adds 0.79 of the instructions leave paired at vision-host (0.68 before the
+cut) and 0.56 at bringup-min.
 
 Timing estimate
 ---------------
@@ -285,15 +322,19 @@ slow-corner cells, OpenROAD global placement, ``repair_design`` and ``repair_tim
 as black boxes, a 2.5 ns clock and 100 ps input delay on the fetch slots. Worst setup slack
 -28 ps, on the path fetch slot -> JAL target check (20-bit add) -> redirect slot selection ->
 kept slots -> output register; the formation check (expansion, decode, pair checks, claims) is
-next. A real synthesis with the wrapper's RAM macros is still to be run.
+next. That run predates the held slots, which add a select of held and fetch slots (by a
+registered count) ahead of expansion and the cut's gating of the output valid bits and of the
+held-slot shift after formation; it has not been repeated. A real synthesis with the wrapper's
+RAM macros is still to be run.
 
 Not built yet
 -------------
 
-* Pairs whose tail is in the next group (the reference's pending-tail insertion). With fetch
-  groups of ``DecodeWidth`` instructions many trained pointers end in split refusals (in the
-  unit bench's random programs about as many split refusals as pairs formed at vision-host,
-  five times as many at bringup-min, where only offset 1 can ever form).
+* Pairs whose offset is ``DecodeWidth`` or more: never formed (always split), as a cut cannot
+  bring them into one group; at bringup-min only offset 1 can form.
+* Pointers for the first group after a flush: decode does not see the flush's redirect
+  address; a small flop table of restart blocks read in D1, or the redirect address on
+  ``wh_flush_if``, would serve it.
 * Deleting pointers on observed last-arriving operands at execute (the reference filters at
   execution time; here the filter is static, at detection).
 * Training of heads cut off by a flush; merging partial passes through a block.

@@ -1,15 +1,17 @@
 // Decode unit: stage D1 between fetch and rename, with the MOP pointer table lookup, the MOP
-// formation check of the group and, off the critical path, the MOP detector that trains the
-// table.
-// Latency: one stage. A group on fetch_i is taken when fetch_i.ready is high and written into
-// the decode_o register at the clock edge; decode_o holds it until decode_o.ready (valid/ready
-// on the whole group). fetch_i.ready is high when that register is empty or being taken and no
-// decode redirect is being sent.
-// Redirect: decided in D1 for the oldest slot that needs it (younger slots are dropped),
-// registered, and sent on redirect_o as a one-cycle pulse in the next cycle; the fetch group
-// of that cycle is not taken. br_kill or flush_all clears the register, the pending redirect
-// and the detector, and the fetch group of that cycle is not taken.
-// MOP table: read in the cycle before a group is decoded at a predicted block address (see
+// formation check of the group, the group cut and, off the critical path, the MOP detector
+// that trains the table.
+// Latency: one stage. The D1 group is the held slots followed by the fetch group being taken
+// (wh_decode_hold); the slots that leave are written into the decode_o register, which holds
+// them until decode_o.ready (valid/ready on the whole group). A cut (a head whose tail falls
+// beyond the group) sends only the slots before the head and holds the rest. fetch_i.ready is
+// high when that register is empty or being taken, no decode redirect is being sent and fewer
+// than a group of slots are held.
+// Redirect: decided in D1 for the oldest slot that needs it (younger slots are dropped), sent
+// when that slot leaves: registered, and a one-cycle pulse on redirect_o in the next cycle; the
+// fetch group of that cycle is not taken. br_kill or flush_all clears the register, the held
+// slots, the pending redirect and the detector, and the fetch group of that cycle is not taken.
+// MOP table: read in the cycle before a fetch group arrives at a predicted block address (see
 // the unit specification); ctrl_i.fence_i invalidates it, ctrl_i.grouping_off stops pairing
 // and training. Events are registered except EV_DECODE_REDIRECT, counted with the pulse.
 module wh_decode
@@ -36,15 +38,20 @@ module wh_decode
   logic kill;
   assign kill = flush_i.br_kill || flush_i.flush_all;
 
+  // The D1 group: held slots first, then the fetch group being taken (wh_decode_hold).
+  logic        [Slots-1:0] grp_valid;
+  fetch_slot_t [Slots-1:0] grp_slot;
+  mop_ptr_t    [Slots-1:0] grp_ptr;
+
   // ---------------------------------------------------------------------------------------
   // Expansion and decode of each slot
   // ---------------------------------------------------------------------------------------
-  uop_t  [Slots-1:0] dec_uop;  // decoded, before redirect correction and pairing
-  xlen_t [Slots-1:0] fall_pc;  // address of the next sequential instruction
-  xlen_t [Slots-1:0] jal_target;
-  logic  [Slots-1:0] is_jal;  // JAL or C.J
-  logic  [Slots-1:0] is_ctrl;  // branch or jump opcode (reserved RVC encodings excluded)
-  logic  [Slots-1:0] jal_pred_ok;  // fetch predicted the JAL taken to its target
+  uop_t        [Slots-1:0] dec_uop;  // decoded, before redirect correction and pairing
+  xlen_t       [Slots-1:0] fall_pc;  // address of the next sequential instruction
+  xlen_t       [Slots-1:0] jal_target;
+  logic        [Slots-1:0] is_jal;  // JAL or C.J
+  logic        [Slots-1:0] is_ctrl;  // branch or jump opcode (reserved RVC encodings excluded)
+  logic        [Slots-1:0] jal_pred_ok;  // fetch predicted the JAL taken to its target
 
   // A J-type offset spans JalLoBits bits: the target's low bits come from a short add, and the
   // high bits equal the pc's unless the add carries across; the prediction check uses both
@@ -72,7 +79,7 @@ module wh_decode
     uop_t               base;
     logic               base_illegal;
 
-    assign fs = fetch_i.slot[s];
+    assign fs = grp_slot[s];
 
     // The BTB's kind is not needed: decode classifies the instruction itself.
     logic unused_pred_kind;
@@ -149,19 +156,18 @@ module wh_decode
 
   always_comb begin
     for (int unsigned s = 0; s < Slots; s++) begin
-      need_ft[s]  = fetch_i.valid[s] && !fetch_i.slot[s].exc_valid &&
-                    fetch_i.slot[s].pred_taken && !is_ctrl[s];
-      need_jal[s] = fetch_i.valid[s] && is_jal[s] && !jal_pred_ok[s];
+      need_ft[s]  = grp_valid[s] && !grp_slot[s].exc_valid && grp_slot[s].pred_taken && !is_ctrl[s];
+      need_jal[s] = grp_valid[s] && is_jal[s] && !jal_pred_ok[s];
     end
   end
 
   always_comb begin
-    keep        = fetch_i.valid;
+    keep        = grp_valid;
     redir       = 1'b0;
     redir_pc    = fall_pc[0];
     redir_taken = 1'b0;
     redir_kind  = BR_NONE;
-    redir_ftq   = fetch_i.slot[0].ftq_idx;
+    redir_ftq   = grp_slot[0].ftq_idx;
     fix_uop     = dec_uop;
     for (int unsigned s = 0; s < Slots; s++) begin
       if (redir) begin
@@ -171,9 +177,9 @@ module wh_decode
         redir_pc               = need_jal[s] ? jal_target[s] : fall_pc[s];
         redir_taken            = need_jal[s];
         redir_kind             = dec_uop[s].br_kind;
-        redir_ftq              = fetch_i.slot[s].ftq_idx;
+        redir_ftq              = grp_slot[s].ftq_idx;
         fix_uop[s].pred_taken  = need_jal[s];
-        fix_uop[s].pred_target = need_jal[s] ? jal_target[s] : fetch_i.slot[s].pred_target;
+        fix_uop[s].pred_target = need_jal[s] ? jal_target[s] : grp_slot[s].pred_target;
       end
     end
   end
@@ -185,37 +191,72 @@ module wh_decode
   uop_t [Slots-1:0] out_uop_q;
   logic             redir_q;
   logic             out_fire;
-  logic             in_fire;
+  logic             adv;  // the output register can take a group
+  logic             hold_full;
+  logic             fetch_take;
+  logic             in_fire;  // the D1 group leaves into the output register
+  logic [Slots-1:0] cut;  // from mop_form: the slot from which the group stays in D1
+  logic [Slots-1:0] leave;  // slots older than the cut
+  logic             redir_send;  // a decode redirect leaves with the group
 
   assign out_fire      = (out_valid_q != '0) && decode_o.ready;
-  assign fetch_i.ready = ((out_valid_q == '0) || decode_o.ready) && !redir_q && !rst_i;
-  assign in_fire       = fetch_i.valid[0] && fetch_i.ready && !kill;
+  assign adv           = ((out_valid_q == '0) || decode_o.ready) && !redir_q && !rst_i;
+  assign fetch_i.ready = adv && !hold_full;
+  assign fetch_take    = fetch_i.valid[0] && fetch_i.ready && !kill;
+  assign in_fire       = adv && grp_valid[0] && !kill;
 
-  // ---------------------------------------------------------------------------------------
-  // MOP table lookup for the next group, at the block that is expected to follow
-  // ---------------------------------------------------------------------------------------
-  blk_t next_blk;  // block after the last slot kept, on the corrected predicted path
-  blk_t expect_blk_q;
-  blk_t lookup_blk;
-
+  // A cut slot is kept (it precedes any decode redirect slot), so a redirect of the group is
+  // sent only when no cut is made; otherwise its slot is decoded again in the next cycle.
   always_comb begin
-    next_blk = blk_t'(fall_pc[0][BlkLsb+:BlkWidth]);
+    logic stay;
+    stay = 1'b0;
     for (int unsigned s = 0; s < Slots; s++) begin
-      if (keep[s]) begin
-        if (is_jal[s]) begin
-          next_blk = blk_t'(jal_target[s][BlkLsb+:BlkWidth]);
-        end else if (is_ctrl[s] && fetch_i.slot[s].pred_taken) begin
-          next_blk = blk_t'(fetch_i.slot[s].pred_target[BlkLsb+:BlkWidth]);
+      stay     = stay || cut[s];
+      leave[s] = !stay;
+    end
+  end
+
+  assign redir_send = redir && (cut == '0);
+
+  // ---------------------------------------------------------------------------------------
+  // MOP table lookup for the next fetch group, at the block expected to follow
+  // ---------------------------------------------------------------------------------------
+  blk_t             fetch_next_blk;  // block after the last slot of the fetch group
+  blk_t [Slots-1:0] fetch_fall_blk;
+  blk_t             expect_blk_q;
+  blk_t             lookup_blk;
+
+  // Block of each fetch slot's fall-through address: the next block when the instruction ends
+  // at the block's last byte.
+  always_comb begin
+    for (int unsigned s = 0; s < Slots; s++) begin
+      logic carry;
+      carry = fetch_i.slot[s].pc[BlkOffsetWidth-1:0] >=
+              (fetch_i.slot[s].is_rvc ? BlkOffsetWidth'(FetchBlockBytes - 2) :
+                                        BlkOffsetWidth'(FetchBlockBytes - 4));
+      fetch_fall_blk[s] = blk_t'(fetch_i.slot[s].pc[BlkLsb+:BlkWidth] + BlkWidth'(carry));
+    end
+  end
+
+  // Fetch's own prediction is followed: a decode redirect sets the lookup when it is sent.
+  always_comb begin
+    fetch_next_blk = fetch_fall_blk[0];
+    for (int unsigned s = 0; s < Slots; s++) begin
+      if (fetch_i.valid[s]) begin
+        if (fetch_i.slot[s].pred_taken) begin
+          fetch_next_blk = blk_t'(fetch_i.slot[s].pred_target[BlkLsb+:BlkWidth]);
         end else begin
-          next_blk = blk_t'(fall_pc[s][BlkLsb+:BlkWidth]);
+          fetch_next_blk = fetch_fall_blk[s];
         end
       end
     end
   end
 
   always_comb begin
-    if (in_fire) begin
-      lookup_blk = next_blk;
+    if (in_fire && redir_send) begin
+      lookup_blk = blk_t'(redir_pc[BlkLsb+:BlkWidth]);
+    end else if (fetch_take) begin
+      lookup_blk = fetch_next_blk;
     end else if (fetch_i.valid[0]) begin
       lookup_blk = blk_t'(fetch_i.slot[0].pc[BlkLsb+:BlkWidth]);
     end else begin
@@ -224,14 +265,14 @@ module wh_decode
   end
 
   always_ff @(posedge clk_i) begin
-    if (in_fire) begin
-      expect_blk_q <= next_blk;
+    if ((in_fire && redir_send) || fetch_take) begin
+      expect_blk_q <= lookup_blk;
     end
   end
 
   blk_t      [Slots-1:0] slot_blk;
   parcel_t   [Slots-1:0] slot_parcel;
-  mop_ptr_t  [Slots-1:0] slot_ptr;
+  mop_ptr_t  [Slots-1:0] fetch_ptr;
   logic                  det_wr;
   blk_t                  det_wr_blk;
   mop_ptrs_t             det_wr_ptrs;
@@ -252,11 +293,33 @@ module wh_decode
       .lookup_blk_i (lookup_blk),
       .slot_blk_i   (slot_blk),
       .slot_parcel_i(slot_parcel),
-      .slot_ptr_o   (slot_ptr),
+      .slot_ptr_o   (fetch_ptr),
       .wr_i         (det_wr),
       .wr_blk_i     (det_wr_blk),
       .wr_ptrs_i    (det_wr_ptrs),
       .inval_i      (ctrl_i.fence_i)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Held slots and the D1 group
+  // ---------------------------------------------------------------------------------------
+  wh_decode_hold #(
+      .Slots(Slots)
+  ) i_hold (
+      .clk_i        (clk_i),
+      .rst_i        (rst_i),
+      .clear_i      (kill),
+      .fetch_valid_i(fetch_i.valid),
+      .fetch_slot_i (fetch_i.slot),
+      .fetch_ptr_i  (fetch_ptr),
+      .fetch_take_i (fetch_take),
+      .grp_valid_o  (grp_valid),
+      .grp_slot_o   (grp_slot),
+      .grp_ptr_o    (grp_ptr),
+      .fire_i       (in_fire),
+      .cut_i        (cut),
+      .drop_i       (redir_send),
+      .full_o       (hold_full)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -271,16 +334,17 @@ module wh_decode
   wh_mop_form #(
       .Slots(Slots)
   ) i_mop_form (
-      .valid_i       (fetch_i.valid),
+      .valid_i       (grp_valid),
       .keep_i        (keep),
       .uop_i         (dec_uop),
-      .ptr_i         (slot_ptr),
+      .ptr_i         (grp_ptr),
       .grouping_off_i(ctrl_i.grouping_off),
       .mop_head_o    (mop_head),
       .mop_offset_o  (mop_offset),
       .mop_tail_o    (mop_tail),
       .refuse_split_o(refuse_split),
-      .refuse_path_o (refuse_path)
+      .refuse_path_o (refuse_path),
+      .cut_o         (cut)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -290,7 +354,7 @@ module wh_decode
     if (rst_i || kill) begin
       out_valid_q <= '0;
     end else if (in_fire) begin
-      out_valid_q <= keep;
+      out_valid_q <= keep & leave;
     end else if (decode_o.ready) begin
       out_valid_q <= '0;
     end
@@ -319,12 +383,12 @@ module wh_decode
     if (rst_i || kill) begin
       redir_q <= 1'b0;
     end else begin
-      redir_q <= in_fire && redir;
+      redir_q <= in_fire && redir_send;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (in_fire && redir) begin
+    if (in_fire && redir_send) begin
       redir_pc_q    <= redir_pc;
       redir_taken_q <= redir_taken;
       redir_kind_q  <= redir_kind;
@@ -383,8 +447,8 @@ module wh_decode
     split_cnt_d = '0;
     path_cnt_d  = '0;
     for (int unsigned s = 0; s < Slots; s++) begin
-      split_cnt_d = split_cnt_d + 3'(refuse_split[s] && in_fire);
-      path_cnt_d  = path_cnt_d + 3'(refuse_path[s] && in_fire);
+      split_cnt_d = split_cnt_d + 3'(refuse_split[s] && leave[s] && in_fire);
+      path_cnt_d  = path_cnt_d + 3'(refuse_path[s] && leave[s] && in_fire);
     end
   end
 

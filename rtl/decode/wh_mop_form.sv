@@ -5,6 +5,9 @@
 // (the table may be stale). A uop is in at most one pair.
 // Combinational, no handshake; the caller registers the result with the group. Refusals are
 // reported per slot: split (tail outside the group) and path (control bit mismatch).
+// Group cut: cut_o marks the oldest head (not slot 0) refused as split because its tail lies
+// beyond the valid slots, whose offset fits a group, and over which no formed pair reaches; the
+// caller sends only the slots older than it and decodes the head again at slot 0.
 // Timing: the check runs on the group as fetch delivered it (valid_i, uops before decode's
 // prediction corrections); keep_i, the slots left after a decode redirect, arrives late and only
 // gates the results: a pair whose tail is dropped becomes a split refusal.
@@ -23,7 +26,8 @@ module wh_mop_form
     output logic     [Slots-1:0][MopOffsetWidth-1:0] mop_offset_o,
     output logic     [Slots-1:0]                     mop_tail_o,
     output logic     [Slots-1:0]                     refuse_split_o,
-    output logic     [Slots-1:0]                     refuse_path_o
+    output logic     [Slots-1:0]                     refuse_path_o,
+    output logic     [Slots-1:0]                     cut_o
 );
 
   // Per-slot classification.
@@ -89,23 +93,33 @@ module wh_mop_form
   // Serial selection, oldest head first. A tail of an older pair is not a head. A tail cannot
   // be claimed twice: a second head between the first head and the tail would write the tail's
   // other source or the first head's rd, which pair_ok rejects for the first pair.
+  // reach: slots up to which a formed pair extends (bit s set when a pair with its head below s
+  // has its tail at s or beyond); a cut there would separate that pair.
   always_comb begin
     logic [Slots-1:0] claimed;
+    logic [Slots-1:0] reach;
+    logic             cut_found;
     claimed        = '0;
+    reach          = '0;
+    cut_found      = 1'b0;
     mop_head_o     = '0;
     mop_offset_o   = '0;
     mop_tail_o     = '0;
     refuse_split_o = '0;
     refuse_path_o  = '0;
+    cut_o          = '0;
     for (int unsigned h = 0; h < Slots; h++) begin
       int unsigned t;
       t = h + int'(ptr_i[h].offset);
       if (valid_i[h] && keep_i[h] && !grouping_off_i && ptr_i[h].offset != '0 && !claimed[h] &&
           head_cand[h]) begin
-        if (t >= Slots) begin
+        if (t >= Slots || !valid_i[t]) begin
           refuse_split_o[h] = 1'b1;
-        end else if (!valid_i[t]) begin
-          refuse_split_o[h] = 1'b1;
+          // The head and its tail fit one group when the head leads it.
+          if (h != 0 && int'(ptr_i[h].offset) < Slots && !reach[h] && !cut_found) begin
+            cut_o[h]  = 1'b1;
+            cut_found = 1'b1;
+          end
         end else if (!keep_i[t]) begin
           // Tail dropped by a decode redirect. The claim below cannot matter: every slot it
           // could affect is dropped too.
@@ -117,6 +131,9 @@ module wh_mop_form
           mop_head_o[h]   = 1'b1;
           mop_offset_o[h] = ptr_i[h].offset;
           claimed[t]      = 1'b1;
+          for (int unsigned m = h + 1; m <= t; m++) begin
+            reach[m] = 1'b1;
+          end
         end
       end
     end

@@ -63,6 +63,12 @@ module tb;
     mop_ptrs_t ptrs;
   } write_t;
 
+  // A slot fetch delivered that has not left decode, with its pointer.
+  typedef struct {
+    fetch_slot_t slot;
+    mop_ptr_t    ptr;
+  } held_t;
+
   tb_decode_model dm;
   tb_mop_model mm;
   tb_prog prog;
@@ -70,6 +76,9 @@ module tb;
   group_t exp_q[$];
   arrival_t arrivals[$];
   write_t exp_wr[$];
+  held_t hold_q[$];
+  int cuts;  // groups ended before a head so that its tail follows it
+  int max_held;
 
   int cycle;
   int errors;
@@ -195,31 +204,56 @@ module tb;
   endfunction
 
   // ---------------------------------------------------------------------------------------
-  // Expected decode of a group taken in this cycle
+  // Expected decode of the group leaving decode in this cycle: the held slots, then the fetch
+  // group when it is taken (take), the first W of them; updates the held slots.
   // ---------------------------------------------------------------------------------------
-  function automatic void expect_group(output group_t g, output bit redir, output xlen_t rpc,
-                                       output bit rtaken, output br_kind_e rkind,
-                                       output ftq_idx_t rftq, output blk_t next_blk);
+  function automatic void expect_group(input bit take, output group_t g, output bit redir,
+                                       output xlen_t rpc, output bit rtaken, output br_kind_e rkind,
+                                       output ftq_idx_t rftq);
+    held_t    vis     [$];
     mop_ptr_t ptrs    [W];
+    uop_t     us      [W];
     int       n_split;
     int       n_path;
-    g.n    = 0;
+    int       n_vis;
+    int       cut;
+    int       n;
+    vis = hold_q;
+    if (take) begin
+      for (int s = 0; s < W; s++) begin
+        held_t e;
+        blk_t  b;
+        if (!grp_valid[s]) break;
+        // Pointers from the lookup issued in the previous cycle.
+        e.slot = grp_slot[s];
+        e.ptr  = '0;
+        b      = tb_mop_model::blk_of(grp_slot[s].pc);
+        for (int k = 0; k < 2; k++) begin
+          blk_t lb;
+          lb = k ? blk_t'(look_blk + 1'b1) : look_blk;
+          if (b == lb && look_hit[k]) e.ptr = look_ptrs[k][grp_slot[s].pc[3:1]];
+        end
+        vis.push_back(e);
+      end
+    end
+    n_vis  = (vis.size() < W) ? vis.size() : W;
+    n      = 0;
     redir  = 0;
     rpc    = '0;
     rtaken = 0;
     rkind  = BR_NONE;
     rftq   = '0;
     for (int s = 0; s < W; s++) begin
-      g.u[s]  = '0;
+      us[s]   = '0;
       ptrs[s] = '0;
     end
-    for (int s = 0; s < W; s++) begin
+    for (int s = 0; s < n_vis; s++) begin
       uop_t u;
       bit   need_ft;
       bit   need_jal;
-      if (!grp_valid[s]) break;
-      u = dm.decode_slot(grp_slot[s]);
-      need_ft = !grp_slot[s].exc_valid && u.pred_taken && !dm.is_ctrl(grp_slot[s]);
+      u = dm.decode_slot(vis[s].slot);
+      ptrs[s] = vis[s].ptr;
+      need_ft = !vis[s].slot.exc_valid && u.pred_taken && !dm.is_ctrl(vis[s].slot);
       need_jal = !u.exc_valid && u.op == OP_JAL && !dm.jal_predicted(u);
       if (need_ft) begin
         redir        = 1;
@@ -235,41 +269,46 @@ module tb;
         u.pred_taken  = 1;
         u.pred_target = rpc;
       end
-      rftq   = grp_slot[s].ftq_idx;
-      g.u[s] = u;
-      g.n++;
+      rftq  = vis[s].slot.ftq_idx;
+      us[s] = u;
+      n++;
       if (redir) break;
     end
-    // Pointers from the lookup issued in the previous cycle.
-    for (int s = 0; s < g.n; s++) begin
-      blk_t b;
-      b = tb_mop_model::blk_of(g.u[s].pc);
-      for (int k = 0; k < 2; k++) begin
-        blk_t lb;
-        lb = k ? blk_t'(look_blk + 1'b1) : look_blk;
-        if (b == lb && look_hit[k]) ptrs[s] = look_ptrs[k][g.u[s].pc[3:1]];
-      end
-    end
-    mm.form(g.u, g.n, ptrs, ctrl_if.grouping_off, g.u, n_split, n_path);
+    mm.form(us, n, n_vis, ptrs, ctrl_if.grouping_off, us, n_split, n_path, cut);
     mm.n_split += n_split;
     mm.n_form_path += n_path;
-    // Block expected to follow the group.
-    begin
-      uop_t  l;
-      xlen_t npc;
-      l = g.u[g.n-1];
-      if (l.op == OP_JAL && !l.exc_valid) npc = dm.jal_target(l);
-      else if (l.pred_taken && dm.is_ctrl(grp_slot[g.n-1])) npc = l.pred_target;
-      else npc = dm.fall_through(l);
-      next_blk = tb_mop_model::blk_of(npc);
+    if (cut >= 0) begin
+      // The redirecting slot, if any, is at or after the cut and is decoded again.
+      redir = 0;
+      n     = cut;
+      cuts++;
     end
+    g.n = n;
+    for (int s = 0; s < W; s++) g.u[s] = (s < n) ? us[s] : '0;
+    // Held slots: everything after the slots that leave, none after a redirect.
+    hold_q.delete();
+    if (!redir) begin
+      for (int j = (cut >= 0) ? cut : W; j < vis.size(); j++) hold_q.push_back(vis[j]);
+    end
+    if (hold_q.size() > max_held) max_held = hold_q.size();
+  endfunction
+
+  // Block expected after the fetch group, by fetch's prediction.
+  function automatic blk_t fetch_next_blk();
+    int l;
+    l = 0;
+    for (int s = 0; s < W; s++) if (grp_valid[s]) l = s;
+    if (grp_slot[l].pred_taken) return tb_mop_model::blk_of(grp_slot[l].pred_target);
+    return tb_mop_model::blk_of(grp_slot[l].pc + (grp_slot[l].is_rvc ? 2 : 4));
   endfunction
 
   // ---------------------------------------------------------------------------------------
   // One cycle: drive at the falling edge, check and update the models before the rising edge
   // ---------------------------------------------------------------------------------------
   task automatic run_cycle(bit allow_fetch, bit do_kill, bit do_flush_all, bit do_fence);
-    bit       in_fire;
+    bit       in_fire;  // fetch group taken
+    bit       grp_fire;  // a group leaves decode into its output register
+    bit       adv;
     bit       out_fire;
     bit       kill;
     bit       clear;
@@ -280,7 +319,6 @@ module tb;
     bit       rtaken;
     br_kind_e rkind;
     ftq_idx_t rftq;
-    blk_t     nblk;
     @(negedge clk);
     cycle++;
     // Drive. In a redirect pulse cycle fetch shows a group that both sides drop.
@@ -315,6 +353,11 @@ module tb;
     goff     = ctrl_if.grouping_off;
     in_fire  = grp_pending && fetch_if.valid[0] && fetch_if.ready && !kill;
     out_fire = (decode_if.valid != '0) && decode_if.ready;
+    adv      = (exp_q.size() == 0 || decode_if.ready) && !redir_pending;
+    grp_fire = adv && !kill && (hold_q.size() != 0 || in_fire);
+    if (fetch_if.ready !== (adv && hold_q.size() < W)) begin
+      fail($sformatf("fetch ready %b with %0d slots held", fetch_if.ready, hold_q.size()));
+    end
 
     // Redirect pulse.
     if (redirect_if.valid !== (redir_pending && !kill)) begin
@@ -405,10 +448,12 @@ module tb;
       arrivals.push_back(a);
     end
 
-    // Group taken from fetch.
+    // Group leaving decode.
     redir_pending = 0;
-    if (in_fire) begin
-      expect_group(g, redir, rpc, rtaken, rkind, rftq, nblk);
+    redir = 0;
+    if (kill) hold_q.delete();
+    if (grp_fire) begin
+      expect_group(in_fire, g, redir, rpc, rtaken, rkind, rftq);
       exp_q.push_back(g);
       redir_pending = redir;
       redir_pc      = rpc;
@@ -420,10 +465,11 @@ module tb;
     // Lookup for the next cycle, from the table as it is before this cycle's write.
     begin
       blk_t lb;
-      if (in_fire) lb = nblk;
+      if (redir) lb = tb_mop_model::blk_of(rpc);
+      else if (in_fire) lb = fetch_next_blk();
       else if (fetch_if.valid[0]) lb = tb_mop_model::blk_of(fetch_if.slot[0].pc);
       else lb = expect_blk;
-      if (in_fire) expect_blk = nblk;
+      if (redir || in_fire) expect_blk = lb;
       look_blk = lb;
       for (int k = 0; k < 2; k++) begin
         look_hit[k] = mm.table_read(k ? blk_t'(lb + 1'b1) : lb, look_ptrs[k]) && !do_fence;
@@ -462,8 +508,10 @@ module tb;
       if (phase_prog) prog.idx = $urandom_range(prog.insts.size() - 1);
     end else if (redirect_if.valid) begin
       grp_pending = 0;  // dropped by both sides
-    end else if (in_fire) begin
-      grp_pending = 0;
+    end else begin
+      if (in_fire) grp_pending = 0;
+      // A decode redirect: fetch continues at its target; a group not taken is dropped in
+      // the pulse cycle.
       if (redir) begin
         if (phase_prog) prog.idx = prog.index_of(rpc);
         else rand_pc = rpc;
@@ -491,9 +539,10 @@ module tb;
     arrivals.delete();
     exp_wr.delete();
     redir_pending = 0;
-    look_hit[0]   = 0;
-    look_hit[1]   = 0;
-    grp_pending   = 0;
+    hold_q.delete();
+    look_hit[0] = 0;
+    look_hit[1] = 0;
+    grp_pending = 0;
   endtask
 
   // Reset in the middle of traffic: fetch keeps offering groups, events keep being summed (the
@@ -522,9 +571,10 @@ module tb;
     arrivals.delete();
     exp_wr.delete();
     redir_pending = 0;
-    look_hit[0]   = 0;
-    look_hit[1]   = 0;
-    grp_pending   = 0;
+    hold_q.delete();
+    look_hit[0] = 0;
+    look_hit[1] = 0;
+    grp_pending = 0;
     if (phase_prog) prog.idx = 0;
   endtask
 
@@ -629,6 +679,8 @@ module tb;
     pairs_seen = 0;
     paired_uops = 0;
     redirects_expected = 0;
+    cuts = 0;
+    max_held = 0;
     illegal_seen = 0;
     rvc_seen = 0;
     foreach (ev_total[i]) ev_total[i] = 0;
@@ -692,6 +744,9 @@ module tb;
     end
     $display("decode: dependent-add chain: %0.2f of the instructions leave decode paired",
              chain_share);
+    $display("decode: %0d groups cut before a head, at most %0d slots held", cuts, max_held);
+    if (cuts < 100) fail("too few group cuts");
+    if (max_held > 2 * W - 2) fail("more slots held than the hold capacity");
     if (chain_share < ((W > 2) ? 0.6 : 0.5)) fail("dependent-add chain paired too rarely");
     // The run must have exercised what it checks.
     if (pairs_seen < 100) fail("too few pairs formed");

@@ -242,17 +242,26 @@ class tb_mop_model;
   endfunction
 
   // ---------------------------------------------------------------------------------------
-  // Formation of one group (uops after the redirect drop; n valid slots).
+  // Formation of one group: n_vis slots visible to decode, n of them kept after the redirect
+  // drop. Returns in cut the slot from which the group stays in decode (-1: none): the oldest
+  // head other than slot 0 whose tail lies beyond the visible slots, whose offset fits a group,
+  // and that no formed pair spans. Refusals are counted only for heads that leave.
   // ---------------------------------------------------------------------------------------
-  function void form(input uop_t us_in[DecodeWidth], input int n, input mop_ptr_t ptrs[DecodeWidth],
-                     input bit grouping_off, output uop_t us[DecodeWidth], output int n_split_g,
-                     output int n_path_g);
+  function void form(input uop_t us_in[DecodeWidth], input int n, input int n_vis,
+                     input mop_ptr_t ptrs[DecodeWidth], input bit grouping_off,
+                     output uop_t us[DecodeWidth], output int n_split_g, output int n_path_g,
+                     output int cut);
     bit claimed[DecodeWidth];
+    bit split[DecodeWidth];
+    bit path[DecodeWidth];
     us = us_in;
     n_split_g = 0;
     n_path_g = 0;
+    cut = -1;
     for (int i = 0; i < DecodeWidth; i++) begin
       claimed[i] = 0;
+      split[i] = 0;
+      path[i] = 0;
       us[i].mop_head = 0;
       us[i].mop_offset = 0;
       us[i].mop_tail = 0;
@@ -263,7 +272,7 @@ class tb_mop_model;
       if (ptrs[h].offset == 0 || claimed[h] || !is_head_cand(us[h])) continue;
       t = h + int'(ptrs[h].offset);
       if (t >= n) begin
-        n_split_g++;
+        split[h] = 1;
         continue;
       end
       begin
@@ -282,7 +291,7 @@ class tb_mop_model;
           if (us[t].rs2_valid && us[t].rs2 != us[h].rd && writes(us[m], us[t].rs2)) ok = 0;
         end
         if (ckpt || n_taken > 1 || (n_taken == 1) != ptrs[h].ctrl) begin
-          n_path_g++;
+          path[h] = 1;
           continue;
         end
         if (ok && !claimed[t]) begin
@@ -291,6 +300,28 @@ class tb_mop_model;
           us[t].mop_tail   = 1;
           claimed[t]       = 1;
         end
+      end
+    end
+    // Cut: a split head whose tail is not visible (not one dropped by a redirect).
+    for (int h = 1; h < n && cut < 0; h++) begin
+      bit spanned;
+      int t;
+      t = h + int'(ptrs[h].offset);
+      if (!split[h] || t < n_vis || int'(ptrs[h].offset) >= DecodeWidth) continue;
+      spanned = 0;
+      for (int p = 0; p < h; p++) begin
+        if (us[p].mop_head && p + int'(us[p].mop_offset) >= h) spanned = 1;
+      end
+      if (!spanned) cut = h;
+    end
+    for (int h = 0; h < n; h++) begin
+      if (cut >= 0 && h >= cut) begin
+        us[h].mop_head   = 0;
+        us[h].mop_offset = 0;
+        us[h].mop_tail   = 0;
+      end else begin
+        n_split_g += int'(split[h]);
+        n_path_g += int'(path[h]);
       end
     end
   endfunction
