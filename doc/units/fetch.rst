@@ -78,10 +78,18 @@ The I-cache request comes from the FTQ entry at the fetch pointer when that entr
 allocated in an earlier cycle, and from the P0 PC (bypass) when the fetch pointer equals the
 entry being allocated and that PC comes from a register. A P0 PC computed by this cycle's P1
 prediction is not bypassed: that would put the ITLB and the I-cache request behind the BTB
-compare and target select in one cycle. The cost is one cycle after each redirect: the first
-block is requested in the redirect cycle, the second two cycles later, and from then on one
-block a cycle. A request is made only when the block queue has room for every response in
-flight (credits), because the I-cache has no response back-pressure.
+compare and target select in one cycle. Instead, when the fetch pointer equals an entry whose
+PC comes from P1, ``wh_fetch_ifu`` requests the P1 block's fall-through block (the P1 PC
+register plus 16, no prediction on the path) in that cycle as a guess. P1's "no taken branch"
+result arrives late in the cycle and goes only into registers: if it holds, the fetch pointer
+moves past the entry as for any request; if P1 predicted a taken branch, a drop mark is queued
+with the request, its response is discarded when it arrives, and the entry is requested from
+the FTQ in the next cycle. After a redirect in X the first block is therefore requested in X
+and the second in X+1 unless the first is predicted taken (then in X+2, and from then on one
+block a cycle one entry behind prediction). A guess whose translation faults is not requested.
+A request, guess or not, is made only when the block queue has room for every response in
+flight (credits), because the I-cache has no response back-pressure; a discarded guess holds a
+credit until its response arrives.
 
 Structures and sizes
 --------------------
@@ -152,10 +160,13 @@ prediction pointer (next entry to allocate) and fetch pointer (next entry to req
 moves the head to the ``ftq_idx`` of its youngest retiring instruction, which frees every older
 entry. A redirect from entry X keeps X and moves the prediction and fetch pointers to X+1; the
 new path starts in X+1 in the same cycle. Branch and decode redirects must name a live entry
-(the checker asserts it). A commit redirect taken with an empty ROB may carry a stale index; an
-index outside the live entries is taken as the head (the entry of the last retired instruction),
-and the history and return stack are then repaired from whatever that index holds, which
-affects prediction only.
+(the checker asserts it). A commit redirect taken with an empty ROB (``commit_i.head_valid``
+low) carries a stale index, which may even fall inside the live range: such a redirect, and
+any redirect index outside the live entries, restarts after the head (the entry of the last
+retired instruction; nothing retires in that cycle). The history and return stack are then
+repaired from whatever that index holds, which affects prediction only. Taking a stale index
+inside the live range as real would move the pointers past entries that never retire and, with
+the FTQ full, stop fetch for good.
 
 Training
 --------
@@ -210,6 +221,24 @@ buffer and the saved half, drops the group on ``wh_fetch_if`` in that cycle, dis
 prediction, restores history and return stack from the FTQ entry and starts P0 at the new PC.
 The self-redirect does the same except that the fetch buffer is kept.
 
+Measured supply on the core
+---------------------------
+
+Run at vision-host with the 100-cycle bench memory (``make run``), counting over the kernels'
+measured regions and, with a bound probe outside the repository, per cycle over the whole run.
+With 16 FTQ entries the FTQ is full in 46 % (sort) to 84 % (list) of the cycles: fetch is held
+because the entries are freed only at commit, not because of fetch bubbles. A 32-entry FTQ
+(configuration change, measured on a copy) removes most empty decode cycles and shortens the
+matrix multiply region from 44,241 to 37,753 cycles and sort from 67,274 to 65,466, but CRC
+(55,802 against 53,285) and the list walk (27,053) do not gain: they are bound by dependence
+chains and load latency in the back end. Mispredictions (``bp_update`` with ``mispredict``
+over resolved branches, whole run): sort 12.9 %, CRC 0.55 %, list walk 0.92 %, matrix multiply
+3.9 % (its 24-trip inner loop exit is beyond the reach of the global history). From the cycle
+of a branch redirect (``br_kill``) to the select of the first younger operation: 6 cycles at
+least, 6.4 on average in sort. The fall-through guess after a redirect gains 0.3 % on sort and
+nothing measurable on the others; without the same-line condition, wrong guesses started
+refills and cost the matrix multiply 3 %.
+
 Synonyms and the cache index
 ----------------------------
 
@@ -243,7 +272,8 @@ every correct-path instruction, redirects every misprediction after a random del
 decode redirect, sometimes with a losing lower-priority redirect in the same cycle), injects
 commit refetches, recovers from I-cache access faults and ITLB page and access faults, sends one
 ``bp_update`` a cycle and commits in order; some commit redirects taken with nothing left to
-retire carry a stale FTQ index. Once the code changes under a commit redirect (stale BTB entries
+retire carry a stale FTQ index, drawn over every index (the bench drives ``head_valid`` from its
+model of the ROB). Once the code changes under a commit redirect (stale BTB entries
 then point into 32-bit instructions or at non-branches), and once the unit is reset under
 traffic. It checks that loop, always-taken, never-taken, jump and return mispredictions stay
 within bounds in the second half, that returns predicted from the stack are right, that each

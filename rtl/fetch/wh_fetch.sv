@@ -2,7 +2,8 @@
 // (wh_fetch_ftq), I-cache requests in FTQ order (wh_fetch_ifu), and the aligner with the fetch
 // buffer (wh_fetch_align) feeding decode.
 // Latency: a redirect in cycle X requests its block from the I-cache in X (response X+2); its
-// instructions are offered to decode from X+4. Prediction makes one block per cycle.
+// instructions are offered to decode from X+4; the next block (its fall-through, guessed before
+// the prediction) is requested in X+1. Prediction makes one block per cycle.
 // Redirects: commit > branch > decode > self-redirect (a stale BTB slot found by the
 // aligner), one per cycle; each kills the I-cache requests in flight and restarts prediction
 // from the named FTQ entry. Training: one bp_update a cycle. commit_i frees FTQ entries older
@@ -37,6 +38,8 @@ module wh_fetch
   logic                alloc_req;
   logic                s0_direct;
   xlen_t               s0_direct_pc;
+  xlen_t               p1_seq_pc;
+  logic                p1_seq_ok;
   ftq_start_t          alloc_rec;
   logic                alloc;
   ftq_idx_t            alloc_idx;
@@ -48,6 +51,7 @@ module wh_fetch
   ftq_decode_t         dec;
   logic                if_valid;
   logic                if_bypass;
+  logic                if_guess;
   ftq_idx_t            if_idx;
   xlen_t               if_pc;
   logic                if_adv;
@@ -124,6 +128,8 @@ module wh_fetch
       .alloc_req_o     (alloc_req),
       .s0_direct_o     (s0_direct),
       .s0_direct_pc_o  (s0_direct_pc),
+      .p1_seq_pc_o     (p1_seq_pc),
+      .p1_seq_ok_o     (p1_seq_ok),
       .alloc_rec_o     (alloc_rec),
       .alloc_i         (alloc),
       .alloc_idx_i     (alloc_idx),
@@ -142,39 +148,41 @@ module wh_fetch
   );
 
   wh_fetch_ftq u_ftq (
-      .clk_i         (clk_i),
-      .rst_i         (rst_i),
-      .alloc_req_i   (alloc_req),
-      .bypass_ok_i   (s0_direct),
-      .alloc_rec_i   (alloc_rec),
-      .alloc_o       (alloc),
-      .alloc_idx_o   (alloc_idx),
-      .pred_we_i     (pred_we),
-      .pred_idx_i    (pred_idx),
-      .pred_i        (pred),
-      .dec_we_i      (dec_we),
-      .dec_idx_i     (dec_idx),
-      .dec_i         (dec),
-      .redirect_i    (redirect.valid),
-      .redirect_idx_i(redirect.ftq_idx),
-      .commit_valid_i(commit_i.valid),
-      .commit_idx_i  (commit_i.ftq_idx),
-      .if_valid_o    (if_valid),
-      .if_bypass_o   (if_bypass),
-      .if_idx_o      (if_idx),
-      .if_pc_o       (if_pc),
-      .if_adv_i      (if_adv),
-      .ra_idx_i      (bq_idx),
-      .ra_start_o    (ra_start),
-      .ra_pred_o     (ra_pred),
-      .rr_idx_i      (redirect.ftq_idx),
-      .rr_start_o    (rr_start),
-      .rr_pred_o     (rr_pred),
-      .rr_dec_o      (rr_dec),
-      .ru_idx_i      (bp_update_i.ftq_idx),
-      .ru_start_o    (ru_start),
-      .ru_pred_o     (ru_pred),
-      .ru_dec_o      (ru_dec)
+      .clk_i          (clk_i),
+      .rst_i          (rst_i),
+      .alloc_req_i    (alloc_req),
+      .bypass_ok_i    (s0_direct),
+      .alloc_rec_i    (alloc_rec),
+      .alloc_o        (alloc),
+      .alloc_idx_o    (alloc_idx),
+      .pred_we_i      (pred_we),
+      .pred_idx_i     (pred_idx),
+      .pred_i         (pred),
+      .dec_we_i       (dec_we),
+      .dec_idx_i      (dec_idx),
+      .dec_i          (dec),
+      .redirect_i     (redirect.valid),
+      .redirect_idx_i (redirect.ftq_idx),
+      .redirect_head_i(commit_redirect_i.valid && !commit_i.head_valid),
+      .commit_valid_i (commit_i.valid),
+      .commit_idx_i   (commit_i.ftq_idx),
+      .if_valid_o     (if_valid),
+      .if_bypass_o    (if_bypass),
+      .if_guess_o     (if_guess),
+      .if_idx_o       (if_idx),
+      .if_pc_o        (if_pc),
+      .if_adv_i       (if_adv),
+      .ra_idx_i       (bq_idx),
+      .ra_start_o     (ra_start),
+      .ra_pred_o      (ra_pred),
+      .rr_idx_i       (redirect.ftq_idx),
+      .rr_start_o     (rr_start),
+      .rr_pred_o      (rr_pred),
+      .rr_dec_o       (rr_dec),
+      .ru_idx_i       (bp_update_i.ftq_idx),
+      .ru_start_o     (ru_start),
+      .ru_pred_o      (ru_pred),
+      .ru_dec_o       (ru_dec)
   );
 
   wh_fetch_ifu u_ifu (
@@ -183,6 +191,9 @@ module wh_fetch
       .redirect_i (redirect.valid),
       .if_valid_i (if_valid),
       .if_bypass_i(if_bypass),
+      .if_guess_i (if_guess),
+      .seq_pc_i   (p1_seq_pc),
+      .guess_ok_i (p1_seq_ok),
       .if_idx_i   (if_idx),
       .if_pc_i    (if_pc),
       .s0_pc_i    (s0_direct_pc),
@@ -230,7 +241,7 @@ module wh_fetch
   logic unused_fetch;
   assign unused_fetch = ^{commit_i.rd_valid, commit_i.rd, commit_i.rd_preg,
                           commit_i.old_preg, commit_i.has_ckpt, commit_i.ckpt, commit_i.is_load,
-                          commit_i.is_store, commit_i.head_id, commit_i.head_valid, ctrl_i.priv,
+                          commit_i.is_store, commit_i.head_id, ctrl_i.priv,
                           ctrl_i.ld_st_priv, ctrl_i.satp, ctrl_i.sum, ctrl_i.mxr,
                           ctrl_i.grouping_off, ctrl_i.fence_i, ctrl_i.sfence_vma,
                           ctrl_i.sfence_use_vaddr, ctrl_i.sfence_vaddr, ctrl_i.sfence_use_asid,

@@ -4,7 +4,9 @@
 // Latency: one block per cycle. The P0 PC reads the BTB and counters; in the next cycle P1
 // finds the first taken slot and its target, writes the FTQ prediction and feeds the next P0
 // PC in the same cycle. A redirect replaces the P0 PC and discards P1. When the FTQ is full
-// the P0 PC waits in a pending register (the P1 prediction is still recorded).
+// the P0 PC waits in a pending register (the P1 prediction is still recorded). The P1 block's
+// fall-through PC is offered to fetch from the P1 register, with a late flag that it is the P0
+// PC (no taken prediction).
 // Training: one update a cycle, written into the BTB and counters at the end of the cycle.
 module wh_fetch_bpu
   import wh_pkg::*;
@@ -24,6 +26,8 @@ module wh_fetch_bpu
     output logic        alloc_req_o,
     output logic        s0_direct_o,       // the P0 PC comes from a register, not from P1
     output xlen_t       s0_direct_pc_o,    // that PC (valid with s0_direct_o)
+    output xlen_t       p1_seq_pc_o,       // fall-through block of the P1 block (a register + 16)
+    output logic        p1_seq_ok_o,       // late: P1 predicts no taken branch, so P0 = that PC
     output ftq_start_t  alloc_rec_o,
     input  logic        alloc_i,
     input  ftq_idx_t    alloc_idx_i,
@@ -209,6 +213,10 @@ module wh_fetch_bpu
   // A separate select for the I-cache bypass, so no path runs from the P1 prediction into
   // the ITLB and the I-cache request.
   assign s0_direct_pc_o        = redirect_i.valid ? redirect_i.pc : pend_pc_q;
+  // The fall-through block of P1, from the P1 register alone: fetch may request it in this
+  // cycle before the prediction is known and keep the response only if p1_seq_ok_o.
+  assign p1_seq_pc_o           = p1_base + xlen_t'(FetchBlockBytes);
+  assign p1_seq_ok_o           = !p1_taken;
   assign alloc_rec_o.pc        = s0_pc;
   assign alloc_rec_o.ghist     = ghist_d;
   assign alloc_rec_o.ras_tos   = ras_tos_next;

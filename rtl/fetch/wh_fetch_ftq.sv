@@ -7,8 +7,9 @@
 // that cycle is X+1 (X is taken as the head if it names no live entry). if_bypass_o says the
 // fetch pointer is the entry allocated this cycle (its PC is the P0 PC, not yet stored); it is
 // offered only when bypass_ok_i says that PC comes from a register (a redirect or the pending
-// PC), not from this cycle's prediction. Commit moves the head to the entry of its youngest
-// retiring instruction. Reads are combinational.
+// PC), not from this cycle's prediction; otherwise if_guess_o says fetch may request that
+// entry at its guessed fall-through PC (wh_fetch_ifu). Commit moves the head to the entry of
+// its youngest retiring instruction. Reads are combinational.
 module wh_fetch_ftq
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -33,15 +34,17 @@ module wh_fetch_ftq
     // Redirect
     input  logic                          redirect_i,
     input  ftq_idx_t                      redirect_idx_i,
+    input  logic                          redirect_head_i,  // restart after the head
     // Commit
     input  logic        [CommitWidth-1:0] commit_valid_i,
     input  ftq_idx_t    [CommitWidth-1:0] commit_idx_i,
     // Fetch side
-    output logic                          if_valid_o,      // stored entry at the fetch pointer
-    output logic                          if_bypass_o,     // fetch pointer is this allocation
+    output logic                          if_valid_o,       // stored entry at the fetch pointer
+    output logic                          if_bypass_o,      // fetch pointer is this allocation
+    output logic                          if_guess_o,       // same, PC from this cycle's P1
     output ftq_idx_t                      if_idx_o,
     output xlen_t                         if_pc_o,
-    input  logic                          if_adv_i,        // entry at the fetch pointer requested
+    input  logic                          if_adv_i,         // entry at the fetch pointer requested
     // Read ports: aligner, redirect repair, training
     input  ftq_idx_t                      ra_idx_i,
     output ftq_start_t                    ra_start_o,
@@ -84,22 +87,27 @@ module wh_fetch_ftq
     return p;
   endfunction
 
-  // A redirect names a live entry. One that does not (a commit redirect taken with an empty
-  // ROB may carry a stale index) restarts after the head, the entry of the last retired
-  // instruction, which is where such a redirect belongs.
-  assign live_count  = bp_q - head_q;
-  assign redir_dist  = redirect_idx_i - head_q.idx;  // entries from the head, modulo FtqEntries
-  assign redir_live  = {1'b0, redir_dist} < live_count;
-  assign redir_ptr   = ftq_ptr_inc(redir_live ? live_ptr(head_q, redirect_idx_i) : head_q);
-  assign bp_eff      = redirect_i ? redir_ptr : bp_q;
-  assign if_eff      = redirect_i ? redir_ptr : if_q;
-  assign count       = bp_eff - head_q;
-  assign alloc_o     = alloc_req_i && (count != (FtqIdxWidth + 1)'(FtqEntries));
+  // A redirect names a live entry. A commit redirect taken with an empty ROB carries a stale
+  // index, which may even fall in the live range; redirect_head_i marks it, and it restarts
+  // after the head, the entry of the last retired instruction, which is where such a redirect
+  // belongs (with an empty ROB nothing retires in that cycle). An index outside the live range
+  // is treated the same way.
+  assign live_count = bp_q - head_q;
+  assign redir_dist = redirect_idx_i - head_q.idx;  // entries from the head, modulo FtqEntries
+  assign redir_live = {1'b0, redir_dist} < live_count;
+  assign redir_ptr = ftq_ptr_inc(
+      (redir_live && !redirect_head_i) ? live_ptr(head_q, redirect_idx_i) : head_q
+  );
+  assign bp_eff = redirect_i ? redir_ptr : bp_q;
+  assign if_eff = redirect_i ? redir_ptr : if_q;
+  assign count = bp_eff - head_q;
+  assign alloc_o = alloc_req_i && (count != (FtqIdxWidth + 1)'(FtqEntries));
   assign alloc_idx_o = bp_eff.idx;
-  assign if_valid_o  = (if_eff != bp_eff);
+  assign if_valid_o = (if_eff != bp_eff);
   assign if_bypass_o = (if_eff == bp_eff) && alloc_o && bypass_ok_i;
-  assign if_idx_o    = if_eff.idx;
-  assign if_pc_o     = start_q[if_eff.idx].pc;
+  assign if_guess_o = (if_eff == bp_eff) && alloc_o && !bypass_ok_i;
+  assign if_idx_o = if_eff.idx;
+  assign if_pc_o = start_q[if_eff.idx].pc;
 
   // Head: the youngest retiring instruction's entry; every older entry is free.
   always_comb begin

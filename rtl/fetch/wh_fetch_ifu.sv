@@ -4,9 +4,14 @@
 // Handshakes: a request is made only when the block queue has room for it and for every
 // response still in flight, since the I-cache cannot be stalled on its response side. A
 // redirect kills the requests in flight and empties the queue; the request of the redirect
-// cycle is the first of the new path. An ITLB fault (page or access) stops requests and, once
-// the older responses are in, puts a fault block in the queue; a response with resp_fault is
-// queued as a fault block and also stops requests. Both last until the next redirect.
+// cycle is the first of the new path. When fetch has caught up and this cycle's entry takes its
+// PC from the P1 prediction, the P1 block's fall-through block, if in the same I-cache line, is
+// requested at once (a guess): the fetch pointer moves on only if P1 predicts no taken branch
+// (guess_ok_i, late in the cycle, into registers only); otherwise the response is dropped when
+// it arrives and the entry is requested from the FTQ in the next cycle. An ITLB fault (page or
+// access) stops requests and, once the older responses are in, puts a fault block in the
+// queue; a response with resp_fault is queued as a fault block and also stops requests. Both
+// last until the next redirect.
 module wh_fetch_ifu
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -21,6 +26,9 @@ module wh_fetch_ifu
     // FTQ fetch pointer
     input  logic                      if_valid_i,
     input  logic                      if_bypass_i,
+    input  logic                      if_guess_i,   // fetch pointer is this cycle's P1 entry
+    input  xlen_t                     seq_pc_i,     // guessed PC: the P1 block's fall-through
+    input  logic                      guess_ok_i,   // late: the guess is this cycle's P0 PC
     input  ftq_idx_t                  if_idx_i,
     input  xlen_t                     if_pc_i,
     input  xlen_t                     s0_pc_i,      // P0 PC from a register (bypass)
@@ -52,11 +60,14 @@ module wh_fetch_ifu
     $error("wh_fetch_ifu: BqDepth must be a power of two, at least 2");
   end
 
-  block_t                    bq_q         [BqDepth];
+  block_t                    bq_q                                                [BqDepth];
   logic     [BqPtrWidth-1:0] bq_head_q;
   logic     [BqPtrWidth-1:0] bq_tail_q;
   bq_cnt_t                   bq_count_q;
   bq_cnt_t                   inflight_q;
+  logic     [   BqDepth-1:0] drop_q;  // per request in flight: drop its response
+  logic     [BqPtrWidth-1:0] drop_rd_q;
+  logic     [BqPtrWidth-1:0] drop_wr_q;
   ftq_idx_t                  resp_idx_q;
   logic                      stop_q;
 
@@ -68,7 +79,10 @@ module wh_fetch_ifu
   logic                      tlb_fault;
   logic                      req_fire;
   logic                      fault_push;
+  logic                      resp_arrive;
   logic                      resp_push;
+  logic                      guess_fire;
+  logic                      guess;
   logic                      bq_push;
   logic                      bq_pop;
   block_t                    push_blk;
@@ -83,9 +97,19 @@ module wh_fetch_ifu
   // ---------------------------------------------------------------------------------------
   // Request
   // ---------------------------------------------------------------------------------------
-  assign cand = !(stop_q && !redirect_i) && (if_valid_i || if_bypass_i) &&
+  // A guess stays in the line of the block before it, so a wrong one never starts a refill.
+  assign guess = if_guess_i && (seq_pc_i[$clog2(LineBytes)-1:BlockOffWidth] != '0);
+  assign cand = !(stop_q && !redirect_i) && (if_valid_i || if_bypass_i || guess) &&
                 ((bq_count_eff + inflight_eff) < bq_cnt_t'(BqDepth));
-  assign cand_pc = if_bypass_i ? s0_pc_i : if_pc_i;
+  always_comb begin
+    if (if_bypass_i) begin
+      cand_pc = s0_pc_i;
+    end else if (guess) begin
+      cand_pc = seq_pc_i;
+    end else begin
+      cand_pc = if_pc_i;
+    end
+  end
 
   assign itlb_o.req_valid = cand;
   assign itlb_o.req_vaddr = {cand_pc[XLEN-1:BlockOffWidth], {BlockOffWidth{1'b0}}};
@@ -104,14 +128,17 @@ module wh_fetch_ifu
   assign icache_o.kill = redirect_i;
   assign req_fire = icache_o.req_valid && icache_o.req_ready;
 
-  // The fault block waits for every older response, so the queue stays in program order.
-  assign fault_push = cand && tlb_fault && (inflight_eff == '0);
-  assign if_adv_o = req_fire || fault_push;
+  // The fault block waits for every older response, so the queue stays in program order. A
+  // guess that faults is not requested; the entry is handled from the FTQ in the next cycle.
+  assign fault_push = cand && tlb_fault && !guess && (inflight_eff == '0);
+  assign guess_fire = req_fire && guess;
+  assign if_adv_o = (req_fire && (!guess || guess_ok_i)) || fault_push;
 
   // ---------------------------------------------------------------------------------------
   // Block queue
   // ---------------------------------------------------------------------------------------
-  assign resp_push = icache_o.resp_valid && !redirect_i;
+  assign resp_arrive = icache_o.resp_valid && !redirect_i;
+  assign resp_push = resp_arrive && !drop_q[drop_rd_q];
   assign bq_push = resp_push || fault_push;
   assign bq_pop = bq_pop_i && !redirect_i;
 
@@ -151,13 +178,34 @@ module wh_fetch_ifu
         bq_tail_q <= bq_tail_q + BqPtrWidth'(bq_push);
       end
       bq_count_q <= bq_count_eff + bq_cnt_t'(bq_push) - bq_cnt_t'(bq_pop);
-      inflight_q <= inflight_eff + bq_cnt_t'(req_fire) - bq_cnt_t'(resp_push);
+      inflight_q <= inflight_eff + bq_cnt_t'(req_fire) - bq_cnt_t'(resp_arrive);
       resp_idx_q <= resp_idx_eff + ftq_idx_t'(bq_push);
       if (redirect_i) begin
         stop_q <= fault_push;
       end else if (fault_push || (resp_push && icache_o.resp_fault)) begin
         stop_q <= 1'b1;
       end
+    end
+  end
+
+  // Drop marks, one per request in flight in request order (responses come in that order).
+  // A redirect kills every older request; the one of the redirect cycle is never a guess.
+  always_ff @(posedge clk_i) begin
+    if (req_fire) begin
+      drop_q[redirect_i?'0 : drop_wr_q] <= guess_fire && !guess_ok_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      drop_rd_q <= '0;
+      drop_wr_q <= '0;
+    end else if (redirect_i) begin
+      drop_rd_q <= '0;
+      drop_wr_q <= BqPtrWidth'(req_fire);
+    end else begin
+      drop_rd_q <= drop_rd_q + BqPtrWidth'(resp_arrive);
+      drop_wr_q <= drop_wr_q + BqPtrWidth'(req_fire);
     end
   end
 
