@@ -26,6 +26,8 @@ module wh_fetch_bind;
       .ic_resp_valid (icache_o.resp_valid),
       .inflight_q    (u_ifu.inflight_q),
       .bq_count_q    (u_ifu.bq_count_q),
+      .drop_rd_q     (u_ifu.drop_rd_q),
+      .drop_wr_q     (u_ifu.drop_wr_q),
       .bq_pop        (bq_pop),
       .bq_valid      (bq_valid),
       .ibuf_cnt_q    (u_align.ibuf_cnt_q)

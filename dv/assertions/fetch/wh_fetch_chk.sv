@@ -1,7 +1,8 @@
 // Checker for wh_fetch, bound by module type: the decode handshake (contiguous valid bits, an
 // offered group holds until taken or flushed), the FTQ pointer order and the liveness of the
 // entries that redirects, training and commit name, the I-cache request credits and kill,
-// and the block queue and fetch buffer occupancy.
+// the drop marks of guessed requests (one per request in flight), and the block queue and
+// fetch buffer occupancy.
 module wh_fetch_chk
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -36,6 +37,8 @@ module wh_fetch_chk
     input logic                                ic_resp_valid,
     input logic        [    $clog2(BqDepth):0] inflight_q,
     input logic        [    $clog2(BqDepth):0] bq_count_q,
+    input logic        [  $clog2(BqDepth)-1:0] drop_rd_q,
+    input logic        [  $clog2(BqDepth)-1:0] drop_wr_q,
     input logic                                bq_pop,
     input logic                                bq_valid,
     input logic        [$clog2(IbufEntries):0] ibuf_cnt_q
@@ -107,6 +110,13 @@ module wh_fetch_chk
   IcacheResponseExpected_A :
   assert property (@(posedge clk_i) disable iff (rst_i)
     (ic_resp_valid && !ic_kill) |-> (inflight_q != '0));
+  // One drop mark per request in flight: the mark ring holds exactly the requests counted.
+  DropMarksInFlight_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) $clog2(
+      BqDepth
+  )'(drop_wr_q - drop_rd_q) == $clog2(
+      BqDepth
+  )'(inflight_q));
   BlockQueuePopValid_A :
   assert property (@(posedge clk_i) disable iff (rst_i) bq_pop |-> bq_valid);
   FetchBufferInRange_A :
