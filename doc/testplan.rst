@@ -60,8 +60,14 @@ Memory map (``wh_platform``)
   on Spike the error window and the gaps are unmapped (access faults too).
 
 Debug agent (``wh_debug_agent``)
-  Drives ``debug_req_i`` (quiet by default; ``+debug_req_at=<cycle>`` pulses it). Debug mode
-  is not built in the core yet, so no test checks its effect.
+  Drives ``debug_req_i`` (quiet by default). ``+debug_req_at=N1,N2,...`` starts a halt
+  request at each of these core cycles in turn and holds it, as the integration guide asks
+  of a platform, until the scoreboard has checked the halt entry (trace cause 19); a request
+  that starts while the hart is halted is therefore taken after the resume. It checks that
+  ``halted_o`` rises within ``+debug_halt_bound`` cycles (default 5000; cycles spent halted
+  for another entry do not count) of a request, within 8 cycles of every entry the trace
+  shows, and falls within 8 cycles of a DRET's retirement. The scoreboard accepts a halt
+  entry only while more requests were started than halts taken.
 
 Commit monitor (``wh_commit_monitor``)
   Samples the commit trace every core cycle and produces one transaction per retired
@@ -85,6 +91,28 @@ Reference model (``dv/model/``, package ``wh_model_pkg``)
     9, 11;
   * ``mret``/``sret`` set the previous-privilege field to U;
   * a trap clears the LR reservation.
+
+  Debug mode, from the RISC-V debug specification ("RISC-V External Debug Support", chapter
+  "RISC-V Debug": "Debug Mode", "Single Step", "Core Debug Registers") and the design's
+  choices documented in the integration guide ("Interrupts, time and debug", "Commit
+  trace") and the register reference (``dcsr``): ``dcsr`` (reset 0x4000_0003, xdebugver 4,
+  writable ebreakm/s/u, stepie, stopcount, stoptime, step, prv with 2 written as 0, cause
+  read-only), ``dpc`` (bit 0 clear) and ``dscratch0``, each an illegal instruction outside
+  debug mode, and DRET illegal outside it. Entries: EBREAK with ``dcsr.ebreakm/s/u`` set for
+  the current privilege (cause 1, ``dpc`` = the EBREAK, no ``mepc``/``mcause`` change); the
+  end of a single step (cause 4): after a DRET with ``dcsr.step`` one instruction retires or
+  one trap is taken, and the entry comes before the next instruction (the handler's first
+  after a trap), no interrupt being taken meanwhile with ``dcsr.stepie`` clear; a halt
+  request (cause 3), which is asynchronous like an interrupt: on the core the model takes it
+  where the trace shows it (cause 19), also at the end of a step. Entry sets ``dpc``,
+  ``dcsr.cause`` and ``dcsr.prv`` and M-mode, and continues at 0x8FFF_E000. It is returned
+  as a trap record with ``interrupt`` set and cause 16 + ``dcsr.cause``, ``tval`` 0, as the
+  trace shows it. In debug mode no interrupt or halt is accepted, WFI has no effect,
+  ``mstatus.MPRV`` does not apply, an EBREAK goes to 0x8FFF_E000 and any other exception to
+  0x8FFF_E008 without changing a CSR (a trap record with its cause and ``tval``), and with
+  ``dcsr.stopcount`` the model's own counters stop (on the core counters are read loosely,
+  so this matters in the model-only run). DRET resumes at ``dpc`` in ``dcsr.prv``, clearing
+  MPRV below M.
 
   Counter reads (``cycle``, ``time``, ``instret``, ``mcycle``, ``minstret``,
   ``hpmcounterN``, ``mhpmcounterN``) and the implementation identifiers (``mvendorid``,
@@ -160,6 +188,17 @@ Spike binary fails the run.
 compares its log with Spike's; this is how the model was checked before the bench trusted
 it. Random programs are checked by the model only.
 
+Debug-mode programs (``dv/tests/cases/debug_*.S``, linked with
+``dv/tests/common/debug_link.ld``, which places their debug program at 0x8FFF_E000, below
+the boot stub page) need halt requests: on the model alone ``+debug_req_at`` counts model
+steps (``DEBUG_REQ_STEPS`` in ``dv/dv.mk``, 300 and 1000), on the core cycles
+(``DEBUG_REQ_CYCLES``, 4000 and 16000). Spike cannot halt and its debug ROM is not at the
+design's address, so in ``make test-model`` Spike's log is compared only up to the first
+debug-mode entry (``spike_compare.py --until``) and the rest of the run is checked by the
+program's own checks on the model; on the core (``debug.<config>.<program>`` checks of
+``make test``, ``make test-debug``) the check is the model's only, like the random
+streams.
+
 Features and tests
 ------------------
 
@@ -196,6 +235,16 @@ Corner cases                   ``corner_ldspec_pair.S``, ``corner_pf_tail.S``,
 Integer kernels                ``sort.c``, ``crc.c``, ``list.c``, ``matmul.c``
 Performance                    ``perf_chain1.S``, ``perf_chains4.S``, ``perf_ldchain.S``,
                                ``perf_stream.S``, ``perf_mispred.S``
+Debug mode                     ``debug_mode.S`` (model only on the core; two halt requests,
+                               one waking a WFI; dcsr/dpc/dscratch0/DRET illegal outside
+                               debug mode; in debug mode: xdebugver, cause, dscratch0,
+                               prv 2 written as 0, stopcount, WFI, misaligned load, ECALL
+                               and illegal CSR to the exception address with mcause/mepc
+                               unchanged, EBREAK restart; EBREAK entry from M, S and U with
+                               ebreakm/s/u, resume in another privilege through dcsr.prv;
+                               single steps over a load, a taken branch and an ECALL;
+                               a step with an interrupt pending, stepie clear and set;
+                               EBREAK with the bits clear traps)
 Random streams                 ``make test-random`` (seeds 1..8 on both configurations,
                                20 % AXI back-pressure)
 Grouping on and off            every program under ``GROUPING=on`` and ``GROUPING=off`` in
@@ -230,6 +279,12 @@ read with ``verilator_coverage`` from the coverage database.
 
 * ``cg_retire``: instruction class crossed with privilege;
 * ``cg_trap``: exception and interrupt causes, privilege, delegated to S or not;
+* ``cg_debug_entry``: debug-mode entries by cause (EBREAK, halt request, single step)
+  crossed with the privilege at entry and with whether a single step was in progress (a
+  halt at the end of a step);
+* ``cg_step``: what a single step executed: ALU, branch, jump, memory or system instruction,
+  an exception or an interrupt (with ``dcsr.stepie``);
+* ``cg_debug_exc``: exceptions in debug mode, EBREAK or other;
 * ``cg_pair``: pair candidates by the tail's kind (ALU, branch, store), from consecutive
   retirements where a single-cycle producer feeds the next instruction. Pairs actually
   formed and refused are counted by the core (``mhpmcounter3``/``4``) and printed per program
@@ -272,6 +327,10 @@ Split``
                                                              over an instruction of a pair
                                                              formed since the last fence.i;
                                                              cannot see the pointer table
+``CovDebugEbreak/Halt/     ``debug_mode.S``                  debug-mode entries on the trace
+Step``                                                       (cause 17, 19, 20)
+``CovDebugHaltPairSplit``  none directed                     a halt entry at a pair's tail PC
+                                                             right after its head retired
 =========================  ================================  =================================
 
 Running
@@ -295,8 +354,12 @@ Not run yet
   write response; ``axierr.S`` expects them precise (as Spike and the model do).
 * Flush cover points (mispredict, trap, serialising instruction) and replay cover points.
 
-* Debug mode (halt, resume, single-step): the core does not implement it; the debug agent
-  only drives the request line.
+* Debug mode: the halt points of ``debug_mode.S`` depend on timing, so a halt inside a pair
+  (``CovDebugHaltPairSplit``) or at the end of a step (the ``cg_debug_entry`` cross) is not
+  aimed at; ``mstatus.MPRV`` in debug mode is modelled but no program observes it (it needs
+  paging with MPP below M); ``dcsr.stepie`` set leaves the core free to take the interrupt
+  or the instruction as the step's event, and the program accepts either; the random
+  streams issue no halt requests.
 * ``CovReplayPairHead`` cannot be hit until the scheduler wakes load consumers
   speculatively; ``CovOrderViolationWalk`` sees walks, not A/D writes, until the MMU updates
   A/D in hardware (``vm.S`` and ``corner_ordv_walk.S`` fail on a core without it).

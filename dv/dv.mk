@@ -7,6 +7,7 @@
 #   make run [ELF=f]         one program on the core, checked by the model and Spike
 #   make test-programs       every program on both configurations, model and Spike
 #   make test-random         random instruction streams on fixed seeds, checked by the model
+#   make test-debug          the debug-mode programs on both configurations, checked by the model
 #   make perf                the requirement targets at vision-host with the 100-cycle memory
 
 DV_CC      := $(RISCV_PREFIX)gcc
@@ -21,9 +22,18 @@ SPIKE_TIMEOUT ?= 120
 DV_VFLAGS  := --binary --timing --assert -Wno-fatal --build-jobs 2 -Idv/model -Idv/env \
               -Idv/coverage
 
-ASM_CASES  := $(sort $(wildcard dv/tests/cases/*.S))
+# Debug-mode programs (debug_*.S): linked with their debug program at 0x8FFF_E000; they need
+# halt requests from the bench (DEBUG_REQ_CYCLES, core cycles) or, on the model alone,
+# DEBUG_REQ_STEPS (model steps). Spike cannot halt: on the model alone its log is compared up
+# to the first debug-mode entry (DEBUG_RANGE), on the core the check is the model's only.
+DEBUG_CASES := $(sort $(wildcard dv/tests/cases/debug_*.S))
+ASM_CASES  := $(filter-out $(DEBUG_CASES),$(sort $(wildcard dv/tests/cases/*.S)))
 C_CASES    := $(sort $(wildcard dv/tests/cases/*.c))
 ASM_ELFS   := $(patsubst dv/tests/cases/%.S,$(DV_PROGS)/%.elf,$(ASM_CASES))
+DEBUG_ELFS := $(patsubst dv/tests/cases/%.S,$(DV_PROGS)/%.elf,$(DEBUG_CASES))
+DEBUG_REQ_CYCLES ?= 4000,16000
+DEBUG_REQ_STEPS  ?= 300,1000
+DEBUG_RANGE := 0x8fffe000:0x8fffefff
 C_ELFS     := $(patsubst dv/tests/cases/%.c,$(DV_PROGS)/%.elf,$(C_CASES))
 SUITE_ELFS := $(ASM_ELFS) $(C_ELFS)
 BOOT_ELF   := $(DV_PROGS)/boot.elf
@@ -44,8 +54,10 @@ PROG_NAMES     = $(basename $(notdir $(SUITE_ELFS)))
 TB_CHECKS      = $(addprefix tb.,$(CONFIGS))
 PROGRAM_CHECKS = $(foreach c,$(CONFIGS),$(foreach p,$(PROG_NAMES),prog.$(c).$(p)))
 RANDOM_CHECKS  = $(foreach c,$(CONFIGS),$(foreach s,$(RANDOM_SEEDS),random.$(c).$(s)))
+DEBUG_NAMES    = $(basename $(notdir $(DEBUG_ELFS)))
+DEBUG_CHECKS   = $(foreach c,$(CONFIGS),$(foreach p,$(DEBUG_NAMES),debug.$(c).$(p)))
 TOP_SERIAL    += programs $(TB_CHECKS)
-TOP_TESTS     += test-model $(PROGRAM_CHECKS) $(RANDOM_CHECKS)
+TOP_TESTS     += test-model $(PROGRAM_CHECKS) $(RANDOM_CHECKS) $(DEBUG_CHECKS)
 
 # The bench builds against the product file list; DUT=stub builds it against the stand-in
 # core of dv/tb/stub/ (bench development only).
@@ -68,19 +80,25 @@ AXI_LATENCY ?= 100
 RUN_ARGS    ?=
 RANDOM_SEEDS ?= 1 2 3 4 5 6 7 8
 
-.PHONY: programs test-model model-run tb run test-programs test-random perf lint-bench
+.PHONY: programs test-model model-run tb run test-programs test-random test-debug perf \
+        lint-bench
 
 # Verilator -Wall over the bench and the model (waivers with reasons in wh_bench_lint.vlt).
 lint-bench:
 	$(VERILATOR) --lint-only -Wall --timing -Idv/model -Idv/env -Idv/coverage \
 	  --top-module tb_model dv/env/wh_bench_lint.vlt $(MODEL_SOURCES) dv/tb/tb_model.sv
 
-programs: $(SUITE_ELFS) $(BOOT_ELF)
+programs: $(SUITE_ELFS) $(DEBUG_ELFS) $(BOOT_ELF)
 
 $(DV_PROGS)/%.elf: dv/tests/cases/%.S $(DV_COMMON)/test_macros.h $(DV_COMMON)/sv39.h \
                    $(DV_COMMON)/link.ld
 	@mkdir -p $(DV_PROGS)
 	$(DV_CC) $(DV_ARCH) $(DV_LDFLAGS) -I$(DV_COMMON) -T $(DV_COMMON)/link.ld $< -o $@
+
+$(DEBUG_ELFS): $(DV_PROGS)/%.elf: dv/tests/cases/%.S $(DV_COMMON)/test_macros.h \
+                                  $(DV_COMMON)/debug_link.ld
+	@mkdir -p $(DV_PROGS)
+	$(DV_CC) $(DV_ARCH) $(DV_LDFLAGS) -I$(DV_COMMON) -T $(DV_COMMON)/debug_link.ld $< -o $@
 
 $(DV_PROGS)/%.elf: dv/tests/cases/%.c $(C_RUNTIME) $(DV_COMMON)/link.ld
 	@mkdir -p $(DV_PROGS)
@@ -112,16 +130,16 @@ define dv_elf_syms
 endef
 
 # One program: model run, Spike run, log comparison; prints one RESULT line.
-# $(1) = ELF, $(2) = output directory
+# $(1) = ELF, $(2) = output directory, $(3) = extra model plusargs, $(4) = spike_compare option
 define dv_model_one
   mkdir -p $(2); \
   $(call dv_elf_syms,$(1)); \
-  model_line=$$($(TB_MODEL) +elf=$(1) +boot=$(BOOT_ELF) +log=$(2)/model.log 2>&1 | \
+  model_line=$$($(TB_MODEL) +elf=$(1) +boot=$(BOOT_ELF) +log=$(2)/model.log $(3) 2>&1 | \
     grep '^RESULT'); \
   spike_rc=0; timeout $(SPIKE_TIMEOUT) $(SPIKE) --isa=$(SPIKE_ISA) --priv=msu --log-commits \
     $(1) 2> $(2)/spike.log > /dev/null || spike_rc=$$?; \
   if ! command -v $(SPIKE) > /dev/null; then cmp="spike binary $(SPIKE) not found"; \
-  else cmp=$$(python3 dv/scripts/spike_compare.py $(2)/spike.log $(2)/model.log $$entry \
+  else cmp=$$(python3 dv/scripts/spike_compare.py $(4) $(2)/spike.log $(2)/model.log $$entry \
     $$tohost $$async | head -1); fi; \
   case "$$model_line $$cmp" in \
     "RESULT pass"*SPIKE-MATCH*) echo "$$model_line $$cmp" ;; \
@@ -129,8 +147,11 @@ define dv_model_one
   esac
 endef
 
+MODEL_DEBUG_ARGS = $(if $(filter debug_%,$(notdir $(1))),+debug_req_at=$(DEBUG_REQ_STEPS))
+MODEL_DEBUG_CMP  = $(if $(filter debug_%,$(notdir $(1))),--until=$(DEBUG_RANGE))
+
 model-run: $(TB_MODEL) $(BOOT_ELF) $(if $(ELF),,$(DEFAULT_ELF))
-	@$(call dv_model_one,$(if $(ELF),$(ELF),$(DEFAULT_ELF)),$(BUILD)/model-run/$(notdir $(basename $(if $(ELF),$(ELF),$(DEFAULT_ELF)))))
+	@$(call dv_model_one,$(RUN_ELF),$(BUILD)/model-run/$(notdir $(basename $(RUN_ELF))),$(call MODEL_DEBUG_ARGS,$(RUN_ELF)),$(call MODEL_DEBUG_CMP,$(RUN_ELF)))
 
 test-model: $(TB_MODEL) programs
 	@pass=0; fail=0; \
@@ -138,6 +159,11 @@ test-model: $(TB_MODEL) programs
 	  name=$$(basename $$elf .elf); \
 	  if ( $(call dv_model_one,$$elf,$(BUILD)/model-run/$$name) ); then pass=$$((pass+1)); \
 	  else fail=$$((fail+1)); fi; \
+	done; \
+	for elf in $(DEBUG_ELFS); do \
+	  name=$$(basename $$elf .elf); \
+	  if ( $(call dv_model_one,$$elf,$(BUILD)/model-run/$$name,+debug_req_at=$(DEBUG_REQ_STEPS),--until=$(DEBUG_RANGE)) ); \
+	  then pass=$$((pass+1)); else fail=$$((fail+1)); fi; \
 	done; \
 	echo "test-model: $$pass passed, $$fail failed"; [ $$fail -eq 0 ]
 
@@ -157,18 +183,21 @@ $(TB_BIN): $(MODEL_DEPS) $(shell find rtl -name '*.sv' -o -name '*.f' 2>/dev/nul
 # the log comparison. $(1) = ELF or "random:<seed>", $(2) = output directory.
 define dv_run_one
   mkdir -p $(2); \
+  dbg_args=; \
   case "$(1)" in \
     random:*) prog="+random_seed=$$(echo $(1) | cut -d: -f2)";; \
+    */debug_*.elf) prog="+elf=$(abspath $(1))"; dbg_args="+debug_req_at=$(DEBUG_REQ_CYCLES)";; \
     *) prog="+elf=$(abspath $(1))";; \
   esac; \
   line=$$(cd $(2) && $(abspath $(TB_BIN)) $$prog +boot=$(abspath $(BOOT_ELF)) \
     +log=commit.log +config=$(CONFIG) +grouping=$(GROUPING) +axi_latency=$(AXI_LATENCY) \
-    $(RUN_ARGS) 2>&1 | tee bench.log | grep -E '^(RESULT|PERF)'); \
+    $(RUN_ARGS) $$dbg_args 2>&1 | tee bench.log | grep -E '^(RESULT|PERF)'); \
   echo "$$line" | grep '^PERF' || true; \
   result=$$(echo "$$line" | grep '^RESULT'); \
   [ -n "$$result" ] || result="RESULT fail $(1) config=$(CONFIG) grouping=$(GROUPING) bench crashed"; \
   case "$(1)" in \
     random:*) cmp="model only";; \
+    */debug_*.elf) cmp="model only (Spike cannot halt)";; \
     *) if ! command -v $(SPIKE) > /dev/null; then cmp="SPIKE-MISMATCH spike binary $(SPIKE) not found"; \
        else \
          $(call dv_elf_syms,$(1)); \
@@ -195,7 +224,7 @@ test-programs: programs
 	@pass=0; fail=0; \
 	for cfg in $(CONFIGS); do \
 	  $(MAKE) --no-print-directory tb CONFIG=$$cfg > /dev/null || { echo "RESULT fail bench build config=$$cfg"; fail=$$((fail+1)); continue; }; \
-	  for elf in $(SUITE_ELFS); do \
+	  for elf in $(SUITE_ELFS) $(DEBUG_ELFS); do \
 	    if $(MAKE) --no-print-directory -s run CONFIG=$$cfg ELF=$$elf; then pass=$$((pass+1)); \
 	    else fail=$$((fail+1)); fi; \
 	  done; \
@@ -205,11 +234,15 @@ test-programs: programs
 # One check of the suite: prog.<config>.<program>; one random seed: random.<config>.<seed>.
 CHECK_WORD = $(word $(1),$(subst ., ,$(2)))
 
-.PHONY: $(TB_CHECKS) $(PROGRAM_CHECKS) $(RANDOM_CHECKS)
+.PHONY: $(TB_CHECKS) $(PROGRAM_CHECKS) $(RANDOM_CHECKS) $(DEBUG_CHECKS)
 $(TB_CHECKS): tb.%:
 	@$(MAKE) --no-print-directory tb CONFIG=$*
 
 $(PROGRAM_CHECKS): prog.%:
+	@$(MAKE) --no-print-directory -s run CONFIG=$(call CHECK_WORD,1,$*) \
+	  ELF=$(DV_PROGS)/$(call CHECK_WORD,2,$*).elf
+
+$(DEBUG_CHECKS): debug.%:
 	@$(MAKE) --no-print-directory -s run CONFIG=$(call CHECK_WORD,1,$*) \
 	  ELF=$(DV_PROGS)/$(call CHECK_WORD,2,$*).elf
 
@@ -231,6 +264,18 @@ test-random: $(BOOT_ELF)
 	  done; \
 	done; \
 	echo "test-random: $$pass passed, $$fail failed"; [ $$fail -eq 0 ]
+
+# Debug-mode programs on both configurations, checked by the model.
+test-debug: programs
+	@pass=0; fail=0; \
+	for cfg in $(CONFIGS); do \
+	  $(MAKE) --no-print-directory tb CONFIG=$$cfg > /dev/null || { echo "RESULT fail bench build config=$$cfg"; fail=$$((fail+1)); continue; }; \
+	  for elf in $(DEBUG_ELFS); do \
+	    if $(MAKE) --no-print-directory -s run CONFIG=$$cfg ELF=$$elf; then pass=$$((pass+1)); \
+	    else fail=$$((fail+1)); fi; \
+	  done; \
+	done; \
+	echo "test-debug: $$pass passed, $$fail failed"; [ $$fail -eq 0 ]
 
 # ------------------------------------------------------------------------------------------
 # Performance targets at vision-host with the 100-cycle memory

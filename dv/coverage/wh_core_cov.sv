@@ -48,6 +48,10 @@ module wh_core_cov
   localparam bit [31:0] SfenceMatch = 32'h1200_0073;
   localparam bit [31:0] FenceiMask = 32'h0000_707F;
   localparam bit [31:0] FenceiMatch = 32'h0000_100F;
+  // Debug-mode entries on the trace: interrupt set, cause 16 + dcsr.cause.
+  localparam logic [4:0] TraceDebugEbreak = 5'd17;
+  localparam logic [4:0] TraceDebugHalt = 5'd19;
+  localparam logic [4:0] TraceDebugStep = 5'd20;
 
   typedef enum int {
     CovPairAlu,
@@ -62,6 +66,10 @@ module wh_core_cov
     CovOrderViolationWalk,
     CovSfenceWalk,
     CovFenceiStaleMop,
+    CovDebugEbreak,
+    CovDebugHalt,
+    CovDebugStep,
+    CovDebugHaltPairSplit,
     CovCount
   } cov_e;
 
@@ -133,7 +141,15 @@ module wh_core_cov
       bit after_head = prev_valid && head_of_tail.exists(
           trace_trap_pc_i
       ) && head_of_tail[trace_trap_pc_i] == prev_pc;
-      if (after_head && trace_interrupt_i) h[CovIrqPairSplit] = 1'b1;
+      if (after_head && trace_interrupt_i && trace_cause_i < 5'd16) h[CovIrqPairSplit] = 1'b1;
+      if (after_head && trace_interrupt_i && trace_cause_i == TraceDebugHalt) begin
+        h[CovDebugHaltPairSplit] = 1'b1;
+      end
+      if (trace_interrupt_i) begin
+        if (trace_cause_i == TraceDebugEbreak) h[CovDebugEbreak] = 1'b1;
+        if (trace_cause_i == TraceDebugHalt) h[CovDebugHalt] = 1'b1;
+        if (trace_cause_i == TraceDebugStep) h[CovDebugStep] = 1'b1;
+      end
       if (after_head && !trace_interrupt_i && trace_cause_i inside {5'd12, 5'd13, 5'd15}) begin
         h[CovPageFaultPairTail] = 1'b1;
       end
@@ -187,6 +203,10 @@ module wh_core_cov
   cover property (@(posedge clk_i) hit[CovOrderViolationWalk]);
   cover property (@(posedge clk_i) hit[CovSfenceWalk]);
   cover property (@(posedge clk_i) hit[CovFenceiStaleMop]);
+  cover property (@(posedge clk_i) hit[CovDebugEbreak]);
+  cover property (@(posedge clk_i) hit[CovDebugHalt]);
+  cover property (@(posedge clk_i) hit[CovDebugStep]);
+  cover property (@(posedge clk_i) hit[CovDebugHaltPairSplit]);
 
   final begin
     cov_e e;

@@ -2,8 +2,13 @@
 // PC, instruction, destination register and value, the store (address, data, size) and, for a
 // trap, cause, tval and the trapping PC. Counter and identifier reads take the core's value
 // (the model's register is overwritten, see the test plan). An interrupt is taken by the model
-// where the core took it, after checking it was enabled there. The run ends at the store to
-// tohost; the first mismatch ends it with a failure.
+// where the core took it, after checking it was enabled there (not in debug mode, not during
+// a single step with dcsr.stepie clear). Debug-mode entries (trace cause 16 + dcsr.cause with
+// `interrupt` set): a halt request (19) is asynchronous like an interrupt and is taken by the
+// model where the core took it, after checking that the debug agent had requested one that
+// was not yet taken; EBREAK (17) and single-step (20) entries must come from the model's own
+// step. Entries and DRETs are handed to the debug agent for its halted_o checks. The run ends
+// at the store to tohost; the first mismatch ends it with a failure.
 class wh_scoreboard;
 
   wh_rv_model model;
@@ -11,6 +16,7 @@ class wh_scoreboard;
   wh_commit_log log;
   wh_coverage cov;
   wh_irq_agent irq;  // receives the retired stores (device registers, mailbox)
+  wh_debug_agent dbg;  // halt requests issued; told of entries and DRETs
   mailbox #(wh_retire_t) in;
   int errors;
   bit done;
@@ -48,9 +54,33 @@ class wh_scoreboard;
     return s;
   endfunction
 
+  localparam bit [4:0] HaltTraceCause = 5'd19;
+  localparam bit [4:0] DebugTraceCauseBase = 5'd16;
+  localparam bit [31:0] DretEncoding = 32'h7B20_0073;
+
   protected function void check_trap(wh_retire_t d);
     wh_retire_t m;
-    if (d.interrupt) begin
+    bit was_stepping = model.step_active || model.step_done;
+    if (d.interrupt && d.cause == HaltTraceCause) begin
+      if (model.pc != d.pc) begin
+        fail($sformatf("halt entry at pc 0x%h, model is at 0x%h", d.pc, model.pc));
+        return;
+      end
+      if (model.csr.debug_mode) begin
+        fail($sformatf("halt entry at pc 0x%h in debug mode", d.pc));
+        return;
+      end
+      if (dbg == null || dbg.requests_issued <= dbg.halts_taken) begin
+        fail($sformatf("halt entry at pc 0x%h without a halt request", d.pc));
+        return;
+      end
+      m = model.take_halt();
+      if (m.priv != d.priv || d.tval != 0) begin
+        fail({"halt entry: core ", show(d), " model ", show(m)});
+        return;
+      end
+      dbg.halt_taken();
+    end else if (d.interrupt && d.cause < DebugTraceCauseBase) begin
       if (model.pc != d.pc) begin
         fail($sformatf("interrupt %0d taken at pc 0x%h, model is at 0x%h", d.cause, d.pc, model.pc
              ));
@@ -60,21 +90,35 @@ class wh_scoreboard;
         fail($sformatf("interrupt %0d taken at pc 0x%h while not enabled", d.cause, d.pc));
         return;
       end
+      if (!model.interrupt_allowed(int'(d.cause))) begin
+        fail($sformatf(
+             "interrupt %0d taken at pc 0x%h in debug mode or during a single step", d.cause, d.pc
+             ));
+        return;
+      end
       model.csr.mip_hw[d.cause] = 1'b1;
       m = model.take_interrupt(d.cause);
       model.csr.mip_hw[d.cause] = 1'b0;
     end else begin
+      // Exceptions, and debug entries by EBREAK or single step: the model's own step.
       m = model.step();
-      if (!m.trap || m.cause != d.cause || m.pc != d.pc || m.tval != d.tval) begin
+      if (!m.trap || m.interrupt != d.interrupt || m.cause != d.cause || m.pc != d.pc ||
+          m.tval != d.tval || (d.interrupt && m.priv != d.priv)) begin
         fail({"trap: core ", show(d), " model ", show(m)});
         return;
       end
+    end
+    if (d.interrupt && d.cause >= DebugTraceCauseBase) begin
+      if (dbg != null) dbg.entry_seen();
+      if (cov != null) cov.sample_debug_entry(d, was_stepping);
     end
     same_trap = (d.pc == last_trap_pc) ? same_trap + 1 : 0;
     last_trap_pc = d.pc;
     if (same_trap >= trap_loop_limit)
       fail($sformatf("trap loop at pc 0x%h cause %0d", d.pc, d.cause));
-    if (cov != null) cov.sample_trap(d, model.csr.priv == 2'b01);
+    if (cov != null && !(d.interrupt && d.cause >= DebugTraceCauseBase)) begin
+      cov.sample_trap(d, model.csr.priv == 2'b01, model.csr.debug_mode, model.step_done);
+    end
   endfunction
 
   protected function void check_retire(wh_retire_t d);
@@ -100,7 +144,8 @@ class wh_scoreboard;
     same_trap = 0;
     log.write(d);
     if (irq != null && d.st_valid) irq.observe_store(d.st_addr, d.st_data, d.st_size);
-    if (cov != null) cov.sample_retire(m);
+    if (dbg != null && !d.rvc && d.instr == DretEncoding) dbg.dret_seen();
+    if (cov != null) cov.sample_retire(m, model.step_done);
     if (prog.is_tohost_store(d)) begin
       done = 1'b1;
       pass = (d.st_data == 64'h1);

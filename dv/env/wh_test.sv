@@ -5,7 +5,8 @@
 // Plusargs: +elf=<file> or +random_seed=<n> [+random_len=<n>], +boot=<stub ELF>,
 // +grouping=on|off, +log=<commit log>, +axi_latency=<core cycles>, +axi_wr_latency=<n>,
 // +axi_stall_pct=<n>, +axi_slverr=<lo>:<hi>, +axi_decerr=<lo>:<hi> (hex), +hang_cycles=<n>,
-// +max_cycles=<n>, +irq_<cause>_at=<cycle> (cause 1..11), +debug_req_at=<cycle>.
+// +max_cycles=<n>, +irq_<cause>_at=<cycle> (cause 1..11), +debug_req_at=<cycle>[,<cycle>...]
+// (halt requests), +debug_halt_bound=<cycles> (request to halted_o).
 class wh_test;
 
   virtual wh_tb_axi_if axi_vif;
@@ -57,6 +58,7 @@ class wh_test;
     int len;
     int v;
     longint lv;
+    string sv;
     void'($value$plusargs("boot=%s", boot_path));
     void'($value$plusargs("grouping=%s", grouping));
     if ($value$plusargs("random_seed=%d", seed)) begin
@@ -98,12 +100,14 @@ class wh_test;
       if ($value$plusargs($sformatf("irq_%0d_at=%%d", c), lv)) irq.raise_at[c] = lv;
     end
     dbg = new(irq_vif);
-    if ($value$plusargs("debug_req_at=%d", lv)) dbg.request_at = lv;
+    if ($value$plusargs("debug_req_at=%s", sv)) wh_debug_agent::parse_list(sv, dbg.request_at);
+    if ($value$plusargs("debug_halt_bound=%d", lv)) dbg.halt_bound = lv;
     mon = new(trace_vif);
     sb = new(model, prog, mon.out);
     cov = new();
     sb.cov = cov;
     sb.irq = irq;
+    sb.dbg = dbg;
     if ($value$plusargs("log=%s", log_path) && !sb.log.open(log_path)) begin
       reason = {"cannot write ", log_path};
       return 1'b0;
@@ -123,15 +127,16 @@ class wh_test;
       sb.run();
       wd.run();
     join_none
-    wait (sb.done || wd.fired || axi.errors > 0 || mon.errors > 0);
+    wait (sb.done || wd.fired || axi.errors > 0 || mon.errors > 0 || dbg.errors > 0);
     // Let the monitor hand over what retired in the same cycle.
     repeat (2) @(posedge trace_vif.clk);
     sb.log.close();
-    pass = sb.done && sb.pass && !wd.fired && axi.errors == 0 && mon.errors == 0;
+    pass = sb.done && sb.pass && !wd.fired && axi.errors == 0 && mon.errors == 0 && dbg.errors == 0;
     if (sb.done) reason = sb.reason;
     if (wd.fired && !sb.done) reason = wd.reason;
     if (axi.errors > 0) reason = {reason, " AXI protocol error"};
     if (mon.errors > 0) reason = {reason, " trace format error"};
+    if (dbg.errors > 0) reason = {reason, " ", dbg.reason};
   endtask
 
 endclass

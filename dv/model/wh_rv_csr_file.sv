@@ -1,6 +1,8 @@
 // Control and status registers of the reference model: the M- and S-mode registers of the
 // RISC-V privileged specification that the design implements, the counters, and the custom
-// core-control register CSR_MWHCTL. WARL fields follow Spike where the specification leaves a
+// core-control register CSR_MWHCTL, and the core debug registers dcsr, dpc and dscratch0 of
+// the RISC-V debug specification ("RISC-V External Debug Support", "Core Debug Registers"),
+// accessible only in debug mode. WARL fields follow Spike where the specification leaves a
 // choice, so the model can be checked against Spike (see the test plan).
 class wh_rv_csr_file;
 
@@ -29,6 +31,18 @@ class wh_rv_csr_file;
   localparam bit [63:0] MipSwMask = 64'h0000_0000_0000_0222;  // written by M-mode software
   localparam bit [63:0] SipSwMask = 64'h0000_0000_0000_0002;  // SSIP
   localparam bit [63:0] MwhctlMask = 64'h0000_0000_0000_0001;
+  // dcsr: xdebugver 31:28 = 4 (read-only), ebreakm 15, ebreaks 13, ebreaku 12, stepie 11,
+  // stopcount 10, stoptime 9, cause 8:6 (read-only), step 2, prv 1:0.
+  localparam bit [63:0] DcsrReset = 64'h0000_0000_4000_0003;
+  localparam bit [63:0] DcsrWrMask = 64'h0000_0000_0000_BE07;
+  localparam int unsigned DcsrPrvLo = 0;
+  localparam int unsigned DcsrStep = 2;
+  localparam int unsigned DcsrCauseLo = 6;
+  localparam int unsigned DcsrStopcount = 10;
+  localparam int unsigned DcsrStepie = 11;
+  localparam int unsigned DcsrEbreaku = 12;
+  localparam int unsigned DcsrEbreaks = 13;
+  localparam int unsigned DcsrEbreakm = 15;
 
   bit [1:0] priv;
   bit [63:0] mstatus;
@@ -55,6 +69,11 @@ class wh_rv_csr_file;
   bit [63:0] mhpmevent[32];
   bit [63:0] hpmcounter[32];  // model-only values: 0 cycle, 2 instret, 3..31 events
   bit [63:0] hart_id;
+  // Debug mode and its registers.
+  bit debug_mode;
+  bit [63:0] dcsr;
+  bit [63:0] dpc;
+  bit [63:0] dscratch0;
 
   function new();
     reset();
@@ -84,6 +103,10 @@ class wh_rv_csr_file;
     satp = '0;
     mwhctl = '0;
     hart_id = '0;
+    debug_mode = 1'b0;
+    dcsr = DcsrReset;
+    dpc = '0;
+    dscratch0 = '0;
     foreach (mhpmevent[i]) mhpmevent[i] = '0;
     foreach (hpmcounter[i]) hpmcounter[i] = '0;
   endfunction
@@ -112,6 +135,8 @@ class wh_rv_csr_file;
   function bit access_ok(bit [11:0] addr, bit write);
     if (!exists(addr)) return 1'b0;
     if (priv < addr[9:8]) return 1'b0;
+    // 0x7B0..0x7BF are debug-mode registers: illegal outside debug mode.
+    if (addr[11:4] == 8'h7B && !debug_mode) return 1'b0;
     if (write && addr[11:10] == 2'b11) return 1'b0;
     if (addr == 12'h180 && priv == 2'b01 && mstatus[StTvm]) return 1'b0;
     if (addr[11:5] == 7'b1100_000) begin  // 0xC00..0xC1F user counters
@@ -126,7 +151,8 @@ class wh_rv_csr_file;
                      12'h144, 12'h180})
       return 1'b1;
     if (addr inside {12'h300, 12'h301, 12'h302, 12'h303, 12'h304, 12'h305, 12'h306, 12'h320,
-                     12'h340, 12'h341, 12'h342, 12'h343, 12'h344, 12'h7C0})
+                     12'h340, 12'h341, 12'h342, 12'h343, 12'h344, 12'h7B0, 12'h7B1,
+                     12'h7B2, 12'h7C0})
       return 1'b1;
     if (addr inside {[12'h323 : 12'h33F]}) return 1'b1;
     if (addr inside {12'hB00, 12'hB02, [12'hB03 : 12'hB1F]}) return 1'b1;
@@ -160,6 +186,9 @@ class wh_rv_csr_file;
       12'h342: return mcause;
       12'h343: return mtval;
       12'h344: return mip();
+      12'h7B0: return dcsr;
+      12'h7B1: return dpc;
+      12'h7B2: return dscratch0;
       12'h7C0: return mwhctl;
       12'hF14: return hart_id;
       12'hC01: return 64'h0;  // time: compared loosely
@@ -206,6 +235,13 @@ class wh_rv_csr_file;
       12'h342: mcause = value;
       12'h343: mtval = value;
       12'h344: mip_sw = (mip_sw & ~MipSwMask) | (value & MipSwMask);
+      12'h7B0: begin
+        dcsr = (dcsr & ~DcsrWrMask) | (value & DcsrWrMask);
+        // prv is WARL over the implemented privileges: 2 (no H mode) is written as U.
+        if (dcsr[DcsrPrvLo+:2] == 2'b10) dcsr[DcsrPrvLo+:2] = 2'b00;
+      end
+      12'h7B1: dpc = value & ~64'h1;
+      12'h7B2: dscratch0 = value;
       12'h7C0: mwhctl = value & MwhctlMask;
       default: begin
         if (addr inside {[12'h323 : 12'h33F]}) mhpmevent[addr[4:0]] = value;
@@ -262,6 +298,39 @@ class wh_rv_csr_file;
     return sepc;
   endfunction
 
+  // Debug-mode entry (RISC-V debug specification, "Debug Mode"): dpc = the instruction that
+  // did not execute, dcsr.cause and dcsr.prv, M-mode; no other register changes.
+  function void debug_enter(bit [2:0] cause, bit [63:0] epc);
+    dpc = epc;
+    dcsr[DcsrCauseLo+:3] = cause;
+    dcsr[DcsrPrvLo+:2] = priv;
+    priv = 2'b11;
+    debug_mode = 1'b1;
+  endfunction
+
+  // DRET: the privilege from dcsr.prv (MPRV cleared when it is below M), resume at dpc.
+  function bit [63:0] dret();
+    priv = dcsr[DcsrPrvLo+:2];
+    if (priv != 2'b11) mstatus[StMprv] = 1'b0;
+    debug_mode = 1'b0;
+    return dpc;
+  endfunction
+
+  // EBREAK enters debug mode at the current privilege (dcsr.ebreakm/ebreaks/ebreaku).
+  function bit ebreak_to_debug();
+    unique case (priv)
+      2'b11:   return dcsr[DcsrEbreakm];
+      2'b01:   return dcsr[DcsrEbreaks];
+      2'b00:   return dcsr[DcsrEbreaku];
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Counters stop in debug mode with dcsr.stopcount.
+  function bit counters_stopped();
+    return debug_mode && dcsr[DcsrStopcount];
+  endfunction
+
   // Highest-priority pending and enabled interrupt, or -1. M-level interrupts (not
   // delegated) come before S-level ones; within a level the order is external, software,
   // timer.
@@ -270,6 +339,7 @@ class wh_rv_csr_file;
     bit [63:0] m_en = (priv != 2'b11 || mstatus[StMie]) ? (pend & ~mideleg) : '0;
     bit [63:0] s_en = (priv == 2'b00 || (priv == 2'b01 && mstatus[StSie])) ? (pend & mideleg) : '0;
     int order[6] = '{11, 3, 7, 9, 1, 5};
+    if (debug_mode) return -1;  // no interrupt is taken in debug mode
     foreach (order[i]) if (m_en[order[i]]) return order[i];
     foreach (order[i]) if (s_en[order[i]]) return order[i];
     return -1;
@@ -278,6 +348,7 @@ class wh_rv_csr_file;
   // Whether interrupt `cause` could be taken now (used when the core reports one).
   function bit interrupt_enabled(int cause);
     bit [63:0] bitmask = 64'h1 << cause;
+    if (debug_mode) return 1'b0;
     if ((mie & bitmask) == 0) return 1'b0;
     if (mideleg[cause]) return priv == 2'b00 || (priv == 2'b01 && mstatus[StSie]);
     return priv != 2'b11 || mstatus[StMie];

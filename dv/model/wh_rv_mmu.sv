@@ -69,7 +69,9 @@ class wh_rv_mmu;
     bit [43:0] ppn_low_mask;
     cause = '0;
     pa = va;
-    if (acc != AccFetch && csr.mstatus[wh_rv_csr_file::StMprv] && csr.priv == 2'b11)
+    // MPRV does not apply in debug mode (dcsr.mprven = 0).
+    if (acc != AccFetch && csr.mstatus[wh_rv_csr_file::StMprv] && csr.priv == 2'b11 &&
+        !csr.debug_mode)
       eff_priv = csr.mpp();
     if (eff_priv == 2'b11 || csr.satp[63:60] == 4'd0) begin
       if (!pma_ok(va)) begin

@@ -1,8 +1,19 @@
 // Reference model of one RV64IMAC hart with Zicsr and Zifencei, M/S/U modes, traps,
-// delegation, interrupts and Sv39. step() executes one instruction (or takes one trap) and
-// returns what retired; the scoreboard calls it once per retirement of the core. With
-// `auto_interrupts` set (model-only runs) the model takes pending interrupts itself before
-// each instruction; otherwise take_interrupt() is called where the core took one.
+// delegation, interrupts, Sv39 and debug mode. step() executes one instruction (or takes one
+// trap) and returns what retired; the scoreboard calls it once per retirement of the core.
+// With `auto_interrupts` set (model-only runs) the model takes pending interrupts and halt
+// requests itself before each instruction; otherwise take_interrupt() and take_halt() are
+// called where the core took one.
+//
+// Debug mode (RISC-V debug specification, "Debug Mode", "Single Step", "Core Debug
+// Registers"): entries by halt request, EBREAK with dcsr.ebreakm/s/u and the end of a single
+// step are returned as a trap record with `interrupt` set and cause 16 + dcsr.cause, as the
+// core's trace shows them; the debug program runs from DebugHaltAddr. In debug mode an EBREAK
+// restarts the debug program and any other exception continues at DebugExceptionAddr, both
+// without a CSR update (traced as exceptions); no interrupt is taken; WFI has no effect; MPRV
+// does not apply. dcsr.step: after DRET one instruction retires or one trap is taken, then
+// the next step() enters debug mode before the next instruction; with dcsr.stepie clear no
+// interrupt is taken meanwhile.
 class wh_rv_model;
 
   wh_sparse_mem mem;
@@ -15,6 +26,19 @@ class wh_rv_model;
   bit reservation_valid;
   bit [63:0] reservation_addr;
   longint unsigned retired;
+  // Debug program addresses of the design (integration guide, "Interrupts, time and debug").
+  localparam bit [63:0] DebugHaltAddr = 64'h8FFF_E000;
+  localparam bit [63:0] DebugExceptionAddr = 64'h8FFF_E008;
+  localparam bit [4:0] DebugTraceCauseBase = 5'd16;
+  localparam bit [2:0] DbgCauseEbreak = 3'd1;
+  localparam bit [2:0] DbgCauseHalt = 3'd3;
+  localparam bit [2:0] DbgCauseStep = 3'd4;
+  localparam bit [31:0] DretEncoding = 32'h7B20_0073;
+  // Halt request waiting for an instruction boundary (model-only runs).
+  bit halt_pending;
+  // Single step: resumed with dcsr.step (step_active) and its instruction or trap done.
+  bit step_active;
+  bit step_done;
   // Record of the step in progress and its next PC.
   protected wh_retire_t r;
   protected bit [63:0] next_pc;
@@ -32,6 +56,9 @@ class wh_rv_model;
     csr.reset();
     reservation_valid = 1'b0;
     retired = 0;
+    halt_pending = 1'b0;
+    step_active = 1'b0;
+    step_done = 1'b0;
   endfunction
 
   function void set_reg(bit [4:0] rd, bit [63:0] value);
@@ -76,16 +103,56 @@ class wh_rv_model;
   endfunction
 
   // Takes interrupt `cause` before the instruction at pc; returns the trap record.
-  function wh_retire_t take_interrupt(bit [4:0] cause);
-    wh_retire_t ir = '{default: 0};
-    ir.pc = pc;
-    ir.priv = csr.priv;
-    ir.trap = 1'b1;
-    ir.interrupt = 1'b1;
-    ir.cause = cause;
+  // Record of an event taken before the instruction at pc with `interrupt` set: an interrupt
+  // or a debug-mode entry (the trace shows both so).
+  protected function wh_retire_t before_pc_record(bit [4:0] cause);
+    wh_retire_t br = '{default: 0};
+    br.pc = pc;
+    br.priv = csr.priv;
+    br.trap = 1'b1;
+    br.interrupt = 1'b1;
+    br.cause = cause;
     reservation_valid = 1'b0;
+    return br;
+  endfunction
+
+  function wh_retire_t take_interrupt(bit [4:0] cause);
+    wh_retire_t ir = before_pc_record(cause);
     pc = csr.trap_enter(1'b1, cause, pc, 64'h0);
+    end_step();
     return ir;
+  endfunction
+
+  // Whether the core may take interrupt `cause` now: enabled, not in debug mode, not during a
+  // single step with dcsr.stepie clear, not after a step's instruction (entry comes first).
+  function bit interrupt_allowed(int cause);
+    if (step_done) return 1'b0;
+    if (step_active && !csr.dcsr[wh_rv_csr_file::DcsrStepie]) return 1'b0;
+    return csr.interrupt_enabled(cause);
+  endfunction
+
+  // A step's instruction retired or its trap was taken: debug mode is entered next.
+  protected function void end_step();
+    if (step_active) begin
+      step_active = 1'b0;
+      step_done   = 1'b1;
+    end
+  endfunction
+
+  // Debug-mode entry before the instruction at pc; returns the trace's record of it.
+  function wh_retire_t debug_entry(bit [2:0] dcause);
+    wh_retire_t dr = before_pc_record(DebugTraceCauseBase + 5'(dcause));
+    csr.debug_enter(dcause, pc);
+    step_active = 1'b0;
+    step_done   = 1'b0;
+    if (dcause == DbgCauseHalt) halt_pending = 1'b0;
+    pc = DebugHaltAddr;
+    return dr;
+  endfunction
+
+  // A halt request taken where the core took it (also at the end of a step: cause 3).
+  function wh_retire_t take_halt();
+    return debug_entry(DbgCauseHalt);
   endfunction
 
   protected function void take_exception(bit [4:0] cause, bit [63:0] tval);
@@ -96,11 +163,19 @@ class wh_rv_model;
     r.st_valid = 1'b0;
     r.ld_valid = 1'b0;
     reservation_valid = 1'b0;
+    if (csr.debug_mode) begin
+      // No CSR changes in debug mode; a breakpoint restarts the debug program.
+      pc = (cause == 5'd3) ? DebugHaltAddr : DebugExceptionAddr;
+      return;
+    end
     pc = csr.trap_enter(1'b0, cause, r.pc, tval);
+    end_step();
   endfunction
 
   protected function void count_retired();
     retired++;
+    end_step();
+    if (csr.counters_stopped()) return;
     if (!csr.mcountinhibit[0]) csr.hpmcounter[0]++;
     if (!csr.mcountinhibit[2]) csr.hpmcounter[2]++;
   endfunction
@@ -114,7 +189,12 @@ class wh_rv_model;
     bit [4:0] cause;
     bit [63:0] tval;
     bit legal;
-    if (auto_interrupts) begin
+    bit stepping = step_active;
+    // A halt request pending at the end of a step is reported as the halt (dcsr.cause 3).
+    if (step_done)
+      return debug_entry((auto_interrupts && halt_pending) ? DbgCauseHalt : DbgCauseStep);
+    if (auto_interrupts && halt_pending && !csr.debug_mode) return debug_entry(DbgCauseHalt);
+    if (auto_interrupts && !(stepping && !csr.dcsr[wh_rv_csr_file::DcsrStepie])) begin
       int irq = csr.pending_interrupt();
       if (irq >= 0) return take_interrupt(5'(irq));
     end
@@ -135,6 +215,11 @@ class wh_rv_model;
     end
     execute(ins);
     if (!r.trap) count_retired();
+    // DRET with dcsr.step resumes for one step (not counted as the step itself).
+    if (!r.trap && ins == DretEncoding && csr.dcsr[wh_rv_csr_file::DcsrStep]) begin
+      step_active = 1'b1;
+      step_done   = 1'b0;
+    end
     return r;
   endfunction
 
@@ -390,8 +475,16 @@ class wh_rv_model;
         return 1'b0;
       end
       if (ins == 32'h0010_0073) begin  // ebreak
+        if (!csr.debug_mode && csr.ebreak_to_debug()) begin
+          r = debug_entry(DbgCauseEbreak);
+          return 1'b0;
+        end
         take_exception(5'd3, r.pc);
         return 1'b0;
+      end
+      if (ins == DretEncoding && csr.debug_mode) begin  // dret: illegal outside debug mode
+        next_pc = csr.dret();
+        return 1'b1;
       end
       if (ins == 32'h3020_0073 && priv == 2'b11) begin  // mret
         next_pc = csr.mret();
@@ -402,7 +495,8 @@ class wh_rv_model;
         next_pc = csr.sret();
         return 1'b1;
       end
-      // wfi: M, or S unless mstatus.TW; no effect on the model.
+      // wfi: M, or S unless mstatus.TW; no effect on the model (in debug mode the hart is in
+      // M-mode).
       if (ins == 32'h1050_0073 && (priv == 2'b11 || (s_mode && !tw))) return 1'b1;
       // sfence.vma: M, or S unless mstatus.TVM; the model has no TLB.
       if (ins[31:25] == 7'b0001001 && ins[11:7] == 0 && (priv == 2'b11 || (s_mode && !tvm))) begin

@@ -14,7 +14,12 @@ wh_async_end) are left out of both logs: Spike takes no such interrupt, the benc
 wherever the core did (and the reference model checks those lines); the handler must leave the
 state the rest of the program sees unchanged.
 
-usage: spike_compare.py SPIKE_LOG BENCH_LOG ENTRY TOHOST [ASYNC]
+With --until=LO:HI only the prefix of the bench log before its first instruction at an address
+in LO..HI is compared (a debug-mode program: Spike cannot halt, so the logs part at the first
+debug-mode entry, after which the reference model alone checks the run); Spike's log must
+match that prefix line for line.
+
+usage: spike_compare.py [--until=LO:HI] SPIKE_LOG BENCH_LOG ENTRY TOHOST [ASYNC]
 """
 import re
 import sys
@@ -115,7 +120,19 @@ def outside(recs, loads, lo, hi):
     return [recs[n] for n in keep], [loads[n] for n in keep]
 
 
+def before(recs, lo, hi):
+    """The records before the first one at an address in lo..hi."""
+    for n, rec in enumerate(recs):
+        if lo <= rec[1] <= hi:
+            return recs[:n]
+    return recs
+
+
 def main():
+    until = None
+    if len(sys.argv) > 1 and sys.argv[1].startswith("--until="):
+        until = tuple(int(v, 0) for v in sys.argv[1][len("--until="):].split(":"))
+        del sys.argv[1]
     if len(sys.argv) not in (5, 6):
         print(__doc__)
         return 2
@@ -129,6 +146,12 @@ def main():
     if not spike:
         print("SPIKE-MISMATCH spike log has no instruction at the entry")
         return 1
+    if until is not None:
+        bench = before(bench, *until)
+        if not bench or len(spike) < len(bench):
+            print(f"SPIKE-MISMATCH prefix: spike {len(spike)}, bench {len(bench)} instructions")
+            return 1
+        spike, spike_end, bench_end = spike[: len(bench)], True, True
     marked_regs = set()
     marked_mem = set()
     for n, (s, b) in enumerate(zip(spike, bench)):
@@ -163,6 +186,9 @@ def main():
         print(f"SPIKE-MISMATCH length: spike {len(spike)} (tohost {spike_end}), "
               f"bench {len(bench)} (tohost {bench_end})")
         return 1
+    if until is not None:
+        print(f"SPIKE-MATCH {len(spike)} instructions up to the first debug-mode entry")
+        return 0
     print(f"SPIKE-MATCH {len(spike)} instructions")
     return 0
 

@@ -1,8 +1,10 @@
 // Model-only run: the reference model executes a program alone, from the boot stub to the
 // store to tohost, and writes its commit log in Spike's format. Used to check the model
 // against Spike before the bench trusts it. The program's interrupt sources (wh_irq_device)
-// are emulated with time counted in retired instructions. Plusargs: +elf=, +boot=, +log=,
-// +grouping=off, +max_instr=N.
+// are emulated with time counted in retired instructions, and so are halt requests:
+// +debug_req_at=N1,N2,... requests a halt when N steps have been taken (held, like the bench's
+// debug agent, until the hart is outside debug mode). Plusargs: +elf=, +boot=, +log=,
+// +grouping=off, +max_instr=N, +debug_req_at=.
 module tb_model;
   import wh_model_pkg::*;
   import wh_dv_pkg::*;
@@ -28,10 +30,15 @@ module tb_model;
     automatic bit done = 1'b0;
     automatic bit pass = 1'b0;
     automatic bit at_entry = 1'b0;
+    longint unsigned halt_at[$];
+    string halt_list;
     void'($value$plusargs("elf=%s", elf_path));
     void'($value$plusargs("boot=%s", boot_path));
     void'($value$plusargs("grouping=%s", grouping));
     void'($value$plusargs("max_instr=%d", max_instr));
+    if ($value$plusargs("debug_req_at=%s", halt_list)) begin
+      wh_debug_agent::parse_list(halt_list, halt_at);
+    end
     if (!prog.load(elf_path, boot_path, grouping == "off", mem, reason)) begin
       $display("RESULT fail %s model-only %s", elf_path, reason);
       $fatal(1);
@@ -54,6 +61,11 @@ module tb_model;
       // Interrupt sources in retired instructions: the device levels before each step.
       dev.tick(steps);
       model.set_irq_lines(dev.lines(64'(steps)));
+      if (halt_at.size() > 0 && steps >= halt_at[0] && !model.halt_pending &&
+          !model.csr.debug_mode) begin
+        void'(halt_at.pop_front());
+        model.halt_pending = 1'b1;
+      end
       r = model.step();
       steps++;
       log.write(r);
