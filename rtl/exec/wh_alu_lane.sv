@@ -87,6 +87,7 @@ module wh_alu_lane
   xlen_t     ex_pc_imm_q;
   xlen_t     ex_fall_through_q;
   logic      ex_pc_imm_is_pred_q;
+  xlen_t     ex_jalr_pred_rs1_q;
   logic      ex_live;
   xlen_t     ex_a_byp;
   xlen_t     ex_b_byp;
@@ -204,6 +205,7 @@ module wh_alu_lane
   logic  rr_a_from_head;
   logic  rr_b_from_head;
   logic  rr_pc_imm_is_pred;
+  xlen_t rr_jalr_pred_rs1;
 
   assign rr_a              = rr_a_is_pc ? rr_uop.pc : rr_rs1;
   assign rr_b              = rr_b_is_imm ? rr_imm : rr_rs2;
@@ -212,6 +214,7 @@ module wh_alu_lane
   assign rr_a_is_reg       = rr_uop.rs1_valid && !rr_a_is_pc && !rr_a_from_head;
   assign rr_b_is_reg       = rr_uop.rs2_valid && !rr_b_is_imm && !rr_b_from_head;
   assign rr_pc_imm_is_pred = rr_pc_imm == rr_uop.pred_target;
+  assign rr_jalr_pred_rs1  = rr_uop.pred_target - rr_imm;
 
   always_ff @(posedge clk_i) begin
     if (rr_live) begin
@@ -226,6 +229,7 @@ module wh_alu_lane
       ex_pc_imm_q         <= rr_pc_imm;
       ex_fall_through_q   <= rr_fall_through;
       ex_pc_imm_is_pred_q <= rr_pc_imm_is_pred;
+      ex_jalr_pred_rs1_q  <= rr_jalr_pred_rs1;
     end
   end
 
@@ -279,8 +283,9 @@ module wh_alu_lane
       .pc_imm_i        (ex_pc_imm_q),
       .fall_through_i  (ex_fall_through_q),
       .pc_imm_is_pred_i(ex_pc_imm_is_pred_q),
+      .jalr_pred_rs1_i (ex_jalr_pred_rs1_q),
       .pred_taken_i    (ex_uop_q.pred_taken),
-      .pred_target_i   (ex_uop_q.pred_target),
+      .jalr_pred_even_i(!ex_uop_q.pred_target[0]),
       .br_kind_i       (ex_uop_q.br_kind),
       .kind_o          (ex_kind),
       .taken_o         (ex_taken),

@@ -1,7 +1,9 @@
 // Mispredict arbitration: picks the oldest mispredicted branch among the resolutions of one
-// cycle and the one resolution that trains the predictor, and registers both.
+// cycle and the one resolution that trains the predictor.
 // Latency: resolutions in cycle C drive br_kill, the redirect and the predictor update in
-// C+1. Resolutions must already exclude branches killed in C.
+// C+1. Resolutions must already exclude branches killed in C. Every resolution is registered
+// as it comes, with the two one-hot selects; the selects pick among the registers in C+1, so
+// only the few select bits depend on the late mispredict decision of C.
 // Handshakes: none. A resolution cycle with flush_all_i is dropped, and the redirect and
 // update outputs are suppressed in a cycle with flush_all_i (commit's redirect wins).
 // The update carries the oldest mispredict when there is one, otherwise the first correctly
@@ -44,14 +46,12 @@ module wh_branch_arb
     $error("wh_branch_arb: NumRes must be 1 to 3 (resolved_count_o is two bits)");
   end
 
-  logic    [NumRes-1:0] mispredict;
-  logic    [NumRes-1:0] oldest;
-  logic    [NumRes-1:0] first_resolved;
-  logic                 any_mispredict;
-  logic                 any_resolved;
-  br_res_t              oldest_res;
-  br_res_t              first_res;
-  logic    [       1:0] resolved_count;
+  logic [NumRes-1:0] mispredict;
+  logic [NumRes-1:0] oldest;
+  logic [NumRes-1:0] first_resolved;
+  logic              any_mispredict;
+  logic              any_resolved;
+  logic [       1:0] resolved_count;
 
   always_comb begin
     for (int unsigned i = 0; i < NumRes; i++) begin
@@ -84,12 +84,8 @@ module wh_branch_arb
   end
 
   always_comb begin
-    oldest_res     = '0;
-    first_res      = '0;
     resolved_count = '0;
     for (int unsigned i = 0; i < NumRes; i++) begin
-      oldest_res     = oldest_res | ({$bits(br_res_t) {oldest[i]}} & res_i[i]);
-      first_res      = first_res | ({$bits(br_res_t) {first_resolved[i]}} & res_i[i]);
       resolved_count = resolved_count + 2'(res_i[i].valid);
     end
   end
@@ -97,33 +93,15 @@ module wh_branch_arb
   assign any_mispredict = |mispredict;
   assign any_resolved   = |first_resolved;
 
-  br_res_t update_res;
-  logic    unused_update_fields;
-
-  assign update_res = any_mispredict ? oldest_res : first_res;
-
-  // The update does not name the branch's ROB entry, checkpoint or redirect PC.
-  assign unused_update_fields = ^{update_res.valid, update_res.rob_id, update_res.ckpt,
-                                  update_res.next_pc};
-
   // ---------------------------------------------------------------------------------------
-  // Registers
+  // Registers: each resolution, the selects and the valid bits
   // ---------------------------------------------------------------------------------------
-  logic           kill_valid_q;
-  rob_id_t        kill_rob_id_q;
-  ckpt_t          kill_ckpt_q;
-  xlen_t          kill_next_pc_q;
-  ftq_idx_t       kill_ftq_idx_q;
-  logic           kill_taken_q;
-  br_kind_e       kill_kind_q;
-  logic           update_valid_q;
-  xlen_t          update_pc_q;
-  ftq_idx_t       update_ftq_idx_q;
-  br_kind_e       update_kind_q;
-  logic           update_taken_q;
-  xlen_t          update_target_q;
-  logic           update_mispredict_q;
-  logic     [1:0] resolved_count_q;
+  br_res_t [NumRes-1:0] res_q;
+  logic    [NumRes-1:0] kill_sel_q;
+  logic    [NumRes-1:0] update_sel_q;
+  logic                 kill_valid_q;
+  logic                 update_valid_q;
+  logic    [       1:0] resolved_count_q;
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
@@ -138,46 +116,61 @@ module wh_branch_arb
   end
 
   always_ff @(posedge clk_i) begin
-    if (any_mispredict) begin
-      kill_rob_id_q  <= oldest_res.rob_id;
-      kill_ckpt_q    <= oldest_res.ckpt;
-      kill_next_pc_q <= oldest_res.next_pc;
-      kill_ftq_idx_q <= oldest_res.ftq_idx;
-      kill_taken_q   <= oldest_res.taken;
-      kill_kind_q    <= oldest_res.kind;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
     if (any_resolved) begin
-      update_pc_q         <= update_res.pc;
-      update_ftq_idx_q    <= update_res.ftq_idx;
-      update_kind_q       <= update_res.kind;
-      update_taken_q      <= update_res.taken;
-      update_target_q     <= update_res.target;
-      update_mispredict_q <= update_res.mispredict;
+      kill_sel_q   <= oldest;
+      update_sel_q <= any_mispredict ? oldest : first_resolved;
     end
   end
 
-  assign br_kill_o           = kill_valid_q;
-  assign br_rob_id_o         = kill_rob_id_q;
-  assign br_ckpt_o           = kill_ckpt_q;
+  for (genvar i = 0; i < NumRes; i++) begin : gen_res_reg
+    always_ff @(posedge clk_i) begin
+      if (res_i[i].valid) begin
+        res_q[i] <= res_i[i];
+      end
+    end
+  end
 
-  assign redirect_valid_o    = kill_valid_q && !flush_all_i;
-  assign redirect_pc_o       = kill_next_pc_q;
-  assign redirect_ftq_idx_o  = kill_ftq_idx_q;
-  assign redirect_taken_o    = kill_taken_q;
-  assign redirect_kind_o     = kill_kind_q;
+  // ---------------------------------------------------------------------------------------
+  // Output selects (one-hot AND-OR)
+  // ---------------------------------------------------------------------------------------
+  br_res_t kill_res;
+  br_res_t update_res;
+  logic    unused_res_fields;
 
-  assign update_valid_o      = update_valid_q && !flush_all_i;
-  assign update_pc_o         = update_pc_q;
-  assign update_ftq_idx_o    = update_ftq_idx_q;
-  assign update_kind_o       = update_kind_q;
-  assign update_taken_o      = update_taken_q;
-  assign update_target_o     = update_target_q;
-  assign update_mispredict_o = update_mispredict_q;
+  always_comb begin
+    kill_res   = '0;
+    update_res = '0;
+    for (int unsigned i = 0; i < NumRes; i++) begin
+      kill_res   = kill_res | ({$bits(br_res_t) {kill_sel_q[i]}} & res_q[i]);
+      update_res = update_res | ({$bits(br_res_t) {update_sel_q[i]}} & res_q[i]);
+    end
+  end
 
-  assign resolved_count_o    = resolved_count_q;
-  assign mispredict_o        = kill_valid_q;
+  // The kill does not name the branch's PC or target; the update does not name its ROB
+  // entry, checkpoint or redirect PC.
+  assign unused_res_fields = ^{kill_res.valid, kill_res.mispredict, kill_res.pc, kill_res.target,
+                               update_res.valid, update_res.rob_id, update_res.ckpt,
+                               update_res.next_pc};
+
+  assign br_kill_o = kill_valid_q;
+  assign br_rob_id_o = kill_res.rob_id;
+  assign br_ckpt_o = kill_res.ckpt;
+
+  assign redirect_valid_o = kill_valid_q && !flush_all_i;
+  assign redirect_pc_o = kill_res.next_pc;
+  assign redirect_ftq_idx_o = kill_res.ftq_idx;
+  assign redirect_taken_o = kill_res.taken;
+  assign redirect_kind_o = kill_res.kind;
+
+  assign update_valid_o = update_valid_q && !flush_all_i;
+  assign update_pc_o = update_res.pc;
+  assign update_ftq_idx_o = update_res.ftq_idx;
+  assign update_kind_o = update_res.kind;
+  assign update_taken_o = update_res.taken;
+  assign update_target_o = update_res.target;
+  assign update_mispredict_o = update_res.mispredict;
+
+  assign resolved_count_o = resolved_count_q;
+  assign mispredict_o = kill_valid_q;
 
 endmodule

@@ -4,7 +4,7 @@
 // the fall-through PC and the compare of pc + imm with the predicted target, so only the
 // operand compare and the JALR target add remain in EX.
 // A resolution mispredicts when the direction differs from pred_taken_i or the branch is
-// taken to a target other than pred_target_i. The correct next PC is the target when taken,
+// taken to a target other than the predicted one. The correct next PC is the target when taken,
 // the fall-through otherwise.
 module wh_bru
   import wh_pkg::*;
@@ -15,9 +15,10 @@ module wh_bru
     input  xlen_t    imm_i,             // sign-extended immediate
     input  xlen_t    pc_imm_i,          // pc + imm: conditional branch and JAL target
     input  xlen_t    fall_through_i,    // pc + 2 (compressed) or pc + 4; also the link value
-    input  logic     pc_imm_is_pred_i,  // pc_imm_i == pred_target_i
+    input  logic     pc_imm_is_pred_i,  // pc_imm_i equals the predicted target
+    input  xlen_t    jalr_pred_rs1_i,   // predicted target - imm: the rs1 that reaches it
     input  logic     pred_taken_i,
-    input  xlen_t    pred_target_i,
+    input  logic     jalr_pred_even_i,  // bit 0 of the predicted target is clear
     input  br_kind_e br_kind_i,         // kind written by decode
     output br_kind_e kind_o,            // kind reported to fetch
     output logic     taken_o,
@@ -31,13 +32,20 @@ module wh_bru
   logic  less_unsigned;
   xlen_t jalr_sum;
   xlen_t jalr_target;
+  logic  jalr_is_pred;
   logic  target_is_pred;
 
-  assign equal         = rs1_i == rs2_i;
-  assign less_signed   = $signed(rs1_i) < $signed(rs2_i);
+  assign equal = rs1_i == rs2_i;
+  assign less_signed = $signed(rs1_i) < $signed(rs2_i);
   assign less_unsigned = rs1_i < rs2_i;
-  assign jalr_sum      = rs1_i + imm_i;
-  assign jalr_target   = jalr_sum & ~xlen_t'(1);
+  assign jalr_sum = rs1_i + imm_i;
+  assign jalr_target = jalr_sum & ~xlen_t'(1);
+
+  // (rs1 + imm) with bit 0 cleared equals an even predicted target P exactly when rs1 is
+  // P - imm or P - imm + 1. Comparing rs1 with the precomputed P - imm keeps the JALR add out
+  // of the mispredict decision.
+  assign jalr_is_pred  = jalr_pred_even_i && ((rs1_i == jalr_pred_rs1_i) ||
+                                               (rs1_i == jalr_pred_rs1_i + xlen_t'(1)));
 
   always_comb begin
     unique case (op_i)
@@ -64,7 +72,7 @@ module wh_bru
   end
 
   assign target_o       = (op_i == OP_JALR) ? jalr_target : pc_imm_i;
-  assign target_is_pred = (op_i == OP_JALR) ? (jalr_target == pred_target_i) : pc_imm_is_pred_i;
+  assign target_is_pred = (op_i == OP_JALR) ? jalr_is_pred : pc_imm_is_pred_i;
   assign next_pc_o      = taken_o ? target_o : fall_through_i;
   assign mispredict_o   = (taken_o != pred_taken_i) || (taken_o && !target_is_pred);
 
