@@ -21,6 +21,9 @@ Modules
 ``wh_dcache_mshr``
   Miss status holding registers with their line buffers: lookup, merging, allocation, AR
   requests, R-beat capture.
+``wh_dcache_prefetch``
+  Next-line stream prefetcher: training on demand misses, prefetch requests on idle load
+  pipes.
 ``wh_dcache_wbb``
   Write-back buffer and the AW/W/B engine, shared with device writes.
 ``wh_dcache_store``
@@ -138,6 +141,66 @@ is answered with an error: a load with ``resp_err`` (and ``resp_hit``), the stor
 back. The poison lasts until the line is evicted, so every load that merged into the failed
 refill, and every later access while the line stays, sees the fault and nothing waits on it.
 
+Stream prefetcher
+-----------------
+
+``wh_dcache_prefetch`` requests lines ahead of a demand stream into free MSHRs, so the MSHRs
+stay busy without a load-queue entry per line in flight (architecture document, "Cycle
+targets: the arithmetic", streaming loads).
+
+Training and stream state
+  One stream: a 4 KiB page, a direction, the furthest demand position in the page and the
+  next position to request (positions count lines in the stream's direction, so a descending
+  stream is handled as an ascending one on the inverted line index). Two demand misses on the
+  load ports (the walker's and the prefetcher's own lookups do not train) to consecutive lines
+  of one page, ascending or descending, start a stream at the second line; two misses of the
+  two pipes in one cycle count in the order pipe 0, pipe 1. Every demand access (hit or miss)
+  to a line of the stream's page ahead of the furthest demand position moves that position;
+  a demand access beyond the next position to request moves that one too. Addresses are
+  physical, so a stream stops at its page end; a stream that has requested the last line of
+  its page continues in the next page (in its direction) on a demand miss to that page's first
+  line, since the line before that miss was the stream's own. A page outside the cacheable
+  region never starts a stream; the load ports carry only cacheable requests, and the region
+  is page aligned.
+
+Prefetch distance
+  The next position is requested while it is at most ``Distance`` lines beyond the furthest
+  demand line. From the arithmetic: a line arrives 100 + 4 cycles after its AR; the
+  4-bytes-per-cycle target consumes a 64-byte line every 16 cycles, so ceil(104 / 16) = 7
+  lines must be requested ahead of the demand stream. ``Distance`` = min(7, MSHRs - 1): 7 at
+  vision-host (eight MSHRs, one stays for demand misses), 1 at bringup-min (two MSHRs).
+
+Issue and lookup
+  A prefetch is issued only while at least two MSHRs are free (``room_o`` of the MSHR file)
+  and the walker does not request. It takes load pipe 1 when load port 1 is idle in T, else
+  pipe 0 when load port 0 is idle; demand loads and the walker always go first. Its 8-byte
+  word is chosen in a bank the other pipe does not address, so it never causes a bank
+  conflict. The pipe treats it as a load: T+1 tag compare; a hit drops it, a miss merges into
+  a live MSHR (dropped) or allocates one. The MSHR file lets a prefetch allocate only while two
+  MSHRs are available at that point of its fixed-order allocation, so one MSHR always stays for
+  a demand miss or the store port. A refused prefetch (tag write in T, install engine busy,
+  no MSHR) rewinds the stream to its line, which is requested again; a request issued in the
+  cycle after it then finds its line in an MSHR and is dropped. The T+2 response goes to no
+  port (the walker's response routing skips it), and its lookup does not count in
+  ``EV_DCACHE_MISS``.
+
+Install
+  A prefetched MSHR is installed like any refill: the install engine chooses a victim, a dirty
+  victim goes through the write-back buffer, ``refill_valid`` pulses on the load ports (loads
+  that merged into the prefetch retry, others ignore it), the refill waits for a write-back of
+  the same line. A prefetch refill with a bus error installs a poisoned line: a later load to it
+  gets ``resp_err``, as a demand refill would give it.
+
+Counting
+  The event list has no prefetch event. ``wh_dcache_prefetch`` keeps two counters that the
+  unit bench reads: prefetches that allocated an MSHR (issued) and demand accesses that
+  reached a line the stream had already requested (useful: counted once per line as the
+  furthest demand position passes it; a requested line evicted before use would still count).
+  On the core the prefetcher is seen through the existing events: ``EV_DCACHE_MISS`` counts
+  demand misses only (a demand load merging into a prefetch MSHR still counts as a miss),
+  ``EV_AXI_READ_BEAT`` / 4 counts every line read, so lines read minus demand misses that
+  allocated bound the prefetches from below; ``EV_MSHR_FULL`` shows the MSHRs kept busy.
+
 Write-back buffer
 -----------------
 
@@ -188,7 +251,7 @@ AW and one W beat (``aw_tag`` 8, strobes from ``req_mask``). Bus errors come bac
 Performance events
 ------------------
 
-``EV_DCACHE_MISS`` (load-pipe and store-port lookups that miss), ``EV_MSHR_FULL`` (cycles with
+``EV_DCACHE_MISS`` (load-pipe and store-port lookups that miss, prefetch lookups excluded), ``EV_MSHR_FULL`` (cycles with
 no free MSHR), ``EV_BANK_CONFLICT`` (pipe-1 refusals for a bank conflict), ``EV_WRITEBACK``
 (dirty victims written back).
 
@@ -208,18 +271,48 @@ refill of a line whose write-back has not completed, on unstable payloads or reu
 reset half way through restarts the cache under traffic. After the run every word written is
 loaded again and checked. The run requires write-backs, bank conflicts, merges, load and store
 errors, SC successes and failures, AMOs, FENCE.I cleans and device accesses to have occurred.
-After each FENCE.I clean every value written must be in the bus memory. A last phase streams
-512 untouched lines through both load ports at a fixed 100-cycle bus latency without
-back-pressure and reports the bandwidth: 4.5 bytes per cycle at vision-host (8 MSHRs), 1.4 at
-bringup-min (2 MSHRs), measured by ``make test-dcache``. The requirement's 4 bytes per cycle
-is a core-level target; there, demand loads alone cannot keep 8 lines in flight (see the
-architecture document), which is why a prefetcher is listed below.
+After each FENCE.I clean every value written must be in the bus memory. Two streaming phases
+follow at a fixed 100-cycle bus latency without back-pressure, each loading every 8-byte word
+of 512 untouched lines (both load ports, every hit checked): the first with no bound on the
+loads in flight, the second with at most ``LqEntries / 2`` loads in flight or waiting per port,
+as the load queue bounds the core's demand stream. The bench is built with the prefetcher
+(``test-dcache-<config>``) and without it (``test-dcache-<config>-nopf``, bench parameter
+``Prefetch`` = 0 passed to the ``PrefetchEnable`` parameter of ``wh_dcache``); it fails if the
+prefetcher issued or was useful for nothing in the second phase, or issued anything when off.
+Measured by ``make test-dcache``, bytes per cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - vision-host on
+     - vision-host off
+     - bringup-min on
+     - bringup-min off
+   * - Unbounded stream
+     - 4.50
+     - 4.50
+     - 1.41
+     - 1.39
+   * - Windowed stream
+     - 3.59 (504 prefetches, 504 useful)
+     - 2.55
+     - 0.57 (503, 503)
+     - 0.54
+
+The windowed stream without the prefetcher matches the architecture's 2.5 bytes per cycle for
+32 loads in flight. With it, seven MSHRs at most hold prefetches (one stays for demand), about
+4.2 bytes per cycle, and each 4 KiB page starts with a demand miss at full latency (the stream
+cannot cross the page before a demand access): about 100 cycles lost per 64 lines.
+On the core, ``perf_stream`` (one load per line, 256 KiB) measures 262144 bytes in 64714
+cycles, 4.05 bytes per cycle (66215 cycles, 3.96, without the prefetcher); there the load
+queue covers 32 lines, so demand misses already keep the MSHRs full and the prefetcher adds
+only about 2% (where it comes from was not measured).
 
 Not built yet
 -------------
 
-* A next-line stream prefetcher (the streaming-miss target needs it, see the architecture
-  document); no MSHR is allocated ahead of demand.
+* One prefetch stream; a second interleaved stream retrains it. No stride detection.
 * The FENCE.I clean makes the stores visible in memory only when the store port answers; the
   ROB must hold the instruction-fetch restart until then (see the LSU section).
 * Store throughput is one per two cycles; full 8-byte stores could skip the read.

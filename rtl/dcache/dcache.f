@@ -4,5 +4,6 @@ rtl/dcache/wh_dcache_load_pipe.sv
 rtl/dcache/wh_dcache_mshr.sv
 rtl/dcache/wh_dcache_wbb.sv
 rtl/dcache/wh_dcache_store.sv
+rtl/dcache/wh_dcache_prefetch.sv
 rtl/dcache/wh_dcache_fill.sv
 rtl/dcache/wh_dcache.sv

@@ -13,7 +13,9 @@ module wh_dcache
   import wh_pkg::*;
   import wh_cfg_pkg::*;
   import wh_dcache_pkg::*;
-(
+#(
+    parameter bit PrefetchEnable = 1'b1  // stream prefetcher (0 only for bench comparisons)
+) (
     input logic clk_i,
     input logic rst_i,
     wh_dc_load_if.dcache ld0_i,  // load pipe 0
@@ -170,6 +172,17 @@ module wh_dcache
   logic                                                ar_load;
   paddr_t                                              ar_addr_q;
   logic          [                7:0]                 ar_len_q;
+  // Stream prefetcher
+  logic          [              P-1:0]                 pf_pipe;
+  paddr_t                                              pf_paddr;
+  logic          [              P-1:0]                 pf_s1;
+  logic          [              P-1:0]                 pf_resp;
+  logic          [              P-1:0]                 pf_demand;
+  logic          [              P-1:0]                 pf_miss;
+  logic          [              P-1:0]                 pf_hit;
+  logic          [              P-1:0]                 lk_demand;  // pipe lookups that miss
+  logic          [              P-1:0]                 lk_alloc;
+  logic                                                mshr_room;
   logic          [                2:0]                 ar_size_q;
   logic                                                ar_cacheable_q;
   logic          [                3:0]                 ar_tag_q;
@@ -187,11 +200,13 @@ module wh_dcache
   assign ptw_on0 = ptw_i.req_valid && !ptw_hold && ld1_i.req_valid && !ld0_i.req_valid;
   assign ptw_refused = ptw_i.req_valid && (ptw_hold || (ld1_i.req_valid && ld0_i.req_valid));
 
-  assign pipe_req[0] = ld0_i.req_valid || ptw_on0;
-  assign pipe_paddr[0] = ld0_i.req_valid ? ld0_i.req_paddr : ptw_i.req_paddr;
+  assign pipe_req[0] = ld0_i.req_valid || ptw_on0 || pf_pipe[0];
+  assign pipe_paddr[0] = ld0_i.req_valid ? ld0_i.req_paddr :
+                         (pf_pipe[0] ? pf_paddr : ptw_i.req_paddr);
   assign pipe_src[0] = !ld0_i.req_valid;
-  assign pipe_req[1] = ld1_i.req_valid || ptw_on1;
-  assign pipe_paddr[1] = ld1_i.req_valid ? ld1_i.req_paddr : ptw_i.req_paddr;
+  assign pipe_req[1] = ld1_i.req_valid || ptw_on1 || pf_pipe[1];
+  assign pipe_paddr[1] = ld1_i.req_valid ? ld1_i.req_paddr :
+                         (pf_pipe[1] ? pf_paddr : ptw_i.req_paddr);
   assign pipe_src[1] = !ld1_i.req_valid;
 
   // Same bank, different 8-byte word
@@ -277,7 +292,7 @@ module wh_dcache
     ptw_i.resp_data  = r_data[1];
     ptw_i.resp_mshr  = r_mshr[1];
     for (int p = 0; p < P; p++) begin
-      if (r_valid[p] && r_src[p]) begin
+      if (r_valid[p] && r_src[p] && !pf_resp[p]) begin
         ptw_i.resp_valid = 1'b1;
         ptw_i.resp_hit   = r_hit[p];
         ptw_i.resp_miss  = r_miss[p];
@@ -423,10 +438,13 @@ module wh_dcache
       .rst_i       (rst_i),
       .lk_valid_i  (lk_valid),
       .lk_line_i   (lk_line),
+      .lk_pf_i     ({1'b0, pf_s1}),
       .lk_ok_o     (lk_ok),
       .lk_full_o   (lk_full),
       .lk_mshr_o   (lk_mshr),
+      .lk_alloc_o  (lk_alloc),
       .any_free_o  (mshr_any_free),
+      .room_o      (mshr_room),
       .store_wait_i(mshr_store_wait),
       .wbb_busy_i  (wbb_busy),
       .wbb_line_i  (wbb_line),
@@ -446,6 +464,36 @@ module wh_dcache
       .fill_data_o (fill_data),
       .fill_err_o  (fill_err),
       .fill_done_i (fill_done)
+  );
+
+  // Stream prefetcher: requests lines ahead of the demand misses on an idle load pipe; its
+  // lookups are not demand misses (EV_DCACHE_MISS) and its responses go to no port.
+  for (genvar p = 0; p < P; p++) begin : gen_pf_view
+    assign pf_demand[p] = s1_valid[p] && !s1_src[p] && !s1_early_nack[p];
+    assign pf_miss[p]   = lk_valid[p] && !s1_src[p];
+    assign pf_hit[p]    = s1_valid[p] && s1_hit[p] && !s1_early_nack[p];
+    assign lk_demand[p] = lk_valid[p] && !pf_s1[p];
+  end
+
+  wh_dcache_prefetch #(
+      .Enable(PrefetchEnable)
+  ) u_prefetch (
+      .clk_i      (clk_i),
+      .rst_i      (rst_i),
+      .ld_req_i   ({ld1_i.req_valid, ld0_i.req_valid}),
+      .ld_paddr_i ({ld1_i.req_paddr, ld0_i.req_paddr}),
+      .ptw_req_i  (ptw_i.req_valid),
+      .room_i     (mshr_room),
+      .pf_pipe_o  (pf_pipe),
+      .pf_paddr_o (pf_paddr),
+      .pf_s1_o    (pf_s1),
+      .s1_demand_i(pf_demand),
+      .s1_miss_i  (pf_miss),
+      .s1_line_i  ({lk_line[1], lk_line[0]}),
+      .s1_hit_i   (pf_hit),
+      .lk_ok_i    (lk_ok[P-1:0]),
+      .lk_alloc_i (lk_alloc),
+      .pf_resp_o  (pf_resp)
   );
 
   wh_dcache_wbb u_wbb (
@@ -556,7 +604,7 @@ module wh_dcache
   // ---------------------------------------------------------------------------------------
   always_comb begin
     perf_o.inc                   = '0;
-    perf_o.inc[EV_DCACHE_MISS]   = 3'(lk_valid[0]) + 3'(lk_valid[1]) + 3'(st_miss);
+    perf_o.inc[EV_DCACHE_MISS]   = 3'(lk_demand[0]) + 3'(lk_demand[1]) + 3'(st_miss);
     perf_o.inc[EV_MSHR_FULL]     = 3'(!mshr_any_free);
     perf_o.inc[EV_BANK_CONFLICT] = 3'(conflict);
     perf_o.inc[EV_WRITEBACK]     = 3'(wbb_push);

@@ -4,7 +4,9 @@
 // line matches a live MSHR merges into it; otherwise a free MSHR is allocated (requesters in
 // order 0, 1, 2; a later requester missing on a line allocated by an earlier one in the same
 // cycle shares it); with none free, lk_full_o. While store_wait_i is high the load pipes may
-// merge but not allocate, so a waiting store gets the next MSHR.
+// merge but not allocate, so a waiting store gets the next MSHR. A prefetch lookup
+// (lk_pf_i) allocates only while two MSHRs are still available, so one always stays for
+// demand misses; lk_alloc_o marks the lookups that allocated, room_o that two MSHRs are free.
 // AR: the lowest MSHR waiting to request, whose line is not in the write-back buffer, offers
 // ar_valid_o; ar_taken_i accepts it. R beats (r_valid_i for an MSHR tag) fill the line
 // buffer in order; the last beat makes the MSHR full. The install engine takes the lowest
@@ -20,10 +22,13 @@ module wh_dcache_mshr
     // Lookup and allocation
     input  logic          [      DcLookups-1:0] lk_valid_i,
     input  dc_line_addr_t [      DcLookups-1:0] lk_line_i,
+    input  logic          [      DcLookups-1:0] lk_pf_i,       // prefetch: keep one MSHR
     output logic          [      DcLookups-1:0] lk_ok_o,
     output logic          [      DcLookups-1:0] lk_full_o,
     output dc_mshr_id_t   [      DcLookups-1:0] lk_mshr_o,
+    output logic          [    DcLoadPipes-1:0] lk_alloc_o,    // load pipe p allocated
     output logic                                any_free_o,
+    output logic                                room_o,        // at least two MSHRs free
     input  logic                                store_wait_i,  // store port waits for an MSHR
     // Write-back buffer contents, for the refill hazard
     input  logic          [DcacheWbEntries-1:0] wbb_busy_i,
@@ -96,6 +101,7 @@ module wh_dcache_mshr
   end
 
   assign any_free_o = |free;
+  assign room_o = |(free & (free - 1'b1));
 
   // Lookup and allocation, requesters in fixed order
   always_comb begin
@@ -121,7 +127,8 @@ module wh_dcache_mshr
         end else if (|m_new) begin
           lk_ok_o[r]   = 1'b1;
           lk_mshr_o[r] = enc(m_new);
-        end else if ((|avail) && (!store_wait_i || (r == DcLookupStore))) begin
+        end else if ((|avail) && (!store_wait_i || (r == DcLookupStore)) &&
+                     (!lk_pf_i[r] || (|(avail & (avail - 1'b1))))) begin
           alloc_onehot[r] = lowest(avail);
           lk_ok_o[r]      = 1'b1;
           lk_mshr_o[r]    = enc(alloc_onehot[r]);
@@ -137,6 +144,10 @@ module wh_dcache_mshr
         end
       end
     end
+  end
+
+  for (genvar r = 0; r < DcLoadPipes; r++) begin : gen_alloc
+    assign lk_alloc_o[r] = |alloc_onehot[r];
   end
 
   // AR request: lowest MSHR waiting to send whose line is not being written back

@@ -12,11 +12,17 @@ module tb;
   import tb_dcache_ref_pkg::*;
 
   parameter int unsigned Seed = 7;
+  parameter bit Prefetch = 1'b1;  // stream prefetcher; the bench is built with and without
   localparam int unsigned RandomCycles = 30000;
   localparam int unsigned Watchdog = 400000;
   // Streaming phase: StreamLines lines never touched before, at a 100-cycle bus latency
   localparam longint unsigned StreamBase = 64'h8040_0000;
   localparam int unsigned StreamLines = 512;
+  // Windowed stream: the next StreamLines lines, at most WindowLoads loads in flight or waiting
+  // per port, as the load queue bounds the demand stream of the core
+  localparam longint unsigned WindowBase = StreamBase + longint'(StreamLines) * 64;
+  localparam int unsigned WindowLoads = LqEntries / 2;
+  localparam int unsigned NoLimit = 1 << 30;
 
   logic clk;
   logic rst;
@@ -28,7 +34,9 @@ module tb;
   wh_mem_if mem ();
   wh_perf_if perf ();
 
-  wh_dcache dut (
+  wh_dcache #(
+      .PrefetchEnable(Prefetch)
+  ) dut (
       .clk_i (clk),
       .rst_i (rst),
       .ld0_i (ld0),
@@ -51,6 +59,9 @@ module tb;
   logic                  enable;
   logic                  sweep;
   logic                  stream;
+  logic                  windowed;
+  longint unsigned       stream_base;
+  int unsigned           sweep_limit;
   longint unsigned       stream_addr1;
   int unsigned           stream_idx   [2];
   longint unsigned       sweep_addr;
@@ -73,6 +84,7 @@ module tb;
       .enable_i(enable),
       .sweep_i(sweep || (stream && (stream_idx[0] < StreamLines * 4))),
       .sweep_addr_i(sweep_addr),
+      .sweep_limit_i(sweep_limit),
       .sweep_take_o(sweep_take[0]),
       .idle_o(idle[0]),
       .hits_o(hits[0]),
@@ -92,6 +104,7 @@ module tb;
       .enable_i(enable),
       .sweep_i(stream && (stream_idx[1] < StreamLines * 4)),
       .sweep_addr_i(stream_addr1),
+      .sweep_limit_i(sweep_limit),
       .sweep_take_o(sweep_take[1]),
       .idle_o(idle[1]),
       .hits_o(hits[1]),
@@ -111,6 +124,7 @@ module tb;
       .enable_i(enable),
       .sweep_i(1'b0),
       .sweep_addr_i(64'd0),
+      .sweep_limit_i(NoLimit),
       .sweep_take_o(sweep_take[2]),
       .idle_o(idle[2]),
       .hits_o(hits[2]),
@@ -428,16 +442,18 @@ module tb;
     end
   end
   always_comb begin
-    sweep_addr = (sweep_idx < touched.size()) ? (touched[sweep_idx] << 3) : 64'h8000_0000;
+    stream_base = windowed ? WindowBase : StreamBase;
+    sweep_limit = windowed ? WindowLoads : NoLimit;
+    sweep_addr  = (sweep_idx < touched.size()) ? (touched[sweep_idx] << 3) : 64'h8000_0000;
     if (stream) begin
-      sweep_addr = StreamBase + longint'(stream_idx[0] * 16);
+      sweep_addr = stream_base + longint'(stream_idx[0] * 16);
     end
-    stream_addr1 = StreamBase + longint'(stream_idx[1] * 16) + 8;
+    stream_addr1 = stream_base + longint'(stream_idx[1] * 16) + 8;
   end
 
   // Streaming addresses: port 0 loads the even 8-byte words, port 1 the odd ones
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst || !stream) begin
       stream_idx[0] <= 0;
       stream_idx[1] <= 0;
     end else begin
@@ -458,7 +474,30 @@ module tb;
     forever #5 clk = ~clk;
   end
 
+  // One streaming phase: both ports load every word of StreamLines lines from stream_base;
+  // the cycles until the last load has completed.
+  task automatic stream_phase(output int unsigned cycles);
+    int unsigned t = 0;
+    stream <= 1'b1;
+    while ((stream_idx[0] < StreamLines * 4) || (stream_idx[1] < StreamLines * 4)) begin
+      @(posedge clk);
+      t++;
+      if (t > 400 * StreamLines) begin
+        $fatal(1, "FAIL dcache: streaming did not finish");
+      end
+    end
+    stream <= 1'b0;
+    while (!(&idle)) begin
+      @(posedge clk);
+      t++;
+    end
+    cycles = t;
+  endtask
+
   int unsigned stream_cycles;
+  int unsigned window_cycles;
+  int unsigned pf_issued;
+  int unsigned pf_useful;
 
   initial begin
     int unsigned t;
@@ -467,6 +506,7 @@ module tb;
     enable = 1'b0;
     sweep  = 1'b0;
     stream = 1'b0;
+    windowed = 1'b0;
     mem_latency = 0;
     repeat (5) @(posedge clk);
     rst <= 1'b0;
@@ -506,22 +546,17 @@ module tb;
     // Streaming misses at a 100-cycle bus latency
     mem_latency = 100;
     repeat (5) @(posedge clk);
-    t = 0;
-    stream <= 1'b1;
-    while ((stream_idx[0] < StreamLines * 4) || (stream_idx[1] < StreamLines * 4)) begin
-      @(posedge clk);
-      t++;
-      if (t > 200 * StreamLines) begin
-        $fatal(1, "FAIL dcache: streaming did not finish");
-      end
-    end
-    stream <= 1'b0;
-    while (!(&idle)) begin
-      @(posedge clk);
-      t++;
-    end
-    stream_cycles = t;
-    mem_latency   = 0;
+    stream_phase(stream_cycles);
+    // Windowed stream: the load-queue bound leaves the prefetcher to keep the MSHRs busy
+    windowed = 1'b1;
+    repeat (5) @(posedge clk);
+    pf_issued = dut.u_prefetch.issued_count_q;
+    pf_useful = dut.u_prefetch.useful_count_q;
+    stream_phase(window_cycles);
+    pf_issued = dut.u_prefetch.issued_count_q - pf_issued;
+    pf_useful = dut.u_prefetch.useful_count_q - pf_useful;
+    windowed = 1'b0;
+    mem_latency = 0;
     $write("dcache %0d ways %0d KiB: loads hit %0d/%0d/%0d miss %0d merge %0d nack %0d", DcacheWays,
            DcacheBytes / 1024, hits[0], hits[1], hits[2], misses[0] + misses[1] + misses[2],
            merges[0] + merges[1] + merges[2], nacks[0] + nacks[1] + nacks[2]);
@@ -538,6 +573,17 @@ module tb;
     $display("dcache streaming misses, 100-cycle memory: %0d lines in %0d cycles, %0d.%02d B/cycle",
              StreamLines, stream_cycles, (StreamLines * 64) / stream_cycles,
              ((StreamLines * 6400) / stream_cycles) % 100);
+    $write("dcache windowed stream, %0d loads per port, prefetcher %0s: ", WindowLoads,
+           Prefetch ? "on" : "off");
+    $display("%0d lines in %0d cycles, %0d.%02d B/cycle; prefetches issued %0d useful %0d",
+             StreamLines, window_cycles, (StreamLines * 64) / window_cycles,
+             ((StreamLines * 6400) / window_cycles) % 100, pf_issued, pf_useful);
+    if (Prefetch && ((pf_issued == 0) || (pf_useful == 0) || (pf_useful > StreamLines))) begin
+      $fatal(1, "FAIL dcache: the prefetcher did not run in the windowed stream");
+    end
+    if (!Prefetch && (pf_issued != 0)) begin
+      $fatal(1, "FAIL dcache: a prefetch was issued with the prefetcher off");
+    end
     $display("PASS dcache %0d ways %0d KiB, %0d random cycles, every load and store checked",
              DcacheWays, DcacheBytes / 1024, RandomCycles);
     $finish;

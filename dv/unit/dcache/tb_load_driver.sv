@@ -4,8 +4,9 @@
 // tb_dcache_ref_pkg; a miss waits for refill_valid naming its MSHR and is then retried; a nack
 // is retried; an error must be an address in an error window. KillPct of the requests are
 // killed in T+1 and must get no response. With sweep_i the driver loads the addresses
-// given by sweep_addr_i one after another instead of random ones. idle_o is high when no load
-// is in flight or waiting.
+// given by sweep_addr_i one after another instead of random ones, while fewer than
+// sweep_limit_i loads are in flight or waiting (a load queue's window). idle_o is high when no
+// load is in flight or waiting.
 module tb_load_driver #(
     parameter int unsigned Port     = 0,
     parameter int unsigned KillPct  = 5,
@@ -17,6 +18,7 @@ module tb_load_driver #(
     input  logic             enable_i,
     input  logic             sweep_i,
     input  longint unsigned  sweep_addr_i,
+    input  int unsigned      sweep_limit_i,
     output logic             sweep_take_o,
     output logic             idle_o,
     output int unsigned      hits_o,
@@ -59,6 +61,14 @@ module tb_load_driver #(
           longint'($urandom_range(3) * 64) + longint'($urandom_range(63));
     end
     return (a >> 3) << 3;
+  endfunction
+
+  function automatic int unsigned outstanding();
+    int unsigned n = retry_q.size() + wait_q.size();
+    for (int i = 0; i < 4; i++) begin
+      n += int'(flight[i].valid);
+    end
+    return n;
   endfunction
 
   assign idle_o = (retry_q.size() == 0) && (wait_q.size() == 0) && !flight[0].valid &&
@@ -156,7 +166,7 @@ module tb_load_driver #(
       if ((retry_q.size() > 0) && ($urandom_range(99) < 80)) begin
         f.addr  = retry_q.pop_front();
         f.valid = 1'b1;
-      end else if (sweep_i && !sweep_take_o) begin
+      end else if (sweep_i && !sweep_take_o && (outstanding() < sweep_limit_i)) begin
         f.addr  = sweep_addr_i;
         f.valid = 1'b1;
         sweep_take_o <= 1'b1;
