@@ -131,8 +131,12 @@ module wh_mop_form
           mop_head_o[h]   = 1'b1;
           mop_offset_o[h] = ptr_i[h].offset;
           claimed[t]      = 1'b1;
-          for (int unsigned m = h + 1; m <= t; m++) begin
-            reach[m] = 1'b1;
+          // Slots covered by the pair (after the head, up to the tail): a static loop, so
+          // that synthesis unrolls it over the slots rather than over the run-time offset.
+          for (int unsigned m = 0; m < Slots; m++) begin
+            if (m > h && m <= t) begin
+              reach[m] = 1'b1;
+            end
           end
         end
       end
