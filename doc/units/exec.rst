@@ -88,13 +88,18 @@ Branch unit
 -----------
 
 BEQ, BNE, BLT, BGE, BLTU, BGEU, JAL and JALR. The target of a conditional branch and of JAL is
-pc + imm (computed in RR); JALR's is (rs1 + imm) with bit 0 cleared (computed in EX). JAL and
+pc + imm (computed in RR, with its compare against the predicted target); JALR's is
+(rs1 + imm) with bit 0 cleared (computed in EX). The JALR target check does not wait for that
+add: RR computes P - imm for the predicted target P, and EX compares rs1 with P - imm and
+P - imm + 1 (the two values whose sum with imm, bit 0 cleared, is an even P). JAL and
 JALR write the link pc + 2 (compressed) or pc + 4. A resolution mispredicts when the direction
 differs from ``pred_taken`` or, for a taken branch, the target differs from ``pred_target``.
 The redirect PC is the target when taken and the fall-through otherwise.
 
-Up to three branches resolve per cycle (the BRU and a branch tail in each lane). The oldest
-mispredict among them (``rob_younger``) is registered and in the next cycle drives
+Up to three branches resolve per cycle (the BRU and a branch tail in each lane). Each
+resolution is registered as it is, together with two one-hot selects: the oldest mispredict
+among them (``rob_younger``) and the resolution that trains the predictor. In the next cycle
+the selects pick among the registers (one AND-OR level) and drive
 ``flush_o.br_kill`` with the branch's ``rob_id`` and ``ckpt`` and ``redirect_o`` with the
 correct next PC, ``ftq_idx``, direction and kind. ``redirect_o`` and ``bp_update_o`` are
 suppressed in a cycle with ``flush_all``. ``bp_update_o`` carries one resolution per cycle:
@@ -175,13 +180,21 @@ Both are counted in the cycle after resolution.
 Timing notes
 ------------
 
-The longest paths of the block, for the 400 MHz target (not yet synthesized):
+The longest paths of the block, for the 400 MHz target. A trial synthesis of bringup-min
+(Yosys with ABC, slow-corner RVT cells, no placement, fanout repair only) put the worst path
+through EX (load write-back tag compare, bypass select, JALR add, target compare, arbitration)
+at several nanoseconds, mostly unbuffered fanout; the JALR compare and the arbitration were
+then restructured as described above. In the same trial after that change (about 142,000
+cells, most of them the register-file read multiplexers) the worst paths end at ``agu_o``
+(the tail forward: EX bypass, ALU add, memory-port bypass) and at the lane write-back
+registers (EX bypass, ALU add); neither meets 2.5 ns in that unplaced, poorly buffered
+netlist. The block has not been through the project's synthesis flow.
 
 * RR: register-file read (128:1 multiplexer per port), bypass compare and select, then the
   RR-to-EX register; in parallel pc + imm (a 64-bit add) and its compare with the predicted
   target.
-* EX: bypass select, 64-bit ALU or branch compare, mispredict arbitration between three
-  resolutions, register.
+* EX: bypass select, then the 64-bit ALU, or the branch compare and the mispredict
+  decision feeding three select bits; the JALR add only feeds the registered redirect PC.
 * Memory RR: register-file read and bypass select, including the forward of a tail's EX
   result (ALU output into ``agu_o``), which the LSU registers. This path is the longest and
   is the first candidate for a change of the contract (a cycle later on ``agu_o``).
