@@ -24,6 +24,10 @@ Interfaces
        head result waits for the pipe
    * - ``ldwb_o`` (N=2), ``wakeup_o`` (N=2)
      - load values to the register file in S+5; their tags one cycle before, in S+4
+   * - ``spec_wakeup_o`` (``wh_spec_wakeup_if``, N=2)
+     - to the scheduler only: per pipe, the tag of a load from the scheduler in S+2 (before
+       the hit is known) and, in S+4, the cancel of that broadcast when the load does not
+       produce its value then
    * - ``complete_o`` (N=3)
      - [0], [1]: loads and head results of pipe 0 / 1 with the register write; [2]: cacheable
        stores (and device stores, AMO, SC that fault in the pipe) in S+3
@@ -90,19 +94,46 @@ For an operation selected in S (register read in S+1):
   alignment check, then page-fault and access-fault checks in that order; a cacheable load
   (not LR) sends its data-cache request (T = S+2); the load-queue entry (loads) or the
   store-queue entry (stores: address, data, mask) is written. A DTLB miss leaves the pipe here
-  and its entry waits for the walker's ``refill``.
+  and its entry waits for the walker's ``refill``. A load that came from the scheduler (kind
+  LK_LOAD: not a replay, not LR) with a destination broadcasts its tag on
+  ``spec_wakeup_o.bus[p]``, and its base is taken from this cycle's ``ldwb_o`` of either
+  pipe when the write-back's register is its rs1 (see below).
 * S+3 (W): a cacheable store completes on ``complete_o[2]`` (address and data known, or its
   exception); a device store completes when it is performed at the head.
   A load searches the store queue (see below); the result is registered.
 * S+4 (R): the load's outcome. A value (a hit, or a forwarded store) broadcasts
-  ``wakeup_o[p]``; otherwise the load-queue entry moves to a wait state.
+  ``wakeup_o[p]``; otherwise the load-queue entry moves to a wait state. When the load
+  broadcast speculatively in S+2, ``spec_wakeup_o.cancel[p]`` is high unless it produces its
+  value now.
 * S+5 (WB): ``ldwb_o[p]`` with the aligned and sign- or zero-extended value, and
   ``complete_o[p]`` (with the exception of a faulting load).
 
-The L1-hit load therefore broadcasts three cycles after register read and its consumer is
-selected in S+5 (a load-to-use of 5 cycles); the target of 3 needs the speculative wakeup in
-S+2, which is not built yet. The pipe keeps every load's outcome in the load queue, so a
-speculative broadcast can later be cancelled and the load replayed from the same entry.
+Speculative wakeup. The non-speculative broadcast in S+4 gives a consumer selected in S+5
+(load-to-use of 5 cycles). The speculative broadcast in S+2 lets the scheduler select a
+consumer in S+3; it executes in S+5 with the value from the write-back bypass (3 cycles). The
+broadcast uses the X-stage registers only (valid, kind, operation, destination), not the
+DTLB, the cache or the kill compare: the consumers of a killed load are younger and are
+killed with it. Two flops (one and two cycles after a broadcast) tell the R stage that its
+load broadcast: the pipe is in order and X holds a scheduler operation only in the cycle after
+its register read, so in S+4 R holds that load, or nothing when a DTLB miss (which leaves the
+pipe in X) or a kill took it out. The cancel is then "broadcast two cycles ago and no value
+now": a miss, a nack (bank conflict, MSHR full, line being evicted), a DTLB miss, a wait on an
+older store (unknown address or partial overlap), a device load, a fault or a kill. The
+cancelled load replays from its load-queue entry as before, and its non-speculative broadcast
+on ``wakeup_o`` follows when it produces its value; a confirmed load also broadcasts on
+``wakeup_o`` in S+4, which is what rename's busy table sees. The cancel is a few gates after
+the data cache's registered response kind and the registered store-queue verdict.
+
+Base bypass. A load woken speculatively (pointer chasing) is selected in S+3 and reads its
+base in register read in S+4, a cycle before the producer's value exists. In its X stage
+(S+5) the producer is in WB, so X compares its rs1 physical register (registered with the
+operation) with the two ``ldwb_o`` registers and takes the write-back value as the base on a
+match. Both sides of the compare are registers, so the 2:1 multiplexer select is settled
+early and the only addition in front of the 64-bit adder is one multiplexer level (a few tens
+of picoseconds against the 1.1 ns add); the DTLB and cache request paths start from the adder
+as before. The bypass is correct at any timing, since a write-back of the base register holds
+its newest value. Stores take no speculative wakeup (their data and base come from register
+read and are not bypassed here).
 
 Store-queue search
 ------------------
@@ -188,7 +219,7 @@ Hazards and limits
 * The ordering machinery (speculative loads past unknown store addresses, violation
   detection, the store-set predictor) is not built: loads wait instead, and
   ``EV_ORDER_VIOLATION`` stays zero.
-* Speculative wakeup of load consumers is not built (see Pipeline).
+* Store-class consumers (stores, AMO, LR, SC) are not woken speculatively (see Pipeline).
 * The store port drains one committed store per two cycles (the cache's read-modify-write
   rate); a store burst longer than the store queue stalls rename.
 * Page walks read page tables through the data cache and never see the store queue; the

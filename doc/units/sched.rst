@@ -15,17 +15,18 @@ fixed-latency operations; the divider, the CSR port and the load pipes broadcast
 Interfaces
 ----------
 
-=================  ==============  ===========================================================
-Port               Interface       Use
-=================  ==============  ===========================================================
-``dispatch_i``     wh_dispatch_if  up to DecodeWidth entries a cycle from rename
-``issue_o``        wh_issue_if     per port, the operation in its register-read stage
-``wakeup_o``       wh_wakeup_if    N=4: tags of ALU0, ALU1, BRU and multiplier operations
-``exec_wakeup_i``  wh_wakeup_if    N=1: divider and CSR results
-``lsu_wakeup_i``   wh_wakeup_if    N=2: load pipes
-``flush_i``        wh_flush_if     br_kill with br_rob_id, flush_all
-``perf_o``         wh_perf_if      EV_ISSUED, EV_IQ_FULL, EV_SCHED_REPLAY
-=================  ==============  ===========================================================
+=================  =================  ========================================================
+Port               Interface          Use
+=================  =================  ========================================================
+``dispatch_i``     wh_dispatch_if     up to DecodeWidth entries a cycle from rename
+``issue_o``        wh_issue_if        per port, the operation in its register-read stage
+``wakeup_o``       wh_wakeup_if       N=4: tags of ALU0, ALU1, BRU and multiplier operations
+``exec_wakeup_i``  wh_wakeup_if       N=1: divider and CSR results
+``lsu_wakeup_i``   wh_wakeup_if       N=2: load pipes
+``spec_wakeup_i``  wh_spec_wakeup_if  N=2: speculative load tags (S+2) and cancels (S+4)
+``flush_i``        wh_flush_if        br_kill with br_rob_id, flush_all
+``perf_o``         wh_perf_if         EV_ISSUED, EV_IQ_FULL, EV_SCHED_REPLAY
+=================  =================  ========================================================
 
 Structures and sizes
 --------------------
@@ -35,7 +36,7 @@ Structure                      vision-host          bringup-min
 =============================  ===================  ==================
 Issue-queue entries            48                   8
 Sources per entry              3                    3
-Wakeup buses compared          7                    7
+Wakeup buses compared          7 + 2 speculative    7 + 2 speculative
 Age matrix (pair flops)        48 x 47 / 2 = 1128   8 x 7 / 2 = 28
 Payload (head and tail)        48 x 2 exec_uop_t    8 x 2 exec_uop_t
 Dispatch write ports           4                    2
@@ -65,16 +66,18 @@ Pipeline and timing
 For an operation selected in cycle S:
 
 * Wakeup stage (cycle X): the tags on the seven buses (``wakeup_o`` itself, ``exec_wakeup_i``,
-  ``lsu_wakeup_i``) are compared with every entry's three source tags; the ready bits are
-  registered at the end of X. Entries being dispatched in X are compared too, so a tag
-  broadcast in the dispatch cycle readies them even if rename's busy table did not include it.
+  ``lsu_wakeup_i``) and the two speculative load buses (``spec_wakeup_i``) are compared with
+  every entry's three source tags; the ready bits are registered at the end of X. Entries being
+  dispatched in X are compared too, so a tag broadcast in the dispatch cycle readies them even if
+  rename's busy table did not include it (the speculative buses are not compared at dispatch).
 * Select stage (cycle S): an entry requests when it is valid, all three ready bits are set and
   it is not killed this cycle. Per port the oldest requesting entry is chosen with the age
   matrix. ALU0 and ALU1 take the two oldest ALU-class entries (the oldest on ALU0 when both
   lanes are free; on the free lane when one is). MEM0 takes the oldest memory operation, load
   or store; MEM1 takes the oldest load that MEM0 did not take. The grant (one-hot per port),
   its destination tag, broadcast class and ROB identifier are registered at the end of S and
-  the entry is freed (valid cleared) at the end of S.
+  the entry is freed (valid cleared) at the end of S, unless a source is in a load shadow
+  (see Speculative load wakeup and replay).
 * Register-read stage (S+1): ``issue_o`` presents the payload read with the registered grant:
   ``uop`` (the head), and on ALU ports ``is_pair`` and ``tail``. ``issue_o.valid`` is masked in
   S+1 when br_kill kills the head or flush_all is high.
@@ -160,39 +163,78 @@ written from this document. Phases: a chain of 200 dependent single ALU ops (mea
 select every 2.00 cycles), a chain of 200 pairs (one pair every 2.00 cycles, one instruction
 per cycle), random dependence graphs with pairs (with and without an instruction between head
 and tail), port blocks, divides, CSR ops, load misses, br_kill and flush_all, and a reset
-under traffic. The bound checker runs in the same bench.
+under traffic. The bench plays the load pipes' speculative wakeup: every load with a
+destination broadcasts speculatively in S+2 unless killed by then, and cancels in S+4 when it
+misses (20 %) or was killed; the model derives from this document which selects fall in a
+shadow, which are squashed (no issue, no broadcast, EV_SCHED_REPLAY), when held entries are
+freed (dispatch ready), and checks that every operation is issued exactly once as seen by
+execution and never executes before its load's data; it fails unless consumers issued in a
+hit's shadow, squashed selects and squashed pairs all occurred. The bound checker runs in the
+same bench.
 
 Performance events
 ------------------
 
 * EV_ISSUED: entries selected, counted in their register-read cycle (0..6).
 * EV_IQ_FULL: cycles with ``dispatch_i.ready`` low.
-* EV_SCHED_REPLAY: driven zero; no replay exists yet.
+* EV_SCHED_REPLAY: operations squashed by a load cancel, counted in their register-read
+  cycle (0..6), where ``issue_o.valid`` is held low for them.
 
-Speculative load wakeup and replay (not built yet)
---------------------------------------------------
+Speculative load wakeup and replay
+----------------------------------
 
-In this landing loads broadcast non-speculatively when their data is certain, so every
-selected entry is correct and is freed at select. The planned scheme follows "Macro-op
-Scheduling and Execution", sections 3.1.3.2 and 6.6.2:
+The scheme follows "Macro-op Scheduling and Execution", sections 3.1.3.2 and 6.6.2, and the
+contract of ``wh_spec_wakeup_if`` (``spec_wakeup_i``, one bus and one cancel per load pipe).
+For a load selected in S on pipe n: ``spec_wakeup_i.bus[n]`` carries its tag in S+2 (call it
+B); ``spec_wakeup_i.cancel[n]`` in B+2 = S+4 withdraws it, otherwise the load's data is on the
+load write-back in S+5, where the execute block bypasses it into a consumer's EX. The
+non-speculative ``lsu_wakeup_i`` still follows (S+4 on a hit, later after a replay); rename's
+busy table listens only to that bus, so dispatch-time ready bits are never speculative.
 
-* The scheduler broadcasts a load's tag speculatively in S+2 (hit latency), and its
-  consumers issue assuming a hit.
-* An entry selected by a speculative wakeup is not freed: it is marked issued and kept until
-  the loads it depends on are confirmed. Each entry carries a small load-dependence vector
-  (one bit per load pipe and cycle in flight), inherited from its sources at wakeup.
-* On a miss, bank conflict or TLB miss the LSU reports the pipe; every issued entry with that
-  bit set returns to waiting with its source ready bits cleared for the load's tag and its
-  dependents' tags, ops of those entries in flight are squashed (issue valid cleared, their
-  own broadcasts cancelled), and EV_SCHED_REPLAY counts the squashed entries. A pair replays as
-  one unit, since dependences are tracked per entry.
-* The valid bit is therefore already separate from "selectable", the select logic reads only
-  the request vector, and the entry keeps its full state until freed, so adding the issued bit
-  and the dependence vector does not change the wakeup or select structure.
+* Wakeup: a speculative tag in B sets the ready bit of a not-ready source of an entry already
+  in the queue and marks the source: speculative, its pipe, and a late bit (B+1: early, B+2:
+  late, the cancel cycle). Entries dispatched in B do not take the speculative tag (they wait
+  for the non-speculative one). Store-class entries (stores, AMO, LR/SC) take no speculative
+  wakeup: they read their operands in register read (S+4 for a consumer selected in S+3, a
+  cycle before the data) and nothing bypasses them later. A load consumer is woken: the load
+  pipe bypasses the load write-back of S+5 into its base in the address stage (see the LSU
+  section). A non-speculative broadcast of the tag clears the mark; the mark also clears at the
+  end of B+2. So a consumer can be selected in B+1 (S+3, the three-cycle load-to-use) or B+2.
+* Hold: a grant frees its entry only when no source is marked; otherwise the entry is held
+  (valid, requesting nothing) and is freed at the end of the first cycle with no marked source
+  (B+3 for one load). br_kill and flush_all remove held entries like any other.
+* Cancel in cycle C on pipe n: every source marked late on pipe n has its ready bit cleared
+  (held or waiting entries alike), and those entries (``squash``) leave the held state and wait
+  again from C+1. The operation in register read whose entry is squashed now (selected in C-1,
+  i.e. S+3) or was squashed in its select cycle (selected in C, i.e. S+4; registered
+  ``squash_q``) has ``issue_o.valid`` low, so execute does nothing with it; its latency-1
+  broadcast (in C for an S+3 select, in C+1 for an S+4 select) is suppressed and a multiply is
+  dropped from the delay line, so its dependents never wake and rename's busy table never sees
+  it. A divide, CSR op or load squashed this way never reaches its unit, which then broadcasts
+  nothing. A pair is one entry: when its head (or its tail's external operand) was woken by the
+  failed load, the whole pair returns, squashed in its register-read cycle before the lane
+  loads the tail into its waiting station.
+* Consumers of a consumer: an operation selected in S+3 broadcasts in S+4, the cancel cycle,
+  and that broadcast is suppressed when the cancel hits it; its dependents can therefore only
+  wake on a confirmed result, and no second level of marks is needed.
+* The lane-occupancy, store-tail MEM0 and divide blocks registered at select stay (a bubble).
+
+Timing of the added logic: the speculative buses add two buses (LsuWakeups) to the wakeup
+compare, nine in all: the OR over buses grows by two inputs, and the speculative hits set three
+small per-source flops. The cancel arrives in S+4 from the load pipe's response stage, a few
+gates after the data cache's registered response kind. In the scheduler it goes through an AND
+with the late mark, a 3-input OR per entry and into the ready and held flops (about four
+levels), and for ``issue_o.valid`` through two gates after ``|(rr_sel_q & shadow_dep[n])``,
+which is a 48-input AND-OR of registers computed in parallel. The same late signal gates the
+latency-1 bus valid (one AND) before the wakeup compare's final AND, so the wakeup stage grows
+by about two levels at its end. The select stage only gains the held bit in the request AND.
+None of this lengthens the select loop, which stays two stages.
 
 Not built yet
 -------------
 
-* Speculative load wakeup and replay (above).
+* Speculative wakeup of store-class consumers (needs a bypass into the store data and AMO
+  operands after register read); an entry dispatched in the broadcast cycle is not woken
+  speculatively.
 * Splitting a pair killed between its head and its tail.
 * The payload is in flops, not in RAM wrappers (see Structures).

@@ -25,3 +25,4 @@ rtl/interfaces/wh_sys_if.sv
 rtl/interfaces/wh_tlb_if.sv
 rtl/interfaces/wh_trace_if.sv
 rtl/interfaces/wh_wakeup_if.sv
+rtl/interfaces/wh_spec_wakeup_if.sv

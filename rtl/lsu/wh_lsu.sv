@@ -3,7 +3,9 @@
 // Pipe p takes the memory operation of port MEM0/MEM1 from register read (agu_i, S+1);
 // address, DTLB and data-cache request in S+2; store-queue search in S+3; in S+4 a hit or a
 // forwarded value broadcasts its tag (wakeup_o[p]) and in S+5 writes the register file
-// (ldwb_o[p]) and completes (complete_o[p]). Stores complete on complete_o[2] in S+3. A load
+// (ldwb_o[p]) and completes (complete_o[p]). Every load from the scheduler also broadcasts its
+// tag speculatively in S+2 (spec_wakeup_o.bus[p]), withdrawn in S+4 (spec_wakeup_o.cancel[p])
+// unless the load produces its value then. Stores complete on complete_o[2] in S+3. A load
 // that misses, is refused, waits for an older store or for a walk replays from the load
 // queue into its pipe's address stage; port_block[p] keeps the scheduler off the pipe while
 // a replay or a head result waits for the slot. Committed stores drain in order through
@@ -15,26 +17,31 @@ module wh_lsu
   import wh_cfg_pkg::*;
   import wh_lsu_pkg::*;
 (
-    input logic                 clk_i,
-    input logic                 rst_i,
-          wh_lsq_alloc_if.lsu   alloc_i,       // entries allocated by rename
-          wh_agu_if.lsu         agu_i,         // slot 0 MEM0 (loads, stores, AMO), slot 1 MEM1
-          wh_regwrite_if.source ldwb_o,        // N=2: load values to the register file
-          wh_wakeup_if.source   wakeup_o,      // N=2: load tags, one cycle before ldwb_o
-          wh_complete_if.source complete_o,    // N=3: pipe 0, pipe 1, stores
-          wh_commit_if.sink     commit_i,
-          wh_flush_if.sink      flush_i,
-          wh_tlb_if.req         dtlb0_o,
-          wh_tlb_if.req         dtlb1_o,
-          wh_dc_load_if.req     dc_ld0_o,
-          wh_dc_load_if.req     dc_ld1_o,
-          wh_dc_store_if.req    dc_st_o,
-          wh_store_info_if.lsu  store_info_o,
-          wh_ctrl_if.sink       ctrl_i,
-          wh_perf_if.source     perf_o         // EV_LOAD, EV_STORE, EV_STLF, EV_DTLB_MISS
+    input logic                    clk_i,
+    input logic                    rst_i,
+          wh_lsq_alloc_if.lsu      alloc_i,        // entries allocated by rename
+          wh_agu_if.lsu            agu_i,          // slot 0 MEM0 (loads, stores, AMO), slot 1 MEM1
+          wh_regwrite_if.source    ldwb_o,         // N=2: load values to the register file
+          wh_wakeup_if.source      wakeup_o,       // N=2: load tags, one cycle before ldwb_o
+          wh_spec_wakeup_if.source spec_wakeup_o,  // N=2: load tags in S+2, cancel in S+4
+          wh_complete_if.source    complete_o,     // N=3: pipe 0, pipe 1, stores
+          wh_commit_if.sink        commit_i,
+          wh_flush_if.sink         flush_i,
+          wh_tlb_if.req            dtlb0_o,
+          wh_tlb_if.req            dtlb1_o,
+          wh_dc_load_if.req        dc_ld0_o,
+          wh_dc_load_if.req        dc_ld1_o,
+          wh_dc_store_if.req       dc_st_o,
+          wh_store_info_if.lsu     store_info_o,
+          wh_ctrl_if.sink          ctrl_i,
+          wh_perf_if.source        perf_o          // EV_LOAD, EV_STORE, EV_STLF, EV_DTLB_MISS
 );
 
   localparam int unsigned P = LsuPipes;
+
+  if (spec_wakeup_o.N != LsuPipes) begin : gen_spec_check
+    $error("wh_lsu: spec_wakeup_o must have one bus per load pipe");
+  end
   localparam int unsigned CommitCntBits = $clog2(CommitWidth + 1);
 
   // Pipe connections
@@ -139,6 +146,9 @@ module wh_lsu
       .inj_data_i      (inj_data[0]),
       .inj_err_i       (inj_err[0]),
       .inj_taken_o     (inj_taken[0]),
+      .byp_valid_i     (ldwb_o.valid),
+      .byp_preg_i      (ldwb_o.preg),
+      .byp_data_i      (ldwb_o.data),
       .br_kill_i       (flush_i.br_kill),
       .br_rob_id_i     (flush_i.br_rob_id),
       .flush_all_i     (flush_i.flush_all),
@@ -168,6 +178,8 @@ module wh_lsu
       .r_lq_upd_o      (r_upd[0]),
       .st_complete_o   (st_complete[0]),
       .wakeup_o        (wakeup_o.bus[0]),
+      .spec_wakeup_o   (spec_wakeup_o.bus[0]),
+      .spec_cancel_o   (spec_wakeup_o.cancel[0]),
       .wb_valid_o      (ldwb_o.valid[0]),
       .wb_preg_o       (ldwb_o.preg[0]),
       .wb_data_o       (ldwb_o.data[0]),
@@ -191,6 +203,9 @@ module wh_lsu
       .inj_data_i      (inj_data[1]),
       .inj_err_i       (inj_err[1]),
       .inj_taken_o     (inj_taken[1]),
+      .byp_valid_i     (ldwb_o.valid),
+      .byp_preg_i      (ldwb_o.preg),
+      .byp_data_i      (ldwb_o.data),
       .br_kill_i       (flush_i.br_kill),
       .br_rob_id_i     (flush_i.br_rob_id),
       .flush_all_i     (flush_i.flush_all),
@@ -220,6 +235,8 @@ module wh_lsu
       .r_lq_upd_o      (r_upd[1]),
       .st_complete_o   (st_complete[1]),
       .wakeup_o        (wakeup_o.bus[1]),
+      .spec_wakeup_o   (spec_wakeup_o.bus[1]),
+      .spec_cancel_o   (spec_wakeup_o.cancel[1]),
       .wb_valid_o      (ldwb_o.valid[1]),
       .wb_preg_o       (ldwb_o.preg[1]),
       .wb_data_o       (ldwb_o.data[1]),

@@ -3,11 +3,15 @@
 // Stages, for an operation that left register read in S+1 (in_*) or was injected from a
 // queue (inj_*, taken in a cycle without in_valid_i):
 //   X  (S+2): address = base + immediate, DTLB lookup, alignment and fault checks, data-cache
-//             request for a cacheable load (T = S+2), load/store-queue entry written (x_*).
+//             request for a cacheable load (T = S+2), load/store-queue entry written (x_*);
+//             speculative wakeup (spec_wakeup_o) of a load that came from the scheduler; the
+//             base of such a load is taken from this cycle's load write-back (byp_*) when
+//             its register matches (a consumer woken speculatively read it too early).
 //             A DTLB miss leaves the pipe here; its queue entry waits for a walk.
 //   W  (S+3): store completion (st_complete_o); store-queue search for a load (w_search_*).
 //   R  (S+4): load outcome from the search verdict and the cache response: wakeup_o for a
-//             value, else the load-queue entry's next state (r_lq_upd_o).
+//             value, else the load-queue entry's next state (r_lq_upd_o) and spec_cancel_o
+//             when the load broadcast speculatively in S+2.
 //   WB (S+5): register write (wb_*) and completion (complete_o) of loads and results.
 // Every stage drops its operation in the cycle a kill names it.
 module wh_lsu_pipe
@@ -29,6 +33,10 @@ module wh_lsu_pipe
     input logic [63:0] inj_data_i,  // store data (replayed store) or the value (result)
     input logic inj_err_i,  // result: the access faulted on the bus
     output logic inj_taken_o,
+    // Load write-backs of this cycle (both pipes), bypassed into the address stage's base
+    input logic [LsuPipes-1:0] byp_valid_i,
+    input preg_t [LsuPipes-1:0] byp_preg_i,
+    input xlen_t [LsuPipes-1:0] byp_data_i,
     // Kills
     input logic br_kill_i,
     input rob_id_t br_rob_id_i,
@@ -64,6 +72,8 @@ module wh_lsu_pipe
     // Completions, register write, wakeup
     output complete_t st_complete_o,
     output wakeup_t wakeup_o,
+    output wakeup_t spec_wakeup_o,  // S+2: tag of a scheduler load, assuming a hit
+    output logic spec_cancel_o,  // S+4: the broadcast of S+2 is withdrawn
     output logic wb_valid_o,
     output preg_t wb_preg_o,
     output xlen_t wb_data_o,
@@ -87,6 +97,8 @@ module wh_lsu_pipe
   logic               x_valid_q;
   lsu_op_t            x_op_q;
   xlen_t              x_base_q;
+  logic               x_rs1_valid_q;
+  preg_t              x_rs1_preg_q;
   xlen_t              x_imm_q;
   logic        [63:0] x_data_q;
   logic               x_err_q;
@@ -114,6 +126,9 @@ module wh_lsu_pipe
   logic        [63:0] r_fwd_word_q;
   sq_idx_t            r_wait_idx_q;
   rob_id_t            r_wait_rob_q;
+
+  logic               spec1_q;  // a speculative broadcast was made one cycle ago
+  logic               spec2_q;  // ... two cycles ago: its load is in R now, or was dropped
 
   logic               wb_valid_q;
   logic               wb_rd_q;
@@ -169,17 +184,21 @@ module wh_lsu_pipe
 
   always_ff @(posedge clk_i) begin
     if (in_valid_i) begin
-      x_op_q   <= in_op;
+      x_op_q <= in_op;
       x_base_q <= in_rs1_i;
-      x_imm_q  <= sext32(in_uop_i.imm);
+      x_rs1_valid_q <= in_uop_i.rs1_valid;
+      x_rs1_preg_q <= in_uop_i.rs1_preg;
+      x_imm_q <= sext32(in_uop_i.imm);
       x_data_q <= in_rs2_i;
-      x_err_q  <= 1'b0;
+      x_err_q <= 1'b0;
     end else if (inj_valid_i) begin
-      x_op_q   <= inj_op_i;
+      x_op_q <= inj_op_i;
       x_base_q <= inj_vaddr_i;
-      x_imm_q  <= '0;
+      x_rs1_valid_q <= 1'b0;
+      x_rs1_preg_q <= '0;
+      x_imm_q <= '0;
       x_data_q <= inj_data_i;
-      x_err_q  <= inj_err_i;
+      x_err_q <= inj_err_i;
     end
   end
 
@@ -187,6 +206,7 @@ module wh_lsu_pipe
   // X: address, translation, checks, cache request, queue writes
   // ---------------------------------------------------------------------------------------
   xlen_t x_vaddr;
+  xlen_t x_base;
   logic  x_is_store;
   logic  x_is_load;
   logic  x_is_result;
@@ -194,7 +214,22 @@ module wh_lsu_pipe
   logic  x_tlb_miss;
   exc_t  x_exc;
 
-  assign x_vaddr         = x_base_q + x_imm_q;
+  // Base bypass. A load woken speculatively is selected in S+3 of its producer and reads its
+  // registers in S+4, a cycle before the producer's value is written (S+5, when this load is
+  // here). The compare is between registers, so the select is known early and only a 2:1 mux
+  // is added in front of the adder. Whatever the timing, a write-back of the base register in
+  // this cycle holds its newest value, so the bypass is never wrong.
+  always_comb begin
+    x_base = x_base_q;
+    for (int unsigned q = 0; q < LsuPipes; q++) begin
+      if ((x_op_q.kind == LK_LOAD) && x_rs1_valid_q && byp_valid_i[q] &&
+          (byp_preg_i[q] == x_rs1_preg_q)) begin
+        x_base = byp_data_i[q];
+      end
+    end
+  end
+
+  assign x_vaddr         = x_base + x_imm_q;
   assign x_is_result     = (x_op_q.kind == LK_RESULT);
   assign x_is_store      = (x_op_q.kind == LK_STORE) || (x_op_q.kind == LK_REPLAY_STORE);
   assign x_is_load       = (x_op_q.kind == LK_LOAD) || (x_op_q.kind == LK_REPLAY_LOAD);
@@ -382,6 +417,31 @@ module wh_lsu_pipe
   end
 
   assign wakeup_o.valid = r_live && r_value && r_op_q.rd_valid;
+
+  // ---------------------------------------------------------------------------------------
+  // Speculative wakeup. A load from the scheduler (not a replay, not LR) broadcasts its tag in
+  // X from the stage registers alone, before the DTLB and the cache answer; kills are not
+  // looked at, since every consumer of a killed load is younger and killed with it. The pipe
+  // is in order and X holds a scheduler operation only in the cycle after register read, so
+  // two cycles later R holds that load, or nothing when a DTLB miss, a kill or a flush took it
+  // out: the broadcast is confirmed exactly when R produces the value (wakeup_o then fires in
+  // the same cycle) and withdrawn otherwise (miss, nack, bank conflict, DTLB miss, waiting
+  // store, device load, fault, kill).
+  // ---------------------------------------------------------------------------------------
+  assign spec_wakeup_o.valid = x_valid_q && (x_op_q.kind == LK_LOAD) &&
+                               (x_op_q.op == OP_LOAD) && x_op_q.rd_valid;
+  assign spec_wakeup_o.tag = x_op_q.rd_preg;
+  assign spec_cancel_o = spec2_q && !(r_live && r_value);
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      spec1_q <= 1'b0;
+      spec2_q <= 1'b0;
+    end else begin
+      spec1_q <= spec_wakeup_o.valid;
+      spec2_q <= spec1_q;
+    end
+  end
   assign wakeup_o.tag = r_op_q.rd_preg;
   // Loads completed, device loads and LR (head results) included
   assign ev_load_o      = r_live && (r_value || r_fault) &&

@@ -3,7 +3,11 @@
 // Latency: a tag broadcast in cycle X readies consumers for select in X+1. An entry selected in
 // S is presented on issue_o in S+1 (register read). Its destination tag is broadcast on
 // wakeup_o[port] in S+1 (ALU, BRU, pairs) or on wakeup_o[3] in S+3 (multiply); divides, CSR
-// ops, loads and stores are broadcast by their units.
+// ops, loads and stores are broadcast by their units. A load's speculative tag (spec_wakeup_i,
+// S+2) readies consumers other than stores for select in S+3; its cancel in S+4 squashes those
+// selected in S+3 and S+4 (issue_o.valid low in their register read, own broadcasts dropped)
+// and returns their entries to waiting. Entries selected in a load shadow are held until it
+// has passed.
 // Handshakes: dispatch_i.ready is high when DecodeWidth entries are free; rename writes only
 // then. issue_o has no backpressure: issue_o.port_block[p] stops select on port p in the cycle
 // it is high. A pair selected on ALU lane k blocks lane k in S+1; a pair with a store tail
@@ -14,15 +18,16 @@ module wh_sched
   import wh_pkg::*;
   import wh_sched_pkg::*;
 (
-    input logic                clk_i,
-    input logic                rst_i,
-          wh_dispatch_if.sched dispatch_i,     // entries from rename
-          wh_issue_if.sched    issue_o,        // register-read stage, per port
-          wh_wakeup_if.source  wakeup_o,       // N=4: ALU0, ALU1, BRU, MDU (multiply)
-          wh_wakeup_if.sink    exec_wakeup_i,  // N=1: divider and CSR results
-          wh_wakeup_if.sink    lsu_wakeup_i,   // N=2: load pipes
-          wh_flush_if.sink     flush_i,        // br_kill, flush_all
-          wh_perf_if.source    perf_o          // EV_ISSUED, EV_IQ_FULL, EV_SCHED_REPLAY
+    input logic                  clk_i,
+    input logic                  rst_i,
+          wh_dispatch_if.sched   dispatch_i,     // entries from rename
+          wh_issue_if.sched      issue_o,        // register-read stage, per port
+          wh_wakeup_if.source    wakeup_o,       // N=4: ALU0, ALU1, BRU, MDU (multiply)
+          wh_wakeup_if.sink      exec_wakeup_i,  // N=1: divider and CSR results
+          wh_wakeup_if.sink      lsu_wakeup_i,   // N=2: load pipes
+          wh_spec_wakeup_if.sink spec_wakeup_i,  // N=2: speculative load tags and cancels
+          wh_flush_if.sink       flush_i,        // br_kill, flush_all
+          wh_perf_if.source      perf_o          // EV_ISSUED, EV_IQ_FULL, EV_SCHED_REPLAY
 );
 
   if (wakeup_o.N != SchedWakeups) begin : gen_wakeup_o_check
@@ -33,6 +38,9 @@ module wh_sched
   end
   if (lsu_wakeup_i.N != LsuWakeups) begin : gen_lsu_check
     $error("wh_sched: lsu_wakeup_i must have %0d buses", LsuWakeups);
+  end
+  if (spec_wakeup_i.N != LsuWakeups) begin : gen_spec_check
+    $error("wh_sched: spec_wakeup_i must have %0d buses", LsuWakeups);
   end
   if (IssuePorts != 6 || MulLatency != 3) begin : gen_port_check
     $error("wh_sched: built for six issue ports and a multiply latency of three");
@@ -70,6 +78,11 @@ module wh_sched
   rob_id_t [IssuePorts-1:0] rr_rob_id_q;
   logic [AluLanes-1:0] rr_pair_q;
   logic [IssuePorts-1:0] rr_killed;
+  logic [IssuePorts-1:0] rr_squash;  // withdrawn by a load cancel
+  // Load shadows
+  iq_vec_t [LsuWakeups-1:0] shadow_dep;
+  iq_vec_t squash;
+  iq_vec_t squash_q;
   // Broadcast registers: latency 1 on ALU0, ALU1, BRU; multiply delay line on MDU
   logic [PortBru:PortAlu0] bc_valid_q;
   preg_t [PortBru:PortAlu0] bc_tag_q;
@@ -115,31 +128,35 @@ module wh_sched
   assign dispatch_i.ready = disp_ready;
 
   wh_sched_iq i_iq (
-      .clk_i       (clk_i),
-      .rst_i       (rst_i),
-      .disp_valid_i(dispatch_i.valid),
-      .disp_entry_i(dispatch_i.entry),
-      .disp_ready_i(disp_ready),
-      .alloc_i     (alloc),
-      .wakeup_i    (wakeup_all),
-      .br_kill_i   (flush_i.br_kill),
-      .br_rob_id_i (flush_i.br_rob_id),
-      .flush_all_i (flush_i.flush_all),
-      .grant_i     (grant_any),
-      .valid_o     (valid),
-      .write_slot_o(write_slot),
-      .older_o     (older),
-      .req_alu_o   (req_alu),
-      .req_bru_o   (req_bru),
-      .req_mdu_o   (req_mdu),
-      .req_ld_o    (req_ld),
-      .req_st_o    (req_st),
-      .st_pair_o   (st_pair),
-      .is_pair_o   (is_pair),
-      .is_div_o    (is_div),
-      .dst_tag_o   (dst_tag),
-      .bcast_o     (bcast),
-      .rob_id_o    (rob_id)
+      .clk_i        (clk_i),
+      .rst_i        (rst_i),
+      .disp_valid_i (dispatch_i.valid),
+      .disp_entry_i (dispatch_i.entry),
+      .disp_ready_i (disp_ready),
+      .alloc_i      (alloc),
+      .wakeup_i     (wakeup_all),
+      .spec_wakeup_i(spec_wakeup_i.bus),
+      .spec_cancel_i(spec_wakeup_i.cancel),
+      .br_kill_i    (flush_i.br_kill),
+      .br_rob_id_i  (flush_i.br_rob_id),
+      .flush_all_i  (flush_i.flush_all),
+      .grant_i      (grant_any),
+      .valid_o      (valid),
+      .write_slot_o (write_slot),
+      .older_o      (older),
+      .req_alu_o    (req_alu),
+      .req_bru_o    (req_bru),
+      .req_mdu_o    (req_mdu),
+      .req_ld_o     (req_ld),
+      .req_st_o     (req_st),
+      .st_pair_o    (st_pair),
+      .is_pair_o    (is_pair),
+      .is_div_o     (is_div),
+      .dst_tag_o    (dst_tag),
+      .bcast_o      (bcast),
+      .rob_id_o     (rob_id),
+      .shadow_dep_o (shadow_dep),
+      .squash_o     (squash)
   );
 
   // Port blocks of this cycle: the units' requests, lane occupancy by a pair selected in the
@@ -234,12 +251,36 @@ module wh_sched
   end
 
   // ---------------------------------------------------------------------------------------
-  // Register-read stage outputs. An operation whose head is killed this cycle is not issued.
+  // Load-shadow squash of the register-read operation: selected in the previous cycle, its
+  // entry is withdrawn by this cycle's cancel (selected in S+3 of the load) or was withdrawn
+  // in the select cycle itself (selected in S+4, squash_q). The AND-OR over the entries reads
+  // registers only; the cancels enter at the last gate.
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      squash_q <= '0;
+    end else begin
+      squash_q <= squash;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < IssuePorts; p++) begin
+      rr_squash[p] = |(rr_sel_q[p] & squash_q);
+      for (int unsigned n = 0; n < LsuWakeups; n++) begin
+        rr_squash[p] = rr_squash[p] | (spec_wakeup_i.cancel[n] & (|(rr_sel_q[p] & shadow_dep[n])));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Register-read stage outputs. An operation whose head is killed this cycle, or that a load
+  // cancel squashes, is not issued.
   // ---------------------------------------------------------------------------------------
   always_comb begin
     for (int unsigned p = 0; p < IssuePorts; p++) begin
       rr_killed[p] = killed(rr_rob_id_q[p], flush_i.br_kill, flush_i.br_rob_id, flush_i.flush_all);
-      issue_o.valid[p] = rr_valid_q[p] & ~rr_killed[p];
+      issue_o.valid[p] = rr_valid_q[p] & ~rr_killed[p] & ~rr_squash[p];
     end
     for (int unsigned k = 0; k < AluLanes; k++) begin
       issue_o.is_pair[k] = rr_valid_q[k] & rr_pair_q[k];
@@ -251,7 +292,8 @@ module wh_sched
 
   // ---------------------------------------------------------------------------------------
   // Broadcasts. Latency 1: the tag registered at select is on the bus in S+1. Multiply: the
-  // delay line drops an op killed in S+1 or S+2 and puts the tag on the bus in S+3.
+  // delay line drops an op killed in S+1 or S+2 and puts the tag on the bus in S+3. An
+  // operation squashed in register read broadcasts nothing, so its dependents never wake.
   // ---------------------------------------------------------------------------------------
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
@@ -262,7 +304,7 @@ module wh_sched
         bc_valid_q[p] <= |(grant[p] & bcast_l1);
       end
       mul_valid_q[0] <= |(grant[PortMdu] & bcast_l3);
-      mul_valid_q[1] <= mul_valid_q[0] & ~rr_killed[PortMdu];
+      mul_valid_q[1] <= mul_valid_q[0] & ~rr_killed[PortMdu] & ~rr_squash[PortMdu];
       mul_valid_q[2] <= mul_valid_q[1] & ~mul2_killed;
     end
   end
@@ -289,7 +331,7 @@ module wh_sched
 
   always_comb begin
     for (int unsigned p = PortAlu0; p <= PortBru; p++) begin
-      wakeup_o.bus[p].valid = bc_valid_q[p];
+      wakeup_o.bus[p].valid = bc_valid_q[p] & ~rr_squash[p];
       wakeup_o.bus[p].tag   = bc_tag_q[p];
     end
     wakeup_o.bus[PortMdu].valid = mul_valid_q[MulLatency-1];
@@ -318,7 +360,7 @@ module wh_sched
     perf_o.inc = '0;
     perf_o.inc[EV_ISSUED] = 3'($countones(rr_valid_q));
     perf_o.inc[EV_IQ_FULL] = {2'b00, ~disp_ready};
-    perf_o.inc[EV_SCHED_REPLAY] = '0;
+    perf_o.inc[EV_SCHED_REPLAY] = 3'($countones(rr_valid_q & rr_squash));
   end
 
 endmodule

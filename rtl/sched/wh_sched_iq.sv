@@ -1,8 +1,11 @@
 // Issue-queue entry state: valid bits, source tags with ready bits, per-entry select and
-// broadcast fields, the age order, wakeup compare and kills.
+// broadcast fields, the age order, wakeup compare, speculative load wakeup and kills.
 // Latency: a tag on any wakeup bus in cycle X sets the matching ready bits at the end of X
-// (entries dispatched in X included); req_*_o in X+1 then reflect it. Writes take effect at the
-// end of the dispatch cycle; grants free entries at the end of the select cycle.
+// (entries dispatched in X included); req_*_o in X+1 then reflect it. A speculative load tag
+// in X readies sources of non-store entries already held (shadow X+1, X+2); a cancel in X+2
+// clears them again and withdraws the entry (squash_o). Writes take effect at the end of the
+// dispatch cycle; a grant frees its entry at the end of the select cycle, or, when a source is
+// in a load shadow, once no source is (the entry is held meanwhile and requests nothing).
 // Handshakes: slot w writes entry alloc_i[w] when disp_valid_i[w] and disp_ready_i are high and
 // the entry is not killed in that cycle. Kills (flush_all, br_kill of heads younger than
 // br_rob_id) clear entries in the kill cycle and drop them from req_*_o in that cycle.
@@ -20,6 +23,9 @@ module wh_sched_iq
     input iq_vec_t [DecodeWidth-1:0] alloc_i,
     // Wakeup buses of this cycle
     input wakeup_t [WakeupBuses-1:0] wakeup_i,
+    // Speculative load wakeup (bus in S+2 of the load) and its cancel (S+4), per load pipe
+    input wakeup_t [LsuWakeups-1:0] spec_wakeup_i,
+    input logic [LsuWakeups-1:0] spec_cancel_i,
     // Kills
     input logic br_kill_i,
     input rob_id_t br_rob_id_i,
@@ -40,7 +46,11 @@ module wh_sched_iq
     output iq_vec_t is_div_o,
     output preg_t [IqEntries-1:0] dst_tag_o,
     output bcast_e [IqEntries-1:0] bcast_o,
-    output rob_id_t [IqEntries-1:0] rob_id_o
+    output rob_id_t [IqEntries-1:0] rob_id_o,
+    // Load shadows: entries with a source readied by pipe n's broadcast of two cycles ago
+    // (from registers), and the entries withdrawn by this cycle's cancels
+    output iq_vec_t [LsuWakeups-1:0] shadow_dep_o,
+    output iq_vec_t squash_o
 );
 
   // Ordered pairs of the age matrix: pair (a, b) with a < b is one flop, set when a is older.
@@ -51,33 +61,47 @@ module wh_sched_iq
   endfunction
 
   // Control state
-  iq_vec_t                                        valid_q;
-  iq_vec_t                                        valid_d;
+  iq_vec_t valid_q;
+  iq_vec_t valid_d;
   // Entry fields (written at dispatch; ready bits also on wakeup)
-  logic        [  IqEntries-1:0][  IqSources-1:0] src_rdy_q;
-  logic        [  IqEntries-1:0][  IqSources-1:0] src_rdy_d;
-  preg_t       [  IqEntries-1:0][  IqSources-1:0] src_tag_q;
-  port_class_e [  IqEntries-1:0]                  pclass_q;
-  bcast_e      [  IqEntries-1:0]                  bcast_q;
-  preg_t       [  IqEntries-1:0]                  dst_tag_q;
-  rob_id_t     [  IqEntries-1:0]                  rob_id_q;
-  iq_vec_t                                        is_pair_q;
-  iq_vec_t                                        st_pair_q;
-  iq_vec_t                                        is_div_q;
-  logic        [      Pairs-1:0]                  older_pair_q;
-  logic        [      Pairs-1:0]                  older_pair_d;
+  logic [IqEntries-1:0][IqSources-1:0] src_rdy_q;
+  logic [IqEntries-1:0][IqSources-1:0] src_rdy_d;
+  preg_t [IqEntries-1:0][IqSources-1:0] src_tag_q;
+  port_class_e [IqEntries-1:0] pclass_q;
+  bcast_e [IqEntries-1:0] bcast_q;
+  preg_t [IqEntries-1:0] dst_tag_q;
+  rob_id_t [IqEntries-1:0] rob_id_q;
+  iq_vec_t is_pair_q;
+  iq_vec_t st_pair_q;
+  iq_vec_t is_div_q;
+  iq_vec_t held_q;
+  iq_vec_t held_d;
+  // Per source: readied by a speculative broadcast (spec), its load pipe, and whether this is
+  // the second shadow cycle (the cancel cycle of that broadcast)
+  logic [IqEntries-1:0][IqSources-1:0] spec_q;
+  logic [IqEntries-1:0][IqSources-1:0] spec_d;
+  logic [IqEntries-1:0][IqSources-1:0] spec_pipe_q;
+  logic [IqEntries-1:0][IqSources-1:0] spec_pipe_d;
+  logic [IqEntries-1:0][IqSources-1:0] spec_late_q;
+  logic [IqEntries-1:0][IqSources-1:0] spec_late_d;
+  logic [IqEntries-1:0][IqSources-1:0] src_cancel;
+  logic [IqEntries-1:0][IqSources-1:0][LsuWakeups-1:0] spec_hit;
+  iq_vec_t spec_any;
+  iq_vec_t spec_ok;  // may take speculative wakeups
+  logic [Pairs-1:0] older_pair_q;
+  logic [Pairs-1:0] older_pair_d;
 
   // Per-slot dispatch values
-  logic        [DecodeWidth-1:0]                  disp_we;
-  logic        [DecodeWidth-1:0][  IqSources-1:0] disp_rdy;
+  logic [DecodeWidth-1:0] disp_we;
+  logic [DecodeWidth-1:0][IqSources-1:0] disp_rdy;
   // Per-entry write selection
-  iq_vec_t                                        we;
-  logic        [  IqEntries-1:0][DecodeWidth-1:0] wsel;
-  iq_vec_t                                        kill;
-  iq_vec_t                                        base_req;
+  iq_vec_t we;
+  logic [IqEntries-1:0][DecodeWidth-1:0] wsel;
+  iq_vec_t kill;
+  iq_vec_t base_req;
 
-  if (IqSources != 3) begin : gen_src_check
-    $error("wh_sched_iq: IqSources must be 3");
+  if (IqSources != 3 || LsuWakeups != 2) begin : gen_src_check
+    $error("wh_sched_iq: IqSources must be 3 and LsuWakeups 2");
   end
 
   // Wakeup compare: a tag matches when any bus carries it this cycle.
@@ -120,7 +144,7 @@ module wh_sched_iq
   always_comb begin
     for (int unsigned i = 0; i < IqEntries; i++) begin
       kill[i] = flush_all_i | (br_kill_i & rob_younger(rob_id_q[i], br_rob_id_i));
-      base_req[i] = valid_q[i] & (&src_rdy_q[i]) & ~kill[i];
+      base_req[i] = valid_q[i] & ~held_q[i] & (&src_rdy_q[i]) & ~kill[i];
       req_alu_o[i] = base_req[i] & (pclass_q[i] == PC_ALU);
       req_bru_o[i] = base_req[i] & (pclass_q[i] == PC_BRU);
       req_mdu_o[i] = base_req[i] & (pclass_q[i] == PC_MDU);
@@ -130,32 +154,103 @@ module wh_sched_iq
   end
 
   // ---------------------------------------------------------------------------------------
-  // Valid bits: set by a write, cleared by a grant or a kill.
+  // Load shadows. A source is in a shadow for the two cycles after the speculative broadcast
+  // that readied it; in the second (spec_late) a cancel of its pipe withdraws it. The shadow
+  // vectors come from registers; only the final AND with the cancel is late in the cycle.
   // ---------------------------------------------------------------------------------------
   always_comb begin
     for (int unsigned i = 0; i < IqEntries; i++) begin
-      valid_d[i] = we[i] | (valid_q[i] & ~kill[i] & ~grant_i[i]);
+      spec_any[i] = |spec_q[i];
+      for (int unsigned n = 0; n < LsuWakeups; n++) begin
+        shadow_dep_o[n][i] = 1'b0;
+        for (int unsigned s = 0; s < IqSources; s++) begin
+          shadow_dep_o[n][i] = shadow_dep_o[n][i] |
+              (spec_q[i][s] & spec_late_q[i][s] & (spec_pipe_q[i][s] == 1'(n)));
+        end
+      end
+      for (int unsigned s = 0; s < IqSources; s++) begin
+        src_cancel[i][s] = spec_q[i][s] & spec_late_q[i][s] & spec_cancel_i[spec_pipe_q[i][s]];
+      end
+      squash_o[i] = valid_q[i] & (|src_cancel[i]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Valid and held bits. A grant frees the entry unless a source is in a shadow; then the
+  // entry is held (requests nothing) until no source is, and returns to waiting on a squash.
+  // A kill clears both.
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned i = 0; i < IqEntries; i++) begin
+      valid_d[i] = we[i] | (valid_q[i] & ~kill[i] & ~((grant_i[i] | held_q[i]) & ~spec_any[i]));
+      held_d[i]  = ~we[i] & valid_q[i] & ~kill[i] & spec_any[i] & (grant_i[i] | held_q[i]) &
+          ~squash_o[i];
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
       valid_q <= '0;
+      held_q  <= '0;
     end else begin
       valid_q <= valid_d;
+      held_q  <= held_d;
     end
   end
 
   // ---------------------------------------------------------------------------------------
   // Source ready bits: from dispatch, then set by matching wakeups.
+  // Precedence: dispatch write, then a non-speculative wakeup (the value is certain), then a
+  // cancel, then a speculative wakeup. Memory-port operations read their operands in register
+  // read (S+4 for a consumer selected in S+3, before the load's data in S+5); the load pipe
+  // bypasses the load write-back into a load's base in its address stage, but nothing does so
+  // for a store's operands, so store-class entries take no speculative wakeup. An entry
+  // dispatched in the broadcast cycle does not take it either and waits for the load's
+  // non-speculative broadcast.
   // ---------------------------------------------------------------------------------------
+  function automatic logic [LsuWakeups-1:0] spec_hits(preg_t tag, wakeup_t [LsuWakeups-1:0] buses);
+    logic [LsuWakeups-1:0] hit;
+    for (int unsigned n = 0; n < LsuWakeups; n++) begin
+      hit[n] = buses[n].valid & (buses[n].tag == tag);
+    end
+    return hit;
+  endfunction
+
+  always_comb begin
+    for (int unsigned i = 0; i < IqEntries; i++) begin
+      spec_ok[i] = (pclass_q[i] != PC_ST);
+    end
+  end
+
   always_comb begin
     for (int unsigned i = 0; i < IqEntries; i++) begin
       for (int unsigned s = 0; s < IqSources; s++) begin
-        src_rdy_d[i][s] = src_rdy_q[i][s] | tag_woken(src_tag_q[i][s], wakeup_i);
+        spec_hit[i][s] = spec_hits(src_tag_q[i][s], spec_wakeup_i) & {LsuWakeups{spec_ok[i]}};
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < IqEntries; i++) begin
+      for (int unsigned s = 0; s < IqSources; s++) begin
+        src_rdy_d[i][s]   = src_rdy_q[i][s] & ~src_cancel[i][s];
+        spec_d[i][s]      = spec_q[i][s] & ~spec_late_q[i][s];
+        spec_late_d[i][s] = spec_q[i][s];
+        spec_pipe_d[i][s] = spec_pipe_q[i][s];
+        if (!src_rdy_q[i][s] && (|spec_hit[i][s])) begin
+          src_rdy_d[i][s]   = 1'b1;
+          spec_d[i][s]      = 1'b1;
+          spec_late_d[i][s] = 1'b0;
+          spec_pipe_d[i][s] = spec_hit[i][s][1];
+        end
+        if (tag_woken(src_tag_q[i][s], wakeup_i)) begin
+          src_rdy_d[i][s] = 1'b1;
+          spec_d[i][s]    = 1'b0;
+        end
         for (int unsigned w = 0; w < DecodeWidth; w++) begin
           if (wsel[i][w]) begin
             src_rdy_d[i][s] = disp_rdy[w][s];
+            spec_d[i][s]    = 1'b0;
           end
         end
       end
@@ -163,7 +258,18 @@ module wh_sched_iq
   end
 
   always_ff @(posedge clk_i) begin
-    src_rdy_q <= src_rdy_d;
+    src_rdy_q   <= src_rdy_d;
+    spec_pipe_q <= spec_pipe_d;
+    spec_late_q <= spec_late_d;
+  end
+
+  // Shadow marks are control state: a stale mark would hold an entry.
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      spec_q <= '0;
+    end else begin
+      spec_q <= spec_d;
+    end
   end
 
   // ---------------------------------------------------------------------------------------

@@ -146,6 +146,7 @@ module wh_core
   wh_wakeup_if #(.N(4)) sched_wakeup ();
   wh_wakeup_if #(.N(1)) exec_wakeup ();
   wh_wakeup_if #(.N(2)) lsu_wakeup ();
+  wh_spec_wakeup_if #(.N(2)) lsu_spec_wakeup ();
   wh_agu_if agu ();
   wh_regwrite_if #(.N(2)) load_writeback ();
   wh_complete_if #(.N(4)) exec_complete ();
@@ -248,6 +249,7 @@ module wh_core
       .wakeup_o     (sched_wakeup),
       .exec_wakeup_i(exec_wakeup),
       .lsu_wakeup_i (lsu_wakeup),
+      .spec_wakeup_i(lsu_spec_wakeup),
       .flush_i      (flush),
       .perf_o       (sched_perf)
   );
@@ -272,23 +274,24 @@ module wh_core
   // Memory: load-store unit, MMU, data cache, bus interface
   // ---------------------------------------------------------------------------------------
   wh_lsu u_lsu (
-      .clk_i       (clk_i),
-      .rst_i       (rst_i),
-      .alloc_i     (lsq_alloc),
-      .agu_i       (agu),
-      .ldwb_o      (load_writeback),
-      .wakeup_o    (lsu_wakeup),
-      .complete_o  (lsu_complete),
-      .commit_i    (commit),
-      .flush_i     (flush),
-      .dtlb0_o     (dtlb0),
-      .dtlb1_o     (dtlb1),
-      .dc_ld0_o    (dc_load0),
-      .dc_ld1_o    (dc_load1),
-      .dc_st_o     (dc_store),
-      .store_info_o(store_info),
-      .ctrl_i      (ctrl),
-      .perf_o      (lsu_perf)
+      .clk_i        (clk_i),
+      .rst_i        (rst_i),
+      .alloc_i      (lsq_alloc),
+      .agu_i        (agu),
+      .ldwb_o       (load_writeback),
+      .wakeup_o     (lsu_wakeup),
+      .spec_wakeup_o(lsu_spec_wakeup),
+      .complete_o   (lsu_complete),
+      .commit_i     (commit),
+      .flush_i      (flush),
+      .dtlb0_o      (dtlb0),
+      .dtlb1_o      (dtlb1),
+      .dc_ld0_o     (dc_load0),
+      .dc_ld1_o     (dc_load1),
+      .dc_st_o      (dc_store),
+      .store_info_o (store_info),
+      .ctrl_i       (ctrl),
+      .perf_o       (lsu_perf)
   );
 
   wh_mmu u_mmu (

@@ -6,7 +6,9 @@
 // mispredictions (br_kill) and traps on faulting instructions at the head (flush_all), and
 // commits in order. Every load value is checked at commit against the architectural memory
 // (tb_lsu_mem_pkg::arch_mem), every store drained to the cache model is checked against the
-// committed order, and the wakeup/write/completion timing of each load is checked. At the
+// committed order, and the wakeup/write/completion timing of each load is checked, with the
+// speculative wakeup: every load issued with a destination broadcasts in S+2 and cancels in
+// S+4 exactly when it does not wake up then. At the
 // end the cache model's memory must equal the architectural one. A reset half way through
 // the traffic restarts the unit. One PASS or FAIL line.
 module tb;
@@ -25,6 +27,7 @@ module tb;
   wh_agu_if agu ();
   wh_regwrite_if #(.N(2)) ldwb ();
   wh_wakeup_if #(.N(2)) wake ();
+  wh_spec_wakeup_if #(.N(2)) spec ();
   wh_complete_if #(.N(3)) cpl ();
   wh_commit_if commit ();
   wh_flush_if flush ();
@@ -38,23 +41,24 @@ module tb;
   wh_perf_if perf ();
 
   wh_lsu dut (
-      .clk_i       (clk),
-      .rst_i       (rst),
-      .alloc_i     (alloc),
-      .agu_i       (agu),
-      .ldwb_o      (ldwb),
-      .wakeup_o    (wake),
-      .complete_o  (cpl),
-      .commit_i    (commit),
-      .flush_i     (flush),
-      .dtlb0_o     (dtlb0),
-      .dtlb1_o     (dtlb1),
-      .dc_ld0_o    (dc0),
-      .dc_ld1_o    (dc1),
-      .dc_st_o     (dcs),
-      .store_info_o(sinfo),
-      .ctrl_i      (ctrl),
-      .perf_o      (perf)
+      .clk_i        (clk),
+      .rst_i        (rst),
+      .alloc_i      (alloc),
+      .agu_i        (agu),
+      .ldwb_o       (ldwb),
+      .wakeup_o     (wake),
+      .spec_wakeup_o(spec),
+      .complete_o   (cpl),
+      .commit_i     (commit),
+      .flush_i      (flush),
+      .dtlb0_o      (dtlb0),
+      .dtlb1_o      (dtlb1),
+      .dc_ld0_o     (dc0),
+      .dc_ld1_o     (dc1),
+      .dc_st_o      (dcs),
+      .store_info_o (sinfo),
+      .ctrl_i       (ctrl),
+      .perf_o       (perf)
   );
 
   logic        st_fire;
@@ -162,6 +166,11 @@ module tb;
   int unsigned n_traps;
   int unsigned n_kills;
   int unsigned n_stlf;
+  int unsigned n_spec_hit;
+  int unsigned n_spec_cancel;
+  // Speculative broadcasts of the last two cycles, per pipe ([1] the older)
+  logic [1:0][1:0] spec_hist_v;
+  preg_t [1:0][1:0] spec_hist_tag;
   int unsigned min_lat;
   int agu_cycle[RobEntries];
 
@@ -449,6 +458,36 @@ module tb;
     end
     if (perf.inc[EV_STLF] != 0) begin
       n_stlf = n_stlf + perf.inc[EV_STLF];
+    end
+    // Speculative wakeup: one cycle after register read; withdrawn two cycles later unless the
+    // load wakes up then.
+    for (int p = 0; p < 2; p++) begin
+      if (rst) begin
+        spec_hist_v[p] = '0;
+        continue;
+      end
+      if (spec_hist_v[p][1]) begin
+        logic woke;
+        woke = wake.bus[p].valid && (wake.bus[p].tag == spec_hist_tag[p][1]);
+        if (spec.cancel[p] == woke) begin
+          $fatal(1, "FAIL lsu: pipe %0d cancel %0b for p%0d with wakeup %0b", p, spec.cancel[p],
+                 spec_hist_tag[p][1], woke);
+        end
+        if (woke) n_spec_hit++;
+        else n_spec_cancel++;
+      end else if (spec.cancel[p]) begin
+        $fatal(1, "FAIL lsu: pipe %0d cancel without a speculative broadcast", p);
+      end
+      if (spec.bus[p].valid) begin
+        int lat = int'(now - 1) - agu_cycle[spec.bus[p].tag%RobEntries];
+        if (lat != 1) begin
+          $fatal(1, "FAIL lsu: speculative wakeup %0d cycles after register read", lat);
+        end
+      end
+      spec_hist_v[p][1]   = spec_hist_v[p][0];
+      spec_hist_tag[p][1] = spec_hist_tag[p][0];
+      spec_hist_v[p][0]   = spec.bus[p].valid;
+      spec_hist_tag[p][0] = spec.bus[p].tag;
     end
     // Load-to-use: the first cycle a hit can broadcast is S+4, three after register read
     for (int p = 0; p < 2; p++) begin
@@ -773,18 +812,21 @@ module tb;
   initial begin
     int unsigned t;
     void'($urandom(Seed));
-    n_commit_ld  = 0;
-    n_commit_st  = 0;
-    n_commit_amo = 0;
-    n_commit_dev = 0;
-    n_sc_ok      = 0;
-    n_traps      = 0;
-    n_kills      = 0;
-    n_stlf       = 0;
-    n_fence      = 0;
-    min_lat      = 1000;
-    rst          = 1'b1;
-    enable       = 1'b0;
+    n_commit_ld   = 0;
+    n_commit_st   = 0;
+    n_commit_amo  = 0;
+    n_commit_dev  = 0;
+    n_sc_ok       = 0;
+    n_traps       = 0;
+    n_kills       = 0;
+    n_stlf        = 0;
+    n_spec_hit    = 0;
+    n_spec_cancel = 0;
+    spec_hist_v   = '0;
+    n_fence       = 0;
+    min_lat       = 1000;
+    rst           = 1'b1;
+    enable        = 1'b0;
     repeat (5) @(posedge clk);
     rst    <= 1'b0;
     enable <= 1'b1;
@@ -826,9 +868,11 @@ module tb;
              n_commit_ld, n_commit_st, n_commit_amo, n_sc_ok, n_commit_dev, n_traps, n_kills);
     $display("lsu: forwarded %0d, dtlb misses %0d, cache misses %0d, agu-to-wakeup %0d cycles",
              n_stlf, tlb_misses, dc_misses, min_lat);
-    $display("lsu: FENCE.I cleans %0d", n_fence);
+    $display("lsu: FENCE.I cleans %0d, speculative wakeups confirmed %0d, cancelled %0d", n_fence,
+             n_spec_hit, n_spec_cancel);
     if ((n_stlf == 0) || (n_sc_ok == 0) || (n_commit_dev == 0) || (n_traps == 0) ||
-        (n_kills == 0) || (n_commit_amo == 0) || (tlb_misses == 0) || (n_fence == 0)) begin
+        (n_kills == 0) || (n_commit_amo == 0) || (tlb_misses == 0) || (n_fence == 0) ||
+        (n_spec_hit == 0) || (n_spec_cancel == 0)) begin
       $fatal(1, "FAIL lsu: a feature was not exercised (counts above)");
     end
     if (min_lat != 3) begin

@@ -1,7 +1,16 @@
 // Reference model and scoreboard of the scheduler, written from its specification: the timing
 // of the wakeup/select loop, the port rules, the broadcast latencies and the kills. It also
-// plays the execution units that broadcast for themselves (divider, CSR port, load pipes) and
-// keeps the physical-register tags the way rename would.
+// plays the execution units that broadcast for themselves (divider, CSR port, load pipes, with
+// the speculative load wakeup of S+2 and its cancel in S+4 on a miss) and keeps the
+// physical-register tags the way rename would.
+//
+// Speculative wakeup, from the specification: a load selected in S on pipe n broadcasts its tag
+// speculatively in S+2 (sb) and, on a miss, cancels in sb+2. A source of a non-store entry
+// already in the queue in sb (dispatched before sb) is then ready for select in sb+1 and sb+2
+// only; later only the load's non-speculative broadcast readies it. An entry selected while a
+// source relies on that is held; if a load it relies on misses, the select is squashed (not
+// issued, no broadcast) and the entry waits again from the cycle after the cancel; otherwise
+// it is freed at the end of sb+3 (the last of its loads).
 class sched_model;
   longint cycle;
   int unsigned errors;
@@ -15,6 +24,8 @@ class sched_model;
   // Ops selected in the previous cycle (register-read stage now) and in this cycle.
   sched_op rr_cur[NumPorts];
   sched_op rr_next[NumPorts];
+  bit rr_cur_sq[NumPorts];  // the register-read op is squashed by a load cancel
+  bit rr_next_sq[NumPorts];
   // Port blocks the scheduler derives from its own selects.
   bit pair_prev[2];
   bit st_pair_prev1;
@@ -29,6 +40,23 @@ class sched_model;
   // Broadcasts expected from the scheduler, and those the bench drives as execution units.
   bcast_rec_t own_bc[$];
   bcast_rec_t ext_bc[$];
+  // Speculative broadcasts of the load pipes: driven in `cycle` (S+2) unless the load is killed
+  // by then, cancelled two cycles later on a miss or a kill.
+  typedef struct {
+    longint      cycle;
+    int          pipe;
+    preg_t       tag;
+    int unsigned uid;
+    bit          miss;
+    bit          driven;
+  } spec_rec_t;
+  spec_rec_t spec_bc[$];
+  sched_op spec_ops[int unsigned];
+  longint tag_spec[PhysRegs];  // cycle of the tag's speculative broadcast
+  bit tag_spec_miss[PhysRegs];
+  int unsigned spec_issued;
+  int unsigned squashed;
+  int unsigned squashed_pairs;
 
   // Tags: cycle of the producer's broadcast (Pending until then), consumers not yet selected,
   // still eligible as a source for new ops, producer finished (broadcast or killed).
@@ -64,11 +92,15 @@ class sched_model;
     by_uid.delete();
     own_bc.delete();
     ext_bc.delete();
+    spec_bc.delete();
+    spec_ops.delete();
     free_tags.delete();
     pool.delete();
     foreach (rr_cur[p]) begin
-      rr_cur[p]  = null;
+      rr_cur[p] = null;
       rr_next[p] = null;
+      rr_cur_sq[p] = 0;
+      rr_next_sq[p] = 0;
     end
     pair_prev      = '{0, 0};
     st_pair_prev1  = 0;
@@ -81,6 +113,7 @@ class sched_model;
       tag_done[t]  = 1;
       tag_used[t]  = (t < ArchTags);
       tag_bcast[t] = -1000;
+      tag_spec[t]  = -1000;
       if (t >= ArchTags) free_tags.push_back(preg_t'(t));
     end
     next_rob = '0;
@@ -110,6 +143,7 @@ class sched_model;
     tag_live[t]  = 0;
     tag_refs[t]  = 0;
     tag_bcast[t] = Pending;
+    tag_spec[t]  = -1000;
     return t;
   endfunction
 
@@ -168,10 +202,47 @@ class sched_model;
     return 1;
   endfunction
 
-  function void schedule_ext(int bus, longint c, sched_op op);
+  function longint schedule_ext(int bus, longint c, sched_op op);
     while (!ext_bus_free(bus, c)) c++;
     ext_bc.push_back('{cycle: c, bus: bus, tag: op.ent.dst_tag, uid: op.uid});
     if (bus == 0 && op.is_div) div_busy_until = c;
+    return c;
+  endfunction
+
+  // Speculative load buses and cancels of this cycle.
+  function void spec_wakeups(output wakeup_t [1:0] spec_bus, output logic [1:0] cancel);
+    spec_bus = '0;
+    cancel   = '0;
+    for (int i = spec_bc.size() - 1; i >= 0; i--) begin
+      sched_op op = spec_ops[spec_bc[i].uid];
+      if (spec_bc[i].cycle == cycle) begin
+        if (!op.killed) begin
+          spec_bus[spec_bc[i].pipe] = '{valid: 1'b1, tag: spec_bc[i].tag};
+          tag_spec[spec_bc[i].tag] = cycle;
+          tag_spec_miss[spec_bc[i].tag] = spec_bc[i].miss;
+          spec_bc[i].driven = 1;
+        end else begin
+          spec_ops.delete(spec_bc[i].uid);
+          spec_bc.delete(i);
+        end
+      end else if (spec_bc[i].cycle + 2 == cycle) begin
+        cancel[spec_bc[i].pipe] = spec_bc[i].miss || op.killed;
+        spec_ops.delete(spec_bc[i].uid);
+        spec_bc.delete(i);
+      end
+    end
+  endfunction
+
+  // A source that relies on a speculative broadcast at select cycle c: not ready by a
+  // non-speculative broadcast, and inside the shadow of its load's speculative one.
+  function bit spec_source(sched_op op, int s, longint c);
+    preg_t  t = op.ent.src_tag[s];
+    longint b = tag_bcast[t];
+    longint sb = tag_spec[t];
+    if (!op.ent.src_valid[s] || op.ent.src_ready[s]) return 0;
+    if (b != Pending && b < c) return 0;
+    if (op.pclass == CLS_ST) return 0;
+    return (sb > -1000) && (op.disp_cycle < sb) && (sb < c) && (c <= sb + 2);
   endfunction
 
   // Port blocks requested by the units this cycle: the divider while busy, random others.
@@ -187,17 +258,22 @@ class sched_model;
   // ---------------------------------------------------------------------------------------
   // Checks of this cycle's outputs, before the kills of this cycle are applied to the model.
   // ---------------------------------------------------------------------------------------
-  function void check_outputs(
-      logic [NumPorts-1:0] iss_valid, exec_uop_t iss_uop[NumPorts], logic [1:0] iss_pair,
-      exec_uop_t iss_tail[2], wakeup_t own_bus[OwnBuses], bit br_kill, rob_id_t br_rob_id,
-      bit flush_all, int unsigned ev_issued, int unsigned ev_full, bit ready);
+  function void check_outputs(logic [NumPorts-1:0] iss_valid, exec_uop_t iss_uop[NumPorts],
+                              logic [1:0] iss_pair, exec_uop_t iss_tail[2],
+                              wakeup_t own_bus[OwnBuses], bit br_kill, rob_id_t br_rob_id,
+                              bit flush_all, int unsigned ev_issued, int unsigned ev_full,
+                              int unsigned ev_replay, bit ready);
     int unsigned n_rr = 0;
+    int unsigned n_sq = 0;
     wakeup_t exp_bus[OwnBuses];
     // Register-read stage: the ops selected last cycle, unless killed now.
     for (int p = 0; p < NumPorts; p++) begin
       sched_op op = rr_cur[p];
-      bit exp_valid = (op != null) && !kill_hits(op.ent.head.rob_id, br_kill, br_rob_id, flush_all);
+      bit exp_valid = (op != null) && !rr_cur_sq[p] && !kill_hits(
+          op.ent.head.rob_id, br_kill, br_rob_id, flush_all
+      );
       if (op != null) n_rr++;
+      if (op != null && rr_cur_sq[p]) n_sq++;
       if (iss_valid[p] !== exp_valid) begin
         error($sformatf(
               "port %0d issue valid %0b, expected %0b (%s)",
@@ -223,8 +299,13 @@ class sched_model;
           end
         end
       end
-      if (iss_valid[p] === 1'b1 && op != null) issued++;
+      if (iss_valid[p] === 1'b1 && op != null) begin
+        issued++;
+        op.n_issued++;
+        if (op.n_issued > 1) error($sformatf("%s issued %0d times", op.describe(), op.n_issued));
+      end
     end
+    if (ev_replay != n_sq) error($sformatf("EV_SCHED_REPLAY %0d, expected %0d", ev_replay, n_sq));
     if (ev_issued != n_rr) error($sformatf("EV_ISSUED %0d, expected %0d", ev_issued, n_rr));
     if (ev_full != 32'(!ready)) error($sformatf("EV_IQ_FULL %0d with ready %0b", ev_full, ready));
     // The scheduler's own broadcasts of this cycle.
@@ -301,10 +382,11 @@ class sched_model;
   // ---------------------------------------------------------------------------------------
   function bit op_ready(sched_op op);
     if (op.disp_cycle >= cycle) return 0;
+    if (op.sel_cycle >= 0 || op.held_until >= cycle) return 0;  // held in a load shadow
     for (int s = 0; s < IqSources; s++) begin
       if (op.ent.src_valid[s] && !op.ent.src_ready[s]) begin
         longint b = tag_bcast[op.ent.src_tag[s]];
-        if (b == Pending || b >= cycle) return 0;
+        if ((b == Pending || b >= cycle) && !spec_source(op, s, cycle)) return 0;
       end
     end
     return 1;
@@ -336,7 +418,10 @@ class sched_model;
     blk[1] |= pair_prev[1];
     blk[PortMem0] |= st_pair_prev2;
     blk[PortMdu] |= div_prev;
-    foreach (rr_next[p]) rr_next[p] = null;
+    foreach (rr_next[p]) begin
+      rr_next[p]    = null;
+      rr_next_sq[p] = 0;
+    end
     foreach (iq[i]) begin
       if (!op_ready(iq[i])) continue;
       case (iq[i].pclass)
@@ -371,31 +456,63 @@ class sched_model;
       sched_op op = rr_next[p];
       if (p < 2) pair_prev[p] = (op != null) && op.ent.is_pair;
       if (op == null) continue;
-      op.sel_cycle = cycle;
-      op.sel_port = p;
       last_issue_cycle = 32'(cycle);
+      if (op.st_pair) st_pair_prev1 = 1;
+      if (op.is_div) div_prev = 1;
+      begin
+        // Load shadow: hold the entry; a load that misses squashes the select.
+        longint squash_at = Pending;
+        longint last_sb = -1;
+        for (int s = 0; s < IqSources; s++) begin
+          if (spec_source(op, s, cycle)) begin
+            longint sb = tag_spec[op.ent.src_tag[s]];
+            if (tag_spec_miss[op.ent.src_tag[s]]) begin
+              if (sb + 2 < squash_at) squash_at = sb + 2;
+            end else if (cycle + 2 < sb + 3) begin
+              error($sformatf("%s executes before its load's data", op.describe()));
+            end
+            if (sb > last_sb) last_sb = sb;
+          end
+        end
+        if (squash_at != Pending) begin
+          rr_next_sq[p] = 1;
+          op.held_until = squash_at;
+          squashed++;
+          if (op.ent.is_pair) squashed_pairs++;
+          continue;
+        end
+        if (last_sb >= 0) begin
+          op.free_cycle = last_sb + 3;
+          spec_issued++;
+        end
+      end
+      op.sel_cycle = cycle;
+      op.sel_port  = p;
       for (int s = 0; s < IqSources; s++) begin
         if (op.ent.src_valid[s]) tag_refs[op.ent.src_tag[s]]--;
       end
-      for (int i = iq.size() - 1; i >= 0; i--) if (iq[i] == op) iq.delete(i);
-      if (op.st_pair) st_pair_prev1 = 1;
-      if (op.is_div) begin
-        div_prev = 1;
-        div_uid  = op.uid;
+      if (op.free_cycle < 0) begin
+        for (int i = iq.size() - 1; i >= 0; i--) if (iq[i] == op) iq.delete(i);
       end
+      if (op.is_div) div_uid = op.uid;
       case (op.bcast)
         BC_L1: own_bc.push_back('{cycle: cycle + 1, bus: p, tag: op.ent.dst_tag, uid: op.uid});
         BC_L3:
         own_bc.push_back('{cycle: cycle + 3, bus: PortMdu, tag: op.ent.dst_tag, uid: op.uid});
         BC_DIV: begin
           div_busy_from = cycle + 2;
-          schedule_ext(0, cycle + 3 + longint'($urandom_range(0, 15)), op);
+          void'(schedule_ext(0, cycle + 3 + longint'($urandom_range(0, 15)), op));
         end
-        BC_CSR: schedule_ext(0, cycle + 2, op);
+        BC_CSR: void'(schedule_ext(0, cycle + 2, op));
         BC_MEM: begin
           longint lat = 4;
+          longint at;
           if (($urandom % 100) < miss_pct) lat += 1 + longint'($urandom_range(0, 23));
-          schedule_ext(p - PortMem0 + 1, cycle + lat, op);
+          at = schedule_ext(p - PortMem0 + 1, cycle + lat, op);
+          // A hit is a non-speculative broadcast in S+4; anything later was a cancel.
+          spec_bc.push_back('{cycle: cycle + 2, pipe: p - PortMem0, tag: op.ent.dst_tag,
+                            uid: op.uid, miss: (at != cycle + 4), driven: 0});
+          spec_ops[op.uid] = op;
         end
         default: ;
       endcase
@@ -427,7 +544,13 @@ class sched_model;
 
   // End of cycle: the register-read stage advances, finished ops leave the ROB window.
   function void end_cycle();
-    foreach (rr_cur[p]) rr_cur[p] = rr_next[p];
+    foreach (rr_cur[p]) begin
+      rr_cur[p]    = rr_next[p];
+      rr_cur_sq[p] = rr_next_sq[p];
+    end
+    for (int i = iq.size() - 1; i >= 0; i--) begin
+      if (iq[i].sel_cycle >= 0 && iq[i].free_cycle <= cycle) iq.delete(i);
+    end
     while (rob_q.size() > 0) begin
       sched_op op = rob_q[0];
       bit done = op.killed || (op.sel_cycle >= 0 && (!op.ent.dst_valid ||
@@ -446,6 +569,7 @@ class sched_model;
   endfunction
 
   function bit idle();
-    return iq.size() == 0 && rob_q.size() == 0 && own_bc.size() == 0 && ext_bc.size() == 0;
+    return iq.size() == 0 && rob_q.size() == 0 && own_bc.size() == 0 && ext_bc.size() == 0 &&
+        spec_bc.size() == 0;
   endfunction
 endclass

@@ -11,6 +11,11 @@ class sched_op;
   longint       sel_cycle                                                      = -1;
   int           sel_port                                                       = -1;
   bit           killed;
+  // Load shadow: held after a select in a shadow until free_cycle (end of cycle), or, when a
+  // cancel squashes the select, until held_until; issues seen by execution
+  longint       free_cycle                                                     = -1;
+  longint       held_until                                                     = -1;
+  int unsigned  n_issued;
 
   function new(int unsigned uid);
     this.uid = uid;

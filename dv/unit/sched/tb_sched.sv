@@ -1,6 +1,7 @@
 // Scheduler unit bench. Plays rename (dispatch), the execution units (port blocks, divider,
-// CSR and load broadcasts) and the branch unit and ROB (br_kill, flush_all), and checks every
-// cycle's issue and wakeup outputs against the reference model. Phases: a chain of dependent
+// CSR and load broadcasts, speculative load wakeups with hits and cancels) and the branch unit
+// and ROB (br_kill, flush_all), and checks every cycle's issue and wakeup outputs against the
+// reference model. Phases: a chain of dependent
 // single ALU ops and a chain of pairs (throughput measured), random dependence graphs with
 // kills and port blocks, and a reset under traffic.
 module tb;
@@ -18,6 +19,7 @@ module tb;
   wh_wakeup_if #(.N(4)) sched_wakeup ();
   wh_wakeup_if #(.N(1)) exec_wakeup ();
   wh_wakeup_if #(.N(2)) lsu_wakeup ();
+  wh_spec_wakeup_if #(.N(2)) spec_wakeup ();
   wh_flush_if flush ();
   wh_perf_if perf ();
 
@@ -29,6 +31,7 @@ module tb;
       .wakeup_o     (sched_wakeup),
       .exec_wakeup_i(exec_wakeup),
       .lsu_wakeup_i (lsu_wakeup),
+      .spec_wakeup_i(spec_wakeup),
       .flush_i      (flush),
       .perf_o       (perf)
   );
@@ -52,6 +55,8 @@ module tb;
                               output rob_id_t br_rob_id, output bit flush_all);
     wakeup_t exec_bus;
     wakeup_t [1:0] lsu_bus;
+    wakeup_t [1:0] spec_bus;
+    logic [1:0] cancel;
     bit ready = dispatch.ready;
     br_kill   = 1'b0;
     flush_all = 1'b0;
@@ -69,6 +74,9 @@ module tb;
     m.ext_wakeups(exec_bus, lsu_bus);
     exec_wakeup.bus[0] = exec_bus;
     lsu_wakeup.bus     = lsu_bus;
+    m.spec_wakeups(spec_bus, cancel);
+    spec_wakeup.bus    = spec_bus;
+    spec_wakeup.cancel = cancel;
     // The queue's ready depends only on its registered state: check it against the model.
     if (ready !== ((IqEntries - m.iq.size()) >= DecodeWidth)) begin
       m.error($sformatf("dispatch ready %0b with %0d entries held", ready, m.iq.size()));
@@ -104,7 +112,8 @@ module tb;
     foreach (tails[k]) tails[k] = issue.tail[k];
     foreach (own[b]) own[b] = sched_wakeup.bus[b];
     m.check_outputs(issue.valid, uops, issue.is_pair, tails, own, br_kill, br_rob_id, flush_all,
-                    32'(perf.inc[EV_ISSUED]), 32'(perf.inc[EV_IQ_FULL]), ready);
+                    32'(perf.inc[EV_ISSUED]), 32'(perf.inc[EV_IQ_FULL]),
+                    32'(perf.inc[EV_SCHED_REPLAY]), ready);
     m.apply_kill(br_kill, br_rob_id, flush_all);
     m.select(issue.port_block);
     for (int w = 0; w < DecodeWidth; w++) begin
@@ -149,6 +158,8 @@ module tb;
     issue.port_block = '0;
     exec_wakeup.bus = '0;
     lsu_wakeup.bus = '0;
+    spec_wakeup.bus = '0;
+    spec_wakeup.cancel = '0;
     repeat (cycles) @(posedge clk);
     #1;
     rst = 1'b0;
@@ -219,6 +230,17 @@ module tb;
     gen.start(sched_gen::ModeRandom, 3000);
     run_phase("after reset");
 
+    // The speculative paths must have been exercised: consumers issued in a load shadow that
+    // hit, squashed ones, and squashed pairs.
+    if (m.spec_issued == 0 || m.squashed == 0 || m.squashed_pairs == 0) begin
+      m.error($sformatf(
+              "speculation not exercised: %0d shadow issues, %0d squashed (%0d pairs)",
+              m.spec_issued,
+              m.squashed,
+              m.squashed_pairs
+              ));
+    end
+
     if (m.errors == 0) begin
       string msg;
       msg = $sformatf("PASS sched %s: %0d entries dispatched, %0d issued, ", cfg_name, m.dispatched,
@@ -236,7 +258,16 @@ module tb;
       msg = {
         msg,
         $sformatf(
-            "alu chain %0.2f cycles/op, pair chain %0.2f cycles/pair", alu_interval, pair_interval
+            "alu chain %0.2f cycles/op, pair chain %0.2f cycles/pair; ", alu_interval, pair_interval
+        )
+      };
+      msg = {
+        msg,
+        $sformatf(
+            "%0d issued in a load shadow, %0d squashed (%0d pairs)",
+            m.spec_issued,
+            m.squashed,
+            m.squashed_pairs
         )
       };
       $display("%s", msg);
