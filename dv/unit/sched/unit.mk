@@ -12,6 +12,7 @@ SCHED_SEED    ?= 1
 test-sched: $(addprefix test-sched-,$(CONFIGS))
 
 $(addprefix test-sched-,$(CONFIGS)): test-sched-%:
+	@mkdir -p $(BUILD)/sched/$*
 	$(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
 	  --build-jobs 2 -Mdir $(BUILD)/sched/$* $(CONFIG_DEFINES_$*) \
 	  -f rtl/common/common.f -f rtl/interfaces/interfaces.f -f rtl/sched/sched.f \
