@@ -3,8 +3,9 @@ L1 data cache
 
 ``wh_dcache`` (``rtl/dcache/``) is the L1 data cache: write-back, write-allocate, physically
 indexed and tagged, with 64-byte lines. It serves two load pipes and the page walkers through
-``wh_dc_load_if``, the in-order store port of the load-store unit through ``wh_dc_store_if``,
-and reaches the bus interface unit through ``wh_mem_if``. Its events go out on ``wh_perf_if``.
+``wh_dc_load_if``, the in-order store port of the load-store unit through ``wh_dc_store_if``
+(shared with the page walkers' A/D updates, ``wh_pte_update_if``), and reaches the bus
+interface unit through ``wh_mem_if``. Its events go out on ``wh_perf_if``.
 
 Modules
 -------
@@ -242,6 +243,20 @@ cycles; refills go first. The lines stay valid. The port answers once the walk i
 every write-back entry has its B response, so memory then holds everything the program
 stored. The store port accepts nothing else meanwhile, so no line becomes dirty during the
 walk.
+
+The page walkers' hardware A/D updates (``wh_pte_update_if``, from ``wh_mmu``) share the
+store port. An update is performed as an ``AMOOR.D`` of the 8-byte PTE (OR of the A bit, and
+of D for a store, into the word): lookup in A, old word in A+2, the ORed word written and the
+response in A+3, carrying the PTE after the update (old word OR the bits); a miss allocates
+the line first, as for an AMO, and a poisoned line answers with ``resp_err``. The update
+clears an LR reservation on its line like any AMO. Arbitration in the acceptance cycle: a
+waiting update goes before the load-store unit's request, except when that request is to the
+same line. The load-store unit presents committed stores in order, so a store to the PTE's line
+presented while the update waits is older than the update (it was committed before the walk
+ended) and must reach the line first, or the update would be overwritten; after ``SqEntries``
+such requests accepted in a row (the most the store queue can have committed before the update
+arrived) the update goes first, so it is never starved. The response goes to the walkers
+(``resp_valid`` of ``wh_pte_update_if``), never to the load-store unit.
 
 Uncached requests go to the bus as single transfers in the request's size at its address:
 device loads with ``ar_len`` 0 and ``ar_cacheable`` 0 (``ar_tag`` 8), device stores with one

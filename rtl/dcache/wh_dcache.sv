@@ -4,7 +4,8 @@
 // (hit, miss with MSHR, nack, error); the page-walker port borrows an idle load pipe. Eight
 // data banks hold one 8-byte word of each line; two pipes proceed in one cycle unless they
 // address different words of one bank (pipe 1 is refused). Store port (wh_dc_store_if):
-// valid/ready, one request at a time; see wh_dcache_store. Misses go to the MSHRs; the
+// valid/ready, one request at a time, shared with the walkers' A/D updates (wh_pte_update_if,
+// an AMOOR.D of the PTE); see wh_dcache_store. Misses go to the MSHRs; the
 // install engine writes a refilled line in two cycles (victim read, then line write), moves a
 // dirty victim to the write-back buffer and pulses refill_valid on all load ports in the
 // second. Bus side (wh_mem_if): AR through a one-entry register, R by tag, AW/W/B from the
@@ -22,6 +23,7 @@ module wh_dcache
     wh_dc_load_if.dcache ld1_i,  // load pipe 1
     wh_dc_load_if.dcache ptw_i,  // page walkers: lowest priority, may be refused
     wh_dc_store_if.dcache st_i,  // in-order port of the load-store unit
+    wh_pte_update_if.dcache pte_upd_i,  // page walkers' A/D updates, on the store port
     wh_mem_if.client mem_o,  // refills, write-backs, device transfers
     wh_perf_if.source perf_o  // EV_DCACHE_MISS, EV_MSHR_FULL, EV_BANK_CONFLICT, EV_WRITEBACK
 );
@@ -318,6 +320,7 @@ module wh_dcache
       .clk_i          (clk_i),
       .rst_i          (rst_i),
       .st_i           (st_i),
+      .upd_i          (pte_upd_i),
       .ins_block_i    (ins_block),
       .arr_busy_o     (st_arr_busy),
       .busy_o         (st_busy),

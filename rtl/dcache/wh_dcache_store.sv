@@ -1,5 +1,8 @@
 // Store port of the L1 data cache: committed stores, AMO, LR/SC, store-port loads, device
-// loads and stores. One request in service at a time (valid/ready).
+// loads and stores, and the page walkers' A/D updates (an AMOOR.D whose response carries the
+// PTE after the update). One request in service at a time (valid/ready). A waiting walker
+// update is accepted before the LSU's request unless that request is to the same line (an
+// older committed store goes first), at most SqEntries times in a row.
 //
 // Cacheable timing from acceptance in A: A tag read of the store port's tag copy; A+1
 // compare, bank read on a hit, a store responds; A+2 a store writes its merged word
@@ -20,6 +23,8 @@ module wh_dcache_store
     input logic rst_i,
     // Requests from the load-store unit
     wh_dc_store_if.dcache st_i,
+    // A/D updates from the page walkers
+    wh_pte_update_if.dcache upd_i,
     // Install interlock
     input logic ins_block_i,
     output logic arr_busy_o,
@@ -92,34 +97,51 @@ module wh_dcache_store
     ST_CLEAN     = 4'd13   // FENCE.I: every dirty line written back
   } st_state_e;
 
-  st_state_e                      state_q;
-  st_state_e                      state_d;
-  op_e                            op_q;
-  paddr_t                         paddr_q;
-  mem_size_e                      size_q;
-  logic          [          63:0] wdata_q;
-  logic          [           7:0] mask_q;
-  dc_way_t                        way_q;
-  dc_mshr_id_t                    mshr_q;
-  logic          [          63:0] old_q;
-  logic                           resv_valid_q;
-  dc_line_addr_t                  resv_line_q;
+  st_state_e            state_q;
+  st_state_e            state_d;
+  op_e                  op_q;
+  paddr_t               paddr_q;
+  mem_size_e            size_q;
+  logic          [63:0] wdata_q;
+  logic          [ 7:0] mask_q;
+  dc_way_t              way_q;
+  dc_mshr_id_t          mshr_q;
+  logic          [63:0] old_q;
+  logic                 resv_valid_q;
+  dc_line_addr_t        resv_line_q;
 
-  logic                           accept;
-  logic          [DcacheWays-1:0] match;
-  logic                           hit;
-  logic                           poisoned;
-  dc_way_t                        hit_way;
-  logic                           resv_ok;
-  logic                           sc_fail;
-  logic                           is_store;
-  logic                           is_sc;
-  logic                           is_lr;
-  logic                           amo_writes;
-  logic          [          63:0] amo_result;
-  logic          [          63:0] mask_bits;
-  logic                           resv_set;
-  logic                           resv_clr;
+  localparam int unsigned DeferWidth = $clog2(SqEntries + 1);
+
+  logic                       accept;
+  logic                       port_free;
+  logic                       lsu_same_line;
+  logic                       upd_first;
+  logic                       accept_lsu;
+  logic                       accept_upd;
+  logic                       upd_q;  // the request in service is a walker update
+  logic      [DeferWidth-1:0] upd_defer_q;
+  logic                       resp_valid;
+  logic                       resp_err;
+  op_e                        req_op;
+  logic                       req_uncached;
+  paddr_t                     req_paddr;
+  mem_size_e                  req_size;
+  logic      [          63:0] req_wdata;
+  logic      [           7:0] req_mask;
+  logic      [DcacheWays-1:0] match;
+  logic                       hit;
+  logic                       poisoned;
+  dc_way_t                    hit_way;
+  logic                       resv_ok;
+  logic                       sc_fail;
+  logic                       is_store;
+  logic                       is_sc;
+  logic                       is_lr;
+  logic                       amo_writes;
+  logic      [          63:0] amo_result;
+  logic      [          63:0] mask_bits;
+  logic                       resv_set;
+  logic                       resv_clr;
 
   assign is_store   = (op_q == OP_STORE);
   assign is_sc      = (op_q == OP_SC);
@@ -132,9 +154,39 @@ module wh_dcache_store
     end
   end
 
-  // Acceptance: idle, or writing a store (the next tag read does not touch the banks)
-  assign st_i.req_ready = ((state_q == ST_IDLE) || (state_q == ST_WRITE)) && !ins_block_i;
-  assign accept         = st_i.req_valid && st_i.req_ready;
+  // Acceptance: idle, or writing a store (the next tag read does not touch the banks).
+  // A walker update waits only for an LSU request to its own line: the LSU presents committed
+  // stores in order, so such a request is older than the update and must not be reordered
+  // with it. After SqEntries of them (the most that can have been committed before the
+  // update arrived) the update goes first, so it cannot be starved.
+  assign port_free = ((state_q == ST_IDLE) || (state_q == ST_WRITE)) && !ins_block_i;
+  assign lsu_same_line = st_i.req_valid &&
+      (st_i.req_paddr[PAddrWidth-1:DcOffsetBits] == upd_i.req_paddr[PAddrWidth-1:DcOffsetBits]);
+  assign upd_first = upd_i.req_valid && (!lsu_same_line || (upd_defer_q == DeferWidth'(SqEntries)));
+  assign st_i.req_ready = port_free && !upd_first;
+  assign upd_i.req_ready = port_free && upd_first;
+  assign accept_lsu = st_i.req_valid && st_i.req_ready;
+  assign accept_upd = upd_i.req_valid && upd_i.req_ready;
+  assign accept = accept_lsu || accept_upd;
+
+  // The request accepted this cycle: a walker update is a cacheable AMOOR.D of the PTE.
+  always_comb begin
+    if (upd_first) begin
+      req_op       = OP_AMOOR;
+      req_uncached = 1'b0;
+      req_paddr    = upd_i.req_paddr;
+      req_size     = MEM_D;
+      req_wdata    = upd_i.req_bits;
+      req_mask     = 8'hFF;
+    end else begin
+      req_op       = st_i.req_op;
+      req_uncached = st_i.req_uncached;
+      req_paddr    = st_i.req_paddr;
+      req_size     = st_i.req_size;
+      req_wdata    = st_i.req_wdata;
+      req_mask     = st_i.req_mask;
+    end
+  end
 
   // Tag compare of the request in service
   always_comb begin
@@ -152,9 +204,9 @@ module wh_dcache_store
   assign poisoned = |(match & way_poison_i);
   assign resv_ok = resv_valid_q && (resv_line_q == paddr_q[PAddrWidth-1:DcOffsetBits]);
   assign sc_fail = is_sc && !resv_ok;
-  assign tag_re_o = (accept && !st_i.req_uncached && (st_i.req_op != OP_FENCE_I)) ||
+  assign tag_re_o = (accept && !req_uncached && (req_op != OP_FENCE_I)) ||
                     ((state_q == ST_REREAD) && !ins_block_i);
-  assign tag_set_o = accept ? st_i.req_paddr[DcOffsetBits+:DcIndexBits] :
+  assign tag_set_o = accept ? req_paddr[DcOffsetBits+:DcIndexBits] :
                               paddr_q[DcOffsetBits+:DcIndexBits];
   assign set_o = paddr_q[DcOffsetBits+:DcIndexBits];
 
@@ -174,13 +226,13 @@ module wh_dcache_store
       ST_IDLE, ST_WRITE: begin
         state_d = ST_IDLE;
         if (accept) begin
-          if (st_i.req_op == OP_FENCE_I) begin
+          if (req_op == OP_FENCE_I) begin
             state_d = ST_CLEAN;
-          end else if (!st_i.req_uncached) begin
+          end else if (!req_uncached) begin
             state_d = ST_LOOKUP;
-          end else if (st_i.req_op == OP_LOAD) begin
+          end else if (req_op == OP_LOAD) begin
             state_d = ST_DEV_AR;
-          end else if (st_i.req_op == OP_STORE) begin
+          end else if (req_op == OP_STORE) begin
             state_d = ST_DEV_AW;
           end else begin
             state_d = ST_ERR;
@@ -243,40 +295,46 @@ module wh_dcache_store
     endcase
   end
 
-  // Responses
+  // Responses, to the LSU or to the walkers
   always_comb begin
-    st_i.resp_valid = 1'b0;
+    resp_valid      = 1'b0;
     st_i.resp_rdata = old_q;
-    st_i.resp_err   = 1'b0;
+    resp_err        = 1'b0;
     unique case (state_q)
       ST_LOOKUP: begin
-        st_i.resp_valid = sc_fail || (hit && is_store && !poisoned) || poisoned;
+        resp_valid = sc_fail || (hit && is_store && !poisoned) || poisoned;
         st_i.resp_rdata = 64'd1;
-        st_i.resp_err   = !sc_fail && poisoned;
+        resp_err = !sc_fail && poisoned;
       end
       ST_AMO_WR: begin
-        st_i.resp_valid = 1'b1;
+        resp_valid = 1'b1;
         st_i.resp_rdata = is_sc ? 64'd0 : old_q;
       end
       ST_DEV_R: begin
-        st_i.resp_valid = dev_r_valid_i;
+        resp_valid = dev_r_valid_i;
         st_i.resp_rdata = paddr_q[3] ? dev_r_data_i[127:64] : dev_r_data_i[63:0];
-        st_i.resp_err   = dev_r_err_i;
+        resp_err = dev_r_err_i;
       end
       ST_DEV_B: begin
-        st_i.resp_valid = dev_b_i;
-        st_i.resp_err   = dev_b_err_i;
+        resp_valid = dev_b_i;
+        resp_err   = dev_b_err_i;
       end
       ST_CLEAN: begin
-        st_i.resp_valid = clean_done_i;
+        resp_valid = clean_done_i;
       end
       ST_ERR: begin
-        st_i.resp_valid = 1'b1;
-        st_i.resp_err   = 1'b1;
+        resp_valid = 1'b1;
+        resp_err   = 1'b1;
       end
       default: ;
     endcase
   end
+
+  assign st_i.resp_valid = resp_valid && !upd_q;
+  assign st_i.resp_err = resp_err;
+  assign upd_i.resp_valid = resp_valid && upd_q;
+  assign upd_i.resp_err = resp_err;
+  assign upd_i.resp_pte = old_q | wdata_q;
 
   // Arrays
   wh_dcache_amo u_amo (
@@ -330,8 +388,18 @@ module wh_dcache_store
       state_q      <= ST_IDLE;
       resv_valid_q <= 1'b0;
       wait_mshr_q  <= 1'b0;
+      upd_q        <= 1'b0;
+      upd_defer_q  <= '0;
     end else begin
       state_q <= state_d;
+      if (accept) begin
+        upd_q <= accept_upd;
+      end
+      if (accept_upd) begin
+        upd_defer_q <= '0;
+      end else if (accept_lsu && upd_i.req_valid) begin
+        upd_defer_q <= upd_defer_q + 1'b1;
+      end
       if (state_q == ST_LOOKUP) begin
         wait_mshr_q <= lk_valid_o && lk_full_i;
       end
@@ -346,11 +414,11 @@ module wh_dcache_store
   // Datapath registers
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      op_q    <= st_i.req_op;
-      paddr_q <= st_i.req_paddr;
-      size_q  <= st_i.req_size;
-      wdata_q <= st_i.req_wdata;
-      mask_q  <= st_i.req_mask;
+      op_q    <= req_op;
+      paddr_q <= req_paddr;
+      size_q  <= req_size;
+      wdata_q <= req_wdata;
+      mask_q  <= req_mask;
     end
   end
 

@@ -17,6 +17,7 @@ rtl/interfaces/wh_lsq_alloc_if.sv
 rtl/interfaces/wh_mem_if.sv
 rtl/interfaces/wh_perf_if.sv
 rtl/interfaces/wh_prf_read_if.sv
+rtl/interfaces/wh_pte_update_if.sv
 rtl/interfaces/wh_redirect_if.sv
 rtl/interfaces/wh_regwrite_if.sv
 rtl/interfaces/wh_rob_alloc_if.sv

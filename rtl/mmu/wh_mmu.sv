@@ -8,24 +8,28 @@
 // port in the next cycle and the requesters retry.
 // sfence.vma (ctrl_i.sfence_vma): filters the L1 TLBs by address and ASID, clears the L2 TLB
 // conservatively, drops held faults, and marks walks in flight stale (not cached).
-// A and D bits are not updated in hardware: an access that would set one is a page fault.
+// Hardware A/D update: a walk whose leaf permits the access but lacks A (or D for a store)
+// sets them through pte_upd_o (one update outstanding, round robin over the walkers) and
+// caches the PTE value the data cache returns; an L1 TLB hit lacking them walks again.
 module wh_mmu
   import wh_pkg::*;
   import wh_cfg_pkg::*;
   import wh_mmu_pkg::*;
 (
-    input logic             clk_i,
-    input logic             rst_i,
+    input logic                   clk_i,
+    input logic                   rst_i,
     // Translation requests: instruction fetch, load-store pipes 0 and 1
-          wh_tlb_if.mmu     itlb_i,
-          wh_tlb_if.mmu     dtlb0_i,
-          wh_tlb_if.mmu     dtlb1_i,
+          wh_tlb_if.mmu           itlb_i,
+          wh_tlb_if.mmu           dtlb0_i,
+          wh_tlb_if.mmu           dtlb1_i,
     // Page-table reads through the data cache
-          wh_dc_load_if.req ptw_o,
+          wh_dc_load_if.req       ptw_o,
+    // A/D updates of leaf PTEs through the data cache's store port
+          wh_pte_update_if.walker pte_upd_o,
     // Privilege and translation controls
-          wh_ctrl_if.sink   ctrl_i,
+          wh_ctrl_if.sink         ctrl_i,
     // Performance events: EV_ITLB_MISS, EV_DTLB_MISS, EV_PAGE_WALK
-          wh_perf_if.source perf_o
+          wh_perf_if.source       perf_o
 );
 
   localparam int unsigned NumPorts = 3;
@@ -61,6 +65,13 @@ module wh_mmu
   logic [NumPorts-1:0] resp_cacheable;
   logic [NumPorts-1:0] miss;
   logic refill_q;
+
+  // Fetch fault deferral
+  logic fetch_seen_q;
+  vpn_t fetch_vpn_q;
+  priv_e fetch_priv_q;
+  logic fetch_defer;
+  logic [NumPorts-1:0] answered;
 
   // Held faults, one per port
   logic [NumPorts-1:0] fault_valid_q;
@@ -112,6 +123,16 @@ module wh_mmu
   logic [Walkers-1:0] pte_t1_q;
   logic [Walkers-1:0] pte_t2_q;
 
+  // A/D update port
+  logic [Walkers-1:0] upd_req;
+  logic [Walkers-1:0] upd_sel;
+  logic [Walkers-1:0] upd_gnt;
+  logic [Walkers-1:0] upd_owner_q;
+  logic upd_busy_q;
+  logic upd_accept;
+  logic [63:0] upd_bits[Walkers];
+  priv_e walker_priv[Walkers];
+
   // Completion
   logic [Walkers-1:0] done;
   logic [Walkers-1:0] done_gnt;
@@ -145,10 +166,35 @@ module wh_mmu
           '{exec: dtlb1_i.req_exec, store: dtlb1_i.req_store}
       };
 
-  assign itlb_i.resp_hit = resp_hit[0];
+  // A fetch redirected by a trap or a return is looked up in the redirect cycle, before the
+  // privilege of the new mode is written: a fault is therefore reported only for a request
+  // that was also presented in the previous cycle, for the same page at the same privilege
+  // (the fetch unit repeats a request every cycle until it is answered). A fault costs one
+  // cycle more; hits are answered at once.
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      fetch_seen_q <= 1'b0;
+    end else begin
+      fetch_seen_q <= req_valid[PortI];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_valid[PortI]) begin
+      fetch_vpn_q  <= req_vpn[PortI];
+      fetch_priv_q <= ctrl_i.priv;
+    end
+  end
+
+  assign fetch_defer = (resp_page_fault[PortI] || resp_access_fault[PortI]) &&
+                       !(fetch_seen_q && (fetch_vpn_q == req_vpn[PortI]) &&
+                         (fetch_priv_q == ctrl_i.priv));
+  assign answered = {2'b11, !fetch_defer};
+
+  assign itlb_i.resp_hit = resp_hit[0] && !fetch_defer;
   assign itlb_i.resp_paddr = resp_paddr[0];
-  assign itlb_i.resp_page_fault = resp_page_fault[0];
-  assign itlb_i.resp_access_fault = resp_access_fault[0];
+  assign itlb_i.resp_page_fault = resp_page_fault[0] && !fetch_defer;
+  assign itlb_i.resp_access_fault = resp_access_fault[0] && !fetch_defer;
   assign itlb_i.resp_cacheable = resp_cacheable[0];
   assign itlb_i.refill = refill_q;
   assign dtlb0_i.resp_hit = resp_hit[1];
@@ -305,6 +351,8 @@ module wh_mmu
   // Walkers
   // ---------------------------------------------------------------------------------------
   for (genvar w = 0; w < Walkers; w++) begin : gen_walker
+    assign walker_priv[w] = walker_access_q[w].exec ? ctrl_i.priv : ctrl_i.ld_st_priv;
+
     wh_mmu_walker #(
         .MshrIdWidth(MshrIdWidth)
     ) i_walker (
@@ -317,6 +365,10 @@ module wh_mmu
         .busy_o             (walker_busy[w]),
         .vpn_o              (walker_vpn[w]),
         .asid_o             (walker_asid[w]),
+        .access_i           (walker_access_q[w]),
+        .priv_i             (walker_priv[w]),
+        .sum_i              (ctrl_i.sum),
+        .mxr_i              (ctrl_i.mxr),
         .sfence_i           (ctrl_i.sfence_vma),
         .l2_req_o           (l2_req[w]),
         .l2_gnt_i           (l2_gnt[w]),
@@ -333,6 +385,12 @@ module wh_mmu
         .pte_mshr_i         (ptw_o.resp_mshr),
         .refill_valid_i     (ptw_o.refill_valid),
         .refill_mshr_i      (ptw_o.refill_mshr),
+        .upd_req_o          (upd_req[w]),
+        .upd_bits_o         (upd_bits[w]),
+        .upd_gnt_i          (upd_gnt[w]),
+        .upd_resp_i         (pte_upd_o.resp_valid && upd_owner_q[w]),
+        .upd_err_i          (pte_upd_o.resp_err),
+        .upd_pte_i          (pte_upd_o.resp_pte),
         .done_o             (done[w]),
         .done_gnt_i         (done_gnt[w]),
         .done_stale_o       (done_stale[w]),
@@ -425,6 +483,57 @@ module wh_mmu
   end
 
   // ---------------------------------------------------------------------------------------
+  // A/D update port: one update outstanding; the response goes to the walker that sent it.
+  // ---------------------------------------------------------------------------------------
+  wh_rr_arb #(
+      .N(Walkers)
+  ) i_upd_arb (
+      .clk_i    (clk_i),
+      .rst_i    (rst_i),
+      .req_i    (upd_busy_q ? '0 : upd_req),
+      .gnt_o    (upd_sel),
+      .advance_i(upd_accept)
+  );
+
+  assign pte_upd_o.req_valid = |upd_sel;
+  assign upd_accept          = pte_upd_o.req_valid && pte_upd_o.req_ready;
+  assign upd_gnt             = upd_accept ? upd_sel : '0;
+
+  wh_onehot_mux #(
+      .T(paddr_t),
+      .N(Walkers)
+  ) i_upd_addr_mux (
+      .sel_i (upd_sel),
+      .data_i(pte_addr),
+      .data_o(pte_upd_o.req_paddr)
+  );
+
+  wh_onehot_mux #(
+      .T(logic [63:0]),
+      .N(Walkers)
+  ) i_upd_bits_mux (
+      .sel_i (upd_sel),
+      .data_i(upd_bits),
+      .data_o(pte_upd_o.req_bits)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      upd_busy_q <= 1'b0;
+    end else if (upd_accept) begin
+      upd_busy_q <= 1'b1;
+    end else if (pte_upd_o.resp_valid) begin
+      upd_busy_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (upd_accept) begin
+      upd_owner_q <= upd_sel;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
   // Completion: one walker per cycle
   // ---------------------------------------------------------------------------------------
   wh_rr_arb #(
@@ -488,7 +597,7 @@ module wh_mmu
         fault_valid_q[p] <= 1'b0;
       end else if (fault_set) begin
         fault_valid_q[p] <= 1'b1;
-      end else if (req_valid[p] && translate[p] && fault_hit[p]) begin
+      end else if (req_valid[p] && translate[p] && fault_hit[p] && answered[p]) begin
         fault_valid_q[p] <= 1'b0;
       end
     end

@@ -4,9 +4,11 @@
 // non-canonical address is a page fault; a walk result that ended in a fault for this port
 // answers once (fault_hit_i); an L1 TLB hit gives the address and the permission check;
 // anything else is a miss (resp_hit low, miss_o high) and the MMU walks.
-// Faults: page fault for a failed permission check (including A clear, or D clear on a
-// store, as there is no hardware A/D update); access fault for an address outside every
-// region, above the physical address width, or an instruction fetch from the device region.
+// A hit whose entry permits the access but lacks A, or D for a store, is a miss: the walk
+// sets the bits in the PTE (hardware A/D update) and refills the entry.
+// Faults: page fault for a failed permission check; access fault for an address outside
+// every region, above the physical address width, or an instruction fetch from the device
+// region.
 module wh_mmu_check
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -70,9 +72,10 @@ module wh_mmu_check
     end else if (fault_hit_i) begin
       resp_page_fault_o   = fault_page_i;
       resp_access_fault_o = fault_access_i;
-    end else if (tlb_hit_i) begin
-      resp_page_fault_o   = !perm_ok(tlb_perm_i, req_access_i, priv_i, sum_i, mxr_i);
-      resp_access_fault_o = !resp_page_fault_o && pma_fault;
+    end else if (tlb_hit_i && !perm_ok(tlb_perm_i, req_access_i, priv_i, sum_i, mxr_i)) begin
+      resp_page_fault_o = 1'b1;
+    end else if (tlb_hit_i && ad_ok(tlb_perm_i, req_access_i)) begin
+      resp_access_fault_o = pma_fault;
     end else begin
       resp_hit_o = 1'b0;
       miss_o     = req_valid_i;

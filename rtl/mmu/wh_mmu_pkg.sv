@@ -122,18 +122,26 @@ package wh_mmu_pkg;
   } access_t;
 
   // Leaf permission check (privileged specification, Sv39 section): false raises a page fault.
+  // A and D play no part (see ad_ok); neither does G.
   function automatic logic perm_ok(pte_perm_t p, access_t acc, priv_e priv, logic sum, logic mxr);
     logic type_ok;
     logic priv_ok;
-    logic unused_global;
+    logic unused_bits;
     if (acc.exec) type_ok = p.x;
     else if (acc.store) type_ok = p.w;
     else type_ok = p.r || (mxr && p.x);
     if (priv == PRIV_U) priv_ok = p.u;
     else priv_ok = !p.u || (sum && !acc.exec);
-    // Without hardware A/D update an access that would set A or D faults. G plays no part.
-    unused_global = p.g;
-    return type_ok && priv_ok && p.a && (!acc.store || p.d);
+    unused_bits = ^{p.g, p.a, p.d};
+    return type_ok && priv_ok;
+  endfunction
+
+  // True when the leaf already has the A bit, and D for a store. Otherwise a permitted access
+  // makes the walker set them in the PTE (hardware A/D update) before the translation is used.
+  function automatic logic ad_ok(pte_perm_t p, access_t acc);
+    logic unused_bits;
+    unused_bits = ^{p.g, p.u, p.x, p.w, p.r, acc.exec};
+    return p.a && (!acc.store || p.d);
   endfunction
 
   // Sv39 addresses are valid when bits 63:39 all equal bit 38 (the argument is bits 63:38).

@@ -2,8 +2,10 @@
 // Latency: lookups are combinational (every entry compared with each port's VPN); a fill
 // written in cycle T is visible from T+1. An sfence.vma invalidates in the cycle it arrives.
 // Handshakes: fill_i writes the entry into the first invalid slot, or else the slot of a
-// round-robin victim pointer. sfence filters: by address (entries translating sfence_vpn_i),
-// by ASID (non-global entries of sfence_asid_i), both, or neither (every entry).
+// round-robin victim pointer, and invalidates every entry that translates the filled VPN (a
+// refill after an A/D update replaces the entry without the bits). sfence filters: by
+// address (entries translating sfence_vpn_i), by ASID (non-global entries of sfence_asid_i),
+// both, or neither (every entry).
 module wh_mmu_tlb
   import wh_mmu_pkg::*;
 #(
@@ -38,6 +40,7 @@ module wh_mmu_tlb
   logic       [IdxWidth-1:0] unused_free_idx;  // the one-hot form is used
   logic       [IdxWidth-1:0] victim_q;
   logic       [ Entries-1:0] sfence_hit;
+  logic       [ Entries-1:0] fill_hit;
 
   if (Entries < 2 || (1 << IdxWidth) != Entries) begin : gen_entries_check
     $error("wh_mmu_tlb: Entries must be a power of two, at least 2");
@@ -46,8 +49,9 @@ module wh_mmu_tlb
     $error("wh_mmu_tlb: Ports must be at least 1");
   end
 
-  // Lookup. Two entries can match only when two walks of different pages of one superpage
-  // both filled it; they then hold the same translation and the OR of the mux is that entry.
+  // Lookup. A fill invalidates the entries translating its VPN; two entries can still match
+  // when two walks of different pages of one superpage both filled it; they then hold the same
+  // translation (at most A and D differ: the OR of the mux has both set, as in memory).
   for (genvar p = 0; p < Ports; p++) begin : gen_port
     logic [Entries-1:0] match;
     for (genvar e = 0; e < Entries; e++) begin : gen_cmp
@@ -95,6 +99,14 @@ module wh_mmu_tlb
     assign asid_hit = !sfence_use_asid_i ||
                       (!entry_q[e].perm.g && (entry_q[e].asid == sfence_asid_i));
     assign sfence_hit[e] = addr_hit && asid_hit;
+    assign fill_hit[e] = valid_q[e] && tlb_match(
+        entry_q[e].vpn,
+        entry_q[e].asid,
+        entry_q[e].level,
+        entry_q[e].perm.g,
+        fill_entry_i.vpn,
+        fill_entry_i.asid
+    );
   end
 
   always_comb begin
@@ -102,7 +114,7 @@ module wh_mmu_tlb
     if (sfence_i) begin
       valid_d = valid_d & ~sfence_hit;
     end else if (fill_i) begin
-      valid_d = valid_d | fill_slot;
+      valid_d = (valid_d & ~fill_hit) | fill_slot;
     end
   end
 

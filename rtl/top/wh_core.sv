@@ -168,6 +168,7 @@ module wh_core
   wh_dc_load_if dc_load1 ();
   wh_dc_load_if dc_ptw ();
   wh_dc_store_if dc_store ();
+  wh_pte_update_if pte_update ();
   wh_mem_if icache_mem ();
   wh_mem_if dcache_mem ();
   // Performance events, one vector per unit
@@ -295,25 +296,27 @@ module wh_core
   );
 
   wh_mmu u_mmu (
-      .clk_i  (clk_i),
-      .rst_i  (rst_i),
-      .itlb_i (itlb),
-      .dtlb0_i(dtlb0),
-      .dtlb1_i(dtlb1),
-      .ptw_o  (dc_ptw),
-      .ctrl_i (ctrl),
-      .perf_o (mmu_perf)
+      .clk_i    (clk_i),
+      .rst_i    (rst_i),
+      .itlb_i   (itlb),
+      .dtlb0_i  (dtlb0),
+      .dtlb1_i  (dtlb1),
+      .ptw_o    (dc_ptw),
+      .pte_upd_o(pte_update),
+      .ctrl_i   (ctrl),
+      .perf_o   (mmu_perf)
   );
 
   wh_dcache u_dcache (
-      .clk_i (clk_i),
-      .rst_i (rst_i),
-      .ld0_i (dc_load0),
-      .ld1_i (dc_load1),
-      .ptw_i (dc_ptw),
-      .st_i  (dc_store),
-      .mem_o (dcache_mem),
-      .perf_o(dcache_perf)
+      .clk_i    (clk_i),
+      .rst_i    (rst_i),
+      .ld0_i    (dc_load0),
+      .ld1_i    (dc_load1),
+      .ptw_i    (dc_ptw),
+      .st_i     (dc_store),
+      .pte_upd_i(pte_update),
+      .mem_o    (dcache_mem),
+      .perf_o   (dcache_perf)
   );
 
   wh_biu u_biu (

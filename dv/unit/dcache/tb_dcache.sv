@@ -31,21 +31,27 @@ module tb;
   wh_dc_load_if ld1 ();
   wh_dc_load_if ptw ();
   wh_dc_store_if st ();
+  wh_pte_update_if pte_upd ();  // the MMU bench drives A/D updates; idle here
   wh_mem_if mem ();
   wh_perf_if perf ();
 
   wh_dcache #(
       .PrefetchEnable(Prefetch)
   ) dut (
-      .clk_i (clk),
-      .rst_i (rst),
-      .ld0_i (ld0),
-      .ld1_i (ld1),
-      .ptw_i (ptw),
-      .st_i  (st),
-      .mem_o (mem),
-      .perf_o(perf)
+      .clk_i    (clk),
+      .rst_i    (rst),
+      .ld0_i    (ld0),
+      .ld1_i    (ld1),
+      .ptw_i    (ptw),
+      .st_i     (st),
+      .pte_upd_i(pte_upd),
+      .mem_o    (mem),
+      .perf_o   (perf)
   );
+
+  assign pte_upd.req_valid = 1'b0;
+  assign pte_upd.req_paddr = '0;
+  assign pte_upd.req_bits  = '0;
 
   int unsigned mem_latency;  // 0: random bus latency; else fixed (streaming phase)
 

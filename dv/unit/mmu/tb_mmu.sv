@@ -38,24 +38,27 @@ module tb_mmu;
   wh_tlb_if dtlb0 ();
   wh_tlb_if dtlb1 ();
   wh_dc_load_if ptw ();
+  wh_pte_update_if pte_upd ();
   wh_ctrl_if ctrl ();
   wh_perf_if perf ();
 
   wh_mmu dut (
-      .clk_i  (clk),
-      .rst_i  (rst),
-      .itlb_i (itlb),
+      .clk_i(clk),
+      .rst_i(rst),
+      .itlb_i(itlb),
       .dtlb0_i(dtlb0),
       .dtlb1_i(dtlb1),
-      .ptw_o  (ptw),
-      .ctrl_i (ctrl),
-      .perf_o (perf)
+      .ptw_o(ptw),
+      .pte_upd_o(pte_upd),
+      .ctrl_i(ctrl),
+      .perf_o(perf)
   );
 
   tb_mmu_dcache i_dcache (
       .clk_i(clk),
       .rst_i(rst),
-      .port (ptw)
+      .port (ptw),
+      .upd  (pte_upd)
   );
 
   tb_mmu_requester #(
@@ -186,8 +189,9 @@ module tb_mmu;
     {pte[3], pte[2], pte[1]} = rwx;
     pte[4] = user;
     pte[5] = is_global;
-    pte[6] = plain || ($urandom_range(99) < 94);
-    pte[7] = plain || ($urandom_range(99) < 85);
+    // A and D clear in many leaves: the MMU sets them in hardware.
+    pte[6] = $urandom_range(99) < 50;
+    pte[7] = pte[6] && ($urandom_range(99) < 50);
     k = plain ? 100 : $urandom_range(99);
     if (k < 3) {pte[3], pte[2], pte[1]} = 3'b010;  // W without R: reserved
     else if (k < 7) pte[0] = 1'b0;
@@ -439,7 +443,9 @@ module tb_mmu;
     $display("tb_mmu: ITLB misses %0d, DTLB misses %0d, walks %0d, sfence kinds %0d %0d %0d %0d",
              itlb_misses, dtlb_misses, walks, sfence_kinds[0], sfence_kinds[1], sfence_kinds[2],
              sfence_kinds[3]);
-    $display("tb_mmu: %0d page-table changes while requests were waiting", racing);
+    $display("tb_mmu: %0d page-table changes while requests were waiting, %0d A/D updates", racing,
+             i_dcache.updates);
+    if (i_dcache.updates < 100) fail("too few A/D updates");
     if (cycles > WatchdogCycles) fail("watchdog");
     for (int p = 0; p < 3; p++) begin
       if (done[p] < 1000 || faults[p] == 0 || faults[p] == done[p]) begin

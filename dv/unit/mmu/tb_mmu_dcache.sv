@@ -1,11 +1,14 @@
 // Data-cache page-walk port model of the MMU bench: every request is answered two cycles
 // later with a random hit (the 8-byte word of the page-table memory), miss (a random MSHR,
 // whose refill follows after a random delay) or nack. Reads of the bus-error page answer with
-// the error flag.
+// the error flag. A/D updates (upd) are accepted after a random delay and answered after a
+// random latency of at least three cycles; the OR is applied to the page-table memory in the
+// response cycle and the response carries the PTE after it.
 module tb_mmu_dcache (
-    input logic                clk_i,
-    input logic                rst_i,
-          wh_dc_load_if.dcache port
+    input logic                   clk_i,
+    input logic                   rst_i,
+          wh_dc_load_if.dcache    port,
+          wh_pte_update_if.dcache upd
 );
 
   import tb_mmu_pkg::*;
@@ -15,11 +18,16 @@ module tb_mmu_dcache (
     int unsigned due;
   } refill_t;
 
-  bit          s1_valid;
-  paddr_t      s1_addr;
-  refill_t     pending  [$];
-  int unsigned cycle;
-  int unsigned requests;
+  bit                 s1_valid;
+  paddr_t             s1_addr;
+  refill_t            pending  [$];
+  int unsigned        cycle;
+  int unsigned        requests;
+  int unsigned        updates;
+  bit                 upd_busy;
+  int unsigned        upd_due;
+  paddr_t             upd_addr;
+  logic        [63:0] upd_bits;
 
   initial begin
     s1_valid = 0;
@@ -34,6 +42,43 @@ module tb_mmu_dcache (
     port.resp_mshr = '0;
     port.refill_valid = 1'b0;
     port.refill_mshr = '0;
+  end
+
+  initial begin
+    updates = 0;
+    upd_busy = 0;
+    upd.req_ready = 1'b0;
+    upd.resp_valid = 1'b0;
+    upd.resp_pte = '0;
+    upd.resp_err = 1'b0;
+  end
+
+  always @(posedge clk_i) begin
+    upd.resp_valid <= 1'b0;
+    if (rst_i) begin
+      upd_busy = 0;
+      upd.req_ready <= 1'b0;
+    end else begin
+      if (upd.req_valid && upd.req_ready && !upd_busy) begin
+        if (upd.req_paddr[2:0] != 0 || upd.req_paddr < MemBase || upd.req_paddr >= MemTop) begin
+          fail($sformatf("A/D update of %h: not an aligned PTE in main memory", upd.req_paddr));
+        end
+        if ((upd.req_bits & ~64'hC0) != 0 || !upd.req_bits[6]) begin
+          fail($sformatf("A/D update of %h with bits %h", upd.req_paddr, upd.req_bits));
+        end
+        upd_busy = 1;
+        upd_addr = upd.req_paddr;
+        upd_bits = upd.req_bits;
+        upd_due  = cycle + $urandom_range(2, 12);
+        updates++;
+      end else if (upd_busy && cycle >= upd_due) begin
+        pt_mem[upd_addr] = pt_read(upd_addr) | upd_bits;
+        upd.resp_valid <= 1'b1;
+        upd.resp_pte   <= pt_mem[upd_addr];
+        upd_busy = 0;
+      end
+      upd.req_ready <= !upd_busy && ($urandom_range(99) < 40);
+    end
   end
 
   always @(posedge clk_i) begin

@@ -1,7 +1,8 @@
 // Shared state and the reference translation of the MMU bench. The page-table memory holds
 // 64-bit words; ref_translate follows the Sv39 translation process of the RISC-V privileged
 // specification (section "Virtual Address Translation Process"), with this core's choices:
-// no hardware A/D update (an access that would set A or D is a page fault), page tables only
+// hardware A/D update (a permitted access to a leaf without A, or a store without D, must
+// find the bits set in memory when it is answered: ad_missing), page tables only
 // in cacheable main memory (a PTE read elsewhere is an access fault), a PPN above 40 bits is
 // an access fault of the access, and the physical memory attributes of the configuration.
 package tb_mmu_pkg;
@@ -26,6 +27,7 @@ package tb_mmu_pkg;
     bit     access_fault;
     paddr_t paddr;
     bit     cacheable;
+    bit     ad_missing;    // answered while memory still lacks A (or D for a store)
   } result_t;
 
   logic [63:0] pt_mem[paddr_t];  // indexed by the word's address (bits 2:0 zero)
@@ -74,6 +76,7 @@ package tb_mmu_pkg;
     r.page_fault = 0;
     r.access_fault = 0;
     r.cacheable = 0;
+    r.ad_missing = 0;
     r.paddr = va[39:0];
     if (priv == PRIV_M || satp[63:60] != 4'd8) begin
       if (va[63:40] != 0) begin
@@ -126,8 +129,8 @@ package tb_mmu_pkg;
       else priv_ok = !pte[4] || (sum && !exec);
       if (!type_ok || !priv_ok) r.page_fault = 1;
       if (i > 0 && (lppn & ((44'd1 << (9 * i)) - 1)) != 0) r.page_fault = 1;
-      if (!pte[6] || (store && !pte[7])) r.page_fault = 1;
       if (r.page_fault) return r;
+      if (!pte[6] || (store && !pte[7])) r.ad_missing = 1;
       if (lppn[43:28] != 0) begin
         r.access_fault = 1;
         return r;

@@ -72,6 +72,14 @@ module tb_mmu_requester #(
                  r.cacheable
                  ));
           end
+          if (r.ad_missing) begin
+            fail($sformatf(
+                 "port %0d va %h %s: answered before A/D were set in the PTE",
+                 PortId,
+                 tlb.req_vaddr,
+                 Exec ? "fetch" : (tlb.req_store ? "store" : "load")
+                 ));
+          end
           if (r.page_fault || r.access_fault) faults_o++;
           done_o++;
           tlb.req_valid <= 1'b0;
