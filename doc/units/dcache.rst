@@ -4,8 +4,9 @@ L1 data cache
 ``wh_dcache`` (``rtl/dcache/``) is the L1 data cache: write-back, write-allocate, physically
 indexed and tagged, with 64-byte lines. It serves two load pipes and the page walkers through
 ``wh_dc_load_if``, the in-order store port of the load-store unit through ``wh_dc_store_if``
-(shared with the page walkers' A/D updates, ``wh_pte_update_if``), and reaches the bus
-interface unit through ``wh_mem_if``. Its events go out on ``wh_perf_if``.
+(shared with the page walkers' A/D updates, ``wh_pte_update_if``), tells the ROB when a
+FENCE.I clean is done (``wh_dc_clean_if``), and reaches the bus interface unit through
+``wh_mem_if``. Its events go out on ``wh_perf_if``.
 
 Modules
 -------
@@ -241,7 +242,8 @@ a cycle when it holds no dirty line) hands each dirty way to the install engine,
 it (tag and 8 banks), pushes it to the write-back buffer and clears its dirty bit in two
 cycles; refills go first. The lines stay valid. The port answers once the walk is over and
 every write-back entry has its B response, so memory then holds everything the program
-stored. The store port accepts nothing else meanwhile, so no line becomes dirty during the
+stored; in that cycle ``clean_o.done`` (``wh_dc_clean_if``) tells the ROB, which holds the
+FENCE.I, and the instruction refetch after it, until then. The store port accepts nothing else meanwhile, so no line becomes dirty during the
 walk.
 
 The page walkers' hardware A/D updates (``wh_pte_update_if``, from ``wh_mmu``) share the
@@ -328,7 +330,5 @@ Not built yet
 -------------
 
 * One prefetch stream; a second interleaved stream retrains it. No stride detection.
-* The FENCE.I clean makes the stores visible in memory only when the store port answers; the
-  ROB must hold the instruction-fetch restart until then (see the LSU section).
 * Store throughput is one per two cycles; full 8-byte stores could skip the read.
 * Device accesses and a store-port miss are served one at a time.

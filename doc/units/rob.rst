@@ -26,6 +26,7 @@ Interfaces
 ``trace_o``              ``wh_trace_if.rob``: registered commit trace
 ``prf_o``                ``wh_prf_read_if.reader`` (N=CommitWidth): retiring values
 ``store_i``              ``wh_store_info_if.rob``: memory write of the retiring store
+``clean_i``              ``wh_dc_clean_if.rob``: the data cache's FENCE.I clean is done
 ``perf_o``               ``wh_perf_if.source``: EV_INSTRET, EV_EXCEPTION, EV_INTERRUPT,
                          EV_CYCLES
 =======================  ===================================================================
@@ -69,7 +70,8 @@ Pipeline and timing
 * Retirement and the trap decision of a cycle are combinational from the head slots; traps,
   returns, refetches and serialising instructions with side effects raise ``flush_all`` and
   ``redirect_o`` in that cycle, and the CSR updates take effect at its end.
-* ``ctrl_o.fence_i`` and ``ctrl_o.sfence_vma`` pulse in the cycle after the flush.
+* ``ctrl_o.sfence_vma`` pulses in the cycle after the flush; ``ctrl_o.fence_i`` in the cycle
+  after the FENCE.I requests its clean and again in the cycle after its flush (below).
 * ``trace_o`` is registered: it shows in C+1 what retired or trapped in C.
 
 Commit rules
@@ -96,7 +98,19 @@ store. The following are handled only in slot 0, alone:
 * Refetch (ordering violation): flush and restart at the instruction, which does not retire.
 * CSR instruction: illegal if the access was (recorded at execute); otherwise it retires, the
   pending write is applied, and a write flushes and restarts after it.
-* FENCE.I: retires, flushes, restarts after it, pulses ``ctrl_o.fence_i``.
+* FENCE.I: in two steps at the head. When no data-cache clean is outstanding it requests
+  one: ``ctrl_o.fence_i`` pulses (the LSU drains the stores committed before it and sends
+  ``OP_FENCE_I``, which writes back every dirty line) and the FENCE.I stays at the head. When
+  ``clean_i.done`` has arrived it retires, flushes, restarts after it and pulses
+  ``ctrl_o.fence_i`` again: the instruction cache and the MOP pointer table are invalidated
+  after the write-back, so lines that fetch refilled while the FENCE.I waited are dropped
+  and the refetch reads memory that holds the stored instructions. The second pulse also
+  makes the LSU clean once more (nothing is dirty but what later stores wrote); that clean
+  stays outstanding until its done, as does the clean of a FENCE.I that an interrupt or a
+  halt request flushed while it waited, so the next FENCE.I requests its own clean only after
+  it and every request is matched by exactly one done (the LSU joins a request that arrives
+  while its clean still waits for the drain, so an overlapping request would get no done of
+  its own). Interrupts and halt requests are taken while it waits.
 * SFENCE.VMA: retires, flushes, restarts after it, pulses ``ctrl_o.sfence_vma`` with the
   filters: rename places the registers of ``rs1`` and ``rs2`` in the entry's ``rd_preg`` and
   ``old_preg``, commit reads them through ``prf_o`` ports 0 and 1; a filter is used when its
@@ -192,7 +206,11 @@ taken with it set), DRET (privilege, ``dpc``, ``MPRV``), DRET and debug CSRs ill
 debug mode, interrupts, halt requests, exceptions and EBREAK in debug mode, WFI in debug mode,
 ``stopcount``, the ``dcsr.prv`` WARL rule and the trace of each entry. The checker asserts
 that an entry retires nothing and flushes, no interrupt is taken in debug mode, DRET retires
-only in debug mode and at most slot 0 retires during a step.
+only in debug mode and at most slot 0 retires during a step. A data-cache model answers each
+``ctrl_o.fence_i`` pulse with one ``clean_i.done`` after 3 to 40 cycles and fails on a pulse
+while a clean is outstanding; the directed FENCE.I case checks that the restart comes only
+after the done of its clean, and a second FENCE.I right behind it waits for the clean of the
+first one's retirement (four pulses in all).
 
 ``dv/unit/rob/cases/debug.S`` is the top-level program of debug mode (halt request from the
 bench's debug agent, EBREAK, three single steps over a taken jump, EBREAK and an exception
@@ -215,8 +233,6 @@ Not built yet and known limits
 * ``tval`` of an instruction fetch fault is the instruction's pc, also for an instruction
   that crosses into a faulting page (the address of its second half would be exact).
 * The commit decision and the redirect are combinational from the head slots in one cycle.
-* FENCE.I: the refetch starts in the flush cycle; the instruction cache invalidates and the
-  LSU starts its data-cache clean on the ``ctrl_o.fence_i`` pulse of the next cycle, and the
-  ROB does not wait for the clean to finish. The refill of the new code is ordered after the
-  write-back only by the memory latency, not by a handshake (a "clean done" input that holds
-  the refetch is the proposed fix).
+* FENCE.I costs two cleans: the second (from the retirement pulse, which the instruction
+  cache needs) finds few dirty lines but still walks every set on the store port, and a
+  FENCE.I soon after waits for it.

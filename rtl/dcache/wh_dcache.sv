@@ -24,6 +24,7 @@ module wh_dcache
     wh_dc_load_if.dcache ptw_i,  // page walkers: lowest priority, may be refused
     wh_dc_store_if.dcache st_i,  // in-order port of the load-store unit
     wh_pte_update_if.dcache pte_upd_i,  // page walkers' A/D updates, on the store port
+    wh_dc_clean_if.dcache clean_o,  // FENCE.I clean completed, to the ROB
     wh_mem_if.client mem_o,  // refills, write-backs, device transfers
     wh_perf_if.source perf_o  // EV_DCACHE_MISS, EV_MSHR_FULL, EV_BANK_CONFLICT, EV_WRITEBACK
 );
@@ -561,6 +562,9 @@ module wh_dcache
   );
 
   assign tag_wset      = ins_set;
+
+  // The store port answers OP_FENCE_I in the cycle the clean completes.
+  assign clean_o.done  = clean_req && clean_done;
 
   // ---------------------------------------------------------------------------------------
   // AR stage: one registered request, device access first

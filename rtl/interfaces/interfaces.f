@@ -4,6 +4,7 @@ rtl/interfaces/wh_commit_if.sv
 rtl/interfaces/wh_complete_if.sv
 rtl/interfaces/wh_csr_if.sv
 rtl/interfaces/wh_ctrl_if.sv
+rtl/interfaces/wh_dc_clean_if.sv
 rtl/interfaces/wh_dc_load_if.sv
 rtl/interfaces/wh_dc_store_if.sv
 rtl/interfaces/wh_decode_if.sv

@@ -4,7 +4,8 @@
 // Latency: an entry completed in cycle C can retire in C+1; allocation to retirement is at
 // least two cycles (the head slots are read from RAM banks one cycle ahead). Traps,
 // returns, refetches and serialising instructions with side effects are decided at the
-// head and raise flush_o.flush_all and redirect_o in the same cycle. A branch kill moves the
+// head and raise flush_o.flush_all and redirect_o in the same cycle; FENCE.I first waits at
+// the head for the data cache's clean (clean_i.done). A branch kill moves the
 // tail to br_rob_id + 1 in the cycle it arrives. Debug mode (halt request, EBREAK, single
 // step, DRET) is entered and left at the head like a trap; sys_i.halted shows it.
 module wh_rob
@@ -27,6 +28,7 @@ module wh_rob
     wh_trace_if.rob trace_o,  // commit trace
     wh_prf_read_if.reader prf_o,  // N=CommitWidth: retiring destination values
     wh_store_info_if.rob store_i,  // memory write of a retiring store
+    wh_dc_clean_if.rob clean_i,  // the data cache's FENCE.I clean is done
     wh_perf_if.source perf_o  // EV_INSTRET, EV_EXCEPTION, EV_INTERRUPT, EV_CYCLES
 );
 
@@ -103,6 +105,13 @@ module wh_rob
   logic             sret;
   logic             csr_commit;
   logic             fence_i;
+  logic             fence_i_clean;
+  logic             clean_wait_q;  // the FENCE.I at the head requested its clean
+  logic             clean_ready_q;  // ... and it is done
+  logic             clean_extra_q;  // a clean no FENCE.I waits for is outstanding
+  logic             clean_wait_d;
+  logic             clean_ready_d;
+  logic             clean_extra_d;
   logic             sfence;
   logic             wfi_wait;
   xlen_t            redirect_pc;
@@ -118,52 +127,89 @@ module wh_rob
   logic             dret;
 
   wh_trap i_trap (
-      .head_valid_i    (head_valid),
-      .head_id_i       (head_id[0]),
-      .head_entry_i    (head_entry),
-      .head_done_i     (head_done),
-      .head_exc_i      (head_exc),
-      .head_cause_i    (head_cause),
-      .head_tval_i     (head_tval),
-      .head_refetch_i  (head_refetch),
-      .priv_i          (priv),
-      .irq_valid_i     (irq_valid),
-      .irq_cause_i     (irq_cause),
-      .wfi_wake_i      (wfi_wake),
-      .tsr_i           (tsr),
-      .tvm_i           (tvm),
-      .tw_i            (tw),
-      .trap_vector_i   (trap_vector),
-      .mepc_i          (mepc),
-      .sepc_i          (sepc),
-      .pend_valid_i    (pend_valid),
-      .pend_rob_id_i   (pend_rob_id),
-      .pend_illegal_i  (pend_illegal),
-      .pend_write_i    (pend_write),
-      .debug_mode_i    (debug_mode),
-      .halt_req_i      (halt_req),
-      .step_one_i      (step_one),
-      .step_done_i     (step_done),
-      .ebreak_debug_i  (ebreak_debug),
-      .dpc_i           (dpc),
-      .retire_o        (retire),
-      .trap_o          (trap),
-      .trap_interrupt_o(trap_interrupt),
-      .trap_cause_o    (trap_cause),
-      .trap_tval_o     (trap_tval),
-      .mret_o          (mret),
-      .sret_o          (sret),
-      .debug_entry_o   (debug_entry),
-      .debug_cause_o   (debug_cause),
-      .debug_exc_o     (debug_exc),
-      .dret_o          (dret),
-      .csr_commit_o    (csr_commit),
-      .fence_i_o       (fence_i),
-      .sfence_o        (sfence),
-      .wfi_wait_o      (wfi_wait),
-      .flush_o         (flush),
-      .redirect_pc_o   (redirect_pc)
+      .head_valid_i       (head_valid),
+      .head_id_i          (head_id[0]),
+      .head_entry_i       (head_entry),
+      .head_done_i        (head_done),
+      .head_exc_i         (head_exc),
+      .head_cause_i       (head_cause),
+      .head_tval_i        (head_tval),
+      .head_refetch_i     (head_refetch),
+      .priv_i             (priv),
+      .irq_valid_i        (irq_valid),
+      .irq_cause_i        (irq_cause),
+      .wfi_wake_i         (wfi_wake),
+      .tsr_i              (tsr),
+      .tvm_i              (tvm),
+      .tw_i               (tw),
+      .trap_vector_i      (trap_vector),
+      .mepc_i             (mepc),
+      .sepc_i             (sepc),
+      .pend_valid_i       (pend_valid),
+      .pend_rob_id_i      (pend_rob_id),
+      .pend_illegal_i     (pend_illegal),
+      .pend_write_i       (pend_write),
+      .debug_mode_i       (debug_mode),
+      .halt_req_i         (halt_req),
+      .step_one_i         (step_one),
+      .step_done_i        (step_done),
+      .ebreak_debug_i     (ebreak_debug),
+      .dpc_i              (dpc),
+      .clean_outstanding_i(clean_wait_q || clean_extra_q),
+      .clean_ready_i      (clean_ready_q),
+      .retire_o           (retire),
+      .trap_o             (trap),
+      .trap_interrupt_o   (trap_interrupt),
+      .trap_cause_o       (trap_cause),
+      .trap_tval_o        (trap_tval),
+      .mret_o             (mret),
+      .sret_o             (sret),
+      .debug_entry_o      (debug_entry),
+      .debug_cause_o      (debug_cause),
+      .debug_exc_o        (debug_exc),
+      .dret_o             (dret),
+      .csr_commit_o       (csr_commit),
+      .fence_i_o          (fence_i),
+      .fence_i_clean_o    (fence_i_clean),
+      .sfence_o           (sfence),
+      .wfi_wait_o         (wfi_wait),
+      .flush_o            (flush),
+      .redirect_pc_o      (redirect_pc)
   );
+
+  // FENCE.I interlock. The FENCE.I at the head raises fence_i (the load-store unit drains the
+  // older stores and sends OP_FENCE_I) and waits for clean_i.done; then it retires with a
+  // second fence_i, which invalidates the instruction cache and the MOP table after the clean
+  // and makes the load-store unit clean once more. A flush of the waiting FENCE.I (interrupt,
+  // debug halt) and the second clean leave a clean outstanding that no FENCE.I waits for; the
+  // next FENCE.I requests its own only after that one is done, so every request is matched by
+  // exactly one done.
+  always_comb begin
+    clean_wait_d  = clean_wait_q || fence_i_clean;
+    clean_ready_d = clean_ready_q || (clean_wait_q && clean_i.done);
+    clean_extra_d = clean_extra_q && !(!clean_wait_q && clean_i.done);
+    if (flush) begin
+      clean_wait_d  = 1'b0;
+      clean_ready_d = 1'b0;
+      if (fence_i) begin
+        clean_extra_d = 1'b1;
+      end else if (clean_wait_q && !clean_ready_q && !clean_i.done) begin
+        clean_extra_d = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      clean_wait_q  <= 1'b0;
+      clean_ready_q <= 1'b0;
+      clean_extra_q <= 1'b0;
+    end else begin
+      clean_wait_q  <= clean_wait_d;
+      clean_ready_q <= clean_ready_d;
+      clean_extra_q <= clean_extra_d;
+    end
+  end
 
   always_comb begin
     commit_count = '0;

@@ -9,6 +9,9 @@
 //   without a CSR update; ECALL/EBREAK (EBREAK enters debug mode when dcsr.ebreakX is set),
 //   xRET, DRET, WFI, SFENCE.VMA and CSR accesses follow the privilege rules; refetch: flush,
 //   restart at slot 0; FENCE.I, SFENCE.VMA and a CSR write: retire, flush, restart after it;
+//   FENCE.I first requests the data cache's clean (fence_i_o without retiring) once no clean
+//   is outstanding, waits at the head until it is done, then retires (fence_i_o again: the
+//   instruction cache and MOP table are invalidated after the clean, before the refetch);
 //   WFI: retires once an interrupt or a halt request is pending (at once in debug mode).
 // Every trap, return, debug entry and restart raises flush_o with the redirect in the same
 // cycle.
@@ -19,12 +22,12 @@ module wh_trap
 (
     // Head slots
     input  logic       [CommitWidth-1:0] head_valid_i,
-    input  rob_id_t                      head_id_i,         // slot 0
+    input  rob_id_t                      head_id_i,            // slot 0
     input  rob_alloc_t [CommitWidth-1:0] head_entry_i,
     input  logic       [CommitWidth-1:0] head_done_i,
     input  logic       [CommitWidth-1:0] head_exc_i,
-    input  exc_cause_e                   head_cause_i,      // slot 0
-    input  xlen_t                        head_tval_i,       // slot 0
+    input  exc_cause_e                   head_cause_i,         // slot 0
+    input  xlen_t                        head_tval_i,          // slot 0
     input  logic       [CommitWidth-1:0] head_refetch_i,
     // CSR state
     input  priv_e                        priv_i,
@@ -43,11 +46,14 @@ module wh_trap
     input  logic                         pend_write_i,
     // Debug state
     input  logic                         debug_mode_i,
-    input  logic                         halt_req_i,        // latched request, not in debug
-    input  logic                         step_one_i,        // stepping: retire one at most
-    input  logic                         step_done_i,       // the step ended: enter debug
-    input  logic                         ebreak_debug_i,    // dcsr.ebreakX of the privilege
+    input  logic                         halt_req_i,           // latched request, not in debug
+    input  logic                         step_one_i,           // stepping: retire one at most
+    input  logic                         step_done_i,          // the step ended: enter debug
+    input  logic                         ebreak_debug_i,       // dcsr.ebreakX of the privilege
     input  xlen_t                        dpc_i,
+    // FENCE.I interlock (state in wh_rob)
+    input  logic                         clean_outstanding_i,  // a clean is not done yet
+    input  logic                         clean_ready_i,        // the head's clean is done
     // Decision
     output logic       [CommitWidth-1:0] retire_o,
     output logic                         trap_o,
@@ -56,12 +62,13 @@ module wh_trap
     output xlen_t                        trap_tval_o,
     output logic                         mret_o,
     output logic                         sret_o,
-    output logic                         debug_entry_o,     // enter debug mode
+    output logic                         debug_entry_o,        // enter debug mode
     output dbg_cause_e                   debug_cause_o,
-    output logic                         debug_exc_o,       // exception in debug mode
+    output logic                         debug_exc_o,          // exception in debug mode
     output logic                         dret_o,
     output logic                         csr_commit_o,
     output logic                         fence_i_o,
+    output logic                         fence_i_clean_o,      // FENCE.I requests its clean
     output logic                         sfence_o,
     output logic                         wfi_wait_o,
     output logic                         flush_o,
@@ -110,7 +117,8 @@ module wh_trap
     ACT_MRET,
     ACT_SRET,
     ACT_DRET,
-    ACT_WFI_WAIT
+    ACT_WFI_WAIT,
+    ACT_CLEAN       // FENCE.I: request the data-cache clean, stay at the head
   } act_e;
 
   act_e       act;
@@ -200,9 +208,17 @@ module wh_trap
         end
         // FENCE serialises: the instructions after it are fetched again once it retires.
         OP_FENCE: act = ACT_RETIRE_FL;
+        // FENCE.I retires, and fetch restarts, only after the data cache has written back
+        // every dirty line, so the refetch reads the stored instructions from memory.
         OP_FENCE_I: begin
-          act        = ACT_RETIRE_FL;
           is_fence_i = 1'b1;
+          if (clean_ready_i) begin
+            act = ACT_RETIRE_FL;
+          end else if (!clean_outstanding_i) begin
+            act = ACT_CLEAN;
+          end else begin
+            act = ACT_NONE;
+          end
         end
         OP_SFENCE_VMA: begin
           if ((priv_i == PRIV_M) || ((priv_i == PRIV_S) && !tvm_i)) begin
@@ -250,7 +266,8 @@ module wh_trap
   assign debug_exc_o = (act == ACT_DEBUG_EXC);
   assign dret_o = (act == ACT_DRET);
   assign csr_commit_o = is_csr && (act inside {ACT_RETIRE, ACT_RETIRE_FL, ACT_EXC, ACT_DEBUG_EXC});
-  assign fence_i_o = is_fence_i && (act == ACT_RETIRE_FL);
+  assign fence_i_o = is_fence_i && (act inside {ACT_RETIRE_FL, ACT_CLEAN});
+  assign fence_i_clean_o = (act == ACT_CLEAN);
   assign sfence_o = is_sfence && (act == ACT_RETIRE_FL);
   assign wfi_wait_o = (act == ACT_WFI_WAIT);
   assign flush_o          = trap_o || (act inside {ACT_REFETCH, ACT_RETIRE_FL, ACT_MRET, ACT_SRET,

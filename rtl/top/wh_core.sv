@@ -169,6 +169,7 @@ module wh_core
   wh_dc_load_if dc_ptw ();
   wh_dc_store_if dc_store ();
   wh_pte_update_if pte_update ();
+  wh_dc_clean_if dc_clean ();
   wh_mem_if icache_mem ();
   wh_mem_if dcache_mem ();
   // Performance events, one vector per unit
@@ -315,6 +316,7 @@ module wh_core
       .ptw_i    (dc_ptw),
       .st_i     (dc_store),
       .pte_upd_i(pte_update),
+      .clean_o  (dc_clean),
       .mem_o    (dcache_mem),
       .perf_o   (dcache_perf)
   );
@@ -383,6 +385,7 @@ module wh_core
       .trace_o        (trace),
       .prf_o          (trace_prf_read),
       .store_i        (store_info),
+      .clean_i        (dc_clean),
       .perf_o         (rob_perf)
   );
 

@@ -32,6 +32,14 @@ module tb;
   wh_dc_load_if ptw ();
   wh_dc_store_if st ();
   wh_pte_update_if pte_upd ();  // the MMU bench drives A/D updates; idle here
+  wh_dc_clean_if clean ();
+
+  // The clean-done indication to the ROB pulses only with the store port's FENCE.I answer.
+  always @(posedge clk) begin
+    if (!rst && clean.done && !st.resp_valid) begin
+      $fatal(1, "FAIL dcache: clean done without a store-port answer");
+    end
+  end
   wh_mem_if mem ();
   wh_perf_if perf ();
 
@@ -45,6 +53,7 @@ module tb;
       .ptw_i    (ptw),
       .st_i     (st),
       .pte_upd_i(pte_upd),
+      .clean_o  (clean),
       .mem_o    (mem),
       .perf_o   (perf)
   );
@@ -292,6 +301,9 @@ module tb;
     end
     unique case (sd_op)
       OP_FENCE_I: begin
+        if (!clean.done) begin
+          $fatal(1, "FAIL dcache: FENCE.I answered without the clean-done indication");
+        end
         // No dirty line is left: the bus memory holds every value written
         foreach (hist[k]) begin
           if ((hist[k].size() > 0) && (word_now(k) != bus_word(k))) begin

@@ -34,6 +34,7 @@ module tb_rob;
   wh_prf_read_if #(.N(CW)) prf ();
   wh_store_info_if st ();
   wh_perf_if pf ();
+  wh_dc_clean_if clean ();
 
   wh_rob dut (
       .clk_i          (clk),
@@ -51,6 +52,7 @@ module tb_rob;
       .trace_o        (tr),
       .prf_o          (prf),
       .store_i        (st),
+      .clean_i        (clean),
       .perf_o         (pf)
   );
 
@@ -679,9 +681,15 @@ module tb_rob;
     sys_instr(OP_ECALL, f, pc, at);
     expect_eq("ECALL from S to M", 64'(ctrl.priv), 64'(PRIV_M));
 
-    // FENCE.I: flush, restart after it, invalidation pulse.
+    // FENCE.I: clean request, wait for the clean, then flush, restart after it, invalidation.
+    nf = n_clean_done;
     sys_instr(OP_FENCE_I, f, pc, at);
     expect_eq("FENCE.I restarts at the next instruction", pc, at + 64'd4);
+    expect_eq("FENCE.I restarts after its clean is done", 64'(n_clean_done), 64'(nf + 1));
+    // A second FENCE.I right behind waits for the clean of the first one's retirement.
+    sys_instr(OP_FENCE_I, f, pc, at);
+    expect_eq("second FENCE.I restarts at the next instruction", pc, at + 64'd4);
+    expect_eq("second FENCE.I waits for both cleans", 64'(n_clean_done), 64'(nf + 3));
     // FENCE: serialising no-op, restarts after it without an invalidation.
     sys_instr(OP_FENCE, f, pc, at);
     expect_eq("FENCE restarts at the next instruction", pc, at + 64'd4);
@@ -712,8 +720,38 @@ module tb_rob;
 
   `include "tb_rob_debug.svh"
 
-  // Pulse check: fence_i follows the FENCE.I flush by one cycle.
+  // FENCE.I interlock: a data-cache model answers every fence_i pulse with one clean-done
+  // pulse after a random 3 to 40 cycles (as the load-store unit and the cache do when no clean
+  // is outstanding). A FENCE.I requests its clean (first pulse), may restart fetch only after
+  // that done, and retires with a second pulse; a pulse while a clean is outstanding is an
+  // error (the model would merge it).
   int unsigned n_fence_pulses;
+  int unsigned n_clean_done;
+  int unsigned clean_due;
+  bit          clean_busy;
+  initial begin
+    clean.done   = 1'b0;
+    clean_busy   = 0;
+    n_clean_done = 0;
+  end
+  always @(posedge clk) begin
+    clean.done <= 1'b0;
+    if (rst) begin
+      clean_busy = 0;
+    end else begin
+      if (ctrl.fence_i) begin
+        if (clean_busy) fail("fence_i pulse while a clean is outstanding");
+        clean_busy = 1;
+        clean_due  = $urandom_range(3, 40);
+      end else if (clean_busy && clean_due > 0) begin
+        clean_due--;
+      end else if (clean_busy) begin
+        clean.done <= 1'b1;
+        clean_busy = 0;
+        n_clean_done++;
+      end
+    end
+  end
   always @(negedge clk) if (!rst && ctrl.fence_i) n_fence_pulses++;
 
   initial begin
@@ -747,7 +785,7 @@ module tb_rob;
     random_phase();
     directed_phase();
     debug_phase();
-    if (n_fence_pulses != 1) fail($sformatf("%0d fence_i pulses, expected 1", n_fence_pulses));
+    if (n_fence_pulses != 4) fail($sformatf("%0d fence_i pulses, expected 4", n_fence_pulses));
     if (errors == 0 && n_retired > 10000 && n_kills > 50 && n_resets == 1) begin
       $display("PASS rob retired %0d kills %0d directed checks %0d", n_retired, n_kills, n_checks);
       $finish;
