@@ -194,6 +194,15 @@ Unit boundaries and interfaces
    * - ``wh_sys_if``
      - top ports -> ROB
      - interrupts, time, hart id, debug request; halted and WFI status
+   * - ``wh_spec_wakeup_if``
+     - LSU -> scheduler
+     - per load pipe a speculative tag broadcast in S+2 and its cancel in S+4
+   * - ``wh_pte_update_if``
+     - MMU -> D-cache
+     - atomic OR of A/D bits into a PTE, answered with the updated PTE
+   * - ``wh_dc_clean_if``
+     - D-cache -> ROB
+     - end of the FENCE.I write-back of dirty lines
 
 Ages are compared through ``rob_id_t`` (ROB index with a wrap bit); an operation is killed by
 ``br_kill`` when it is strictly younger than the mispredicted branch, and by ``flush_all``
@@ -307,8 +316,9 @@ L1-hit load to use (target 3 cycles)
   three cycles from the load's address generation to the consumer's execution. That needs the
   consumer selected in S+3, i.e. a wakeup broadcast in S+2 before the hit is known:
   speculative wakeup assuming a hit, with squash and replay of the dependents on a miss, a bank
-  conflict or a TLB miss. Without speculation (the current load pipe) the broadcast waits for
-  the response in S+4 and the figure is 5 cycles.
+  conflict or a TLB miss (``wh_spec_wakeup_if``: the LSU broadcasts in S+2 and cancels in
+  S+4 when the load does not produce its value). Without speculation the broadcast would wait
+  for the response in S+4 and the figure would be 5 cycles.
 
 Streaming loads that miss (target 4 bytes per cycle)
   A line costs about 100 + 4 cycles from request to last beat. Sustaining 4 B/cycle needs

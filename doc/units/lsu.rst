@@ -212,10 +212,11 @@ Hazards and limits
 
 * A head operation that the cache has accepted is performed even if ``flush_all`` follows
   (an interrupt must not be taken on an instruction whose store-port access has started).
-* FENCE.I: the clean starts with the ``fence_i`` pulse, after the pipeline flush that
-  accompanies it, and takes a walk of the sets plus the write-backs; nothing tells the ROB or
-  fetch when it is done, so fetch can read stale instructions in between. An interlock
-  (FENCE.I held at the head until the clean is answered) is needed at the top level.
+* FENCE.I: the clean starts with the ``fence_i`` pulse and takes a walk of the sets plus
+  the write-backs. The ROB holds the FENCE.I at the head until the data cache reports the end
+  of the clean on ``wh_dc_clean_if`` and only then retires it and restarts fetch (see the ROB
+  and data-cache sections); the second ``fence_i`` pulse at retirement starts a second,
+  redundant clean.
 * The ordering machinery (speculative loads past unknown store addresses, violation
   detection, the store-set predictor) is not built: loads wait instead, and
   ``EV_ORDER_VIOLATION`` stays zero.

@@ -68,7 +68,9 @@ Other targets: `make lint`, `make elab`, `make perf` (the requirement targets),
   the pair's tag and read the head's register).
 - Scheduler: 48-entry issue queue (a pair is one entry), wakeup and select in two stages,
   age-matrix select over 6 ports (2 ALU lanes, branch, multiply/divide/CSR, 2 memory pipes),
-  payload RAM that sequences a pair's head and tail on consecutive cycles.
+  payload RAM that sequences a pair's head and tail on consecutive cycles, speculative wakeup
+  of load consumers assuming a hit with squash and replay of the woken entries (a pair
+  included) on a miss, bank conflict or TLB miss.
 - Execute: register file with bypass at register read and execute, two ALU lanes each with a
   waiting station for a pair's tail (ALU, branch or store tail), branch unit with oldest-first
   mispredict arbitration, 3-cycle pipelined multiplier, iterative divider with early out.
@@ -76,10 +78,11 @@ Other targets: `make lint`, `make elab`, `make perf` (the requirement targets),
   partial-overlap wait, stores written after commit, device accesses and AMO/LR/SC performed
   when oldest.
 - L1 data cache: 32 KiB, 8-way, write-back, banked for two load ports, 8 MSHRs with
-  secondary-miss merging, write-back buffer with refill hazard checks.
+  secondary-miss merging, write-back buffer with refill hazard checks, a next-line stream
+  prefetcher; FENCE.I writes back every dirty line before fetch restarts.
 - MMU: Sv39 with 32-entry I/D TLBs with ASIDs, a shared L2 TLB, concurrent page walks through
-  the data cache, permission checks and sfence.vma filtering. Hardware A/D update is not
-  built (see known issues).
+  the data cache with hardware A/D update (an atomic OR into the PTE in the data cache),
+  permission checks and sfence.vma filtering.
 - ROB, commit and traps: 128 entries, 4 retirements a cycle, each half of a pair retired on
   its own; M/S/U CSRs, delegation, interrupts (between a pair's halves too), WFI, debug mode
   (halt request, EBREAK, single step, DRET).
@@ -103,11 +106,79 @@ The file list selects the configuration: `rtl/vision_host.f` or `rtl/bringup_min
 
 ## Measured results
 
-MEASURED_RESULTS
+All figures below come from the core's own counters (mcycle, minstret, hpmcounters read by
+the programs around their measured region), at vision-host with the bench's 100-cycle AXI
+memory, measured by `make perf` (the targets are the requirements' figures; `make perf`
+prints MET or MISSED beside each and exits non-zero when any is missed).
+
+| Target (requirements) | Measured | Program |
+|---|---|---|
+| dependent single-cycle adds, grouping on: >= 0.9 IPC per chain | 1.006 (one chain) | perf_chain1 |
+| same, grouping off: 0.5 | 0.515 (one chain) | perf_chain1 |
+| four interleaved chains, grouping on | 0.490 per chain: MISSED (two ALU lanes carry at most 2 ops a cycle, so four chains cannot exceed 0.5 each; no pair forms either, the tail being 4 instructions away, outside the 4-wide rename group) | perf_chains4 |
+| L1-hit load to use: 3 cycles | 3.28 cycles per dependent load in a pointer chase: MISSED by the `make perf` measure, which includes the loop's add and branch once per 8 loads (1,680 cycles for 512 loads; the loop overhead was not measured apart) | perf_ldchain |
+| streaming L1-miss loads: >= 4 bytes per cycle from AXI | 4.05 | perf_stream |
+| mispredict: restart the cycle after resolution, <= 14 cycles to correct-path issue | fetch restarts in the cycle after resolution (redirect and I-cache request in C+1); `make perf`'s estimate from extra cycles per mispredict is 14.17: MISSED; a probe at the resolution and the first correct-path select (not committed) saw 7 cycles at best, 7.4 (sort) to 16.9 (CRC) on average | perf_mispred |
+| kernel suite geometric-mean IPC >= 1.5 | 1.273: MISSED (sort 0.806, CRC 1.075, list walk 1.270, matrix multiply 2.387) | sort, crc, list, matmul |
+
+Other measurements:
+
+- Branch prediction on the kernels (mispredicts per resolved branch, whole run): sort 12.9 %,
+  CRC 0.55 %, list walk 0.92 %, matrix multiply 3.9 % (measured on the core with a probe on
+  the predictor-update port during front-end work; not a `make perf` figure).
+- Bus interface streaming in its unit bench: 4.51 bytes per core cycle (`make test-biu`).
+- Simulation speed of `make run` at vision-host with the whole environment (model,
+  scoreboard, agents, checkers, coverage): 8,000 to 14,000 core cycles per second on this
+  machine (the `sim_speed` field of each `RESULT` line; 10,540 for perf_chain1).
+- `make test` runs 105 checks (lint and elab of both configurations, the format check, 14
+  unit benches, the model against Spike, 33 programs and 8 random seeds on each
+  configuration, the debug program on each); it took about 35 minutes on 8 cores here.
 
 ## Known issues
 
-KNOWN_ISSUES
+Each line is a missed target, a feature not built yet, or a weakness found by a test, a
+helper's review or reasoning. Failing checks that `make test` runs but does not count as
+failures are listed in `dv/known_failures.txt`.
+
+- Page tables: the A/D update is an unconditional OR, not a compare-and-swap (a PTE
+  rewritten between the walk's read and the update gets the bits); D can be set by a store on
+  a wrong path, as translation happens at execute. A trap or return that also switches
+  translation on or off can translate its first fetch with the old privilege; fetch faults
+  are reported only for a request held a second cycle to cover the common case.
+- Timing at 400 MHz is not closed and `make synth` / `make pnr` do not exist yet. A trial
+  synthesis of the execute block (bringup-min, unplaced) missed 2.5 ns by about 3.8 ns on the
+  pair-tail forward to the memory pipe and on bypass plus ALU add; a rough run of decode alone
+  was 28 ps short; the scheduler's worst path is 56 two-input levels (dispatch ready to entry
+  write). None of the other units has been timed.
+- Kernel geometric-mean IPC 1.273 against 1.5; four interleaved add chains 0.49 per chain
+  (two ALU lanes); the `make perf` load-to-use and mispredict figures above are over target.
+- Pairs whose tail lies in the next rename group are refused (split); decode cuts a group
+  before such a head when the pair then fits, but an offset of 4 or more never fits a 4-wide
+  group. The first decode group after a flush gets no MOP pointers.
+- No memory-ordering violation detection and no store-set predictor: loads wait for every
+  older store address instead (EV_ORDER_VIOLATION stays 0).
+- A bus error on a committed cacheable store is dropped (device stores fault precisely).
+- Stores drain to the data cache at one every two cycles.
+- The L2 TLB holds no superpages; sfence.vma clears more L2 TLB entries than needed.
+- The register file (128 x 64 bits, 15 reads and 6 writes a cycle) and the scheduler's payload
+  (about 22 kbit, 4 writes and 8 reads a cycle) are flop arrays, not RAM-wrapper macros, as no
+  macro has those ports.
+- Predictor training takes one resolved branch a cycle: other correctly predicted branches of
+  that cycle do not train.
+- Trace `itype` of a conditional branch is exact only when the next instruction retires in
+  the same cycle; otherwise it reads "not taken".
+- An interrupt taken while a WFI waits saves the WFI's own pc in mepc (found by review; Spike
+  saves pc + 4); `irq` does not exercise that case.
+- Debug mode has no debug module, abstract commands, program buffer or triggers; the debug
+  program is checked by the reference model only, as Spike cannot take halt requests.
+- Simulation speed (8k to 14k core cycles per second) is above the few thousand the
+  requirements call far too slow, but not by much: the RTL's flop evaluation dominates
+  (a stand-in core runs the same bench at 63k cycles per second).
+- `make test` takes about 35 minutes on 8 cores, against the ten minutes on 2 cores the
+  requirements aim at.
+- Not built yet: the coverage, formal and mutant CI targets of the requirements' later stage
+  (a formal fragment proves the FIFO and the round-robin arbiter: `make formal`), `make synth`
+  and `make pnr`, the asynchronous-reset integration test from X in Icarus.
 
 ## Layout
 
