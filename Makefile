@@ -35,9 +35,9 @@ VERIBLE_ARGS := --column_limit 100 --indentation_spaces 2
 RTL_SOURCES := $(shell find rtl -name '*.sv' | sort)
 DV_SOURCES  := $(shell find dv -name '*.sv' -not -path '*/stub/*' 2>/dev/null | sort)
 
-UNIT_TESTS :=
-TOP_TESTS  :=
-TOP_SERIAL :=
+UNIT_TESTS =
+TOP_TESTS  =
+TOP_SERIAL =
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/dv.mk
 -include dv/formal/formal.mk
