@@ -1,10 +1,11 @@
-// Layout of the wh_perf block a measuring program fills (eight doublewords): the mcycle and
+// Layout of the wh_perf block a measuring program fills (ten doublewords): the mcycle and
 // minstret deltas of the measured region, the mhpmcounter3/4 deltas (programmed to count
 // pairs formed and pairs refused), the number of work units of the region (adds, loads,
-// bytes or branches, per program) and three program-defined values.
+// bytes or branches, per program), three program-defined values, and the mhpmcounter5/6
+// deltas of the C programs (branches resolved and mispredicted; zero in assembly programs).
 class wh_perf_report;
 
-  localparam int unsigned Fields = 8;
+  localparam int unsigned Fields = 10;
 
   static function string format(wh_sparse_mem mem, bit [63:0] addr);
     string names[Fields] = '{
@@ -15,7 +16,9 @@ class wh_perf_report;
         "units",
         "aux0",
         "aux1",
-        "aux2"
+        "aux2",
+        "branches",
+        "mispredicts"
     };
     string s = "";
     for (int i = 0; i < Fields; i++) begin

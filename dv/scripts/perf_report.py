@@ -26,6 +26,7 @@ def load(path):
 def main():
     perf = load(sys.argv[1])
     rows = []
+    infos = []
 
     def get(name, grouping="on"):
         return perf.get((name, grouping))
@@ -64,11 +65,19 @@ def main():
             ipcs.append(p["instret"] / p["cycles"])
     v = math.exp(sum(math.log(x) for x in ipcs) / len(ipcs)) if len(ipcs) == 4 else None
     row("kernel suite geometric-mean IPC", ">= 1.5", v, v is not None and v >= 1.5)
+    # Branch prediction on the kernels: no target in the requirements, reported for tuning.
+    for k in ("sort", "crc", "list", "matmul"):
+        p = get(k)
+        v = None if not p or not p.get("branches") else p["mispredicts"] / p["branches"]
+        infos.append(f"INFO   branch mispredicts per resolved branch ({k}): "
+                     + ("not measured" if v is None else f"{v:.4f}"))
 
     missed = 0
     for label, target, shown, verdict in rows:
         print(f"TARGET {verdict:6} {label}: target {target}, measured {shown}")
         missed += verdict == "MISSED"
+    for line in infos:
+        print(line)
     print(f"perf: {len(rows) - missed} met, {missed} missed")
     return 1 if missed else 0
 

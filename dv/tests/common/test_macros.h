@@ -84,7 +84,7 @@ fromhost:                            \
   .balign 8;                   \
   .globl wh_perf;              \
 wh_perf:                       \
-  .dword 0, 0, 0, 0, 0, 0, 0, 0; \
+  .dword 0, 0, 0, 0, 0, 0, 0, 0, 0, 0; \
   .text
 
 /* Start of a measured region: mhpmcounter3/4 count pairs formed and refused; the start

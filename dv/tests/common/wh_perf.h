@@ -1,7 +1,8 @@
 /* Measurement helpers of the C programs: the region between perf_begin() and perf_end() is
    bracketed by reads of mcycle and minstret, with mhpmcounter3/4 programmed to count pairs
-   formed and pairs refused (wh_pkg event numbers 9 and 10). The deltas go into wh_perf, which
-   the bench prints after the run. */
+   formed and pairs refused (wh_pkg event numbers 9 and 10) and mhpmcounter5/6 to count branches
+   resolved and mispredicted (event numbers 6 and 7). The deltas go into wh_perf, which the bench
+   prints after the run. */
 #ifndef WH_PERF_H
 #define WH_PERF_H
 
@@ -9,6 +10,8 @@
 
 #define WH_EV_MOP_PAIRED 9
 #define WH_EV_MOP_REFUSED 10
+#define WH_EV_BR_RESOLVED 6
+#define WH_EV_BR_MISPREDICT 7
 
 #define WH_READ_CSR(name)                          \
   ({                                               \
@@ -19,13 +22,17 @@
 
 #define WH_WRITE_CSR(name, v) __asm__ volatile("csrw " #name ", %0" ::"r"((uint64_t)(v)))
 
-volatile uint64_t wh_perf[8] __attribute__((aligned(64)));
+volatile uint64_t wh_perf[10] __attribute__((aligned(64)));
 
-static uint64_t wh_perf_start[4];
+static uint64_t wh_perf_start[6];
 
 static inline void perf_begin(void) {
   WH_WRITE_CSR(mhpmevent3, WH_EV_MOP_PAIRED);
   WH_WRITE_CSR(mhpmevent4, WH_EV_MOP_REFUSED);
+  WH_WRITE_CSR(mhpmevent5, WH_EV_BR_RESOLVED);
+  WH_WRITE_CSR(mhpmevent6, WH_EV_BR_MISPREDICT);
+  wh_perf_start[4] = WH_READ_CSR(mhpmcounter5);
+  wh_perf_start[5] = WH_READ_CSR(mhpmcounter6);
   wh_perf_start[2] = WH_READ_CSR(mhpmcounter3);
   wh_perf_start[3] = WH_READ_CSR(mhpmcounter4);
   wh_perf_start[1] = WH_READ_CSR(minstret);
@@ -37,11 +44,15 @@ static inline void perf_end(uint64_t units) {
   uint64_t instret = WH_READ_CSR(minstret);
   uint64_t pairs = WH_READ_CSR(mhpmcounter3);
   uint64_t refused = WH_READ_CSR(mhpmcounter4);
+  uint64_t branches = WH_READ_CSR(mhpmcounter5);
+  uint64_t mispredicts = WH_READ_CSR(mhpmcounter6);
   wh_perf[0] = cycles - wh_perf_start[0];
   wh_perf[1] = instret - wh_perf_start[1];
   wh_perf[2] = pairs - wh_perf_start[2];
   wh_perf[3] = refused - wh_perf_start[3];
   wh_perf[4] = units;
+  wh_perf[8] = branches - wh_perf_start[4];
+  wh_perf[9] = mispredicts - wh_perf_start[5];
 }
 
 #endif

@@ -132,7 +132,8 @@ Other measurements:
   machine (the `sim_speed` field of each `RESULT` line; 10,540 for perf_chain1).
 - `make test` runs 105 checks (lint and elab of both configurations, the format check, 14
   unit benches, the model against Spike, 33 programs and 8 random seeds on each
-  configuration, the debug program on each); it took about 35 minutes on 8 cores here.
+  configuration, the debug program on each); on 8 cores here its last complete run (89 of
+  the checks, before the random seeds were counted) took 10 minutes.
 
 ## Known issues
 
@@ -163,6 +164,11 @@ failures are listed in `dv/known_failures.txt`.
 - The register file (128 x 64 bits, 15 reads and 6 writes a cycle) and the scheduler's payload
   (about 22 kbit, 4 writes and 8 reads a cycle) are flop arrays, not RAM-wrapper macros, as no
   macro has those ports.
+- Branch counters read through mhpmcounter5/6 (events 6 and 7, branches resolved and
+  mispredicted) around the C kernels give inconsistent deltas (sort: as many mispredicts as
+  branches; matrix multiply: a negative branch delta), so `make perf`'s INFO lines on branch
+  prediction are not trustworthy; mhpmcounter3/4 (pairs formed and refused) agree with the
+  bench's expectations. Not investigated yet: it may be a counter or CSR-read fault.
 - Predictor training takes one resolved branch a cycle: other correctly predicted branches of
   that cycle do not train.
 - Trace `itype` of a conditional branch is exact only when the next instruction retires in
@@ -174,8 +180,8 @@ failures are listed in `dv/known_failures.txt`.
 - Simulation speed (8k to 14k core cycles per second) is above the few thousand the
   requirements call far too slow, but not by much: the RTL's flop evaluation dominates
   (a stand-in core runs the same bench at 63k cycles per second).
-- `make test` takes about 35 minutes on 8 cores, against the ten minutes on 2 cores the
-  requirements aim at.
+- `make test` has not been timed on a 2-core machine (the requirements aim at ten minutes
+  there); it builds two top-level benches of about 3 minutes each and 14 unit benches.
 - Not built yet: the coverage, formal and mutant CI targets of the requirements' later stage
   (a formal fragment proves the FIFO and the round-robin arbiter: `make formal`), `make synth`
   and `make pnr`, the asynchronous-reset integration test from X in Icarus.
