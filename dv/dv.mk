@@ -100,7 +100,7 @@ $(DEBUG_ELFS): $(DV_PROGS)/%.elf: dv/tests/cases/%.S $(DV_COMMON)/test_macros.h 
 	@mkdir -p $(DV_PROGS)
 	$(DV_CC) $(DV_ARCH) $(DV_LDFLAGS) -I$(DV_COMMON) -T $(DV_COMMON)/debug_link.ld $< -o $@
 
-$(DV_PROGS)/%.elf: dv/tests/cases/%.c $(C_RUNTIME) $(DV_COMMON)/link.ld
+$(DV_PROGS)/%.elf: dv/tests/cases/%.c $(C_RUNTIME) $(DV_COMMON)/wh_perf.h $(DV_COMMON)/link.ld
 	@mkdir -p $(DV_PROGS)
 	$(DV_CC) $(DV_CFLAGS) $(DV_LDFLAGS) -T $(DV_COMMON)/link.ld $(C_RUNTIME) $< -o $@
 

@@ -164,11 +164,6 @@ failures are listed in `dv/known_failures.txt`.
 - The register file (128 x 64 bits, 15 reads and 6 writes a cycle) and the scheduler's payload
   (about 22 kbit, 4 writes and 8 reads a cycle) are flop arrays, not RAM-wrapper macros, as no
   macro has those ports.
-- Branch counters read through mhpmcounter5/6 (events 6 and 7, branches resolved and
-  mispredicted) around the C kernels give inconsistent deltas (sort: as many mispredicts as
-  branches; matrix multiply: a negative branch delta), so `make perf`'s INFO lines on branch
-  prediction are not trustworthy; mhpmcounter3/4 (pairs formed and refused) agree with the
-  bench's expectations. Not investigated yet: it may be a counter or CSR-read fault.
 - Predictor training takes one resolved branch a cycle: other correctly predicted branches of
   that cycle do not train.
 - Trace `itype` of a conditional branch is exact only when the next instruction retires in
