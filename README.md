@@ -118,22 +118,22 @@ prints MET or MISSED beside each and exits non-zero when any is missed).
 | four interleaved chains, grouping on | 0.490 per chain: MISSED (two ALU lanes carry at most 2 ops a cycle, so four chains cannot exceed 0.5 each; no pair forms either, the tail being 4 instructions away, outside the 4-wide rename group) | perf_chains4 |
 | L1-hit load to use: 3 cycles | 3.28 cycles per dependent load in a pointer chase: MISSED by the `make perf` measure, which includes the loop's add and branch once per 8 loads (1,680 cycles for 512 loads; the loop overhead was not measured apart) | perf_ldchain |
 | streaming L1-miss loads: >= 4 bytes per cycle from AXI | 4.05 | perf_stream |
-| mispredict: restart the cycle after resolution, <= 14 cycles to correct-path issue | fetch restarts in the cycle after resolution (redirect and I-cache request in C+1); `make perf`'s estimate from extra cycles per mispredict is 14.17: MISSED; a probe at the resolution and the first correct-path select (not committed) saw 7 cycles at best, 7.4 (sort) to 16.9 (CRC) on average | perf_mispred |
-| kernel suite geometric-mean IPC >= 1.5 | 1.273: MISSED (sort 0.806, CRC 1.075, list walk 1.270, matrix multiply 2.387) | sort, crc, list, matmul |
+| mispredict: restart the cycle after resolution, <= 14 cycles to correct-path issue | fetch restarts in the cycle after resolution (redirect and I-cache request in C+1); `make perf`'s estimate from extra cycles per mispredict is 14.17: MISSED; a probe at the resolution and the first correct-path select (not committed) saw 7 cycles at best, 7.4 (sort) to 16.9 (CRC) on average, before the speculative-wakeup change | perf_mispred |
+| kernel suite geometric-mean IPC >= 1.5 | 1.254: MISSED (sort 0.807, CRC 1.075, list walk 1.270, matrix multiply 2.249) | sort, crc, list, matmul |
 
 Other measurements:
 
-- Branch prediction on the kernels (mispredicts per resolved branch, whole run): sort 12.9 %,
-  CRC 0.55 %, list walk 0.92 %, matrix multiply 3.9 % (measured on the core with a probe on
-  the predictor-update port during front-end work; not a `make perf` figure).
+- Branch prediction on the kernels (mispredicts per resolved branch in the measured region,
+  from mhpmcounter5/6, printed by `make perf` as INFO): sort 11.9 %, CRC 0.08 %, list walk
+  0.97 %, matrix multiply 4.3 %.
 - Bus interface streaming in its unit bench: 4.51 bytes per core cycle (`make test-biu`).
 - Simulation speed of `make run` at vision-host with the whole environment (model,
   scoreboard, agents, checkers, coverage): 8,000 to 14,000 core cycles per second on this
   machine (the `sim_speed` field of each `RESULT` line; 10,540 for perf_chain1).
 - `make test` runs 105 checks (lint and elab of both configurations, the format check, 14
-  unit benches, the model against Spike, 33 programs and 8 random seeds on each
-  configuration, the debug program on each); on 8 cores here its last complete run (89 of
-  the checks, before the random seeds were counted) took 10 minutes.
+  unit benches, the model against Spike, 32 programs and 8 random seeds on each
+  configuration, the debug program on each); its last run from a fresh clone (`.ci/run`, 8
+  cores, empty HOME) passed all 105 in 9 minutes 38 seconds.
 
 ## Known issues
 
@@ -151,7 +151,7 @@ failures are listed in `dv/known_failures.txt`.
   pair-tail forward to the memory pipe and on bypass plus ALU add; a rough run of decode alone
   was 28 ps short; the scheduler's worst path is 56 two-input levels (dispatch ready to entry
   write). None of the other units has been timed.
-- Kernel geometric-mean IPC 1.273 against 1.5; four interleaved add chains 0.49 per chain
+- Kernel geometric-mean IPC 1.254 against 1.5; four interleaved add chains 0.49 per chain
   (two ALU lanes); the `make perf` load-to-use and mispredict figures above are over target.
 - Pairs whose tail lies in the next rename group are refused (split); decode cuts a group
   before such a head when the pair then fits, but an offset of 4 or more never fits a 4-wide
