@@ -138,7 +138,7 @@ Other measurements:
 ## Known issues
 
 Each line is a missed target, a feature not built yet, or a weakness found by a test, a
-helper's review or reasoning. Failing checks that `make test` runs but does not count as
+review or reasoning. Failing checks that `make test` runs but does not count as
 failures are listed in `dv/known_failures.txt`.
 
 - Page tables: the A/D update is an unconditional OR, not a compare-and-swap (a PTE
@@ -168,7 +168,7 @@ failures are listed in `dv/known_failures.txt`.
   that cycle do not train.
 - Trace `itype` of a conditional branch is exact only when the next instruction retires in
   the same cycle; otherwise it reads "not taken".
-- An interrupt taken while a WFI waits saves the WFI's own pc in mepc (found by review; Spike
+- An interrupt taken while a WFI waits saves the WFI's own pc in mepc (found in review; Spike
   saves pc + 4); `irq` does not exercise that case.
 - Debug mode has no debug module, abstract commands, program buffer or triggers; the debug
   program is checked by the reference model only, as Spike cannot take halt requests.
