@@ -238,13 +238,15 @@ CHECK_WORD = $(word $(1),$(subst ., ,$(2)))
 $(TB_CHECKS): tb.%:
 	@$(MAKE) --no-print-directory tb CONFIG=$*
 
+# A suite or debug check: `make run` of program <name> on configuration <config>.
+RUN_PROGRAM_CHECK = @$(MAKE) --no-print-directory -s run CONFIG=$(call CHECK_WORD,1,$*) \
+                      ELF=$(DV_PROGS)/$(call CHECK_WORD,2,$*).elf
+
 $(PROGRAM_CHECKS): prog.%:
-	@$(MAKE) --no-print-directory -s run CONFIG=$(call CHECK_WORD,1,$*) \
-	  ELF=$(DV_PROGS)/$(call CHECK_WORD,2,$*).elf
+	$(RUN_PROGRAM_CHECK)
 
 $(DEBUG_CHECKS): debug.%:
-	@$(MAKE) --no-print-directory -s run CONFIG=$(call CHECK_WORD,1,$*) \
-	  ELF=$(DV_PROGS)/$(call CHECK_WORD,2,$*).elf
+	$(RUN_PROGRAM_CHECK)
 
 $(RANDOM_CHECKS): random.%:
 	@$(MAKE) --no-print-directory -s run-random CONFIG=$(call CHECK_WORD,1,$*) \
