@@ -3,7 +3,7 @@
 #   run_checks.sh <build dir> <parallel runs> <known-failures file> -- <serial checks> -- <parallel checks>
 # Serial checks run first, in order (builds that the others share); then the parallel ones.
 # A failing check listed in the known-failures file is reported as KNOWN-FAIL and not counted
-# as failed. Prints one line per check and ends with "N passed, N failed".
+# as failed. Prints one line per check, with its wall time, and ends with "N passed, N failed".
 set -u
 build=$1; par=$2; known=$3; shift 3
 [ "$1" = "--" ] && shift
@@ -13,13 +13,13 @@ parallel=("$@")
 logs="$build/checks"; mkdir -p "$logs"; rm -f "$logs"/*.result
 
 run_one() {
-  local t=$1 logs=$2 known=$3 status
+  local t=$1 logs=$2 known=$3 status start=$SECONDS
   if make --no-print-directory "$t" > "$logs/$t.log" 2>&1; then status=PASS
   elif grep -qx "$t" "$known" 2>/dev/null; then status=KNOWN-FAIL
   else status=FAIL
   fi
   echo "$status" > "$logs/$t.result"
-  echo "$status  $t"
+  echo "$status  $t  ($((SECONDS - start)) s)"
   [ "$status" = FAIL ] && tail -n 5 "$logs/$t.log" | sed 's/^/    /'
   return 0
 }
