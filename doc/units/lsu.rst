@@ -224,7 +224,7 @@ so its prediction is in place (checked by an assertion).
 Training: a violation between load L and store S gives both PCs one set: a new ID (a
 rotating counter) when neither has one, the other's ID when one has one, and the smaller ID
 when both have different ones. The two SSIT writes take two cycles; a violation found while
-they are in progress does not train. Clearing: every 2^20 cycles the SSIT is walked and
+they are in progress does not train. Clearing: after reset and every 2^20 cycles the SSIT is walked and
 every entry invalidated (one entry a cycle, ``SsitEntries`` cycles, training dropped
 meanwhile) and the LFST is cleared, so stale dependences die out.
 

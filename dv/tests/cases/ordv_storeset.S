@@ -8,7 +8,10 @@
 # wrote. Then a second pair at other instruction addresses, a load to another address than
 # its store's, runs 16 times: no violation, so no set forms, and the load is never held:
 # no violation and no store-set wait counted. Cover points (the bench, on the core): at least
-# one violation and at least 16 store-set waits.
+# one violation and at least 16 store-set waits. The predictor clears its tables after reset
+# (one SSIT entry a cycle, 1024 at vision-host) and drops a training that comes during the
+# clear (doc/units/lsu.rst), so the program first runs a loop of 1024 iterations, at least
+# one cycle each (a taken branch each), before the first violation.
 #include "test_macros.h"
 #include "mem_test.h"
 
@@ -33,6 +36,11 @@ _start:
   ld    t0, 64(a0)
   li    a2, 1
   li    s7, 0
+  # Past the predictor's clear after reset.
+  li    t1, 1024
+3:
+  addi  t1, t1, -1
+  bnez  t1, 3b
   # First run: the violation that trains the predictor.
   csrr  s0, mhpmcounter3
   call  dep_pair
