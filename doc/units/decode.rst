@@ -251,8 +251,11 @@ source), so the ``IqSources`` filter holds by construction; this is checked at e
 Stage 3 (block assembly): evaluated uops, in order, fill the entry of their fetch block
 (pointer or zero at their parcel). When a uop of another block arrives, or one of the same
 block at or before the last parcel filled (a new pass, as in a loop within one block), the
-finished entry is written to the table (one write a cycle; a second block finished in the same cycle is not
-written). Parcels not seen on a pass through a block are written as zero.
+finished entry is written to the table. The table takes one write a cycle: when a second
+entry is finished in the same cycle it waits in a one-entry write buffer and is written in the
+next cycle that finishes none; a third entry finished in one cycle, or a second one while the
+buffer is full and not draining, is not written. A flush or FENCE.I empties the buffer.
+Parcels not seen on a pass through a block are written as zero.
 
 Latency: a group leaving ``decode_o`` in cycle t is in the detector's input register in t+1,
 in the window and evaluated in t+2; the entry it finishes is written in t+3 and seen by lookups

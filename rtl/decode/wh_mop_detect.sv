@@ -5,8 +5,11 @@
 // Pipeline, off the decode critical path: input register (uops leaving decode); dependence
 // stage into the evaluation window (distance to each source's producer); evaluation of up to
 // Slots heads a cycle once MopScope-1 younger instructions are present; block assembly; the
-// table write is registered (wr_o is valid 3 or more cycles after the head left decode).
-// `clear_i` (flush, FENCE.I) empties every stage. `train_i` low stops writes and counts.
+// table write is registered (wr_o is valid 3 or more cycles after the head left decode). One
+// table write a cycle: a second pass finished in the same cycle waits in a one-entry buffer
+// and is written in the next cycle without a new pass; a third, or a second while the buffer
+// is full, is not written. `clear_i` (flush, FENCE.I) empties every stage and the buffer.
+// `train_i` low stops writes and counts.
 module wh_mop_detect
   import wh_cfg_pkg::*;
   import wh_pkg::*;
@@ -313,9 +316,12 @@ module wh_mop_detect
   blk_t      cur_blk_d;
   parcel_t   cur_parcel_d;
   mop_ptrs_t cur_ptrs_d;
-  logic      emit;
+  logic      emit;  // first pass finished this cycle
   blk_t      emit_blk;
   mop_ptrs_t emit_ptrs;
+  logic      emit2;  // second pass finished this cycle
+  blk_t      emit2_blk;
+  mop_ptrs_t emit2_ptrs;
 
   always_comb begin
     cur_vld_d    = cur_vld_q;
@@ -325,15 +331,22 @@ module wh_mop_detect
     emit         = 1'b0;
     emit_blk     = cur_blk_q;
     emit_ptrs    = cur_ptrs_q;
+    emit2        = 1'b0;
+    emit2_blk    = cur_blk_q;
+    emit2_ptrs   = cur_ptrs_q;
     for (int p = WinSize - 1; p >= int'(HeadPos); p--) begin
       if (eval_now[p]) begin
         if (!(cur_vld_d && cur_blk_d == win_q[p].rec.blk && win_q[p].rec.parcel > cur_parcel_d))
         begin
-          // The first finished pass of the cycle is written; a later one is not.
+          // The first two finished passes of the cycle are kept; a third is not.
           if (cur_vld_d && !emit) begin
             emit      = 1'b1;
             emit_blk  = cur_blk_d;
             emit_ptrs = cur_ptrs_d;
+          end else if (cur_vld_d && !emit2) begin
+            emit2      = 1'b1;
+            emit2_blk  = cur_blk_d;
+            emit2_ptrs = cur_ptrs_d;
           end
           cur_ptrs_d = '0;
         end
@@ -345,13 +358,26 @@ module wh_mop_detect
     end
   end
 
+  // Write buffer: a cycle's second finished pass waits here; the table takes it in a cycle
+  // without a first pass. A second pass is kept when the buffer is empty or drains now.
+  logic      buf_vld_q;
+  blk_t      buf_blk_q;
+  mop_ptrs_t buf_ptrs_q;
+  logic      buf_drain;
+  logic      buf_fill;
+
+  assign buf_drain = buf_vld_q && !emit;
+  assign buf_fill  = emit2 && (!buf_vld_q || buf_drain);
+
   always_ff @(posedge clk_i) begin
     if (rst_i || clear_i) begin
       cur_vld_q <= 1'b0;
+      buf_vld_q <= 1'b0;
       wr_o      <= 1'b0;
     end else begin
       cur_vld_q <= cur_vld_d;
-      wr_o      <= emit && train_i;
+      buf_vld_q <= buf_fill || (buf_vld_q && !buf_drain);
+      wr_o      <= (emit || buf_vld_q) && train_i;
     end
   end
 
@@ -364,6 +390,13 @@ module wh_mop_detect
     if (emit) begin
       wr_blk_o  <= emit_blk;
       wr_ptrs_o <= emit_ptrs;
+    end else if (buf_vld_q) begin
+      wr_blk_o  <= buf_blk_q;
+      wr_ptrs_o <= buf_ptrs_q;
+    end
+    if (buf_fill) begin
+      buf_blk_q  <= emit2_blk;
+      buf_ptrs_q <= emit2_ptrs;
     end
   end
 

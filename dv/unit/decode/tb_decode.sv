@@ -432,12 +432,14 @@ module tb;
     if (clear) begin
       mm.clear();
       arrivals.delete();
-    end else if (arrivals.size() != 0 && arrivals[0].cycle == cycle) begin
+    end else begin
       arrival_t  a;
+      bit        arrived;
       blk_t      wb;
       mop_ptrs_t wp;
-      a = arrivals.pop_front();
-      if (mm.arrive(a.us, !goff, wb, wp)) begin
+      arrived = arrivals.size() != 0 && arrivals[0].cycle == cycle;
+      if (arrived) a = arrivals.pop_front();
+      if (mm.write_stage(arrived, a.us, !goff, wb, wp)) begin
         exp_wr.push_back('{cycle: cycle + 1, blk: wb, ptrs: wp});
       end
     end
@@ -712,6 +714,9 @@ module tb;
     phase_chain(3000);
     drain();
     check_totals();
+    // Cover point: a second entry finished in one cycle was written from the buffer.
+    if (mm.n_buffered == 0) fail("no MOP table write from the detector's write buffer");
+    $display("decode: %0d MOP table writes from the detector's write buffer", mm.n_buffered);
     if (errors == 0) begin
       $display("PASS decode W=%0d groups=%0d uops=%0d pairs=%0d redirects=%0d illegal=%0d rvc=%0d",
                W, groups_checked, uops_checked, pairs_seen, redirects_expected, illegal_seen,

@@ -18,25 +18,30 @@ class tb_mop_model;
   } entry_t;
 
   // Detector state since the last clear.
-  inst_t     stream          [       $];
-  int        next_eval;
-  bit        cur_vld;
-  blk_t      cur_blk;
-  int        cur_parcel;
+  inst_t stream[$];
+  int next_eval;
+  bit cur_vld;
+  blk_t cur_blk;
+  int cur_parcel;
   mop_ptrs_t cur_ptrs;
+  // Write buffer: a second entry finished in one cycle, written in a later cycle.
+  bit buf_vld;
+  blk_t buf_blk;
+  mop_ptrs_t buf_ptrs;
+  int n_buffered;  // entries written from the buffer (cover point)
 
   // Table mirror, keyed by {bank, index}.
-  entry_t    table_q[int];
+  entry_t table_q[int];
 
   // Refusal totals.
-  int        n_cycle;
-  int        n_lastarr;
-  int        n_path;
-  int        n_split;
-  int        n_form_path;
-  int        n_pairs_formed;
-  int        n_pairs_trained;
-  int        n_trained_at    [MopScope];  // accepted pairs by offset
+  int n_cycle;
+  int n_lastarr;
+  int n_path;
+  int n_split;
+  int n_form_path;
+  int n_pairs_formed;
+  int n_pairs_trained;
+  int n_trained_at[MopScope];  // accepted pairs by offset
 
   function new();
     clear();
@@ -47,6 +52,7 @@ class tb_mop_model;
     n_form_path = 0;
     n_pairs_formed = 0;
     n_pairs_trained = 0;
+    n_buffered = 0;
     foreach (n_trained_at[i]) n_trained_at[i] = 0;
   endfunction
 
@@ -54,6 +60,7 @@ class tb_mop_model;
     stream.delete();
     next_eval = 0;
     cur_vld   = 0;
+    buf_vld   = 0;
   endfunction
 
   static function blk_t blk_of(xlen_t pc);
@@ -171,13 +178,47 @@ class tb_mop_model;
     return ptr;
   endfunction
 
-  // A group arrives at the detector's evaluation stage. Returns 1 and the entry when a table
-  // write results (written in the next cycle).
-  function bit arrive(uop_t us[$], bit train, output blk_t wblk, output mop_ptrs_t wptrs);
+  // One cycle of the detector's write stage: `arrived` when a group reaches the evaluation
+  // stage this cycle. Returns 1 and the entry when a table write results (written in the next
+  // cycle): the first entry finished this cycle, else the buffered one. A second entry
+  // finished this cycle goes into the buffer when it is empty or drains now; a third is lost.
+  function bit write_stage(bit arrived, uop_t us[$], bit train, output blk_t wblk,
+                           output mop_ptrs_t wptrs);
+    bit        first;
+    bit        second;
+    blk_t      blk2;
+    mop_ptrs_t ptrs2;
+    bit        drain;
+    first  = 0;
+    second = 0;
+    if (arrived) first = arrive(us, train, wblk, wptrs, second, blk2, ptrs2);
+    if (!first && buf_vld) begin
+      wblk  = buf_blk;
+      wptrs = buf_ptrs;
+    end
+    drain = buf_vld && !first;
+    if (second && (!buf_vld || drain)) begin
+      buf_vld  = 1;
+      buf_blk  = blk2;
+      buf_ptrs = ptrs2;
+    end else if (drain) begin
+      buf_vld = 0;
+    end
+    if (drain && train) n_buffered++;
+    return (first || drain) && train;
+  endfunction
+
+  // A group arrives at the detector's evaluation stage. Returns 1 and the first entry finished
+  // (a pass through a block ended), with the second one in emitted2/wblk2/wptrs2.
+  function bit arrive(uop_t us[$], bit train, output blk_t wblk, output mop_ptrs_t wptrs,
+                      output bit emitted2, output blk_t wblk2, output mop_ptrs_t wptrs2);
     bit emitted;
-    emitted = 0;
-    wblk    = '0;
-    wptrs   = '0;
+    emitted  = 0;
+    emitted2 = 0;
+    wblk     = '0;
+    wptrs    = '0;
+    wblk2    = '0;
+    wptrs2   = '0;
     foreach (us[i]) begin
       inst_t e;
       e.blk     = blk_of(us[i].pc);
@@ -196,6 +237,10 @@ class tb_mop_model;
           emitted = 1;
           wblk    = cur_blk;
           wptrs   = cur_ptrs;
+        end else if (cur_vld && !emitted2) begin
+          emitted2 = 1;
+          wblk2    = cur_blk;
+          wptrs2   = cur_ptrs;
         end
         cur_ptrs = '0;
       end
@@ -210,7 +255,7 @@ class tb_mop_model;
       void'(stream.pop_front());
       next_eval--;
     end
-    return emitted && train;
+    return emitted;
   endfunction
 
   // ---------------------------------------------------------------------------------------
