@@ -12,21 +12,24 @@
 // fetch group of that cycle is not taken. br_kill or flush_all clears the register, the held
 // slots, the pending redirect and the detector, and the fetch group of that cycle is not taken.
 // MOP table: read in the cycle before a fetch group arrives at a predicted block address (see
-// the unit specification); ctrl_i.fence_i invalidates it, ctrl_i.grouping_off stops pairing
-// and training. Events are registered except EV_DECODE_REDIRECT, counted with the pulse.
+// the unit specification; after a redirect from execute or commit, the block fetch restarts
+// at); ctrl_i.fence_i invalidates it, ctrl_i.grouping_off stops pairing and training. Events
+// are registered except EV_DECODE_REDIRECT, counted with the pulse.
 module wh_decode
   import wh_cfg_pkg::*;
   import wh_pkg::*;
   import wh_decode_pkg::*;
 (
-    input logic                 clk_i,
-    input logic                 rst_i,
-          wh_fetch_if.decode    fetch_i,     // group from fetch
-          wh_decode_if.decode   decode_o,    // decoded group to rename
-          wh_redirect_if.source redirect_o,  // decode correction of a fetch prediction
-          wh_flush_if.sink      flush_i,     // br_kill or flush_all: drop everything held
-          wh_ctrl_if.sink       ctrl_i,      // grouping_off, fence_i (invalidate the MOP table)
-          wh_perf_if.source     perf_o       // redirect and MOP refusal events
+    input logic clk_i,
+    input logic rst_i,
+    wh_fetch_if.decode fetch_i,  // group from fetch
+    wh_decode_if.decode decode_o,  // decoded group to rename
+    wh_redirect_if.source redirect_o,  // decode correction of a fetch prediction
+    wh_flush_if.sink flush_i,  // br_kill or flush_all: drop everything held
+    wh_redirect_if.sink br_restart_i,  // execute's redirect: where fetch restarts
+    wh_redirect_if.sink commit_restart_i,  // commit's redirect (wins over execute's)
+    wh_ctrl_if.sink ctrl_i,  // grouping_off, fence_i (invalidate the MOP table)
+    wh_perf_if.source perf_o  // redirect and MOP refusal events
 );
 
   localparam int unsigned Slots = DecodeWidth;
@@ -254,8 +257,18 @@ module wh_decode
     end
   end
 
+  // A redirect from execute or commit restarts fetch at its pc: the first group after it is
+  // in that block, and the lookup waits there for it.
+  logic  restart;
+  xlen_t restart_pc;
+
+  assign restart    = br_restart_i.valid || commit_restart_i.valid;
+  assign restart_pc = commit_restart_i.valid ? commit_restart_i.pc : br_restart_i.pc;
+
   always_comb begin
-    if (in_fire && redir_send) begin
+    if (restart) begin
+      lookup_blk = blk_t'(restart_pc[BlkLsb+:BlkWidth]);
+    end else if (in_fire && redir_send) begin
       lookup_blk = blk_t'(redir_pc[BlkLsb+:BlkWidth]);
     end else if (fetch_take) begin
       lookup_blk = fetch_next_blk;
@@ -267,7 +280,7 @@ module wh_decode
   end
 
   always_ff @(posedge clk_i) begin
-    if ((in_fire && redir_send) || fetch_take) begin
+    if (restart || (in_fire && redir_send) || fetch_take) begin
       expect_blk_q <= lookup_blk;
     end
   end

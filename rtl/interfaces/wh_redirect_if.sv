@@ -16,4 +16,6 @@ interface wh_redirect_if;
 
   modport source(output valid, output pc, output ftq_idx, output taken, output kind);
   modport fetch(input valid, input pc, input ftq_idx, input taken, input kind);
+  // A unit that follows where fetch restarts (decode's MOP table lookup).
+  modport sink(input valid, input pc);
 endinterface

@@ -25,18 +25,22 @@ module tb;
   wh_decode_if decode_if ();
   wh_redirect_if redirect_if ();
   wh_flush_if flush_if ();
+  wh_redirect_if br_restart_if ();  // execute's and commit's redirects of fetch
+  wh_redirect_if commit_restart_if ();
   wh_ctrl_if ctrl_if ();
   wh_perf_if perf_if ();
 
   wh_decode u_dut (
-      .clk_i     (clk),
-      .rst_i     (rst),
-      .fetch_i   (fetch_if),
-      .decode_o  (decode_if),
-      .redirect_o(redirect_if),
-      .flush_i   (flush_if),
-      .ctrl_i    (ctrl_if),
-      .perf_o    (perf_if)
+      .clk_i           (clk),
+      .rst_i           (rst),
+      .fetch_i         (fetch_if),
+      .decode_o        (decode_if),
+      .redirect_o      (redirect_if),
+      .flush_i         (flush_if),
+      .br_restart_i    (br_restart_if),
+      .commit_restart_i(commit_restart_if),
+      .ctrl_i          (ctrl_if),
+      .perf_o          (perf_if)
   );
 
   initial begin
@@ -321,8 +325,14 @@ module tb;
     bit       rtaken;
     br_kind_e rkind;
     ftq_idx_t rftq;
+    int       restart_idx;  // program walk position after a kill
+    xlen_t    restart_pc;  // where fetch restarts after a kill
     @(negedge clk);
     cycle++;
+    // A kill comes with its redirect of fetch (execute's for br_kill, commit's for flush_all):
+    // the walk restarts at a random instruction, the random stream where it stands.
+    restart_idx = phase_prog ? $urandom_range(prog.insts.size() - 1) : 0;
+    restart_pc  = phase_prog ? prog.insts[restart_idx].pc : rand_pc;
     // Drive. In a redirect pulse cycle fetch shows a group that both sides drop.
     if (redir_pending) begin
       fetch_slot_t [FetchWidth-1:0] junk;
@@ -347,6 +357,10 @@ module tb;
     flush_if.br_rob_id = '0;
     flush_if.br_ckpt   = '0;
     flush_if.flush_all = do_flush_all;
+    br_restart_if.valid = do_kill;
+    br_restart_if.pc = restart_pc;
+    commit_restart_if.valid = do_flush_all;
+    commit_restart_if.pc = restart_pc;
     ctrl_if.fence_i    = do_fence;
     ctrl_if.grouping_off = grouping_off_req;
     #1;
@@ -469,11 +483,12 @@ module tb;
     // Lookup for the next cycle, from the table as it is before this cycle's write.
     begin
       blk_t lb;
-      if (redir) lb = tb_mop_model::blk_of(rpc);
+      if (kill) lb = tb_mop_model::blk_of(restart_pc);
+      else if (redir) lb = tb_mop_model::blk_of(rpc);
       else if (in_fire) lb = fetch_next_blk();
       else if (fetch_if.valid[0]) lb = tb_mop_model::blk_of(fetch_if.slot[0].pc);
       else lb = expect_blk;
-      if (redir || in_fire) expect_blk = lb;
+      if (kill || redir || in_fire) expect_blk = lb;
       look_blk = lb;
       for (int k = 0; k < 2; k++) begin
         look_hit[k] = mm.table_read(k ? blk_t'(lb + 1'b1) : lb, look_ptrs[k]) && !do_fence;
@@ -509,7 +524,7 @@ module tb;
     // Fetch driver after the edge.
     if (kill) begin
       grp_pending = 0;
-      if (phase_prog) prog.idx = $urandom_range(prog.insts.size() - 1);
+      if (phase_prog) prog.idx = restart_idx;
     end else if (redirect_if.valid) begin
       grp_pending = 0;  // dropped by both sides
     end else begin
@@ -533,6 +548,8 @@ module tb;
     decode_if.ready = 1'b0;
     flush_if.br_kill = 1'b0;
     flush_if.flush_all = 1'b0;
+    br_restart_if.valid = 1'b0;
+    commit_restart_if.valid = 1'b0;
     ctrl_if.fence_i = 1'b0;
     repeat (3) @(posedge clk);
     @(negedge clk);
@@ -556,6 +573,8 @@ module tb;
       @(negedge clk);
       cycle++;
       rst = 1'b1;
+      br_restart_if.valid = 1'b0;
+      commit_restart_if.valid = 1'b0;
       if (!grp_pending) new_group();
       grp_pending = 1;
       fetch_if.valid = grp_valid;
