@@ -259,15 +259,16 @@ module wh_decode
 
   // A redirect from execute or commit restarts fetch at its pc: the first group after it is
   // in that block, and the lookup waits there for it.
-  logic  restart;
-  xlen_t restart_pc;
+  logic restart;
+  blk_t restart_blk;
 
-  assign restart    = br_restart_i.valid || commit_restart_i.valid;
-  assign restart_pc = commit_restart_i.valid ? commit_restart_i.pc : br_restart_i.pc;
+  assign restart = br_restart_i.valid || commit_restart_i.valid;
+  assign restart_blk = commit_restart_i.valid ? blk_t'(commit_restart_i.pc[BlkLsb+:BlkWidth]) :
+                                                blk_t'(br_restart_i.pc[BlkLsb+:BlkWidth]);
 
   always_comb begin
     if (restart) begin
-      lookup_blk = blk_t'(restart_pc[BlkLsb+:BlkWidth]);
+      lookup_blk = restart_blk;
     end else if (in_fire && redir_send) begin
       lookup_blk = blk_t'(redir_pc[BlkLsb+:BlkWidth]);
     end else if (fetch_take) begin
