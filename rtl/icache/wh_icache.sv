@@ -452,7 +452,10 @@ module wh_icache
   for (genvar w = 0; w < Ways; w++) begin : gen_nx_hit
     assign nx_way_hit[w] = valid_q[nx_set][w] && (tag_rdata[w] == nx_tag);
   end
-  assign nx_held = |nx_way_hit;
+  // A demand refill of the probed line in flight counts as holding it: the probe reads the
+  // valid bit the refill sets only with its last beat, and a second refill of the line would
+  // put it into a second way.
+  assign nx_held = (|nx_way_hit) || (dm_busy && ({dm_tag_q, dm_set_q} == nx_line_q));
   assign nx_start = nx_req_q && !dm_busy && !look_miss && !inst_now && !inst_pend_q &&
                     !((pf_valid || pf_busy) && (pf_line == nx_line_q));
 
