@@ -176,6 +176,35 @@ completes) and is not performed at the head (device stores, which also need thei
 Target (the specification's): a histogram kernel, ``bins[x[i]]++`` over L1-resident data, at
 no more than 5 cycles an element, measured by ``make perf`` (perf_histogram): 2.725.
 
+Stores to a page with D clear
+-----------------------------
+
+The privileged specification requires the D update of a PTE to be exact (never made by a
+store that does not commit) and observed by the hart's later accesses in program order
+("Virtual Address Translation Process"; Svadu). The store's DTLB request says whether the
+store will commit (``req_dirty_ok``); the MMU answers a store without it whose page has D
+clear with ``resp_dirty_wait`` (see the MMU section). Then:
+
+1. In X the store leaves the pipe as after a DTLB miss (its address half stays unknown, so
+   no load forwards from it or waits on its address, and an AMO or SC is not performed at
+   the head), its entry is marked as waiting for the head, and the operation record written
+   into the entry carries ``dirty_ok``.
+2. The entry is offered for replay when it is the oldest uncommitted store and its ROB
+   identifier was the ROB head in the previous cycle (a registered compare). A memory access
+   that has been the head for a cycle is not flushed any more except by its own exception
+   (interrupts and halt requests wait for its retirement), so the store will commit. The
+   replay's DTLB request carries ``req_dirty_ok``; the MMU walks and sets A and D. A DTLB
+   miss then waits for ``refill`` as usual, the record keeping ``dirty_ok``.
+3. The store's completion (from its ordering check on ``complete_o[2]``, owed or not; for an
+   AMO, SC or device store from the head result in pipe 0) carries ``flush_after`` when the
+   record has ``dirty_ok`` and the store did not fault. The ROB retires the store alone and
+   flushes every younger instruction in the same cycle, restarting fetch after it; a
+   store queue entry that commits in the cycle of a flush is kept. Every younger load that
+   read the PTE before the update executes again and sees D set.
+
+A store whose page already has D set, and every load, is unaffected. The cost is paid once
+per clean page: the wait for the head, one walk and the refetch of the younger instructions.
+
 Store-queue search
 ------------------
 

@@ -12,7 +12,10 @@ Interfaces
 * ``itlb_i``, ``dtlb0_i``, ``dtlb1_i`` (``wh_tlb_if.mmu``): translation requests. A request in
   cycle T is answered combinationally in T: ``resp_hit`` with ``resp_paddr``,
   ``resp_page_fault``, ``resp_access_fault`` and ``resp_cacheable``, or ``resp_hit`` low on a
-  miss. ``refill`` is raised on all three ports in the cycle after any walk completes; the
+  miss. ``req_dirty_ok`` says that the access is a store that will commit (the load-store
+  unit raises it only for a store that is the oldest unretired instruction, see below);
+  ``resp_dirty_wait`` (with ``resp_hit`` low) answers a store without it whose page has D
+  clear: the store must ask again with ``req_dirty_ok``. ``refill`` is raised on all three ports in the cycle after any walk completes; the
   requester retries (holding the request every cycle also works). Faults are answered in the
   cycle they are found, on every port.
 * ``ptw_o`` (``wh_dc_load_if.req``): page-table reads through the data cache, one request per
@@ -115,15 +118,41 @@ answers by its own region.
 Hardware A/D update and Svade (menvcfg.ADUE)
 --------------------------------------------
 
-With ADUE set (Svadu), a leaf that permits the access but has A clear, or D clear for a store,
-is updated by the walker through ``pte_upd_o`` and the returned PTE is decoded again at the
-same level, so the translation cached is the PTE after the update. The update is a
-compare-and-swap against the PTE the walker read: the data cache reads the word, compares and
-writes it while its store port holds the line against every other writer; when the PTE has
-changed since the read (a store of software between the walker's read and the update),
-nothing is written and the walker reads the PTE again and decodes it anew. With ADUE clear (Svade,
-the reset value), such a leaf is a page fault of the access and memory is not changed. A leaf
-that does not permit the access is cached unchanged and the L1 check raises the page fault.
+With ADUE set (Svadu), a leaf that permits the access but has A clear, or D clear for a store
+that may set it, is updated by the walker through ``pte_upd_o`` and the returned PTE is
+decoded again at the same level, so the translation cached is the PTE after the update. The
+update is a compare-and-swap against the PTE the walker read: the data cache reads the word,
+compares and writes it while its store port holds the line against every other writer; when
+the PTE has changed since the read (a store of software between the walker's read and the
+update), nothing is written and the walker reads the PTE again and decodes it anew. With
+ADUE clear (Svade, the reset value), such a leaf is a page fault of the access and memory is
+not changed (a fault is taken only at commit, so a wrong-path access changes nothing). A
+leaf that does not permit the access is cached unchanged and the L1 check raises the page
+fault.
+
+The privileged specification ("Virtual Address Translation Process", and the Svadu
+extension) lets A be set by a speculative access but requires the D update to be exact: it
+is made only for a store that will commit, and the hart's own later accesses to the PTE
+observe it in program order. Hence:
+
+* A is set by the walk of any access that permits it, on any path.
+* D is set only by the walk of a store with ``req_dirty_ok``. A store without it whose L1 TLB
+  entry permits the store but has D clear gets ``resp_dirty_wait`` (whatever A is); a walk
+  for such a store updates nothing when the leaf's D is clear (A is left to the later walk,
+  which sets both), sets A alone when D is set and A clear, and caches the leaf; the retry
+  then gets ``resp_dirty_wait``. An L2 TLB entry without D is used for such a store.
+* A store with ``req_dirty_ok`` treats an L1 entry with D clear as a miss; its walk sets A
+  and D in one compare-and-swap.
+* The load-store unit raises ``req_dirty_ok`` only for a store that waited for D and is the
+  ROB head, and completes that store with a request to flush every younger instruction
+  after the store retires (the ROB's ``flush_after``), so no younger load keeps a value of
+  the PTE read before the update (see the load-store unit's section "Stores to a page with D
+  clear").
+
+After an update the completing walk fills the L1 TLB (which replaces every entry of that
+VPN) and, when the walk started from an L2 TLB entry that lacked the bits, writes the new
+entry into the L2 TLB way that held the old one, so later L1 misses on that page find the
+bits in the L2 TLB.
 
 Memory types (Svpbmt, menvcfg.PBMTE)
 ------------------------------------
@@ -176,8 +205,9 @@ walker is free and no walker already handles the same VPN, ASID and TLB side. A 
 
 1. probes the L2 TLB (one access per cycle, shared with fills; a fill wins; none while a fence
    scrubs it); on a hit the entry fills the L1 TLB, unless it permits the access but lacks A
-   (or D for a store), or has a memory type PBMTE no longer allows: then the walker reads the
-   page tables as below, and the L2 TLB, which already holds the page, is not filled again;
+   (or D for a store that may set it), or has a memory type PBMTE no longer allows: then the
+   walker reads the page tables as below and its result replaces that L2 TLB entry (same
+   way);
 2. otherwise reads the PTEs from the root (``satp.PPN``) or the cached pointer down, one read
    per level, each after a cycle that checks its address (registered, so the PMP compare is
    not in the path to the data cache's request). A PTE address outside cacheable main memory, one PMP does not let S-mode read,
@@ -227,22 +257,8 @@ Hazards and flushes
 Not built yet
 -------------
 
-* Translation happens when a load or store executes, before it is known to commit, so a
-  wrong-path store can set D (and a wrong-path access A). The privileged specification
-  requires the D update to be exact; making it so needs the walk of a store to wait until the
-  store is the oldest instruction, which the translation interface cannot tell the MMU.
-* The update is not ordered with younger loads: the specification requires the local hart to
-  observe the D update in program order, but a younger load of the PTE that executed before
-  the older store's walk returns the PTE without D (``corner_ordv_walk`` at vision-host reads
-  PTE 0x...c47 where the model expects 0x...cc7; bringup-min's 24-entry ROB does not reach
-  the load early enough). Making it so needs the update done for the store at the ROB head
-  (a translation request that says so) and the loads after it refetched (a flush after the
-  store, or a load-queue search of the PTE's bytes like an ordering violation); both lie in
-  the load-store unit's and the ROB's interfaces, not in the MMU or the data cache.
 * A held fault is per port and replaced by a newer one from the same port; two faulting
   accesses interleaved on one pipe may each walk again before they see their fault.
-* An L2 TLB entry lacking A or D is not replaced after the walk that updates the PTE, so each
-  L1 miss on that page walks again until the entry is evicted or fenced.
 
 Timing
 ------
