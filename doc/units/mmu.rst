@@ -241,7 +241,8 @@ Hazards and flushes
   cycle; an address (with or without an ASID), the three sets that can hold a leaf of it are
   read and the named entries cleared (4 cycles); an ASID only, every set is read in turn and
   that ASID's non-global entries cleared (``Sets`` + 1 cycles: 257 in vision-host). While it
-  scrubs, the L2 TLB takes no probe or fill; a second fence during a scrub clears every entry.
+  scrubs, the L2 TLB takes no probe or fill. A fence that arrives during a scrub is held and
+  scrubbed after it (the L2 TLB stays busy); a third one while one is held clears every entry.
   Page-walk cache: a fence with an address orders only leaf PTEs, so it keeps the cached
   pointers; an ASID fence clears that ASID's non-global pointers; a fence with neither clears
   all. Held faults are dropped; walks in flight are marked stale; no walk starts in the fence

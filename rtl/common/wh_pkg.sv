@@ -366,7 +366,8 @@ package wh_pkg;
     logic       exc_valid;
     exc_cause_e exc_cause;
     xlen_t      exc_tval;
-    logic       refetch;    // re-execute from this instruction at commit (ordering violation)
+    logic       refetch;      // re-execute from this instruction at commit (ordering violation)
+    logic       flush_after;  // retire it, then flush and refetch every younger instruction
   } complete_t;
 
   // ---------------------------------------------------------------------------------------

@@ -119,6 +119,7 @@ module wh_fetch_ifu
   assign itlb_o.req_vaddr = {cand_pc[XLEN-1:BlockOffWidth], {BlockOffWidth{1'b0}}};
   assign itlb_o.req_store = 1'b0;
   assign itlb_o.req_exec = 1'b1;
+  assign itlb_o.req_dirty_ok = 1'b0;
 
   // Instructions are fetched only from cacheable (main) memory and from the debug module's
   // region: the rest of the device region is not executable, and its reads could have side

@@ -69,6 +69,7 @@ module wh_lsu
   paddr_t      [            P-1:0]       x_paddr;
   logic        [            P-1:0]       x_tlb_wait;
   logic        [            P-1:0]       x_tlb_ready;
+  logic        [            P-1:0]       x_dirty_wait;
   logic        [            P-1:0]       x_exc;
   logic        [            P-1:0]       x_uncached;
   logic        [            P-1:0][63:0] x_raw;
@@ -198,6 +199,7 @@ module wh_lsu
       .x_paddr_o       (x_paddr[0]),
       .x_tlb_wait_o    (x_tlb_wait[0]),
       .x_tlb_ready_o   (x_tlb_ready[0]),
+      .x_dirty_wait_o  (x_dirty_wait[0]),
       .x_exc_o         (x_exc[0]),
       .x_uncached_o    (x_uncached[0]),
       .x_raw_o         (x_raw[0]),
@@ -264,6 +266,7 @@ module wh_lsu
       .x_paddr_o       (x_paddr[1]),
       .x_tlb_wait_o    (x_tlb_wait[1]),
       .x_tlb_ready_o   (x_tlb_ready[1]),
+      .x_dirty_wait_o  (x_dirty_wait[1]),
       .x_exc_o         (x_exc[1]),
       .x_uncached_o    (x_uncached[1]),
       .x_raw_o         (x_raw[1]),
@@ -419,6 +422,7 @@ module wh_lsu
       .x_paddr_i        (x_paddr[0]),
       .x_tlb_wait_i     (x_tlb_wait[0]),
       .x_tlb_ready_i    (x_tlb_ready[0]),
+      .x_dirty_wait_i   (x_dirty_wait[0]),
       .x_exc_i          (x_exc[0]),
       .x_uncached_i     (x_uncached[0]),
       .x_mask_i         (x_mask[0]),
@@ -594,6 +598,6 @@ module wh_lsu
                            commit_i.old_preg, commit_i.has_ckpt, commit_i.ckpt,
                            commit_i.ftq_idx, x_sq_we[1], x_sq_dwe[1], st_complete[1], x_raw[1],
                            x_exc[1], x_mask[1], ev_store[1], w_store_valid[1], x_dep_ready,
-                           trained, ss_clearing};
+                           trained, ss_clearing, x_dirty_wait[1]};
 
 endmodule

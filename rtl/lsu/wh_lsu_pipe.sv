@@ -7,9 +7,9 @@
 //             speculative wakeup (spec_wakeup_o) of a load that came from the scheduler; the
 //             base of such a load is taken from this cycle's load write-back (byp_*) when
 //             its register matches (a consumer woken speculatively read it too early).
-//             A DTLB miss leaves the pipe here; its queue entry waits for a walk. A store
-//             writes the address half of its entry when it carries its address part, the
-//             data half when it carries its data part; the data part alone ends here.
+//             A DTLB miss leaves the pipe here, its entry waiting for a walk (a store answered
+//             dirty_wait: for the ROB head, then it asks with dirty_ok). A store writes the
+//             address half when it carries its address part, the data half with its data.
 //   W  (S+3): a store's completion and address to the ordering check (st_complete_o,
 //             w_store_valid_o); store-queue search for a load (w_search_*) with the load's
 //             store-set prediction (x_dep_i, read in X).
@@ -59,6 +59,7 @@ module wh_lsu_pipe
     output paddr_t x_paddr_o,
     output logic x_tlb_wait_o,  // DTLB miss: the entry waits for a walk
     output logic x_tlb_ready_o,  // a walk finished in this cycle: replay at once
+    output logic x_dirty_wait_o,  // a store to a page with D clear: replay at the ROB head
     output logic x_exc_o,
     output logic x_uncached_o,
     output logic [63:0] x_raw_o,  // store data as the instruction wrote it
@@ -185,6 +186,7 @@ module wh_lsu_pipe
     in_op.rob_id     = in_uop_i.rob_id;
     in_op.lq_idx     = in_uop_i.lq_idx;
     in_op.sq_idx     = in_uop_i.sq_idx;
+    in_op.dirty_ok   = 1'b0;
   end
 
   assign inj_taken_o = inj_valid_i && !in_valid_i;
@@ -234,6 +236,7 @@ module wh_lsu_pipe
   logic  x_data_only;  // a store's data part alone: no translation, no checks
   logic  x_misaligned;
   logic  x_tlb_miss;
+  logic  x_dirty_wait;
   exc_t  x_exc;
 
   // Base bypass. A load woken speculatively is selected in S+3 of its producer and reads its
@@ -264,7 +267,6 @@ module wh_lsu_pipe
 
   assign x_misaligned    = misaligned(x_op_q.size, x_vaddr[2:0]);
   assign x_tlb_miss      = !x_is_result && !x_data_only && !x_misaligned && !tlb_o.resp_hit;
-
   // Precedence as in the privileged specification: misalignment, then page fault, then access
   // fault (the physical-attribute check of the translated address).
   always_comb begin
@@ -282,6 +284,11 @@ module wh_lsu_pipe
       end
     end
   end
+
+  // A store that waited for the ROB head (it will commit) may set D; one that did not and
+  // whose page has D clear waits for the head (x_dirty_wait).
+  assign tlb_o.req_dirty_ok = x_is_store && x_op_q.dirty_ok;
+  assign x_dirty_wait = x_tlb_miss && x_is_store && tlb_o.resp_dirty_wait;
 
   // Load/store triggers: a hit takes priority over the exceptions above (x_exc_trig); the
   // cache request below does not wait for the compare.
@@ -312,16 +319,21 @@ module wh_lsu_pipe
   assign x_lq_we_o = x_live && x_is_load;
   assign x_sq_we_o = x_live && x_is_store && x_st_addr_q;
   assign x_sq_dwe_o = x_live && x_is_store && x_st_data_q;
-  assign x_op_o = x_op_q;
+  // The entry's record keeps dirty_ok from the dirty wait on, for its replays and completion.
+  always_comb begin
+    x_op_o          = x_op_q;
+    x_op_o.dirty_ok = x_op_q.dirty_ok || x_dirty_wait;
+  end
   assign x_vaddr_o = x_vaddr;
   assign x_paddr_o = tlb_o.resp_paddr;
   assign x_tlb_wait_o = x_tlb_miss;
   assign x_tlb_ready_o = tlb_o.refill;
+  assign x_dirty_wait_o = x_dirty_wait;
   assign x_exc_o = x_exc_trig.valid;
   assign x_uncached_o = !tlb_o.resp_cacheable;
   assign x_raw_o = x_data_q;
   assign x_mask_o = byte_mask(x_op_q.size, x_vaddr[2:0]);
-  assign ev_tlb_miss_o = x_live && x_tlb_miss;
+  assign ev_tlb_miss_o = x_live && x_tlb_miss && !x_dirty_wait;
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
@@ -366,6 +378,7 @@ module wh_lsu_pipe
     st_complete_o.exc_valid = w_exc_q.valid;
     st_complete_o.exc_cause = w_exc_q.cause;
     st_complete_o.exc_tval = w_vaddr_q;
+    st_complete_o.flush_after = w_op_q.dirty_ok && !w_exc_q.valid;
   end
 
   assign w_search_valid_o = w_live && w_is_load && !w_exc_q.valid;
@@ -484,6 +497,13 @@ module wh_lsu_pipe
   end
 
   assign wakeup_o.valid = r_live && r_value && r_op_q.rd_valid;
+
+  // The head result of a store that waited for D (AMO, SC, device store) flushes after it.
+  complete_t r_cpl_base;
+  always_comb begin
+    r_cpl_base             = '0;
+    r_cpl_base.flush_after = (r_op_q.kind == LK_RESULT) && r_op_q.dirty_ok && !r_fault;
+  end
   assign ev_bus_err_o = r_live && r_bus_err;
 
   // ---------------------------------------------------------------------------------------
@@ -529,7 +549,7 @@ module wh_lsu_pipe
       wb_rd_q            <= r_value && r_op_q.rd_valid;
       wb_preg_q          <= r_op_q.rd_preg;
       wb_data_q          <= load_extend(r_word, r_vaddr_q[2:0], r_op_q.size, r_op_q.mem_signed);
-      wb_cpl_q           <= '0;
+      wb_cpl_q           <= r_cpl_base;
       wb_cpl_q.valid     <= 1'b1;
       wb_cpl_q.rob_id    <= r_op_q.rob_id;
       wb_cpl_q.exc_valid <= r_fault;

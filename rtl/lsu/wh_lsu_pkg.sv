@@ -51,6 +51,7 @@ package wh_lsu_pkg;
     rob_id_t   rob_id;
     lq_idx_t   lq_idx;
     sq_idx_t   sq_idx;
+    logic      dirty_ok;    // a store that waited for the ROB head: may set D, flushes after
   } lsu_op_t;
 
   // Load queue entry states.

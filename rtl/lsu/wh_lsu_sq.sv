@@ -2,7 +2,6 @@
 // committed in order at commit, drained in order through the store port, and freed when the
 // cache has taken the store (or, for an AMO/SC performed at the ROB head, at commit). A kill
 // frees the uncommitted entries it names; committed ones always drain.
-//
 // Pipe 0 writes an entry's address half (x_*) and its data half (d_*) in its address stage, in
 // one cycle or apart, in either order; the data is kept as rs2 held it and shifted to its byte
 // lanes where it is read. Two search ports (one per pipe) find,
@@ -12,8 +11,10 @@
 // is a wait, SQV_DATA); other stores without an address are passed (the ordering check in
 // wh_lsu_viol catches a load that passed its producer); s_wait_cmt_o tells that the store found
 // has committed, so its ROB identifier may be older than the ROB's window and must not be
-// compared by age. A store whose DTLB lookup missed is
-// offered for an address replay (rp_*) after a walk finishes. drain_* presents the oldest
+// compared by age. A store whose DTLB lookup missed is offered for an address replay (rp_*)
+// after a walk finishes; one answered dirty_wait (D clear) once it is the oldest uncommitted
+// store and was the ROB head in the previous cycle (it will commit; its record has dirty_ok).
+// An entry that commits in a flush cycle stays. drain_* presents the oldest
 // committed store; hd_* the oldest uncommitted entry when it is an AMO, SC or device store at
 // the ROB head with nothing committed ahead of it (performed there, so that a bus error is a
 // precise fault). store_info_o shows the oldest uncommitted store.
@@ -41,6 +42,7 @@ module wh_lsu_sq
     input paddr_t x_paddr_i,
     input logic x_tlb_wait_i,
     input logic x_tlb_ready_i,
+    input logic x_dirty_wait_i,  // the store waits for the ROB head (D clear)
     input logic x_exc_i,
     input logic x_uncached_i,
     input logic [7:0] x_mask_i,
@@ -118,6 +120,9 @@ module wh_lsu_sq
   logic      [       N-1:0] nowrite_q;  // performed SC that failed
   logic      [       N-1:0] tlb_wait_q;
   logic      [       N-1:0] tlb_ready_q;
+  logic      [       N-1:0] dirty_wait_q;  // waits for the ROB head, then replays
+  logic                     head_store_q;  // the oldest uncommitted entry was the ROB head
+  sq_idx_t                  head_store_idx_q;
   sq_entry_t [       N-1:0] ent_q;
   sq_idx_t                  head_q;
   sq_idx_t                  head_d;
@@ -151,7 +156,7 @@ module wh_lsu_sq
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      kill[i] = valid_q[i] && !committed_q[i] &&
+      kill[i] = valid_q[i] && !committed_q[i] && !commit_set[i] &&
           (flush_all_i || (br_kill_i && rob_younger(ent_q[i].rob_id, br_rob_id_i)));
     end
   end
@@ -270,7 +275,9 @@ module wh_lsu_sq
     rp_op_o    = ent_q[0].op;
     rp_vaddr_o = ent_q[0].vaddr;
     for (int i = N - 1; i >= 0; i--) begin
-      rp_ready[i] = valid_q[i] && tlb_wait_q[i] && tlb_ready_q[i] && !kill[i];
+      rp_ready[i] = valid_q[i] && tlb_wait_q[i] && !kill[i] &&
+                    (dirty_wait_q[i] ? (head_store_q && (head_store_idx_q == sq_idx_t'(i))) :
+                                       tlb_ready_q[i]);
       if (rp_ready[i]) begin
         rp_valid_o = 1'b1;
         rp_op_o    = ent_q[i].op;
@@ -325,6 +332,8 @@ module wh_lsu_sq
       nowrite_q    <= '0;
       tlb_wait_q   <= '0;
       tlb_ready_q  <= '0;
+      dirty_wait_q <= '0;
+      head_store_q <= 1'b0;
       head_q       <= '0;
       cmt_q        <= '0;
       tail_q       <= '0;
@@ -335,13 +344,15 @@ module wh_lsu_sq
           tlb_ready_q[i] <= 1'b1;
         end
         if (rp_taken_i && rp_ready[i] && (rp_op_o.sq_idx == sq_idx_t'(i))) begin
-          tlb_wait_q[i] <= 1'b0;
+          tlb_wait_q[i]   <= 1'b0;
+          dirty_wait_q[i] <= 1'b0;
         end
         if (x_we_i && (x_op_i.sq_idx == sq_idx_t'(i))) begin
           addr_valid_q[i] <= !x_tlb_wait_i;
           exc_q[i]        <= x_exc_i;
           tlb_wait_q[i]   <= x_tlb_wait_i;
           tlb_ready_q[i]  <= x_tlb_ready_i;
+          dirty_wait_q[i] <= x_dirty_wait_i;
         end
         if (d_we_i && (d_idx_i == sq_idx_t'(i))) begin
           data_valid_q[i] <= 1'b1;
@@ -365,12 +376,21 @@ module wh_lsu_sq
           performed_q[i]  <= 1'b0;
           nowrite_q[i]    <= 1'b0;
           tlb_wait_q[i]   <= 1'b0;
+          dirty_wait_q[i] <= 1'b0;
         end
       end
-      head_q  <= head_d;
-      cmt_q   <= cmt_d;
-      tail_q  <= tail_d;
+      head_store_q <= valid_q[cmt_q] && !committed_q[cmt_q] && !kill[cmt_q] && head_valid_i &&
+                      (ent_q[cmt_q].rob_id == head_id_i);
+      head_q <= head_d;
+      cmt_q <= cmt_d;
+      tail_q <= tail_d;
       count_q <= count_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[cmt_q]) begin
+      head_store_idx_q <= cmt_q;
     end
   end
 

@@ -12,7 +12,9 @@
 // port to a report, or whose data is not in the store queue yet, owes it (one bit per
 // store-queue entry) and completes in a later cycle in which the port is free and its data
 // is known, so no store completes before the report of a violation it caused, nor before its
-// data part. A faulting store completes without its data. Kills drop every stage's work and
+// data part. A faulting store completes without its data. An owed completion keeps the
+// store's flush_after request (a store that set D at the ROB head). Kills drop every stage's
+// work and
 // owed completions of freed entries.
 module wh_lsu_viol
   import wh_pkg::*;
@@ -127,6 +129,7 @@ module wh_lsu_viol
   // ---------------------------------------------------------------------------------------
   logic      [SqEntries-1:0] owed_q;
   logic      [SqEntries-1:0] owed_d;
+  logic      [SqEntries-1:0] owed_after_q;  // ... with flush_after
   logic                      owed_any;
   sq_idx_t                   owed_idx;
   logic                      send_viol;
@@ -160,8 +163,9 @@ module wh_lsu_viol
     end else if (send_st) begin
       cpl_d = v2_cpl_q;
     end else if (send_owed) begin
-      cpl_d.valid  = 1'b1;
-      cpl_d.rob_id = sq_rob_i[owed_idx];
+      cpl_d.valid       = 1'b1;
+      cpl_d.rob_id      = sq_rob_i[owed_idx];
+      cpl_d.flush_after = owed_after_q[owed_idx];
     end
   end
 
@@ -185,7 +189,8 @@ module wh_lsu_viol
           exc_valid: cpl_q.exc_valid,
           exc_cause: cpl_q.exc_cause,
           exc_tval: cpl_q.exc_tval,
-          refetch: cpl_q.refetch
+          refetch: cpl_q.refetch,
+          flush_after: cpl_q.flush_after
       };
   assign viol_o = complete_o.valid && cpl_q.refetch;
   assign train_o = send_viol;
@@ -217,6 +222,9 @@ module wh_lsu_viol
       v1_rob_q    <= st_rob_i;
       v1_sq_q     <= st_sq_idx_i;
       v1_search_q <= !st_exc_i;
+    end
+    if (v2_live && v2_cpl_q.valid && !send_st) begin
+      owed_after_q[v2_sq_q] <= v2_cpl_q.flush_after;
     end
     if (v1_valid_q) begin
       v2_cpl_q   <= v1_cpl_q;

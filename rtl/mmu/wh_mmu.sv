@@ -8,6 +8,8 @@
 // Completion: one walker per cycle fills the L1 TLB of its side or, on a fault, holds the
 // fault for the requesting port; `refill` is raised on every port in the next cycle and the
 // requesters retry.
+// D bit: set only by the walk of a store with req_dirty_ok (it will commit); another store to
+// a page whose cached leaf has D clear is answered resp_dirty_wait (see wh_mmu_check).
 // Context: a change of privilege, satp, SUM, MXR or the menvcfg bits the MMU uses drops the
 // held faults at once and makes every walk in flight stale (no result, no A/D update), so no
 // answer is ever computed under another context than the one of its cycle.
@@ -80,6 +82,7 @@ module wh_mmu
   logic [NumPorts-1:0] resp_page_fault;
   logic [NumPorts-1:0] resp_access_fault;
   logic [NumPorts-1:0] resp_cacheable;
+  logic [NumPorts-1:0] resp_dirty_wait;
   logic [NumPorts-1:0] miss;
   logic refill_q;
 
@@ -138,9 +141,9 @@ module wh_mmu
   assign req_valid = {dtlb1_i.req_valid, dtlb0_i.req_valid, itlb_i.req_valid};
   assign req_vaddr = '{itlb_i.req_vaddr, dtlb0_i.req_vaddr, dtlb1_i.req_vaddr};
   assign req_access = '{
-          '{exec: itlb_i.req_exec, store: itlb_i.req_store},
-          '{exec: dtlb0_i.req_exec, store: dtlb0_i.req_store},
-          '{exec: dtlb1_i.req_exec, store: dtlb1_i.req_store}
+          '{exec: itlb_i.req_exec, store: itlb_i.req_store, dirty_ok: itlb_i.req_dirty_ok},
+          '{exec: dtlb0_i.req_exec, store: dtlb0_i.req_store, dirty_ok: dtlb0_i.req_dirty_ok},
+          '{exec: dtlb1_i.req_exec, store: dtlb1_i.req_store, dirty_ok: dtlb1_i.req_dirty_ok}
       };
 
   assign itlb_i.resp_hit = resp_hit[0];
@@ -148,18 +151,21 @@ module wh_mmu
   assign itlb_i.resp_page_fault = resp_page_fault[0];
   assign itlb_i.resp_access_fault = resp_access_fault[0];
   assign itlb_i.resp_cacheable = resp_cacheable[0];
+  assign itlb_i.resp_dirty_wait = resp_dirty_wait[0];
   assign itlb_i.refill = refill_q;
   assign dtlb0_i.resp_hit = resp_hit[1];
   assign dtlb0_i.resp_paddr = resp_paddr[1];
   assign dtlb0_i.resp_page_fault = resp_page_fault[1];
   assign dtlb0_i.resp_access_fault = resp_access_fault[1];
   assign dtlb0_i.resp_cacheable = resp_cacheable[1];
+  assign dtlb0_i.resp_dirty_wait = resp_dirty_wait[1];
   assign dtlb0_i.refill = refill_q;
   assign dtlb1_i.resp_hit = resp_hit[2];
   assign dtlb1_i.resp_paddr = resp_paddr[2];
   assign dtlb1_i.resp_page_fault = resp_page_fault[2];
   assign dtlb1_i.resp_access_fault = resp_access_fault[2];
   assign dtlb1_i.resp_cacheable = resp_cacheable[2];
+  assign dtlb1_i.resp_dirty_wait = resp_dirty_wait[2];
   assign dtlb1_i.refill = refill_q;
 
   // ---------------------------------------------------------------------------------------
@@ -233,6 +239,7 @@ module wh_mmu
         .tlb_pbmt_i         (tlb_entry[p].pbmt),
         .tlb_pmp_i          (tlb_entry[p].pmp),
         .pbmte_i            (ctx.pbmte),
+        .adue_i             (ctx.adue),
         .pmp_i              (port_pmp[p]),
         .fault_hit_i        (fault_hit[p]),
         .fault_page_i       (fault_page_q[p]),
@@ -242,6 +249,7 @@ module wh_mmu
         .resp_page_fault_o  (resp_page_fault[p]),
         .resp_access_fault_o(resp_access_fault[p]),
         .resp_cacheable_o   (resp_cacheable[p]),
+        .resp_dirty_wait_o  (resp_dirty_wait[p]),
         .miss_o             (miss[p])
     );
   end

@@ -7,7 +7,8 @@
 // anything else is a miss (resp_hit low, miss_o high) and the MMU walks.
 // A hit whose entry permits the access but lacks A, or D for a store, or has a memory type
 // while menvcfg.PBMTE is clear, is a miss: the walk updates the PTE (Svadu) or ends in a page
-// fault (Svade, or the memory type).
+// fault (Svade, or the memory type). With ADUE set, a store that may not set D (no
+// req_dirty_ok) whose permitted entry has D clear gets resp_dirty_wait_o instead (no walk).
 // Faults: page fault for a failed permission check; access fault for an address outside
 // every region, above the physical address width, an instruction fetch from the device
 // region, or an access PMP does not permit. Svpbmt NC and IO pages are not cacheable.
@@ -33,6 +34,7 @@ module wh_mmu_check
     input  pbmt_e     tlb_pbmt_i,
     input  pmp_perm_t tlb_pmp_i,
     input  logic      pbmte_i,
+    input  logic      adue_i,
     // PMP check of the untranslated address
     input  pmp_perm_t pmp_i,
     // Walk result held for this port: a fault to report on the retry
@@ -45,6 +47,7 @@ module wh_mmu_check
     output logic      resp_page_fault_o,
     output logic      resp_access_fault_o,
     output logic      resp_cacheable_o,
+    output logic      resp_dirty_wait_o,
     output logic      miss_o
 );
 
@@ -73,6 +76,7 @@ module wh_mmu_check
     resp_hit_o          = 1'b1;
     resp_page_fault_o   = 1'b0;
     resp_access_fault_o = 1'b0;
+    resp_dirty_wait_o   = 1'b0;
     miss_o              = 1'b0;
     if (!translate_i) begin
       resp_access_fault_o = pma_fault || !pmp_ok(pmp_i, req_access_i);
@@ -83,6 +87,9 @@ module wh_mmu_check
       resp_access_fault_o = fault_access_i;
     end else if (tlb_hit_i && !perm_ok(tlb_perm_i, req_access_i, priv_i, sum_i, mxr_i)) begin
       resp_page_fault_o = 1'b1;
+    end else if (tlb_hit_i && pbmt_ok && adue_i && dirty_wait(tlb_perm_i, req_access_i)) begin
+      resp_hit_o        = 1'b0;
+      resp_dirty_wait_o = 1'b1;
     end else if (tlb_hit_i && ad_ok(tlb_perm_i, req_access_i) && pbmt_ok) begin
       resp_access_fault_o = pma_fault || !pmp_ok(tlb_pmp_i, req_access_i);
     end else begin

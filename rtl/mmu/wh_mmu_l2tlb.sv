@@ -6,12 +6,14 @@
 // Handshakes: lookups and fills only while busy_o is low, never in the same cycle (the MMU
 // arbitrates the RAM port). present_o[L]: the array may hold a leaf of level L (set by a fill,
 // cleared by a fence of every entry), so walkers skip the probes of absent sizes.
-// Replacement: the first invalid way of the set, else a rotating way counter.
+// Replacement: the way fill_way_i names (an entry replaced after its A/D update), else the
+// first invalid way of the set, else a rotating way counter. hit_way_o: the way that hit.
 // sfence.vma clears exactly the entries it names. Valid and G bits are flops. Neither address
 // nor ASID: every valid bit in the fence cycle. An address (with or without an ASID): the
 // three sets that can hold a leaf of the address are read and compared (busy 4 cycles). An
 // ASID only: every set is read and compared in turn, global entries kept (busy Sets + 1
-// cycles). A second fence during such a scan clears every entry (rare; always safe).
+// cycles). A fence that arrives during a scan waits (one is held) and is scanned after it; a
+// third one clears every entry (rare; always safe).
 module wh_mmu_l2tlb
   import wh_mmu_pkg::*;
 #(
@@ -27,9 +29,11 @@ module wh_mmu_l2tlb
     input  level_t                  lookup_level_i,
     output logic                    hit_o,
     output tlb_entry_t              entry_o,
+    output logic       [  Ways-1:0] hit_way_o,
     // Fill
     input  logic                    fill_i,
     input  tlb_entry_t              fill_entry_i,
+    input  logic       [  Ways-1:0] fill_way_i,         // one-hot way to write, or none
     // State
     output logic                    busy_o,
     output logic       [Levels-1:0] present_o,
@@ -88,6 +92,16 @@ module wh_mmu_l2tlb
   logic                      scrub_use_asid_q;
   asid_t                     scrub_asid_q;
   logic       [    Ways-1:0] scrub_clear;
+  logic                      scanning;  // an address or ASID scan is in progress
+  logic                      start_now;  // a fence starts its scan this cycle
+  logic                      start_pend;  // ... the held fence does
+  logic                      start_scan;
+  logic                      start_use_vpn;
+  logic                      pend_q;  // a fence that arrived during a scan waits for it
+  vpn_t                      pend_vpn_q;
+  logic                      pend_use_vpn_q;
+  logic                      pend_use_asid_q;
+  asid_t                     pend_asid_q;
 
   if (Entries < Ways || (Entries % Ways) != 0 || (1 << SetWidth) != Sets) begin : gen_check
     $error("wh_mmu_l2tlb: Entries must be a power-of-two multiple of Ways");
@@ -116,8 +130,34 @@ module wh_mmu_l2tlb
   // ---------------------------------------------------------------------------------------
   // Fence scrub
   // ---------------------------------------------------------------------------------------
+  assign scanning = (scrub_q != SCRUB_IDLE);
   assign scrub_all = sfence_i && ((!sfence_use_vpn_i && !sfence_use_asid_i) ||
-                                  (scrub_q != SCRUB_IDLE));
+                                  (scanning && pend_q));
+  // The held fence starts once the scan is over and the compare of its last set is done
+  // (that compare still reads the fence registers of the scan).
+  assign start_now = sfence_i && !scrub_all && !scanning;
+  assign start_pend = pend_q && !scanning && !scrub_cmp_q && !sfence_i;
+  assign start_scan = start_now || start_pend;
+  assign start_use_vpn = start_pend ? pend_use_vpn_q : sfence_use_vpn_i;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i || scrub_all) begin
+      pend_q <= 1'b0;
+    end else if (sfence_i && scanning) begin
+      pend_q <= 1'b1;
+    end else if (start_pend) begin
+      pend_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sfence_i && scanning) begin
+      pend_vpn_q      <= sfence_vpn_i;
+      pend_use_vpn_q  <= sfence_use_vpn_i;
+      pend_use_asid_q <= sfence_use_asid_i;
+      pend_asid_q     <= sfence_asid_i;
+    end
+  end
 
   always_comb begin
     scrub_d     = scrub_q;
@@ -126,8 +166,8 @@ module wh_mmu_l2tlb
     scrub_set   = scrub_ptr_q;
     if (scrub_all) begin
       scrub_d = SCRUB_IDLE;
-    end else if (sfence_i) begin
-      scrub_d     = sfence_use_vpn_i ? SCRUB_ADDR : SCRUB_ASID;
+    end else if (start_scan) begin
+      scrub_d     = start_use_vpn ? SCRUB_ADDR : SCRUB_ASID;
       scrub_ptr_d = '0;
     end else begin
       unique case (scrub_q)
@@ -162,7 +202,12 @@ module wh_mmu_l2tlb
   end
 
   always_ff @(posedge clk_i) begin
-    if (sfence_i) begin
+    if (start_pend) begin
+      scrub_vpn_q      <= pend_vpn_q;
+      scrub_use_vpn_q  <= pend_use_vpn_q;
+      scrub_use_asid_q <= pend_use_asid_q;
+      scrub_asid_q     <= pend_asid_q;
+    end else if (start_now) begin
       scrub_vpn_q      <= sfence_vpn_i;
       scrub_use_vpn_q  <= sfence_use_vpn_i;
       scrub_use_asid_q <= sfence_use_asid_i;
@@ -183,7 +228,7 @@ module wh_mmu_l2tlb
     assign scrub_clear[w] = scrub_cmp_q && addr_hit && asid_hit;
   end
 
-  assign busy_o = (scrub_q != SCRUB_IDLE) || scrub_cmp_q;
+  assign busy_o = scanning || scrub_cmp_q || pend_q;
 
   // ---------------------------------------------------------------------------------------
   // Array
@@ -203,7 +248,7 @@ module wh_mmu_l2tlb
 
   localparam logic [Ways-1:0] Way0 = 1;
 
-  assign fill_way = free_any ? free_onehot : (Way0 << victim_q);
+  assign fill_way = (|fill_way_i) ? fill_way_i : free_any ? free_onehot : (Way0 << victim_q);
   assign read_en  = lookup_i || scrub_read;
   assign read_set = scrub_read ? scrub_set : lookup_set;
 
@@ -264,7 +309,7 @@ module wh_mmu_l2tlb
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
       victim_q <= '0;
-    end else if (fill_i && !free_any) begin
+    end else if (fill_i && !free_any && !(|fill_way_i)) begin
       victim_q <= victim_q + 1'b1;
     end
   end
@@ -279,6 +324,7 @@ module wh_mmu_l2tlb
 
   assign present_o = present_q;
   assign hit_o     = |way_hit;
+  assign hit_way_o = way_hit;
 
   wh_onehot_mux #(
       .T(tlb_entry_t),

@@ -173,6 +173,7 @@ package wh_mmu_pkg;
   typedef struct packed {
     logic exec;
     logic store;
+    logic dirty_ok;  // a store that will commit: may set D
   } access_t;
 
   // Leaf permission check (privileged specification, Sv39 section): false raises a page fault.
@@ -194,8 +195,22 @@ package wh_mmu_pkg;
   // makes the walker set them in the PTE (hardware A/D update) before the translation is used.
   function automatic logic ad_ok(pte_perm_t p, access_t acc);
     logic unused_bits;
-    unused_bits = ^{p.g, p.u, p.x, p.w, p.r, acc.exec};
+    unused_bits = ^{p.g, p.u, p.x, p.w, p.r, acc.exec, acc.dirty_ok};
     return p.a && (!acc.store || p.d);
+  endfunction
+
+  // A store that may not set D (it may not commit) and whose leaf has D clear waits until it
+  // may (resp_dirty_wait); its walk leaves the PTE as it is.
+  function automatic logic dirty_wait(pte_perm_t p, access_t acc);
+    logic unused_bits;
+    unused_bits = ^{p.g, p.u, p.x, p.w, p.r, p.a, acc.exec};
+    return acc.store && !acc.dirty_ok && !p.d;
+  endfunction
+
+  // True when a walk for this access has nothing to update in the leaf: the bits of ad_ok,
+  // except that a store waiting for the ROB head (dirty_wait) is given the leaf unchanged.
+  function automatic logic ad_walk_ok(pte_perm_t p, access_t acc);
+    return ad_ok(p, acc) || dirty_wait(p, acc);
   endfunction
 
   // True when the PMP result permits the access type.

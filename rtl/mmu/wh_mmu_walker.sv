@@ -1,6 +1,5 @@
-// One Sv39 page walker: L2 TLB probes, then up to three PTE reads through the data cache's
-// page-walk port (fewer when the page-walk cache holds a pointer), ending in a leaf with its
-// PMP result, or a fault.
+// One Sv39 page walker: L2 TLB probes, then up to three PTE reads through the data cache
+// (fewer with a pointer in the page-walk cache), ending in a leaf with its PMP result or a fault.
 // Latency: start in T; one L2 TLB probe per page size it may hold (present_i), each answered
 // one cycle after its grant; each PTE read follows a cycle of PMA/PMP check of its address and
 // is answered two cycles after its grant (later on a data-cache miss: read again when the
@@ -9,10 +8,11 @@
 // Checks (privileged specification: Sv39 translation process, PMP, Svadu, Svpbmt): PTE reads
 // and the A/D update are S-mode accesses checked against PMP (read, write), failing as access
 // faults. V clear, W without R, bits 60:54 or 63, PBMT in a pointer, PBMT 3, or PBMT while
-// menvcfg.PBMTE is clear: page fault. A permitted leaf lacking A (or D for a store): updated
-// with ADUE set (upd_req_o, a compare-and-swap against the PTE read; the returned PTE is
-// decoded again; a PTE changed since the read is read again), page fault with ADUE clear.
-// A superpage that PMP does not treat alike is cached as the 4 KiB page accessed.
+// menvcfg.PBMTE is clear: page fault. A permitted leaf lacking A (or D for a store with
+// dirty_ok; another store leaves D clear): updated with ADUE set (upd_req_o, a compare-and-swap
+// against the PTE read, the result decoded again, a changed PTE read again; an L2 TLB entry
+// that lacked the bits is replaced, done_l2_way_o), page fault with ADUE clear. A superpage
+// that PMP does not treat alike is cached as the 4 KiB page accessed.
 // Handshakes: l2_req_o/l2_gnt_i, pte_req_o/pte_gnt_i, upd_req_o/upd_gnt_i and
 // done_o/done_gnt_i are request/grant pairs held until granted; pte_resp_i and upd_resp_i are
 // this walker's responses (routed by the MMU); pwc_fill_o is an offer the MMU may drop. An
@@ -23,8 +23,9 @@ module wh_mmu_walker
   import wh_cfg_pkg::*;
   import wh_mmu_pkg::*;
 #(
-    parameter int unsigned  MshrIdWidth = 3,
-    parameter int unsigned  PmpEntries  = 16,
+    parameter  int unsigned MshrIdWidth = 3,
+    parameter  int unsigned PmpEntries  = 16,
+    parameter  int unsigned L2Ways      = 4,
     localparam int unsigned PmpCount    = (PmpEntries == 0) ? 1 : PmpEntries
 ) (
     input  logic                                           clk_i,
@@ -56,6 +57,7 @@ module wh_mmu_walker
     input  logic                                           l2_gnt_i,
     input  logic                                           l2_hit_i,
     input  tlb_entry_t                                     l2_entry_i,
+    input  logic       [     L2Ways-1:0]                   l2_hit_way_i,
     // Page-walk cache: lookup of vpn_o/asid_o, and the fill of a pointer just read
     input  logic                                           pwc_hit_i,
     input  level_t                                         pwc_level_i,
@@ -94,6 +96,7 @@ module wh_mmu_walker
     output logic                                           done_page_fault_o,
     output logic                                           done_access_fault_o,
     output tlb_entry_t                                     done_entry_o,
+    output logic       [     L2Ways-1:0]                   done_l2_way_o,        // to replace
     // A PTE walk (L2 TLB miss) starts this cycle
     output logic                                           walk_start_o
 );
@@ -133,6 +136,8 @@ module wh_mmu_walker
   logic                           access_fault_d;
   logic                           from_l2_q;
   logic                           from_l2_d;
+  logic        [      L2Ways-1:0] l2_way_q;  // L2 TLB way of an entry that lacked A/D bits
+  logic        [      L2Ways-1:0] l2_way_d;
   tlb_entry_t                     entry_q;
   tlb_entry_t                     entry_d;
   logic                           global_q;
@@ -234,24 +239,29 @@ module wh_mmu_walker
       };
 
   // A/D: only for a leaf read (not for the value an update returned) that permits the access
-  // and lacks A, or D for a store. A leaf that does not permit the access is cached unchanged
-  // and the TLB check raises the page fault. A stale walk updates nothing.
+  // and lacks A, or D for a store that may set it. A leaf that does not permit the access is
+  // cached unchanged and the TLB check raises the page fault. A stale walk updates nothing.
+  // A store that may not commit yet never sets D (privileged specification: the D update is
+  // exact); with D clear its leaf is cached unchanged and the TLB answers it dirty_wait.
   assign leaf_permits = perm_ok(pte_perm, access_i, priv_i, sum_i, mxr_i);
-  assign need_upd = (state_q == WALK_PTE_WAIT) && leaf_permits && !ad_ok(pte_perm, access_i);
+  assign need_upd = (state_q == WALK_PTE_WAIT) && leaf_permits && !ad_walk_ok(pte_perm, access_i);
   assign ad_fault = leaf_permits && !ad_ok(pte_perm, access_i) && !adue_i;
   always_comb begin
     upd_bits_d       = '0;
     upd_bits_d[PteA] = 1'b1;
-    upd_bits_d[PteD] = access_i.store;
+    upd_bits_d[PteD] = access_i.store && access_i.dirty_ok;
   end
 
-  // An L2 TLB entry is used only when it already has the A and D bits this access needs and a
+  // An L2 TLB entry is used only when it already has the A and D bits this access may set
+  // (with ADUE clear, every bit it needs: else the walk ends in the Svade page fault) and a
   // memory type the current menvcfg.PBMTE allows.
   assign l2_usable = (!perm_ok(
       l2_entry_i.perm, access_i, priv_i, sum_i, mxr_i
-  ) || ad_ok(
+  ) || (adue_i ? ad_walk_ok(
       l2_entry_i.perm, access_i
-  )) && (pbmte_i || (l2_entry_i.pbmt == PBMT_PMA));
+  ) : ad_ok(
+      l2_entry_i.perm, access_i
+  ))) && (pbmte_i || (l2_entry_i.pbmt == PBMT_PMA));
   assign pte_ppn_in_range = (pte_ppn[PtePpnWidth-1:PpnWidth] == '0);
   always_comb begin
     unique case (level_q)
@@ -282,6 +292,7 @@ module wh_mmu_walker
     page_fault_d   = page_fault_q;
     access_fault_d = access_fault_q;
     from_l2_d      = from_l2_q;
+    l2_way_d       = l2_way_q;
     entry_d        = entry_q;
     global_d       = global_q;
     walk_start_o   = 1'b0;
@@ -295,6 +306,7 @@ module wh_mmu_walker
           page_fault_d   = 1'b0;
           access_fault_d = 1'b0;
           from_l2_d      = 1'b0;
+          l2_way_d       = '0;
           global_d       = 1'b0;
         end
       end
@@ -314,9 +326,9 @@ module wh_mmu_walker
           entry_d   = l2_entry_i;
         end else if (l2_hit_i || probe_q == 2'd2) begin
           // A miss at the last size, or an entry without the A/D bits the access needs: walk
-          // (after an A/D update the L2 TLB, which holds the page, is not filled again).
+          // (the walk's leaf then replaces that entry, in the same way).
           state_d      = WALK_PTE_CHK;
-          from_l2_d    = l2_hit_i;
+          l2_way_d     = l2_hit_i ? l2_hit_way_i : '0;
           walk_start_o = 1'b1;
         end else begin
           state_d = WALK_L2_REQ;
@@ -445,6 +457,7 @@ module wh_mmu_walker
       page_fault_q   <= page_fault_d;
       access_fault_q <= access_fault_d;
       from_l2_q      <= from_l2_d;
+      l2_way_q       <= l2_way_d;
       entry_q        <= entry_d;
       global_q       <= global_d;
     end
@@ -496,5 +509,6 @@ module wh_mmu_walker
   assign done_page_fault_o = page_fault_q;
   assign done_access_fault_o = access_fault_q;
   assign done_entry_o = entry_q;
+  assign done_l2_way_o = l2_way_q;
 
 endmodule

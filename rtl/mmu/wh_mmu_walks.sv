@@ -88,6 +88,8 @@ module wh_mmu_walks
   level_t                                               l2_lookup_level;
   logic                                                 l2_hit;
   tlb_entry_t                                           l2_entry;
+  logic       [                             L2Ways-1:0] l2_hit_way;
+  logic       [                             L2Ways-1:0] l2_fill_way;
   logic                                                 l2_fill;
   logic                                                 l2_busy;
   logic       [                             Levels-1:0] l2_present;
@@ -135,6 +137,7 @@ module wh_mmu_walks
   logic       [                            Walkers-1:0] done_page_fault;
   logic       [                            Walkers-1:0] done_access_fault;
   tlb_entry_t                                           done_entry                      [Walkers];
+  logic       [                             L2Ways-1:0] done_l2_way                     [Walkers];
   logic                                                 c_from_l2;
 
   if (Walkers < 1) begin : gen_walkers_check
@@ -157,7 +160,8 @@ module wh_mmu_walks
 
     wh_mmu_walker #(
         .MshrIdWidth(MshrIdWidth),
-        .PmpEntries (PmpRegions)
+        .PmpEntries (PmpRegions),
+        .L2Ways     (L2Ways)
     ) i_walker (
         .clk_i              (clk_i),
         .rst_i              (rst_i),
@@ -184,6 +188,7 @@ module wh_mmu_walks
         .l2_gnt_i           (l2_gnt[w]),
         .l2_hit_i           (l2_hit),
         .l2_entry_i         (l2_entry),
+        .l2_hit_way_i       (l2_hit_way),
         .pwc_hit_i          (pwc_hit[w]),
         .pwc_level_i        (pwc_level[w]),
         .pwc_ppn_i          (pwc_ppn[w]),
@@ -218,6 +223,7 @@ module wh_mmu_walks
         .done_page_fault_o  (done_page_fault[w]),
         .done_access_fault_o(done_access_fault[w]),
         .done_entry_o       (done_entry[w]),
+        .done_l2_way_o      (done_l2_way[w]),
         .walk_start_o       (walk_start_o[w])
     );
   end
@@ -267,8 +273,10 @@ module wh_mmu_walks
       .lookup_level_i   (l2_lookup_level),
       .hit_o            (l2_hit),
       .entry_o          (l2_entry),
+      .hit_way_o        (l2_hit_way),
       .fill_i           (l2_fill),
       .fill_entry_i     (c_entry_o),
+      .fill_way_i       (l2_fill_way),
       .busy_o           (l2_busy),
       .present_o        (l2_present),
       .sfence_i         (sfence_i),
@@ -451,6 +459,7 @@ module wh_mmu_walks
     c_asid_o         = '0;
     c_port_o         = '0;
     c_access_o       = '0;
+    l2_fill_way      = '0;
     for (int unsigned w = 0; w < Walkers; w++) begin
       if (done_gnt[w]) begin
         c_stale_o        = c_stale_o | done_stale[w];
@@ -462,12 +471,14 @@ module wh_mmu_walks
         c_asid_o         = c_asid_o | walker_asid[w];
         c_port_o         = c_port_o | walker_port_q[w];
         c_access_o       = c_access_o | walker_access_q[w];
+        l2_fill_way      = l2_fill_way | done_l2_way[w];
       end
     end
   end
 
   // The L2 TLB is filled with every leaf a walk read from the page tables (any page size),
-  // except while a fence scrubs it (a walk that skipped the probes can complete then).
+  // except while a fence scrubs it (a walk that skipped the probes can complete then). A walk
+  // that started from an entry lacking A/D bits writes the way of that entry (l2_fill_way).
   assign l2_fill = complete_o && !c_stale_o && !c_page_fault_o && !c_access_fault_o &&
                    !c_from_l2 && !l2_busy;
 

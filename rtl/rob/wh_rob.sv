@@ -58,6 +58,7 @@ module wh_rob
   exc_cause_e                   head_cause;
   xlen_t                        head_tval;
   logic       [CommitWidth-1:0] head_refetch;
+  logic       [CommitWidth-1:0] head_after;
   logic       [CommitWidth-1:0] head_taken;
   logic       [CommitWidth-1:0] head_trig;
   logic                         head_trig_debug;
@@ -101,6 +102,7 @@ module wh_rob
       .head_cause_o     (head_cause),
       .head_tval_o      (head_tval),
       .head_refetch_o   (head_refetch),
+      .head_after_o     (head_after),
       .head_taken_o     (head_taken),
       .head_trig_o      (head_trig),
       .head_trig_debug_o(head_trig_debug),
@@ -171,6 +173,7 @@ module wh_rob
       .head_cause_i       (head_cause),
       .head_tval_i        (head_tval),
       .head_refetch_i     (head_refetch),
+      .head_flush_after_i (head_after),
       .head_trig_i        (head_trig),
       .head_trig_debug_i  (head_trig_debug),
       .priv_i             (priv),

@@ -1,6 +1,7 @@
 // Reorder buffer storage: RobEntries entries in CommitWidth RAM banks (entry i in bank
 // i mod CommitWidth), a done bit and a branch direction bit per entry in flops, and one record
-// of the oldest reported exception or refetch request. A report for an entry already done
+// of the oldest reported exception, refetch request or flush-after request (a store that set
+// D: retire it, then flush the younger instructions). A report for an entry already done
 // (a refetch request after the load's completion) is taken like the first one. The direction
 // bit is the prediction, replaced by the branch unit's direction when the branch is killed
 // for a mispredict. The execute-trigger result of each entry (fire, action) is written at
@@ -42,6 +43,7 @@ module wh_rob_core
     output exc_cause_e                   head_cause_o,       // slot 0
     output xlen_t                        head_tval_o,        // slot 0
     output logic       [CommitWidth-1:0] head_refetch_o,
+    output logic       [CommitWidth-1:0] head_after_o,       // flush after it retires
     output logic       [CommitWidth-1:0] head_taken_o,       // branch direction
     output logic       [CommitWidth-1:0] head_trig_o,        // an execute trigger fires
     output logic                         head_trig_debug_o,  // slot 0: ... with action 1
@@ -317,6 +319,8 @@ module wh_rob_core
   xlen_t      rec_tval_d;
   logic       rec_refetch_q;
   logic       rec_refetch_d;
+  logic       rec_after_q;  // the refetch request is a flush after the entry
+  logic       rec_after_d;
 
   // Keep the oldest request: the recorded one unless killed or retired (a report in the cycle
   // its entry retired), replaced by an older report.
@@ -327,8 +331,10 @@ module wh_rob_core
     rec_cause_d = rec_cause_q;
     rec_tval_d = rec_tval_q;
     rec_refetch_d = rec_refetch_q;
+    rec_after_d = rec_after_q;
     for (int p = 0; p < NumComplete; p++) begin
-      if (report_ok[p] && (complete_i[p].exc_valid || complete_i[p].refetch) &&
+      if (report_ok[p] &&
+          (complete_i[p].exc_valid || complete_i[p].refetch || complete_i[p].flush_after) &&
           (!rec_valid_d || rob_younger(
               rec_id_d, complete_i[p].rob_id
           ))) begin
@@ -337,6 +343,7 @@ module wh_rob_core
         rec_cause_d   = complete_i[p].exc_cause;
         rec_tval_d    = complete_i[p].exc_tval;
         rec_refetch_d = !complete_i[p].exc_valid;
+        rec_after_d   = !complete_i[p].exc_valid && !complete_i[p].refetch;
       end
     end
     if (flush_i) begin
@@ -358,6 +365,7 @@ module wh_rob_core
       rec_cause_q   <= rec_cause_d;
       rec_tval_q    <= rec_tval_d;
       rec_refetch_q <= rec_refetch_d;
+      rec_after_q   <= rec_after_d;
     end
   end
 
@@ -378,7 +386,8 @@ module wh_rob_core
       head_entry_o[j]   = bank_rdata[id.idx[BankBits-1:0]];
       head_done_o[j]    = done_q[id.idx];
       head_exc_o[j]     = head_entry_o[j].exc_valid || (rec_hit && !rec_refetch_q);
-      head_refetch_o[j] = rec_hit && rec_refetch_q && !head_entry_o[j].exc_valid;
+      head_refetch_o[j] = rec_hit && rec_refetch_q && !rec_after_q && !head_entry_o[j].exc_valid;
+      head_after_o[j]   = rec_hit && rec_refetch_q && rec_after_q && !head_entry_o[j].exc_valid;
       head_taken_o[j]   = taken_q[id.idx];
       head_trig_o[j]    = trig_q[id.idx];
     end

@@ -12,11 +12,11 @@
 //   exception: trap with the recorded cause, or in debug mode a jump to the debug program
 //   without a CSR update; ECALL/EBREAK (EBREAK enters debug mode when dcsr.ebreakX is set),
 //   xRET, DRET, WFI, SFENCE.VMA and CSR accesses follow the privilege rules; refetch: flush,
-//   restart at slot 0; FENCE.I, SFENCE.VMA and a serialising CSR write: retire, flush,
-//   restart after it; FENCE.I first requests the data cache's clean (fence_i_o without
-//   retiring), SFENCE.VMA the TLB update (sfence_o), each waiting at the head until it is
-//   done; FENCE and other CSR accesses retire without a flush; WFI: retires once an interrupt
-//   or a halt request is pending (at once in debug mode).
+//   restart at slot 0; FENCE.I, SFENCE.VMA, a serialising CSR write and a flush-after request
+//   (a store that set D): retire, flush, restart after it; FENCE.I first requests the data
+//   cache's clean (fence_i_o without retiring), SFENCE.VMA the TLB update (sfence_o), each
+//   waiting at the head until it is done; FENCE and other CSR accesses retire without a
+//   flush; WFI: retires once an interrupt or a halt request is pending (at once in debug mode).
 // Every trap, return, debug entry and restart raises flush_o with the redirect in the same
 // cycle. An instruction with a trigger mark never retires in a run: it reaches slot 0 first.
 module wh_trap
@@ -33,6 +33,7 @@ module wh_trap
     input  exc_cause_e                   head_cause_i,         // slot 0
     input  xlen_t                        head_tval_i,          // slot 0
     input  logic       [CommitWidth-1:0] head_refetch_i,
+    input  logic       [CommitWidth-1:0] head_flush_after_i,   // retire, then flush
     input  logic       [CommitWidth-1:0] head_trig_i,          // execute trigger fires
     input  logic                         head_trig_debug_i,    // slot 0: ... with action 1
     // CSR state
@@ -113,7 +114,7 @@ module wh_trap
   always_comb begin
     for (int j = 0; j < CommitWidth; j++) begin
       plain[j] = head_valid_i[j] && head_done_i[j] && !head_exc_i[j] && !head_refetch_i[j] &&
-                 !head_trig_i[j] && (head_entry_i[j].fu != FU_SYS) &&
+                 !head_flush_after_i[j] && !head_trig_i[j] && (head_entry_i[j].fu != FU_SYS) &&
                  (head_entry_i[j].fu != FU_CSR);
     end
   end
@@ -216,6 +217,8 @@ module wh_trap
       end
     end else if (head_refetch_i[0]) begin
       act = ACT_REFETCH;
+    end else if (head_flush_after_i[0]) begin
+      act = ACT_RETIRE_FL;
     end else if (e0.fu == FU_CSR) begin
       is_csr = 1'b1;
       if (pend_hit && pend_illegal_i) begin

@@ -64,6 +64,8 @@ module tb_lsu_cache_model
     tlb1.resp_page_fault   = pf1;
     tlb0.resp_access_fault = 1'b0;
     tlb1.resp_access_fault = 1'b0;
+    tlb0.resp_dirty_wait   = 1'b0;
+    tlb1.resp_dirty_wait   = 1'b0;
   end
 
   logic refill_q;

@@ -5,7 +5,9 @@
 // granularity checked on every PTE read, on the A/D update (a write) as S-mode accesses and on
 // the final address at the effective privilege; menvcfg.ADUE selecting the hardware A/D update
 // (a permitted access to a leaf without A, or a store without D, must find the bits set in
-// memory when it is answered: ad_missing) or a page fault; menvcfg.PBMTE enabling the PBMT
+// memory when it is answered: ad_missing) or a page fault, and D set only for a store that
+// will commit (a store that may not, whose leaf permits it with D clear, is told to wait:
+// dirty_wait, memory unchanged); menvcfg.PBMTE enabling the PBMT
 // field (NC and IO pages not cacheable); page tables only in cacheable main memory (a PTE
 // read elsewhere is an access fault), a PPN above 40 bits an access fault of the access, and
 // the physical memory attributes of the configuration.
@@ -32,6 +34,8 @@ package tb_mmu_pkg;
     paddr_t paddr;
     bit     cacheable;
     bit     ad_missing;    // answered while memory still lacks A (or D for a store)
+    bit     dirty_wait;    // a store that may not set D: the leaf permits it, D clear
+    bit     d_set;         // the leaf permits the access and has D set
   } result_t;
 
   logic [63:0] pt_mem[paddr_t];  // indexed by the word's address (bits 2:0 zero)
@@ -128,6 +132,8 @@ package tb_mmu_pkg;
     r.access_fault = 0;
     r.cacheable = 0;
     r.ad_missing = 0;
+    r.dirty_wait = 0;
+    r.d_set = 0;
     r.paddr = va[39:0];
     if (priv == PRIV_M || satp[63:60] != 4'd8) begin
       if (va[63:40] != 0) begin
@@ -189,7 +195,11 @@ package tb_mmu_pkg;
       if (!type_ok || !priv_ok) r.page_fault = 1;
       if (i > 0 && (lppn & ((44'd1 << (9 * i)) - 1)) != 0) r.page_fault = 1;
       if (r.page_fault) return r;
-      // A and D: Svade faults, Svadu updates the PTE (a write, checked against PMP).
+      // A and D: Svade faults, Svadu updates the PTE (a write, checked against PMP). The
+      // privileged specification requires the D update to be exact: a store that may not
+      // commit waits with memory unchanged (the PTE write check comes with the update).
+      if (store && !pte[7] && menvcfg_adue) r.dirty_wait = 1;
+      r.d_set = pte[7];
       if (!pte[6] || (store && !pte[7])) begin
         if (!menvcfg_adue) r.page_fault = 1;
         else if (!pmp_perms(a, PRIV_S) [1]) r.access_fault = 1;

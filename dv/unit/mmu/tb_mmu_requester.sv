@@ -5,8 +5,12 @@
 // MXR, menvcfg and PMP of the answer's cycle. A random request sometimes is dropped before
 // its answer, as a flushed access would be. A request unanswered for MaxWait cycles is a
 // hang. An answer in a cycle with sfence.vma is not checked: the tables changed in that cycle
-// and the invalidation takes effect at its end. Directed tests read the answer (last, and
-// the answer count).
+// and the invalidation takes effect at its end. A store first asks without req_dirty_ok, as
+// a store that may not commit; a dirty-wait answer is checked against the reference (the
+// leaf permits the store; D clear in memory, or set while the TLB held the leaf without it) and the store asks again with req_dirty_ok, as the
+// load-store unit does at the ROB head, unless stop_on_dirty_wait is set (directed tests:
+// the dirty wait is then the answer). Directed tests read the answer (last, and the answer
+// count).
 module tb_mmu_requester #(
     parameter int unsigned PortId = 0,
     parameter bit          Exec   = 1'b0
@@ -31,14 +35,17 @@ module tb_mmu_requester #(
 
   int unsigned wait_cycles;
   bit          directed_q;
-  xlen_t       dq_vaddr          [$];
-  bit          dq_store          [$];
+  xlen_t       dq_vaddr           [$];
+  bit          dq_store           [$];
   // Last answer, for directed tests
   int unsigned answers;
   bit          last_page_fault;
   bit          last_access_fault;
   paddr_t      last_paddr;
   bit          last_cacheable;
+  bit          last_dirty_wait;
+  bit          stop_on_dirty_wait;
+  int unsigned dirty_waits;
 
   // Queues a directed request; it is presented from the next rising edge.
   task automatic issue(xlen_t va, bit store);
@@ -59,6 +66,10 @@ module tb_mmu_requester #(
     tlb.req_vaddr = '0;
     tlb.req_store = 1'b0;
     tlb.req_exec = Exec;
+    tlb.req_dirty_ok = 1'b0;
+    stop_on_dirty_wait = 0;
+    dirty_waits = 0;
+    last_dirty_wait = 0;
     busy_o = 0;
     done_o = 0;
     faults_o = 0;
@@ -74,9 +85,38 @@ module tb_mmu_requester #(
     end else begin
       if (tlb.req_valid) begin
         wait_cycles++;
-        if (tlb.resp_hit && sfence_i) begin
+        if ((tlb.resp_hit || tlb.resp_dirty_wait) && sfence_i) begin
           tlb.req_valid <= 1'b0;
           busy_o = 0;
+        end else if (tlb.resp_dirty_wait) begin
+          result_t r;
+          r = ref_translate(tlb.req_vaddr, Exec, tlb.req_store, priv_t'(priv_i), satp_i, sum_i,
+                            mxr_i);
+          // The TLB may hold the leaf without D while memory has it (a walk of the other
+          // side read the PTE before the update): then the reference has no dirty wait, but
+          // the store is still permitted.
+          if (!tlb.req_store || tlb.req_dirty_ok || r.page_fault ||
+              (!r.dirty_wait && !r.d_set)) begin
+            fail($sformatf(
+                 "port %0d va %h %s dirty_ok %0b: dirty wait, expected pf %0b af %0b wait %0b",
+                 PortId,
+                 tlb.req_vaddr,
+                 tlb.req_store ? "store" : "load",
+                 tlb.req_dirty_ok,
+                 r.page_fault,
+                 r.access_fault,
+                 r.dirty_wait
+                 ));
+          end
+          dirty_waits++;
+          if (stop_on_dirty_wait) begin
+            last_dirty_wait = 1;
+            answers++;
+            tlb.req_valid <= 1'b0;
+            busy_o = 0;
+          end else begin
+            tlb.req_dirty_ok <= 1'b1;
+          end
         end else if (tlb.resp_hit) begin
           result_t r;
           r = ref_translate(tlb.req_vaddr, Exec, tlb.req_store, priv_t'(priv_i), satp_i, sum_i,
@@ -115,6 +155,7 @@ module tb_mmu_requester #(
           last_access_fault = tlb.resp_access_fault;
           last_paddr        = tlb.resp_paddr;
           last_cacheable    = tlb.resp_cacheable;
+          last_dirty_wait   = 0;
           tlb.req_valid <= 1'b0;
           busy_o = 0;
         end else if (wait_cycles > MaxWait) begin
@@ -130,6 +171,7 @@ module tb_mmu_requester #(
         tlb.req_valid <= 1'b1;
         tlb.req_vaddr <= dq_vaddr.pop_front();
         tlb.req_store <= !Exec && dq_store.pop_front();
+        tlb.req_dirty_ok <= 1'b0;
         directed_q = 1;
         busy_o = 1;
         wait_cycles = 0;
@@ -137,6 +179,7 @@ module tb_mmu_requester #(
         tlb.req_valid <= 1'b1;
         tlb.req_vaddr <= pick_vaddr();
         tlb.req_store <= !Exec && ($urandom_range(99) < 40);
+        tlb.req_dirty_ok <= 1'b0;
         directed_q = 0;
         busy_o = 1;
         wait_cycles = 0;

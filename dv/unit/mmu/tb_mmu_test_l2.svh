@@ -145,4 +145,65 @@ task automatic test_l2();
   l2_snapshot();
   d_expect("load p1 after a full fence", 1, p1, 0, 0, 0, 40'h00_9D00_1000);
   l2_expect("load p1 after a full fence: walked from the root", 0, 1, 1, 3);
+
+  // An L2 TLB entry without D is replaced by the walk that sets D ("Svadu": the
+  // translation cached after the update holds the new bits): once the DTLB has evicted the
+  // page, a store finds it in the L2 TLB with D set and reads no PTE.
+  begin
+    xlen_t  vd;
+    paddr_t la;
+    int     level;
+    int     fillers;
+    vd = dva(3, 108, 0);
+    fillers = 2 * wh_cfg_pkg::DtlbEntries;
+    map(root_a, vd, 0, leaf(40'h00_9D01_0000, FlV | FlR | FlW | FlA));  // D clear
+    for (int k = 1; k <= fillers; k++) begin
+      map(root_a, vd + 64'(k) * 64'h1000, 0, leaf(40'h00_9D02_0000 + 40'(k) * 40'h1000,
+                                                   FlV | FlR | FlA));
+    end
+    d_reset_state();
+    d_expect("load vd (D clear)", 1, vd, 0, 0, 0, 40'h00_9D01_0000);
+    d_expect("store vd (sets D at the ROB head)", 2, vd + 64'h8, 1, 0, 0, 40'h00_9D01_0008);
+    la = leaf_addr(root_a, vd, level);
+    if (pt_mem[la][7:6] != 2'b11) fail("store vd: D not set in memory");
+    for (int k = 1; k <= fillers; k++) begin
+      d_expect("load of a page that evicts vd from the DTLB", 1, vd + 64'(k) * 64'h1000, 0, 0,
+               0, 40'h00_9D02_0000 + 40'(k) * 40'h1000);
+    end
+    l2_snapshot();
+    d_expect("store vd after its DTLB eviction", 2, vd + 64'h10, 1, 0, 0, 40'h00_9D01_0010);
+    l2_expect("store vd after its DTLB eviction: L2 TLB hit with D", 0, 1, 0, 0);
+  end
+
+  // A fence that arrives while an ASID fence scans the L2 TLB waits for the scan and clears
+  // only what it names: here an address fence in B right after an ASID fence of A.
+  begin
+    xlen_t qa;
+    xlen_t qb1;
+    xlen_t qb2;
+    qa  = dva(3, 109, 0);
+    qb1 = dva(3, 109, 1);
+    qb2 = dva(3, 109, 2);
+    map(root_a, qa, 0, leaf(40'h00_9D03_0000, FlV | FlR | FlX | FlA));
+    map(root_b, qb1, 0, leaf(40'h00_9D03_1000, FlV | FlR | FlX | FlA));
+    map(root_b, qb2, 0, leaf(40'h00_9D03_2000, FlV | FlR | FlX | FlA));
+    d_reset_state();
+    d_expect("load qa in A", 1, qa, 0, 0, 0, 40'h00_9D03_0000);
+    satp = {4'd8, AsidB, 44'(root_b >> 12)};
+    @(negedge clk);
+    d_expect("load qb1 in B", 1, qb1, 0, 0, 0, 40'h00_9D03_1000);
+    d_expect("load qb2 in B", 1, qb2, 0, 0, 0, 40'h00_9D03_2000);
+    sfence(0, '0, 1, AsidA);
+    sfence(1, qb2, 1, AsidB);
+    repeat (2 * wh_cfg_pkg::L2TlbEntries / 4 + 16) @(negedge clk);
+    l2_snapshot();
+    d_expect("fetch qb1 after both fences", 0, qb1, 0, 0, 0, 40'h00_9D03_1000);
+    l2_expect("fetch qb1 after both fences: L2 TLB hit", 1, 0, 0, 0);
+    d_expect("fetch qb2 after its address fence", 0, qb2, 0, 0, 0, 40'h00_9D03_2000);
+    l2_expect("fetch qb2 after its address fence: walked (pointers kept)", 1, 0, 1, 1);
+    satp = {4'd8, AsidA, 44'(root_a >> 12)};
+    @(negedge clk);
+    d_expect("fetch qa after the ASID fence of A", 0, qa, 0, 0, 0, 40'h00_9D03_0000);
+    l2_expect("fetch qa after the ASID fence of A: walked from the root", 1, 0, 1, 3);
+  end
 endtask

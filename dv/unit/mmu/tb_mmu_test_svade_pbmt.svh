@@ -28,9 +28,18 @@ task automatic test_svade_pbmt();
     fail("Svade: the walk changed A or D in memory");
   end
 
-  // Svadu: the same accesses set the bits and succeed.
+  // Svadu: the same accesses set the bits and succeed. A store that may not commit (no
+  // req_dirty_ok) is told to wait and leaves D clear; asked again with req_dirty_ok, it
+  // sets D ("Svadu": the D update is exact).
   menvcfg_adue = 1;
   @(negedge clk);
+  i_pipe1.stop_on_dirty_wait = 1;
+  d_access(2, va + 64'h1008, 1);
+  i_pipe1.stop_on_dirty_wait = 0;
+  if (!i_pipe1.last_dirty_wait) fail("Svadu: store without dirty_ok, D clear: no dirty wait");
+  if (pt_mem[la+8][7:6] != 2'b01) begin
+    fail($sformatf("Svadu: a store without dirty_ok changed A/D to %b", pt_mem[la+8][7:6]));
+  end
   d_expect("Svadu: load, A clear", 1, va, 0, 0, 0, pa);
   d_expect("Svadu: store, D clear", 2, va + 64'h1008, 1, 0, 0, pa + 40'h1008);
   if (pt_mem[la][7:6] != 2'b01 || pt_mem[la+8][7:6] != 2'b11) begin
