@@ -1,10 +1,12 @@
 # Corner case: an ordering-violation flush while a page walk is updating A/D bits. An S-mode
 # kernel maps eight 4 KiB pages with A and D clear. Per page, a store whose address comes
 # late (through a multiply and a divide) is followed by a load of the same address whose
-# base is ready at once: the load executes first, and the store's address resolution finds
-# the violation and flushes from the load. Both accesses miss the TLB (each round clears the
-# PTEs' A and D bits and runs sfence.vma), so the walks of the load (setting A) and of the
-# store (setting D) are in progress around the flush. The PTEs are checked after each round.
+# base is ready at once: the load executes first and its walk sets A. The store finds D
+# clear; as the privileged specification requires the D update to be exact, it waits until
+# it is the oldest instruction, its walk then sets D, and its address finds the violation.
+# A second pair follows on a kernel page with D set: its store's address comes a multiply
+# after the divide, so its violation is found while the first store's walk updates D. Each
+# round clears the PTEs' A and D bits and runs sfence.vma; the PTEs are checked after it.
 #include "test_macros.h"
 #include "sv39.h"
 
@@ -35,6 +37,7 @@ kmain:
   SET_SATP(pt_root, 0)
   li    s5, 4096
   li    s8, 1
+  la    s10, scratch
   li    s9, ROUNDS
 round:
   # Leaf PTEs of the eight pages with A and D clear, then drop every cached translation.
@@ -57,7 +60,12 @@ page_loop:
   div   t4, t4, s8
   sd    s9, 0(t4)
   ld    t5, 0(a0)
+  mul   t2, t4, zero
+  add   t2, t2, s10
+  sd    s9, 0(t2)
+  ld    t1, 0(s10)
   add   s3, s3, t5
+  add   s4, s4, t1
   add   a0, a0, s5
   addi  t3, t3, -1
   bnez  t3, page_loop
@@ -75,6 +83,7 @@ page_loop:
   bnez  s9, round
   # Each load returned the value its store wrote: 8 * (4 + 3 + 2 + 1).
   CHECK(2, s3, 80)
+  CHECK(3, s4, 80)
   PASS
 
   .balign 4
@@ -95,5 +104,6 @@ pt_l1k:  .zero 4096
 pt_l1u:  .zero 4096
 pt_l0:   .zero 4096
 pages:   .zero 4096 * PAGES
+scratch: .zero 8
 
 TOHOST_BLOCK
