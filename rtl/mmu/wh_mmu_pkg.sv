@@ -187,7 +187,7 @@ package wh_mmu_pkg;
     else type_ok = p.r || (mxr && p.x);
     if (priv == PRIV_U) priv_ok = p.u;
     else priv_ok = !p.u || (sum && !acc.exec);
-    unused_bits = ^{p.g, p.a, p.d};
+    unused_bits = ^{p.g, p.a, p.d, acc.dirty_ok};
     return type_ok && priv_ok;
   endfunction
 
@@ -215,6 +215,8 @@ package wh_mmu_pkg;
 
   // True when the PMP result permits the access type.
   function automatic logic pmp_ok(pmp_perm_t p, access_t acc);
+    logic unused_dirty_ok;
+    unused_dirty_ok = acc.dirty_ok;
     if (acc.exec) return p.x;
     else if (acc.store) return p.w;
     else return p.r;
