@@ -279,7 +279,8 @@ Tests
 (``tb_mmu_pkg``) is written from the privileged specification: Sv39, PMP (its own per-entry
 byte-range matching), Svadu/Svade and Svpbmt.
 
-Random part: three requester models, page tables with 4 KiB pages, megapages (some
+Random part: three requester models (a store asks without ``req_dirty_ok`` first; a dirty
+wait is checked against the reference and the store asks again with it), page tables with 4 KiB pages, megapages (some
 misaligned), a gigapage, global pages in a table shared by two address spaces, leaves with A
 clear (half of them) and D clear (three quarters), invalid, reserved and W-only PTEs, NC, IO
 and reserved memory types, N set, a pointer with a memory type, level-0 pointers, PPNs above
@@ -306,12 +307,16 @@ Directed part (one file each, ``tb_mmu_test_*.svh``):
 * PMP: TOR, NAPOT, priority, M-mode with and without lock, S/U without a match, every entry
   off, the PMP result cached with a translation, PTE reads and the A/D update refused (access
   faults), a megapage with one read-only 4 KiB page, and a uniform megapage cached whole;
-* Svade/Svadu (memory unchanged, resp. A and D set) and Svpbmt (PMA, NC, IO, reserved, without
+* Svade/Svadu (memory unchanged, resp. A and D set; a store without ``req_dirty_ok`` to a
+  page with D clear gets ``resp_dirty_wait`` and leaves memory unchanged) and Svpbmt (PMA, NC, IO, reserved, without
   PBMTE), reserved bits 54, 60 and 63, a pointer with a memory type;
 * L2 TLB and events: 4 KiB, 2 MiB and 1 GiB leaves found in the L2 TLB by the other side; PTE
   reads per walk (3 from the root, 1 with a cached pointer or at a superpage); address fences
   of a 4 KiB page and inside a megapage; an ASID fence keeping global entries and the other
-  ASID's; an address-and-ASID fence; a full fence emptying the page-walk cache. Each step
+  ASID's; an address-and-ASID fence; a full fence emptying the page-walk cache; an L2 TLB
+  entry without D replaced by the walk that sets D (a later store finds D there, no PTE
+  read); an address fence right after an ASID fence, held until the scan ends, clearing only
+  what it names. Each step
   checks ``EV_ITLB_MISS``, ``EV_DTLB_WALK``, ``EV_PAGE_WALK`` and the PTE reads.
 
 ``dv/assertions/mmu/``: ``wh_mmu_chk`` (walk starts, faults never cached, refill after every
