@@ -189,7 +189,8 @@ Commit trace
 
 One retirement group per cycle, registered: for each retired instruction its PC, encoding,
 whether it is compressed, its E-Trace ``itype`` (0 none, 4 not-taken branch, 5 taken
-branch), and its destination write; per group the number retired, the privilege, a trap with
+branch), and the destination register it writes (its number; register values are not
+carried); per group the number retired, the privilege, a trap with
 its cause, ``tval`` and PC, and the memory write of the group's store. The trap's PC is the
 one it saves in ``mepc`` or ``sepc``: for an interrupt that wakes a WFI, the WFI retires in
 the same group and the PC is the instruction after it. Its fields follow

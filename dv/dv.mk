@@ -101,8 +101,10 @@ TB_CHECKERS := $(sort $(wildcard dv/assertions/*/*_chk.sv)) \
                $(sort $(wildcard dv/assertions/*/*_bind.sv))
 # Pipeline-view monitor (a Kanata log with +pipeview=<file>), bound into wh_core.
 TB_PIPEVIEW := dv/pipeview/wh_pipeview_mon.sv dv/pipeview/wh_pipeview_bind.sv
+# Destination values of retiring instructions for the scoreboard (the trace has none).
+TB_RDMON    := dv/env/wh_rd_value_mon.sv dv/env/wh_rd_value_mon_bind.sv
 TB_FILES_rtl  = $(CONFIG_DEFINES_$(CONFIG)) -f $(FLIST_$(CONFIG)) $(TB_CHECKERS) $(TB_IFS) $(TB_PKGS) \
-                $(TB_COV) $(TB_PIPEVIEW) $(TB_SOURCES)
+                $(TB_COV) $(TB_PIPEVIEW) $(TB_RDMON) $(TB_SOURCES)
 AXI_LATENCY ?= 100
 RUN_ARGS    ?=
 # The AXI slave as an adversary in program runs (off in make perf): random ready/valid

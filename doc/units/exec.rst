@@ -25,7 +25,7 @@ Interfaces
 ``redirect_o``                mispredict redirect to fetch
 ``bp_update_o``               predictor training, one per cycle
 ``csr_o`` (wh_csr_if.exec)    CSR read and write request to the CSR file
-``trace_rd_i`` (N=CommitWidth)  commit-trace register reads, same cycle
+``sfence_rd_i`` (N=2)          SFENCE.VMA operand reads for commit, same cycle
 ``perf_o``                    ``EV_BR_RESOLVED``, ``EV_BR_MISPREDICT``
 ============================  ===============================================================
 
@@ -152,20 +152,32 @@ CSR port
   is in write-back in S+3. An illegal access completes with ``EXC_ILLEGAL_INSTR`` and
   ``exc_tval`` zero; the ROB holds the instruction bits.
 
-The MDU write-back register has one source per cycle: a CSR operation executes with an empty
-ROB (no multiply or divide in flight), and the divider waits for a cycle without a multiplier
-result (the multiplier has priority; the port block above bounds the wait).
+The MDU write-back register has one source per cycle: a CSR operation executes at the ROB
+head (the scheduler selects it only there, so no older multiply or divide is in flight, and
+not two cycles after a multiply, whose result would enter write-back in the CSR operation's
+write-back cycle), and the divider waits for a cycle without a multiplier or CSR result (the
+multiplier has priority; the port block above bounds the wait).
 
 Register file
 -------------
 
 ``wh_prf`` holds ``PhysRegs`` 64-bit registers (128 in vision-host, 48 in bringup-min) as a
-flop array with 15 combinational read ports (two each for ALU0, ALU1, BRU, MDU, MEM0, one for
-MEM1, ``CommitWidth`` for the trace) and six write ports (ALU0, ALU1, BRU, MDU, two loads),
-written at the end of the cycle. It is not behind the RAM wrappers: the one- and two-port
-wrappers cannot provide this number of ports in one cycle, and ``trace_rd_i`` requires a
-same-cycle read. Rename guarantees that no two write ports write the same register in a
+flop array with 11 combinational read ports (two each for ALU0, ALU1, BRU, MDU, MEM0, one for
+MEM1) and six write ports (ALU0, ALU1, BRU, MDU, two loads), written at the end of the cycle.
+It is not behind the RAM wrappers: the one- and two-port wrappers cannot provide this number
+of ports in one cycle. Rename guarantees that no two write ports write the same register in a
 cycle.
+
+The commit trace carries no register values (the requirements' trace port carries PC, retire
+count and trap cause), so the file has no trace read ports; the bench's scoreboard takes the
+destination values from a monitor bound into the core (``dv/env/wh_rd_value_mon.sv``), which
+keeps a copy of the file from its write ports. Before, the file had 15 read ports (four for
+the trace). SFENCE.VMA reads its rs1 and rs2 at the ROB head through ``sfence_rd_i`` on the
+MDU port's two read ports: it drains before and after it, so it is the only instruction in
+flight, and the ports are switched to it in every cycle without an MDU operation in register
+read (``issue_i.valid[3]`` low). The freed ports are deleted rather than given to an issue
+port: the ALU lanes, the BRU and the MDU have two each already, and a second read on MEM1
+would only help with stores on MEM1, which the load-store unit does not accept.
 
 Flush behaviour
 ---------------
@@ -221,7 +233,9 @@ program (single ALU operations, also on the BRU port, pairs with ALU, branch and
 branches and jumps, multiplies, divides, loads, stores, CSR accesses alone in the machine),
 issues each operation
 at the earliest cycle the wakeup contract allows, and checks against its own model every
-completion (port, cycle, ROB entry, exception), every register value through the trace
+completion (port, cycle, ROB entry, exception), every register value (in the register file's
+contents, and through ``sfence_rd_i`` in cycles without an MDU operation; a cover count of the
+pass condition)
 ports, every ``agu_o`` and ``csr_o`` request, the divider and CSR broadcasts, ``br_kill``,
 the redirect, the predictor update and the branch events. It injects mispredicts on the BRU
 and on branch tails (often in the same cycle), ``flush_all`` and resets under traffic, and
@@ -252,17 +266,3 @@ Not built yet
   kill of operations in RR or EX.
 * Training of more than one correctly predicted branch per cycle.
 * Synthesis and timing of the block.
-* Freeing the register file's four trace read ports (slots 0 and 1 also carry SFENCE.VMA's
-  rs1 and rs2 at the ROB head). The design: the trace takes each retiring instruction's value
-  from the write-back path, a buffer indexed by ROB entry and written by the six write-back
-  sources with their ROB identifiers (the load write-backs would carry theirs), in
-  ``CommitWidth`` banks by the low bits of the ROB index so that the consecutive head entries
-  read one port each; SFENCE.VMA enters the issue queue on the MDU port and reads rs1 and rs2
-  in register read like any operation, its operand record reaching the ROB through that
-  buffer. The register file would go from 15 read and 6 write ports to 11 and 6, and a freed
-  port could give MEM1 an rs2 read (stores on both memory ports). The buffer holds
-  ``RobEntries`` x 64 bits with six write ports, about the storage of the register file
-  itself, against four 128-to-1 read multiplexers of 64 bits removed: the change is for the
-  register file's port count and wiring, not for area. It also changes the ROB's register
-  read interface and the decode and rename of SFENCE.VMA. Not built; the register file has
-  15 read and 6 write ports.

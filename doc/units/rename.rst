@@ -91,24 +91,26 @@ Ordering rules (``wh_rename_order``), decided from the uop's op, CSR address, ``
 and FENCE bits; decode's ``serialize`` bit is used for the system instructions only (decode
 marks every CSR access, which rename refines):
 
-* Drain before: every CSR access, and FENCE.I, SFENCE.VMA, MRET, SRET, DRET and WFI, is taken
-  only as the first uop of its run and only while the ROB is empty (``commit_i.head_valid``
-  low). A CSR access therefore executes as the oldest instruction in flight and reads every
-  older effect; it meets no older multiply or divide on the MDU port and no other CSR access
-  is in flight, which the CSR file's single pending write and the MDU's write-back register
-  rely on.
-* Drain after: the system instructions above, and a CSR write with side effects on fetch,
-  translation, interrupts or the counters' configuration, are taken alone, nothing after them
-  is taken until the ROB is empty again, and the ROB restarts fetch after them (rename sets
+* Drain before and after: FENCE.I, SFENCE.VMA, MRET, SRET, DRET and WFI, and a CSR write
+  with side effects on fetch, translation, interrupts or the counters' configuration, are
+  taken only as the first uop of their run, only while the ROB is empty
+  (``commit_i.head_valid`` low) and alone; nothing after them is taken until the ROB is
+  empty again, and the ROB restarts fetch after them (rename sets
   ``rob_alloc_t.serialize`` for such a CSR write). A CSR access writes when it is CSRRW or
   CSRRWI, or CSRRS, CSRRC, CSRRSI or CSRRCI with a non-zero ``rs1`` field. Every CSR write
   has side effects except to the trap state that a later trap or xRET reads at commit
   (``mepc``, ``mcause``, ``mtval``, ``mtvec``, ``medeleg``, ``sepc``, ``scause``,
   ``stval``, ``stvec``, ``dpc``), the scratch registers (``mscratch``, ``sscratch``,
   ``dscratch0``) and the counter values (``mcycle``, ``minstret``, ``mhpmcounter3`` to
-  ``31``); an unknown address counts as having side effects. Reads of counters, scratch,
-  status and every other register do not drain after them: younger instructions are renamed
-  and execute behind them.
+  ``31``); an unknown address counts as having side effects.
+* Every other CSR access (every read, and the writes without side effects above) is taken
+  like an ordinary uop, with older instructions in flight and younger ones renamed after it
+  in the same run. The scheduler selects it only while it is the ROB head (see the scheduler
+  page), so it executes non-speculatively after every older instruction has retired: it
+  reads every older effect (``minstret`` counts the older instructions and not itself), the
+  CSR file's one pending write is always its own, and it meets no older multiply or divide
+  on the MDU port. Its destination is written and broadcast as for any MDU result, and the
+  younger instructions behind it execute meanwhile.
 * FENCE (unprivileged ISA specification, "Memory Ordering Instructions"): a FENCE
   whose successor set names reads (R or I) and whose predecessor set is not empty holds every
   later load, LR, SC and AMO at rename (the run ends before it) until the FENCE has retired
@@ -174,7 +176,8 @@ registers with side effects; FENCEs with random predecessor and successor sets a
 (cycles a load waits behind a FENCE and CSR accesses with younger instructions in their run
 are cover points of the pass condition); fetch faults on either half. The checker asserts
 that a uop that drains before it is taken first into an empty ROB, one that drains after it
-alone, and that no held load is taken.
+alone, and that no held load is taken. CSR accesses without side effects taken with older
+instructions in flight are a cover point of the pass condition.
 
 Not built yet
 -------------
@@ -198,9 +201,6 @@ its destination's wake tag becomes the head's register; otherwise the entry issu
 operation. It needs a second write path into the issue queue's sources and payload, the
 dispatch interface's attach fields and the wake-tag rule for the tail. Not built.
 
-A CSR access still waits at rename for the ROB to empty. Letting it be renamed with older
-instructions in flight needs the scheduler to issue an FU_CSR op only when it is the ROB head
-(``commit_i.head_id``); the CSR file's one pending write and the MDU's write-back register
-would then be safe as they are. A FENCE holds the loads after it at rename until it retires,
-not only until the older accesses it names are done; with W or O in its predecessor set it
-also waits for stores renamed after it to drain.
+A FENCE holds the loads after it at rename until it retires, not only until the older
+accesses it names are done; with W or O in its predecessor set it also waits for stores
+renamed after it to drain.

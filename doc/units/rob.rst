@@ -30,7 +30,7 @@ Interfaces
 ``trig_o``               ``trig_set_t``: the address triggers for the load-store unit
                          (enables qualified by privilege, interrupt enables, debug mode)
 ``trace_o``              ``wh_trace_if.rob``: registered commit trace
-``prf_o``                ``wh_prf_read_if.reader`` (N=CommitWidth): retiring values
+``prf_o``                ``wh_prf_read_if.reader`` (N=2): SFENCE.VMA's rs1 and rs2
 ``store_i``              ``wh_store_info_if.rob``: memory write of the retiring store
 ``clean_i``              ``wh_dc_clean_if.rob``: the data cache's FENCE.I clean is done
 ``perf_o``               ``wh_perf_if.source``: EV_INSTRET, EV_EXCEPTION, EV_INTERRUPT,
@@ -114,8 +114,14 @@ store. The following are handled only in slot 0, alone:
   not retired); the report arrives before the older store that detected the violation
   completes, so the load cannot have retired. A report that arrives in the cycle its entry
   retires is dropped (the record never names a retired entry).
-* CSR instruction: illegal if the access was (recorded at execute); otherwise it retires and
-  the pending write is applied; a write that rename marked ``serialize`` (side effects on
+* CSR instruction: it executes at the head (the scheduler selects it only there, with
+  younger instructions in flight behind it unless it serialises), so the CSR file's pending
+  access is always the head's; ``minstret`` read there counts every older instruction and not
+  the CSR instruction itself (the counter is updated at the end of each retirement cycle, and
+  the access is made at least two cycles after the last older retirement). An interrupt or a
+  halt request is taken before it, whether or not it has executed: the flush drops its
+  pending write and it executes again when it is back at the head. Illegal if the access was
+  (recorded at execute); otherwise it retires and the pending write is applied; a write that rename marked ``serialize`` (side effects on
   fetch, translation, interrupts or the counters' configuration, see the rename page) also
   flushes and restarts after it; every other access retires without a flush.
 * FENCE.I: in two steps at the head. When no data-cache clean is outstanding it requests
@@ -137,7 +143,8 @@ store. The following are handled only in slot 0, alone:
   cycles after the request it retires, flushes and restarts at the next instruction, so
   every fetch after it is translated with the updated TLBs. Rename places the registers of
   ``rs1`` and ``rs2`` in the entry's ``rd_preg`` and ``old_preg``, commit reads them through
-  ``prf_o`` ports 0 and 1; a filter is used when its register is not x0. An interrupt or a
+  ``prf_o`` ports 0 and 1 (execute serves them on the MDU port's register-file read ports,
+  idle while the SFENCE.VMA is the only instruction in flight); a filter is used when its register is not x0. An interrupt or a
   halt request taken while it waits drops the request; the SFENCE.VMA updates the TLBs again
   when it is back at the head.
 * WFI: retires once ``mip & mie`` is not zero or a halt request is pending (at once in debug

@@ -24,6 +24,7 @@ Port               Interface          Use
 ``exec_wakeup_i``  wh_wakeup_if       N=1: divider and CSR results
 ``lsu_wakeup_i``   wh_wakeup_if       N=2: load pipes
 ``spec_wakeup_i``  wh_spec_wakeup_if  N=2: speculative load tags (S+2) and cancels (S+4)
+``commit_i``       wh_commit_if       ROB head (head_id, head_valid): CSR ops select there
 ``flush_i``        wh_flush_if        br_kill with br_rob_id, flush_all
 ``perf_o``         wh_perf_if         EV_ISSUED, EV_IQ_FULL, EV_SCHED_REPLAY,
                                       EV_MISP_RECOVERY
@@ -105,6 +106,14 @@ Divides alone are held back (multiplies and CSR ops still select on MDU) in S+1 
 divide was selected in S, and in every cycle with ``issue_o.div_busy`` high, which execute
 raises from its registered state from S+2 until the divider has broadcast its result. The
 hold is an AND of the MDU requests with the divide flags, from registers.
+
+A CSR op requests only while its ROB identifier equals ``commit_i.head_id`` (the ROB head,
+``head_valid`` set): it executes after every older instruction has retired, reading the state
+they left (rename takes CSR accesses without side effects into a non-empty ROB). It does not
+request in S+2 after a multiply was selected in S: the multiply's result enters the MDU's
+write-back register in S+4, the cycle a CSR op selected in S+2 would. Both terms come from
+registers (the entry's identifier, the ROB's head pointer, a two-stage delay of the
+multiply's select).
 
 Store address and data issue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -85,6 +85,9 @@ module wh_core_cov
     CovStoreSetWait,
     CovBusError,
     CovBusErrorIrq,
+    CovCsrInFlight,
+    CovIrqAtCsr,
+    CovCsrAfterMispredict,
     CovCount
   } cov_e;
 
@@ -102,6 +105,9 @@ module wh_core_cov
   bit [63:0] prev_pc;
   bit prev_valid;
   bit stale_mop;
+  // PCs of CSR accesses dispatched; a mispredict seen and no dispatch since.
+  bit csr_pc[bit [63:0]];
+  bit after_mispredict;
 
   function automatic bit walk_busy();
     return last_walk_cycle != 0 && cycle - last_walk_cycle <= WalkHoldCycles;
@@ -111,11 +117,20 @@ module wh_core_cov
     return load_tag_cycle.exists(int'(tag)) && cycle - load_tag_cycle[int'(tag)] <= LoadWindow;
   endfunction
 
-  // Dispatch: pairs by tail kind, load destinations.
+  // Dispatch: pairs by tail kind, load destinations, CSR accesses (behind an older
+  // instruction of the same group, so into a non-empty ROB; first after a mispredict).
   task automatic watch_dispatch(ref logic [CovCount-1:0] h);
+    bit any;
+    any = 1'b0;
     for (int i = 0; i < DecodeWidth; i++) begin
       if (dispatch_valid_i[i] && dispatch_ready_i) begin
         iq_dispatch_t e = dispatch_entry_i[i];
+        any = 1'b1;
+        if (!e.is_pair && e.head.fu == FU_CSR) begin
+          csr_pc[e.head.pc] = 1'b1;
+          if (i > 0) h[CovCsrInFlight] = 1'b1;
+          if (after_mispredict) h[CovCsrAfterMispredict] = 1'b1;
+        end
         if (e.is_pair) begin
           head_of_tail[e.tail.pc] = e.head.pc;
           paired_pc[e.head.pc] = 1'b1;
@@ -128,6 +143,7 @@ module wh_core_cov
         end
       end
     end
+    if (any) after_mispredict = 1'b0;
   endtask
 
   // Trace: traps on a pair's tail right after its head retired; fences.
@@ -157,6 +173,9 @@ module wh_core_cov
           trace_trap_pc_i
       ) && head_of_tail[trace_trap_pc_i] == prev_pc;
       if (after_head && trace_interrupt_i && trace_cause_i < 5'd16) h[CovIrqPairSplit] = 1'b1;
+      if (trace_interrupt_i && trace_cause_i < 5'd16 && csr_pc.exists(trace_trap_pc_i)) begin
+        h[CovIrqAtCsr] = 1'b1;
+      end
       if (after_head && trace_interrupt_i && trace_cause_i == TraceDebugHalt) begin
         h[CovDebugHaltPairSplit] = 1'b1;
       end
@@ -194,6 +213,7 @@ module wh_core_cov
       cycle++;
       if (ptw_req_i || ptw_resp_valid_i) last_walk_cycle = cycle;
       watch_dispatch(h);
+      if (perf_inc_i[EV_BR_MISPREDICT] != 0) after_mispredict = 1'b1;
       for (int p = 0; p < 2; p++) begin
         if (issue_valid_i[p] && issue_is_pair_i[p] && ((issue_uop_i[p].rs1_valid && load_tag_live(
                 issue_uop_i[p].rs1_preg
@@ -260,6 +280,9 @@ module wh_core_cov
   cover property (@(posedge clk_i) hit[CovStoreSetWait]);
   cover property (@(posedge clk_i) hit[CovBusError]);
   cover property (@(posedge clk_i) hit[CovBusErrorIrq]);
+  cover property (@(posedge clk_i) hit[CovCsrInFlight]);
+  cover property (@(posedge clk_i) hit[CovIrqAtCsr]);
+  cover property (@(posedge clk_i) hit[CovCsrAfterMispredict]);
 
   final begin
     cov_e e;

@@ -65,6 +65,9 @@ module tb;
   // The E-Trace checker's counter values: minstret and three event increments, by
   // hierarchical name like the end-of-run counter reads.
   assign etrace.rst = trace.rst;
+  // Destination values of the retiring instructions: the core's trace carries none; the
+  // monitor bound into the core (wh_rd_value_mon) reads its copy of the register file.
+  assign trace.slot_rd_data = dut.u_rd_value_mon.rd_data_q;
   assign etrace.minstret = dut.u_hpm.minstret_q;
   assign etrace.ev_instret = dut.perf_merged.inc[wh_pkg::EV_INSTRET];
   assign etrace.ev_exception = dut.perf_merged.inc[wh_pkg::EV_EXCEPTION];
@@ -150,7 +153,6 @@ module tb;
       .trace_slot_itype_o   (trace.slot_itype),
       .trace_slot_rd_valid_o(trace.slot_rd_valid),
       .trace_slot_rd_o      (trace.slot_rd),
-      .trace_slot_rd_data_o (trace.slot_rd_data),
       .trace_mem_valid_o    (trace.mem_valid),
       .trace_mem_slot_o     (trace.mem_slot),
       .trace_mem_addr_o     (trace.mem_addr),

@@ -8,8 +8,10 @@
 // and the fetch redirect in C+1.
 // Handshakes: issue_i.div_busy holds divides back while the divider is occupied, and
 // issue_i.port_block[3] the whole MDU port while a divide result waits for write-back; [4:5]
-// pass the LSU's agu_o.port_block. ldwb_i writes the register file and feeds the bypass in the cycle it
-// is valid. trace_rd_i reads the register file in the cycle it is addressed.
+// pass the LSU's agu_o.port_block. ldwb_i writes the register file and feeds the bypass in the
+// cycle it is valid. sfence_rd_i reads the register file in the cycle it is addressed, on the
+// MDU port's two read ports, in a cycle without an MDU operation in register read (the
+// SFENCE.VMA that uses it is alone in the machine).
 module wh_exec
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -35,8 +37,8 @@ module wh_exec
           wh_bp_update_if.source bp_update_o,
     // CSR file access of port MDU
           wh_csr_if.exec         csr_o,
-    // Commit-trace register reads (N=CommitWidth)
-          wh_prf_read_if.prf     trace_rd_i,
+    // SFENCE.VMA operand reads (N=2) for commit
+          wh_prf_read_if.prf     sfence_rd_i,
     // Performance events
           wh_perf_if.source      perf_o
 );
@@ -57,15 +59,14 @@ module wh_exec
   localparam int unsigned WbLd0 = 4;  // WbLd0 + 1 is the second load port
 
   // Register-file read ports: two each for ALU0, ALU1, BRU, MDU and MEM0, one for MEM1 (loads
-  // have no rs2), then the commit trace.
+  // have no rs2). The SFENCE.VMA operands are read on the MDU's pair.
   localparam int unsigned RdAlu0 = 0;
   localparam int unsigned RdAlu1 = 2;
   localparam int unsigned RdBru = 4;
   localparam int unsigned RdMdu = 6;
   localparam int unsigned RdMem0 = 8;
   localparam int unsigned RdMem1 = 10;
-  localparam int unsigned RdTrace = 11;
-  localparam int unsigned NumRead = RdTrace + CommitWidth;
+  localparam int unsigned NumRead = RdMem1 + 1;
   localparam int unsigned NumWrite = NumWbSources;
 
   // Memory ports compare against the write-back sources and the two lanes' tail results.
@@ -77,8 +78,8 @@ module wh_exec
   localparam int unsigned ResAlu1 = 2;
   localparam int unsigned NumRes = 3;
 
-  if (IssuePorts != 6 || CommitWidth == 0) begin : gen_param_check
-    $error("wh_exec: six issue ports and a commit width of at least 1 are required");
+  if (IssuePorts != 6 || sfence_rd_i.N != 2) begin : gen_param_check
+    $error("wh_exec: six issue ports and two SFENCE.VMA read ports are required");
   end
 
   // ---------------------------------------------------------------------------------------
@@ -125,11 +126,6 @@ module wh_exec
     assign rf_wr_en[w]   = wb_src[w].valid;
     assign rf_wr_addr[w] = wb_src[w].preg;
     assign rf_wr_data[w] = wb_src[w].data;
-  end
-
-  for (genvar t = 0; t < CommitWidth; t++) begin : gen_trace_read
-    assign rf_addr[RdTrace+t] = trace_rd_i.addr[t];
-    assign trace_rd_i.data[t] = rf_data[RdTrace+t];
   end
 
   wh_prf #(
@@ -232,6 +228,13 @@ module wh_exec
   // Multiply/divide unit and CSR port
   // ---------------------------------------------------------------------------------------
   logic mdu_port_block;
+  preg_t [1:0] mdu_rf_addr;
+
+  // The SFENCE.VMA at the ROB head is the only instruction in flight (it drains before and
+  // after it), so the MDU port has no operation in register read while commit reads its
+  // operands.
+  assign rf_addr[RdMdu+:2] = issue_i.valid[PortMdu] ? mdu_rf_addr : sfence_rd_i.addr;
+  assign sfence_rd_i.data  = rf_data[RdMdu+:2];
 
   wh_mdu #(
       .NumBypass(NumWbSources)
@@ -244,7 +247,7 @@ module wh_exec
       .issue_uop_i  (issue_i.uop[PortMdu]),
       .port_block_o (mdu_port_block),
       .div_busy_o   (issue_i.div_busy),
-      .rf_addr_o    (rf_addr[RdMdu+:2]),
+      .rf_addr_o    (mdu_rf_addr),
       .rf_data_i    (rf_data[RdMdu+:2]),
       .bypass_i     (wb_src),
       .csr_valid_o  (csr_o.valid),

@@ -9,8 +9,10 @@
 // multiplies keep issuing while a divide iterates. The divider's result is accepted only in a
 // cycle in which no multiply result enters write-back; while it waits, port_block_o stops all
 // selects for the port, so the multiplies in flight drain within the multiplier's depth. A CSR
-// operation executes alone in the machine (empty ROB), so it meets neither a multiply nor a
-// divide. Every stage drops the operations named by kill_i; RR also drops kill_prev_i's.
+// operation executes at the ROB head (the scheduler selects it only there), so no older
+// operation is in flight; the scheduler keeps it off the write-back cycle of a younger
+// multiply, and a finished divide waits for it. Every stage drops the operations named by
+// kill_i; RR also drops kill_prev_i's.
 module wh_mdu
   import wh_pkg::*;
   import wh_exec_pkg::*;

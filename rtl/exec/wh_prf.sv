@@ -6,8 +6,7 @@
 // Handshakes: none. Rename guarantees that at most one write port addresses a register in a
 // cycle; the checker asserts it.
 // The storage is a flop array, not a RAM wrapper: the one- and two-port wrappers cannot give
-// NumRead reads and NumWrite writes in one cycle, and the commit-trace ports read in the
-// cycle they are addressed. Registers have write enables and no reset.
+// NumRead reads and NumWrite writes in one cycle. Registers have write enables and no reset.
 module wh_prf
   import wh_pkg::*;
 #(

@@ -1,5 +1,5 @@
-// Execute (port MDU) to the CSR file. A CSR instruction executes alone in the machine (rename
-// dispatches it only into an empty ROB), so its read here sees all older effects. The read
+// Execute (port MDU) to the CSR file. A CSR instruction executes at the ROB head (the scheduler
+// selects it only there), so its read here sees all older effects. The read
 // value and `illegal` return in the same cycle; the write is held by the CSR file and applied
 // when the instruction commits, so a flush before commit leaves no trace.
 interface wh_csr_if;

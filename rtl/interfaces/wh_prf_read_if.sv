@@ -1,7 +1,6 @@
-// Read ports of the physical register file for the commit trace: the ROB presents the
-// destination registers of the instructions retiring this cycle and receives their values in
-// the same cycle. Completion is reported no earlier than the register-file write, so a
-// retiring instruction's value is always in the file.
+// Read ports of the physical register file for commit: the ROB presents the registers of
+// SFENCE.VMA's rs1 and rs2 at the head and receives their values in the same cycle. Their
+// producers have retired (SFENCE.VMA drains before it), so the values are in the file.
 interface wh_prf_read_if #(
     parameter int unsigned N = 1
 );

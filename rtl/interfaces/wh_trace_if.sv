@@ -2,7 +2,8 @@
 // give what a trace encoder needs to rebuild the instruction stream (following the
 // instruction trace ingress port of the RISC-V Efficient Trace specification: itype, iaddr,
 // iretire, ilastsize, cause, tval, priv) plus the architectural effects a checker compares:
-// the destination write and the memory write of the group's store (at most one per group).
+// the destination register written (its number; register values are not carried) and the
+// memory write of the group's store (at most one per group).
 interface wh_trace_if;
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -24,7 +25,6 @@ interface wh_trace_if;
   logic      [CommitWidth-1:0][ 3:0] slot_itype;  // E-Trace itype: 0 none, 4 not taken, 5 taken
   logic      [CommitWidth-1:0]       slot_rd_valid;
   areg_t     [CommitWidth-1:0]       slot_rd;
-  xlen_t     [CommitWidth-1:0]       slot_rd_data;
   // Store of the group
   logic                              mem_valid;
   logic      [            1:0]       mem_slot;
@@ -48,7 +48,6 @@ interface wh_trace_if;
       output slot_itype,
       output slot_rd_valid,
       output slot_rd,
-      output slot_rd_data,
       output mem_valid,
       output mem_slot,
       output mem_addr,
@@ -71,7 +70,6 @@ interface wh_trace_if;
       input slot_itype,
       input slot_rd_valid,
       input slot_rd,
-      input slot_rd_data,
       input mem_valid,
       input mem_slot,
       input mem_addr,

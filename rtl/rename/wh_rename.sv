@@ -4,9 +4,9 @@
 // Latency: one cycle, decode group in, writes out in the same cycle (the receivers register
 // them). Handshake: decode_i.ready is high in the cycle the last slots of the group are
 // taken. Ordering (wh_rename_order): a run ends before a uop that drains before it (a CSR
-// access, a serialising system uop), which is taken only into an empty ROB; after a uop that
-// drains after it nothing is taken until the ROB is empty again; a load held by a FENCE ends
-// the run.
+// write with side effects, a serialising system uop), which is taken only into an empty ROB;
+// after a uop that drains after it nothing is taken until the ROB is empty again; a load held
+// by a FENCE ends the run. Other CSR accesses are taken like any uop.
 // Recovery: br_kill restores checkpoint br_ckpt, flush_all the committed map, both at the end
 // of the cycle; nothing is taken in either cycle.
 module wh_rename

@@ -1,11 +1,12 @@
 // Ordering classes of the uops at rename, and the hold of loads behind a FENCE.
 // Classes, from the uop's op, CSR address, rs1 field and fence bits (decode's serialize bit is
 // used for the system instructions only):
-//   drain_before: taken only into an empty ROB (every CSR access, so that it executes as the
-//     oldest instruction and reads every older effect; FENCE.I, SFENCE.VMA, xRET, WFI);
+//   drain_before: taken only into an empty ROB (a CSR write with side effects on fetch,
+//     translation, interrupts or the counters' configuration: csr_serial_o; FENCE.I,
+//     SFENCE.VMA, xRET, WFI). Other CSR accesses enter a non-empty ROB: the scheduler issues
+//     them only at the ROB head, so they still read every older effect;
 //   drain_after: nothing after it is taken until the ROB is empty again, and the ROB restarts
-//     fetch after it (the system instructions above, and a CSR write with side effects on
-//     fetch, translation, interrupts or the counters' configuration: csr_serial_o);
+//     fetch after it (the drain_before class);
 //   load_hold: a load, LR, SC or AMO after a FENCE whose successor set names reads (R or I)
 //     and whose predecessor set is not empty: held until that FENCE has retired and, when the
 //     predecessor set names writes (W or O), the store queue has drained every store.
@@ -83,7 +84,7 @@ module wh_rename_order
     assign mem_read        = (uop_i[j].fu == FU_LD) ||
                              ((uop_i[j].fu == FU_ST) && (uop_i[j].op != OP_STORE));
     assign ordered_load[j] = !uop_i[j].exc_valid && mem_read;
-    assign drain_before_o[j] = valid_i[j] && (is_csr[j] || sys_serial[j]);
+    assign drain_before_o[j] = valid_i[j] && (csr_serial_o[j] || sys_serial[j]);
     assign drain_after_o[j] = valid_i[j] && (csr_serial_o[j] || sys_serial[j]);
   end
 

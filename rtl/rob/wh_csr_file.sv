@@ -2,8 +2,8 @@
 // (wh_csr_irq), PMP (wh_csr_pmp), the bus-error record (wh_csr_buserr) and the trigger
 // module (wh_csr_trig) are submodules;
 // the interrupt lines pass through synchronizers in wh_csr_irq before any use.
-// Read: csr_i is answered combinationally in the cycle of the access (the instruction runs
-// alone in the machine, so it sees every older effect); the access is held as the pending
+// Read: csr_i is answered combinationally in the cycle of the access (the instruction is the
+// ROB head, so it sees every older effect); the access is held as the pending
 // write with its legality until the instruction commits (csr_commit_i) or a flush drops it.
 // Counters and event selectors are read from and written to the performance monitor through
 // hpm_o. Trap entry (trap_i), MRET/SRET and CSR writes update the state at the end of the

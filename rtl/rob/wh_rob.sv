@@ -32,7 +32,7 @@ module wh_rob
     wh_sys_if.core sys_i,  // interrupts, time, hart id, status
     wh_dbg_if.hart dbg_i,  // halt request from the debug module, halted status
     wh_trace_if.rob trace_o,  // commit trace
-    wh_prf_read_if.reader prf_o,  // N=CommitWidth: retiring destination values
+    wh_prf_read_if.reader prf_o,  // N=2: the operands of SFENCE.VMA
     wh_store_info_if.rob store_i,  // memory write of a retiring store
     wh_dc_clean_if.rob clean_i,  // the data cache's FENCE.I clean is done
     wh_bus_err_if.sink bus_err_i,  // imprecise bus errors, recorded in mbuserr
@@ -42,8 +42,8 @@ module wh_rob
 
   localparam int unsigned NumComplete = 7;
 
-  if (CommitWidth < 2 || CommitWidth > 7) begin : gen_width_check
-    $error("wh_rob: CommitWidth must be 2..7 (SFENCE.VMA reads two registers)");
+  if (CommitWidth < 2 || CommitWidth > 7 || prf_o.N != 2) begin : gen_width_check
+    $error("wh_rob: CommitWidth must be 2..7 and prf_o must have two read ports");
   end
 
   // ------------------------------------------------------------------------------------
@@ -356,10 +356,10 @@ module wh_rob
       commit_o.is_load[k]  = head_entry[k].is_load;
       commit_o.is_store[k] = head_entry[k].is_store;
       commit_o.ftq_idx[k]  = head_entry[k].ftq_idx;
-      // Slot 0 and 1 of SFENCE.VMA carry its rs1 and rs2 registers (see rename).
-      prf_o.addr[k]        = head_entry[k].rd_preg;
     end
-    prf_o.addr[1] = (head_entry[0].fu == FU_SYS) ? head_entry[0].old_preg : head_entry[1].rd_preg;
+    // The entry of SFENCE.VMA carries its rs1 and rs2 registers (see rename).
+    prf_o.addr[0] = head_entry[0].rd_preg;
+    prf_o.addr[1] = head_entry[0].old_preg;
     commit_o.head_id = head_id[0];
     commit_o.head_valid = head_valid[0];
   end
@@ -403,7 +403,6 @@ module wh_rob
       .head_id_i   (head_id),
       .head_entry_i(head_entry),
       .head_taken_i(head_taken),
-      .rd_data_i   (prf_o.data),
       .trap_i      (trace_trap),
       .interrupt_i (trace_interrupt),
       .cause_i     (trace_cause),

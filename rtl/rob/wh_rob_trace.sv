@@ -1,7 +1,7 @@
 // Commit trace register: one retirement group a cycle, registered, so trace_o shows in cycle
-// C+1 what retired (or trapped) in cycle C. Slot fields come from the head entries, the
-// destination values from the register-file read ports of the same cycle, the memory write
-// from the LSU's oldest uncommitted store when it belongs to the retiring store.
+// C+1 what retired (or trapped) in cycle C. Slot fields come from the head entries (the
+// destination register's number, not its value), the memory write from the LSU's oldest
+// uncommitted store when it belongs to the retiring store.
 // itype of a conditional branch: taken (5) or not taken (4) from the entry's direction bit (the
 // prediction, corrected by the branch unit's kill), in every slot. trap_pc is the pc the trap
 // saves (a WFI woken by an interrupt retires first: its successor).
@@ -16,7 +16,6 @@ module wh_rob_trace
     input rob_id_t [CommitWidth-1:0] head_id_i,
     input rob_alloc_t [CommitWidth-1:0] head_entry_i,
     input logic [CommitWidth-1:0] head_taken_i,  // direction of a branch in the slot
-    input xlen_t [CommitWidth-1:0] rd_data_i,
     input logic trap_i,
     input logic interrupt_i,
     input logic [4:0] cause_i,
@@ -101,7 +100,6 @@ module wh_rob_trace
         trace_o.slot_itype[j]    <= itype[j];
         trace_o.slot_rd_valid[j] <= head_entry_i[j].rd_valid;
         trace_o.slot_rd[j]       <= head_entry_i[j].rd;
-        trace_o.slot_rd_data[j]  <= rd_data_i[j];
       end
     end
   end

@@ -13,9 +13,10 @@
 // then. issue_o has no backpressure: issue_o.port_block[p] stops select on port p in the cycle
 // it is high. A pair selected on ALU lane k blocks lane k in S+1; a pair with a store tail
 // blocks MEM0 in S+2; a divide blocks divides in S+1, and issue_o.div_busy blocks them from
-// S+2 while the divider is occupied (multiplies and CSR ops still issue on MDU). br_kill
-// removes entries and register-read operations whose head is younger than br_rob_id;
-// flush_all removes everything.
+// S+2 while the divider is occupied (multiplies and CSR ops still issue on MDU). A CSR op is
+// selected only while it is the ROB head (commit_i.head_id) and not two cycles after a
+// multiply (its write-back would meet the multiply's). br_kill removes entries and
+// register-read operations whose head is younger than br_rob_id; flush_all removes everything.
 module wh_sched
   import wh_cfg_pkg::*;
   import wh_pkg::*;
@@ -29,6 +30,7 @@ module wh_sched
           wh_wakeup_if.sink      exec_wakeup_i,  // N=1: divider and CSR results
           wh_wakeup_if.sink      lsu_wakeup_i,   // N=2: load pipes
           wh_spec_wakeup_if.sink spec_wakeup_i,  // N=2: speculative load tags and cancels
+          wh_commit_if.sink      commit_i,       // ROB head: CSR ops issue there only
           wh_flush_if.sink       flush_i,        // br_kill, flush_all
           wh_perf_if.source      perf_o          // EV_ISSUED, EV_IQ_FULL, EV_SCHED_REPLAY,
                                                  // EV_MISP_RECOVERY
@@ -66,6 +68,11 @@ module wh_sched
   iq_vec_t st_data;
   iq_vec_t is_pair;
   iq_vec_t is_div;
+  iq_vec_t is_csr;
+  iq_vec_t csr_at_head;  // a CSR op that is the ROB head
+  logic csr_blocked;
+  logic [1:0] mul_sel_q;  // [d]: a multiply selected on MDU d+1 cycles ago
+  logic csr_wait_q;  // a CSR op at the head requested and was held back in the last cycle
   preg_t [IqEntries-1:0] dst_tag;
   bcast_e [IqEntries-1:0] bcast;
   rob_id_t [IqEntries-1:0] rob_id;
@@ -169,6 +176,7 @@ module wh_sched
       .st_data_o    (st_data),
       .is_pair_o    (is_pair),
       .is_div_o     (is_div),
+      .is_csr_o     (is_csr),
       .dst_tag_o    (dst_tag),
       .bcast_o      (bcast),
       .rob_id_o     (rob_id),
@@ -188,8 +196,24 @@ module wh_sched
 
   // Divides wait for the divider: the cycle after a divide's select (div_block_q), then while
   // execute reports it occupied. Both come from registers; other MDU operations still select.
-  assign div_blocked  = div_block_q | issue_o.div_busy;
-  assign req_mdu_free = req_mdu & ~(is_div &{IqEntries{div_blocked}});
+  assign div_blocked = div_block_q | issue_o.div_busy;
+
+  // CSR ops execute non-speculatively at the ROB head, after every older instruction has
+  // retired (the CSR file reads the state they left and holds one pending write). A multiply
+  // selected two cycles earlier would enter the MDU's write-back register in the CSR op's
+  // write-back cycle. The compare reads registers only (rob_id, head_id).
+  always_comb begin
+    for (int unsigned i = 0; i < IqEntries; i++) begin
+      csr_at_head[i] = commit_i.head_valid & (rob_id[i] == commit_i.head_id);
+    end
+  end
+
+  // While a CSR op at the head is held back, younger multiplies could take the port every
+  // cycle; from the cycle after, no other MDU operation selects, so the CSR op selects at most
+  // three cycles after it first requested.
+  assign csr_blocked = mul_sel_q[1];
+  assign req_mdu_free = req_mdu & ~(is_div & {IqEntries{div_blocked}}) &
+      ~(is_csr & ~(csr_at_head & {IqEntries{~csr_blocked}})) & (is_csr | {IqEntries{~csr_wait_q}});
 
   wh_sched_select i_select (
       .req_alu_i(req_alu),
@@ -376,10 +400,15 @@ module wh_sched
       st_pair1_q  <= 1'b0;
       st_pair2_q  <= 1'b0;
       div_block_q <= 1'b0;
+      mul_sel_q   <= '0;
+      csr_wait_q  <= 1'b0;
     end else begin
-      st_pair1_q  <= |((grant[PortAlu0] | grant[PortAlu1]) & st_pair);
-      st_pair2_q  <= st_pair1_q;
-      div_block_q <= |(grant[PortMdu] & is_div);
+      st_pair1_q   <= |((grant[PortAlu0] | grant[PortAlu1]) & st_pair);
+      st_pair2_q   <= st_pair1_q;
+      div_block_q  <= |(grant[PortMdu] & is_div);
+      mul_sel_q[0] <= |(grant[PortMdu] & ~is_div & ~is_csr);
+      mul_sel_q[1] <= mul_sel_q[0];
+      csr_wait_q   <= |(req_mdu & is_csr & csr_at_head) & csr_blocked;
     end
   end
 

@@ -49,6 +49,7 @@ module wh_sched_iq
     output iq_vec_t st_data_o,  // a grant issues the entry's store data part
     output iq_vec_t is_pair_o,
     output iq_vec_t is_div_o,
+    output iq_vec_t is_csr_o,
     output preg_t [IqEntries-1:0] dst_tag_o,
     output bcast_e [IqEntries-1:0] bcast_o,
     output rob_id_t [IqEntries-1:0] rob_id_o,
@@ -79,6 +80,7 @@ module wh_sched_iq
   iq_vec_t is_pair_q;
   iq_vec_t st_pair_q;
   iq_vec_t is_div_q;
+  iq_vec_t is_csr_q;
   // Split store: the entry is a plain store, and which of its parts have issued
   iq_vec_t split_q;
   iq_vec_t sta_done_q;
@@ -341,6 +343,7 @@ module wh_sched_iq
         is_pair_q[i] <= entry_wr.is_pair;
         st_pair_q[i] <= entry_wr.is_pair & (entry_wr.tail.fu == FU_ST);
         is_div_q[i]  <= ~entry_wr.is_pair & (entry_wr.head.fu == FU_DIV);
+        is_csr_q[i]  <= ~entry_wr.is_pair & (entry_wr.head.fu == FU_CSR);
         split_q[i]   <= split_wr;
       end
     end
@@ -389,6 +392,7 @@ module wh_sched_iq
   assign st_pair_o    = st_pair_q;
   assign is_pair_o    = is_pair_q;
   assign is_div_o     = is_div_q;
+  assign is_csr_o     = is_csr_q;
   assign dst_tag_o    = dst_tag_q;
   assign bcast_o      = bcast_q;
   assign rob_id_o     = rob_id_q;

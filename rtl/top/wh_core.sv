@@ -117,7 +117,6 @@ module wh_core
     output logic [   CommitWidth-1:0][ 3:0] trace_slot_itype_o,
     output logic [   CommitWidth-1:0]       trace_slot_rd_valid_o,
     output logic [   CommitWidth-1:0][ 4:0] trace_slot_rd_o,
-    output logic [   CommitWidth-1:0][63:0] trace_slot_rd_data_o,
     // Commit trace, the memory write of the group's store
     output logic                            trace_mem_valid_o,
     output logic [               1:0]       trace_mem_slot_o,
@@ -199,7 +198,7 @@ module wh_core
   wh_dbg_if dbg ();
   trig_set_t trig_cfg;  // load/store address triggers, ROB to LSU
   wh_trace_if trace ();
-  wh_prf_read_if #(.N(CommitWidth)) trace_prf_read ();
+  wh_prf_read_if #(.N(2)) sfence_prf_read ();  // SFENCE.VMA operands, ROB to execute
   wh_store_info_if store_info ();
   // Memory system
   wh_tlb_if dtlb0 ();
@@ -328,6 +327,7 @@ module wh_core
       .exec_wakeup_i(exec_wakeup),
       .lsu_wakeup_i (lsu_wakeup),
       .spec_wakeup_i(lsu_spec_wakeup),
+      .commit_i     (commit),
       .flush_i      (flush),
       .perf_o       (sched_perf)
   );
@@ -344,7 +344,7 @@ module wh_core
       .redirect_o (br_redirect),
       .bp_update_o(bp_update),
       .csr_o      (csr),
-      .trace_rd_i (trace_prf_read),
+      .sfence_rd_i(sfence_prf_read),
       .perf_o     (exec_perf)
   );
 
@@ -503,7 +503,7 @@ module wh_core
       .hpm_o          (hpm),
       .sys_i          (sys),
       .trace_o        (trace),
-      .prf_o          (trace_prf_read),
+      .prf_o          (sfence_prf_read),
       .store_i        (store_info),
       .clean_i        (dc_clean),
       .bus_err_i      (bus_err),
@@ -581,7 +581,6 @@ module wh_core
   assign trace_slot_itype_o    = trace.slot_itype;
   assign trace_slot_rd_valid_o = trace.slot_rd_valid;
   assign trace_slot_rd_o       = trace.slot_rd;
-  assign trace_slot_rd_data_o  = trace.slot_rd_data;
   assign trace_mem_valid_o     = trace.mem_valid;
   assign trace_mem_slot_o      = trace.mem_slot;
   assign trace_mem_addr_o      = trace.mem_addr;

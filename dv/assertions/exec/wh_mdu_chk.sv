@@ -1,7 +1,8 @@
 // Checker for wh_mdu, bound by module type: the write-back register has at most one source
 // per cycle, the scheduler honours port_block and div_busy (no divide reaches RR the cycle
 // after div_busy), a divide's result enters write-back the cycle after its tag broadcast, and
-// a CSR operation never meets a multiply or divide in flight.
+// a CSR operation in EX never meets a multiply result entering write-back (younger multiplies
+// and divides may be in flight: the CSR operation executes at the ROB head).
 module wh_mdu_chk (
     input logic clk_i,
     input logic rst_i,
@@ -28,7 +29,10 @@ module wh_mdu_chk (
     div_busy_o |=> !(issue_valid_i && issue_is_div));
   MduDivWbAfterWakeup_A :
   assert property (@(posedge clk_i) disable iff (rst_i) div_accept |=> wb_valid_q);
-  MduCsrAlone_A :
-  assert property (@(posedge clk_i) disable iff (rst_i) ex_is_csr |-> !mul_busy && !div_busy);
+  MduCsrNoMulResult_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) ex_is_csr |-> !mul_valid);
+  // Younger multiplies and divides in flight beside a CSR operation (not required).
+  MduCsrBesideMul_C :
+  cover property (@(posedge clk_i) disable iff (rst_i) ex_is_csr && (mul_busy || div_busy));
 
 endmodule

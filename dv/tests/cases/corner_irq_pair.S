@@ -9,21 +9,15 @@
 # interrupts land: Spike, which never takes them, checks the loop, and the reference model
 # checks every handler instruction on the core.
 #include "test_macros.h"
+#include "irq_sweep.h"
 
   .equ ITERATIONS, 3000
-  .equ MEI, 0x800
 
   .option norvc
   REQUIRE_COVER(CovIrqPairSplit)
   .section .text.init
   .globl _start
 _start:
-  la    t0, wh_async_begin
-  csrw  mtvec, t0
-  la    t0, save_area
-  csrw  mscratch, t0
-  li    t0, MEI
-  csrw  mie, t0
   li    s1, 3
   li    s2, 0x55
   li    s3, 7
@@ -32,9 +26,7 @@ _start:
   li    a0, 0
   li    t3, ITERATIONS
   # First interrupt 40 cycles from now; then enable.
-  la    t1, wh_irq_mailbox
-  li    t0, (40 << 16) | MEI
-  sd    t0, 0(t1)
+  IRQ_SWEEP_START(40)
   li    t0, 8
   csrs  mstatus, t0
   .balign 16
@@ -58,44 +50,10 @@ loop:
   CHECK_REG(1, s6, t0)
   PASS
 
-  # Asynchronous handler: t0 swaps with mscratch (the save area), t1 and t2 are saved there.
-  # Next delay = 1 + (previous * 5 + 3) mod 61 cycles.
-  .balign 64
-  .globl wh_async_begin
-wh_async_begin:
-  csrrw t0, mscratch, t0
-  sd    t1, 0(t0)
-  sd    t2, 8(t0)
-  la    t1, wh_irq_mailbox
-  sd    zero, 0(t1)
-  ld    t2, 16(t0)
-  slli  t1, t2, 2
-  add   t2, t2, t1
-  addi  t2, t2, 3
-  li    t1, 61
-  remu  t2, t2, t1
-  addi  t2, t2, 1
-  sd    t2, 16(t0)
-  slli  t2, t2, 16
-  li    t1, MEI
-  or    t2, t2, t1
-  la    t1, wh_irq_mailbox
-  sd    t2, 0(t1)
-  ld    t1, 0(t0)
-  ld    t2, 8(t0)
-  csrrw t0, mscratch, t0
-  mret
-  .globl wh_async_end
-wh_async_end:
+  IRQ_SWEEP_HANDLER
 
   .section .data
-  .balign 64
-  .globl wh_irq_mailbox
-wh_irq_mailbox:
-  .dword 0
-  .balign 64
-save_area:
-  .dword 0, 0, 1, 0
+  IRQ_SWEEP_DATA
   # The loop's sum, computed by the assembler.
 expect:
   .set x, 0

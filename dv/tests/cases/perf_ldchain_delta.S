@@ -2,7 +2,7 @@
 # chase through a 4 KiB ring that stays in the data cache runs twice over 256 iterations: with
 # 8 dependent loads per iteration (aux0 = its cycles) and with 16 (cycles). Both runs have the
 # same loop overhead (one add and one branch per iteration) and the same call, return and
-# counter reads, and each is warmed by an identical run first, so the difference of the cycles
+# counter reads (PERF_BEGIN, PERF_END), and each is warmed by an identical run first, so the difference of the cycles
 # over the difference of the loads (units = 2048) is the cycles from one load to the next
 # along the chain. Target: 3 cycles from an L1-hit load to its consumer.
 # aux1 and aux2 are the scheduler replays (EV_SCHED_REPLAY) and data-cache bank conflicts
@@ -33,12 +33,14 @@ _start:
   # Short run, 256 x 8 loads, after an identical warm run (caches and predictor).
   li    a1, 256
   call  chain8
+  # Measured with the same PERF_BEGIN and PERF_END as the long run, so that the counter reads
+  # (which do not wait for older instructions, nor hold younger ones) overlap both runs alike.
   la    a0, ring
   li    a1, 256
-  csrr  s7, mcycle
+  PERF_BEGIN
   call  chain8
-  csrr  t0, mcycle
-  sub   s7, t0, s7
+  PERF_END(2048)
+  ld    s7, 0(t4)
   # Warm run of the long loop.
   la    a0, ring
   li    a1, 256

@@ -82,7 +82,7 @@ module tb_exec;
   wh_redirect_if redirect ();
   wh_bp_update_if bp_update ();
   wh_csr_if csr ();
-  wh_prf_read_if #(.N(CommitWidth)) trace_rd ();
+  wh_prf_read_if #(.N(2)) sfence_rd ();
   wh_perf_if perf ();
 
   wh_exec dut (
@@ -97,7 +97,7 @@ module tb_exec;
       .redirect_o (redirect),
       .bp_update_o(bp_update),
       .csr_o      (csr),
-      .trace_rd_i (trace_rd),
+      .sfence_rd_i(sfence_rd),
       .perf_o     (perf)
   );
 
@@ -142,7 +142,9 @@ module tb_exec;
   exp_update_t exp_update[longint];
   int exp_resolved[longint];
   logic flush_at[longint];
-  reg_check_t trace_exp[longint][$];
+  reg_check_t trace_exp[longint][$];  // checked in the register file's contents
+  reg_check_t port_exp[longint][$];  // checked through the SFENCE.VMA read port (MDU idle)
+  int cnt_port_checks;
   longint lane_busy[2];  // RR cycle in which the lane holds a tail
   bit mem0_taken[longint];  // RR cycles of MEM0 taken by a store tail
   logic mdu_blocked_prev;  // port_block[3] in the previous cycle
@@ -1054,16 +1056,32 @@ module tb_exec;
     end
   endtask
 
+  // Register values: through the SFENCE.VMA read port in a cycle without an MDU operation in
+  // register read (the port then reads on the MDU's register-file ports), otherwise in the
+  // register file's contents.
   task automatic check_trace();
     reg_check_t q[$];
+    if (port_exp.exists(cycle)) begin
+      q = port_exp[cycle];
+      foreach (q[t]) begin
+        if (sfence_rd.data[t] !== q[t].value) begin
+          $display("ERROR cycle %0d: port %0d p%0d = %h, expected %h (written in %0d)", cycle, t,
+                   q[t].preg, sfence_rd.data[t], q[t].value, q[t].written);
+          errors++;
+        end
+        cnt_trace_checks++;
+        cnt_port_checks++;
+      end
+      port_exp.delete(cycle);
+    end
     if (!trace_exp.exists(cycle)) return;
     q = trace_exp[cycle];
     foreach (q[t]) begin
-      reg_check_t e;
-      e = q[t];
-      if (trace_rd.data[t] !== e.value) begin
-        $display("ERROR cycle %0d: p%0d = %h, expected %h (written in %0d)", cycle, e.preg,
-                 trace_rd.data[t], e.value, e.written);
+      xlen_t v;
+      v = dut.i_prf.regs[q[t].preg];
+      if (v !== q[t].value) begin
+        $display("ERROR cycle %0d: p%0d = %h, expected %h (written in %0d)", cycle, q[t].preg, v,
+                 q[t].value, q[t].written);
         errors++;
       end
       cnt_trace_checks++;
@@ -1108,7 +1126,7 @@ module tb_exec;
     ldwb.data       = '0;
     flush.flush_all = 1'b0;
     agu.port_block  = '0;
-    for (int t = 0; t < CommitWidth; t++) trace_rd.addr[t] = '0;
+    for (int t = 0; t < 2; t++) sfence_rd.addr[t] = '0;
   endtask
 
   function automatic bit inst_done(tb_exec_inst i);
@@ -1129,6 +1147,7 @@ module tb_exec;
     exp_kill_t   k;
     bit          fl;
     int          t;
+    bit          port;
     drive_idle();
     // The scheduler selected these in the previous cycle, before seeing this cycle's kill.
     pick_ops(picked);
@@ -1175,15 +1194,21 @@ module tb_exec;
     // The LSU sometimes takes a memory pipe.
     agu.port_block[0] = ($urandom_range(19) == 0);
     agu.port_block[1] = ($urandom_range(19) == 0);
-    // Register values through the trace ports, one cycle or more after their write.
+    // Register values, one cycle or more after their write: through the SFENCE.VMA read port
+    // when no MDU operation is in register read, else up to CommitWidth from the contents.
     t = 0;
-    for (int c = 0; c < checks.size() && t < CommitWidth;) begin
+    port = !issue.valid[3];
+    for (int c = 0; c < checks.size() && t < (port ? 2 : CommitWidth);) begin
       if (checks[c].inst.killed) begin
         pchecks[checks[c].preg]--;
         checks.delete(c);
       end else if (checks[c].written < cycle) begin
-        trace_rd.addr[t] = checks[c].preg;
-        trace_exp[cycle].push_back(checks[c]);
+        if (port) begin
+          sfence_rd.addr[t] = checks[c].preg;
+          port_exp[cycle].push_back(checks[c]);
+        end else begin
+          trace_exp[cycle].push_back(checks[c]);
+        end
         pchecks[checks[c].preg]--;
         checks.delete(c);
         t++;
@@ -1383,8 +1408,8 @@ module tb_exec;
       end
       errors++;
     end
-    $display("exec: %0d issued, %0d completions, %0d register checks", cnt_issued, cnt_completed,
-             cnt_trace_checks);
+    $display("exec: %0d issued, %0d completions, %0d register checks (%0d on the SFENCE port)",
+             cnt_issued, cnt_completed, cnt_trace_checks, cnt_port_checks);
     $display("exec: pairs alu/branch/store %0d/%0d/%0d, bypass rr %0d ex %0d tail-fwd %0d mul %0d",
              cnt_pairs[0], cnt_pairs[1], cnt_pairs[2], cnt_rr_bypass, cnt_ex_bypass, cnt_tail_fwd,
              cnt_mul_bypass);
@@ -1401,7 +1426,8 @@ module tb_exec;
         cnt_tail_mispredicts > 0 && cnt_multi_resolve > 0 && cnt_kills_rr > 0 &&
         cnt_flushes > 0 && cnt_divs > 0 && cnt_csrs > 0 && cnt_resets > 0 && cnt_bru_alu > 0 &&
         cnt_mul_in_div > 0 && cnt_div_wait > 0 && cnt_div_next > 0 &&
-        chain_ipc_pair >= 0.9 && chain_ipc_single >= 0.45 && cnt_trace_checks > 1000) begin
+        chain_ipc_pair >= 0.9 && chain_ipc_single >= 0.45 && cnt_trace_checks > 1000 &&
+        cnt_port_checks > 100) begin
       $display("PASS exec: %0d operations, %0d register checks, add chain %.2f/%.2f, seed %0d",
                cnt_issued, cnt_trace_checks, chain_ipc_single, chain_ipc_pair, seed);
     end else begin

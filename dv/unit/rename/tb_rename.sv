@@ -115,6 +115,7 @@ module tb_rename;
   rob_id_t m_fence_id;  // youngest such FENCE (or the branch that killed it)
   int unsigned n_held;  // cycles a load waited behind a FENCE
   int unsigned n_csr_free;  // CSR accesses taken with younger instructions behind them
+  int unsigned n_csr_behind;  // CSR accesses taken with older instructions in flight
   int unsigned cycle;
   int unsigned errors;
   int unsigned n_insts;
@@ -315,10 +316,10 @@ module tb_rename;
     return !u.exc_valid && u.fu != FU_SYS;
   endfunction
 
-  // Ordering rules of the rename specification. Every CSR access (and a serialising system
-  // instruction) is taken only into an empty ROB, first in its run. A system instruction
-  // marked serialising, and a CSR write other than to the registers listed in plain_csr, is
-  // taken alone and nothing follows it until the ROB is empty again. A load, LR, SC or AMO
+  // Ordering rules of the rename specification. A system instruction marked serialising, and
+  // a CSR write other than to the registers listed in plain_csr, is taken only into an empty
+  // ROB, alone, and nothing follows it until the ROB is empty again. Every other CSR access is
+  // taken like an ordinary instruction, with older ones in flight and younger ones after it. A load, LR, SC or AMO
   // after a FENCE whose successor set has R or I and whose predecessor set is not empty waits
   // until that FENCE has retired and, with W or O in the predecessor set, the store queue is
   // empty.
@@ -340,7 +341,7 @@ module tb_rename;
   endfunction
 
   function automatic logic drains_before(uop_t u);
-    return is_csr(u) || (!u.exc_valid && u.serialize);
+    return csr_serial(u) || (!u.exc_valid && !is_csr(u) && u.serialize);
   endfunction
 
   function automatic logic drains_after(uop_t u);
@@ -876,6 +877,12 @@ module tb_rename;
         end
         if (is_csr(grp[grp_start+j]) && !csr_serial(grp[grp_start+j]) && j + 1 < int'(n))
           n_csr_free++;
+        if (is_csr(
+                grp[grp_start+j]
+            ) && !csr_serial(
+                grp[grp_start+j]
+            ) && (j > 0 || rob_q.size() > int'(n)))
+          n_csr_behind++;
         if (fence_orders(grp[grp_start+j])) begin
           m_hold     = 1'b1;
           m_drain    = m_drain || fence_drains(grp[grp_start+j]);
@@ -1007,20 +1014,21 @@ module tb_rename;
     int unsigned seed;
     seed = 32'h5eed_0001;
     void'($urandom(seed));
-    errors      = 0;
-    n_insts     = 0;
-    n_pairs     = 0;
-    n_kills     = 0;
-    n_jal_kills = 0;
-    n_held      = 0;
-    n_csr_free  = 0;
-    n_flushes   = 0;
-    n_commits   = 0;
-    n_serial    = 0;
-    n_stalls    = 0;
-    n_resets    = 0;
-    cycle       = 0;
-    draining    = 1'b0;
+    errors       = 0;
+    n_insts      = 0;
+    n_pairs      = 0;
+    n_kills      = 0;
+    n_jal_kills  = 0;
+    n_held       = 0;
+    n_csr_free   = 0;
+    n_csr_behind = 0;
+    n_flushes    = 0;
+    n_commits    = 0;
+    n_serial     = 0;
+    n_stalls     = 0;
+    n_resets     = 0;
+    cycle        = 0;
+    draining     = 1'b0;
     model_reset();
     rst = 1'b1;
     kill_c = 1'b0;
@@ -1069,8 +1077,10 @@ module tb_rename;
            ));
     $display("rename ordering: %0d cycles a load waited behind a FENCE, %0d CSR accesses %s",
              n_held, n_csr_free, "with younger instructions in their run");
+    $display("rename ordering: %0d CSR accesses taken with older instructions in flight",
+             n_csr_behind);
     if (errors == 0 && n_pairs > 500 && n_kills > 100 && n_jal_kills > 10 && n_flushes > 20 &&
-        n_serial > 50 && n_held > 100 && n_csr_free > 20 &&
+        n_serial > 50 && n_held > 100 && n_csr_free > 20 && n_csr_behind > 20 &&
         n_resets == 1) begin
       $display("PASS rename insts %0d pairs %0d kills %0d (JAL %0d) flushes %0d serial %0d %s %0d",
                n_insts, n_pairs, n_kills, n_jal_kills, n_flushes, n_serial, "stalls", n_stalls);

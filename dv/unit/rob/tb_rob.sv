@@ -39,7 +39,7 @@ module tb_rob;
   wh_dbg_if dbg ();
   trig_set_t trig_cfg;
   wh_trace_if tr ();
-  wh_prf_read_if #(.N(CW)) prf ();
+  wh_prf_read_if #(.N(2)) prf ();
   wh_store_info_if st ();
   wh_perf_if pf ();
   wh_dc_clean_if clean ();
@@ -81,9 +81,9 @@ module tb_rob;
     forever #5 clk = !clk;
   end
 
-  // Register file seen by the commit trace: value of p is p * 3.
+  // Register file seen by the SFENCE.VMA operand reads: value of p is p * 3.
   always_comb begin
-    for (int k = 0; k < CW; k++) prf.data[k] = 64'(prf.addr[k]) * 64'd3;
+    for (int k = 0; k < 2; k++) prf.data[k] = 64'(prf.addr[k]) * 64'd3;
   end
 
   // ------------------------------------------------------------------------------------

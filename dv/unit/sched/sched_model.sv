@@ -38,6 +38,13 @@ class sched_model;
   bit st_pair_prev1;
   bit st_pair_prev2;
   bit div_prev;
+  // ROB head of this cycle (set by the bench before select): CSR ops are selected only there,
+  // and not two cycles after a multiply was selected (their write-backs would meet).
+  bit head_valid;
+  rob_id_t head_id;
+  bit mul_prev1;
+  bit mul_prev2;
+  bit csr_wait;  // a CSR op at the head was ready and held back last cycle: no other MDU op
   // Divider busy: div_busy driven from two cycles after the divide's select (the scheduler
   // blocks divides in the cycle after it by itself) until its result broadcast; it holds back
   // divides only.
@@ -128,6 +135,11 @@ class sched_model;
     st_pair_prev1  = 0;
     st_pair_prev2  = 0;
     div_prev       = 0;
+    head_valid     = 0;
+    head_id        = '0;
+    mul_prev1      = 0;
+    mul_prev2      = 0;
+    csr_wait       = 0;
     div_busy_until = -1;
     for (int t = 0; t < PhysRegs; t++) begin
       tag_refs[t]  = 0;
@@ -469,6 +481,17 @@ class sched_model;
     return 1;
   endfunction
 
+  function bit is_csr_op(sched_op op);
+    return !op.ent.is_pair && op.ent.head.fu == FU_CSR;
+  endfunction
+
+  // A CSR op held in the queue, or null (the bench makes it the ROB head).
+  function sched_op any_csr();
+    sched_op c[$];
+    foreach (iq[i]) if (is_csr_op(iq[i])) c.push_back(iq[i]);
+    return (c.size() == 0) ? null : c[$urandom_range(0, c.size()-1)];
+  endfunction
+
   // Oldest candidate of a class, excluding one op.
   function sched_op oldest_of(sched_op cand[$], sched_op exclude);
     sched_op best = null;
@@ -490,6 +513,7 @@ class sched_model;
     sched_op a1;
     sched_op a2;
     sched_op m0;
+    bit csr_head_req = 0;
     logic [NumPorts-1:0] blk = unit_block;
     blk[0] |= pair_prev[0];
     blk[1] |= pair_prev[1];
@@ -505,8 +529,15 @@ class sched_model;
         CLS_ALU: alu.push_back(iq[i]);
         CLS_BRU: bru.push_back(iq[i]);
         CLS_MDU: begin
-          // Divides wait for the divider; multiplies and CSR ops do not.
-          if (!(iq[i].is_div && (div_prev || div_busy_cur))) mdu.push_back(iq[i]);
+          // Divides wait for the divider; multiplies do not; CSR ops wait for the ROB head.
+          if (is_csr_op(iq[i])) begin
+            if (head_valid && iq[i].ent.head.rob_id == head_id) begin
+              csr_head_req = 1;
+              if (!mul_prev2) mdu.push_back(iq[i]);
+            end
+          end else if (!csr_wait && !(iq[i].is_div && (div_prev || div_busy_cur))) begin
+            mdu.push_back(iq[i]);
+          end
         end
         CLS_LD: begin
           ld.push_back(iq[i]);
@@ -545,6 +576,10 @@ class sched_model;
     st_pair_prev2 = st_pair_prev1;
     st_pair_prev1 = 0;
     div_prev = 0;
+    csr_wait = csr_head_req && mul_prev2;
+    mul_prev2 = mul_prev1;
+    mul_prev1 = (rr_next[PortMdu] != null) && !rr_next[PortMdu].is_div &&
+        !is_csr_op(rr_next[PortMdu]);
     for (int p = 0; p < NumPorts; p++) begin
       sched_op op = rr_next[p];
       if (p < 2) pair_prev[p] = (op != null) && op.ent.is_pair;

@@ -22,6 +22,7 @@ module tb;
   wh_wakeup_if #(.N(2)) lsu_wakeup ();
   wh_spec_wakeup_if #(.N(2)) spec_wakeup ();
   wh_flush_if flush ();
+  wh_commit_if commit ();
   wh_perf_if perf ();
 
   wh_sched dut (
@@ -33,6 +34,7 @@ module tb;
       .exec_wakeup_i(exec_wakeup),
       .lsu_wakeup_i (lsu_wakeup),
       .spec_wakeup_i(spec_wakeup),
+      .commit_i     (commit),
       .flush_i      (flush),
       .perf_o       (perf)
   );
@@ -67,10 +69,19 @@ module tb;
     end else if (br_pct != 0 && ($urandom % 1000) < br_pct) begin
       br_kill = gen.pick_branch(br_rob_id);
     end
-    flush.br_kill = br_kill;
+    flush.br_kill   = br_kill;
     flush.br_rob_id = br_rob_id;
-    flush.br_ckpt = '0;
+    flush.br_ckpt   = '0;
     flush.flush_all = flush_all;
+    // ROB head: mostly a CSR op held in the queue (it may then select), else any identifier.
+    begin
+      sched_op c = m.any_csr();
+      m.head_valid = ($urandom % 8) != 0;
+      m.head_id = (c != null && ($urandom % 4) != 0) ? c.ent.head.rob_id : rob_id_t'($urandom);
+    end
+    commit.head_valid = m.head_valid;
+    commit.head_id = m.head_id;
+    commit.valid = '0;
     issue.port_block = m.unit_port_block();
     issue.div_busy = m.div_busy_now();
     m.ext_wakeups(exec_bus, lsu_bus);
@@ -158,6 +169,9 @@ module tb;
     dispatch.valid = '0;
     flush.br_kill = 1'b0;
     flush.flush_all = 1'b0;
+    commit.head_valid = 1'b0;
+    commit.head_id = '0;
+    commit.valid = '0;
     issue.port_block = '0;
     issue.div_busy = 1'b0;
     exec_wakeup.bus = '0;
