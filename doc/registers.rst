@@ -26,10 +26,16 @@ Access rules
   access outside it is illegal); see "Debug mode" in the ROB specification. The trigger
   registers (0x7A0-0x7A4) are machine registers, accessible in M-mode and in debug mode;
   ``tcontrol`` (0x7A5) is not implemented (illegal), see "Trigger module" below.
-* A CSR instruction executes alone: rename dispatches it into an empty ROB. It reads the
-  register at execute and writes it when it commits; a write is followed by a pipeline flush
-  and a refetch of the next instruction, so every side effect (translation, privilege fields,
-  interrupt enables, grouping switch) applies to the instructions after it.
+* A CSR instruction executes at the ROB head, after every older instruction has retired
+  (the scheduler selects it only there): it reads the register at execute and writes it when
+  it commits. A write with side effects (translation, privilege fields, interrupt enables,
+  counter configuration, grouping switch; every register but the trap state, scratch
+  registers and counter values listed in the rename specification) is dispatched only into an
+  empty ROB and followed by a pipeline flush and a refetch of the next instruction, so every
+  side effect applies to the instructions after it. Reads, and writes without side effects,
+  do not wait: younger instructions are dispatched and execute behind them, so a counter
+  read does not order the instructions around it (``minstret`` read by an instruction counts
+  the instructions before it, as the privileged specification defines).
 
 Machine registers
 -----------------
@@ -402,8 +408,8 @@ The breakdown over a window of C cycles, with R = ``minstret`` (instructions ret
 
 Bad speculation counts the slots of instructions dispatched and later flushed (dispatched
 minus retired) plus the recovery slots. It is exact when nothing is in flight at the window's
-edges, which a window opened and closed by one ``mcountinhibit`` write each gives: a CSR write
-is renamed only into an empty ROB and flushes what follows it, so every instruction dispatched
+edges, which a window opened and closed by one ``mcountinhibit`` write each gives: that write
+(counter configuration) is renamed only into an empty ROB and flushes what follows it, so every instruction dispatched
 in the window retires or is flushed in it. Such a window also starts and stops every counter
 in the same cycle, which the exact sum needs; counters read one after the other while running
 are not from one cycle. The increments are registered (a cycle's slots are counted one cycle

@@ -389,6 +389,10 @@ M extension                    ``muldiv.S`` (div by zero, overflow, W forms)
 RVC                            ``rvc.S`` (every RV64C form), kernels (compiled with C)
 AMO, LR/SC                     ``amo.S``
 CSR access                     ``csr.S`` (read/write/set/clear, immediates, read-only trap)
+CSR access in flight           ``csr_nodrain.S`` (minstret/instret/mcycle semantics with older
+                               and younger work in flight, a minstret write, reads of older
+                               writes, interrupts at CSR accesses, CSR accesses on both paths
+                               of unpredictable branches)
 Traps                          ``trap.S`` (ecall from M/S/U, ebreak, illegal, misaligned,
                                access fault, delegation to S, mret/sret)
 Fence.i, self-modifying code   ``fencei.S``, ``corner_sfence_fencei.S``
@@ -787,6 +791,15 @@ Tail``                                                       a pair's tail after
                            ``buserr_imprecise.S`` (4)        count (precise faults, walk
                                                              errors, the bus-error interface)
 ``CovBusErrorIrq``         ``buserr_imprecise.S`` (2)        interrupt 24 on the trace
+``CovCsrInFlight``         ``csr_nodrain.S``                 a CSR access dispatched behind an
+                                                             older instruction of its group
+                                                             (so into a non-empty ROB)
+``CovIrqAtCsr``            ``csr_nodrain.S``                 an interrupt whose trap PC is a
+                                                             CSR access's; cannot see whether
+                                                             the access had executed
+``CovCsrAfterMispredict``  ``csr_nodrain.S``                 a CSR access in the first group
+                                                             dispatched after a mispredict;
+                                                             cannot see wrong-path CSR ops
 =========================  ================================  =================================
 
 A program requires a point with ``REQUIRE_COVER`` (``test_macros.h``: at least once) or

@@ -230,7 +230,7 @@ initial register values.
 
 ``tb_exec`` plays the scheduler, the ROB, the LSU and the CSR file. It generates a random
 program (single ALU operations, also on the BRU port, pairs with ALU, branch and store tails,
-branches and jumps, multiplies, divides, loads, stores, CSR accesses alone in the machine),
+branches and jumps, multiplies, divides, loads, stores, CSR accesses with nothing older in flight),
 issues each operation
 at the earliest cycle the wakeup contract allows, and checks against its own model every
 completion (port, cycle, ROB entry, exception), every register value (in the register file's
