@@ -102,6 +102,8 @@ class sched_model;
   int unsigned recov_cycles;
   int unsigned recov_ends;
   int unsigned mul_during_div;  // MDU ops other than divides selected while the divider is busy
+  int unsigned csr_at_head;  // CSR ops selected at the ROB head
+  int unsigned csr_held_mul;  // cycles a CSR op at the head was held back by a multiply
   int unsigned split_apart;  // plain stores whose two parts issued in different cycles
   int unsigned split_whole;  // ... in one select
   // Random blocking of the ports by the units (percent per cycle)
@@ -577,6 +579,8 @@ class sched_model;
     st_pair_prev1 = 0;
     div_prev = 0;
     csr_wait = csr_head_req && mul_prev2;
+    if (csr_wait) csr_held_mul++;
+    if (rr_next[PortMdu] != null && is_csr_op(rr_next[PortMdu])) csr_at_head++;
     mul_prev2 = mul_prev1;
     mul_prev1 = (rr_next[PortMdu] != null) && !rr_next[PortMdu].is_div &&
         !is_csr_op(rr_next[PortMdu]);

@@ -281,6 +281,15 @@ module tb;
     if (m.bru_alu_selects == 0) m.error("no single ALU op was selected on the BRU port");
     if (m.recov_ends == 0) m.error("no mispredict recovery ended in a correct-path issue");
     if (m.mul_during_div == 0) m.error("no MDU op was selected while the divider was busy");
+    $display("sched: %0d CSR ops selected at the ROB head, %0d cycles one was held by a multiply",
+             m.csr_at_head, m.csr_held_mul);
+    if (m.csr_at_head == 0 || m.csr_held_mul == 0) begin
+      m.error($sformatf(
+              "CSR ops: %0d selected at the head, %0d cycles held by a multiply",
+              m.csr_at_head,
+              m.csr_held_mul
+              ));
+    end
     if (m.split_apart == 0 || m.split_whole == 0) begin
       m.error($sformatf(
               "store parts: %0d issued apart, %0d whole (both needed)", m.split_apart, m.split_whole
