@@ -283,6 +283,69 @@ Random instruction streams (``wh_rand_program``)
   shifts, immediates, forward ``c.beqz``/``c.bnez``/``c.j``; no compressed loads or stores),
   after which 32-bit instructions sit at 2-byte boundaries. Checked by the model only.
 
+Random privileged programs (``wh_rand_priv_program``, ``+random_priv=1``)
+  One class per part: ``wh_rand_page_table`` builds the Sv39 tables (4 KiB pages, two 2 MiB
+  code pages, S and U, a writable 2 MiB alias of the S code, two 1 GiB data pages in the
+  lower and upper halves of the address space, one with U set and one without, and eight
+  4 KiB data windows on random pool pages, so that they alias, with random permissions: R,
+  RW, RWX, X only, W only (reserved), U or not, A or D clear now and then);
+  ``wh_rand_trap_gen`` writes the M- and S-mode handlers; ``wh_rand_priv_body`` writes the
+  S- and U-mode segments; ``wh_irq_scheduler`` raises the platform lines. The M-mode setup
+  draws per seed: ``medeleg`` (a nonempty subset of instruction-address misaligned,
+  illegal instruction, breakpoint, load and store misaligned, ECALL from U and the three
+  page faults), ``mideleg`` (nonempty, of SSI, SEI and, with Sstc, STI), ``menvcfg.STCE`` and
+  ``menvcfg.ADUE``, ``scounteren``, the ASID; it sets one PMP entry over all memory, ``mie``
+  with all six standard interrupts, and ``mhpmevent3`` = pairs formed with MINH, a counter
+  of the pairs formed in S and U. 16 segments (8 S, 8 U) of 150 draws each end in ECALL; a
+  table of 48 visits in random order (each with its mode, now and then the other one, whose
+  fetch faults; SIE, SUM and MXR; SSIP or, without Sstc, STIP to raise) drives the handlers,
+  which enter each visit with MRET or SRET. Handlers: an ECALL or an instruction fetch fault
+  switches to the next visit, any other exception returns past the (32-bit) trapping
+  instruction, an interrupt clears its source (``mip``/``sip`` software bit, ``stimecmp``
+  set to all ones, a store of the cause's bit to the scheduler's acknowledge doubleword).
+  The S handler runs in S and is preempted by M-level interrupts; each handler has its own
+  registers. Segments draw the stream of ``wh_rand_program`` on x1..x23 plus counted loops
+  of dependent ALU operations (8 to 39 times: MOP pointers train, pairs form), LR/SC pairs,
+  and, in S, ``sstatus.SIE`` set and cleared, ``sip.SSIP``, ``stimecmp`` a few ticks ahead
+  (with Sstc), SFENCE.VMA in its four forms, WFI, and code written at run time (a store of
+  an instruction word through the writable alias, FENCE.I, then the patched word, which
+  held another instruction before); in U and S, EBREAK, illegal words, MRET in S and SRET in
+  U (illegal), counter reads (``mcounteren``/``scounteren``) and ``sscratch``/``mscratch``.
+  The program ends with a store to ``tohost`` in M-mode, with fail code 2 when the pair
+  counter read 0 (grouping on). Cover points (``wh_rand_priv_cover``, ``COVER-PRIV`` lines of
+  ``bench.log``), each required at least once per run: instructions retired in S and in U,
+  exceptions and interrupts taken in S (delegated), interrupts taken per cause (SSI, MSI,
+  STI, MTI, SEI, MEI), fetches from the 2 MiB pages, data accesses through the 1 GiB pages,
+  page faults, FENCE.I in S, store-conditionals below M.
+
+Interrupt scheduler (``wh_irq_scheduler``)
+  In the interrupt sources of the agent: every 100 to 1,500 core cycles (its own xorshift
+  generator, seeded with the stream's seed) it raises one of MSI, MTI, SEI and MEI, or in one
+  raise of four also two to four of them at once, and holds each until the program stores
+  its mip bit to the acknowledge doubleword (a retired store, by physical address).
+
+Interrupt checks (``wh_irq_checker``, every top-level run)
+  From the reference model's pending and enable state and the priority order of the
+  privileged specification ("Machine Interrupt Registers": MEI, MSI, MTI, SEI, SSI, STI, then
+  LCOFI; interrupts for M before those for S). The agent keeps the last 64 cycles of the
+  lines and time it drove. A platform line (or STIP from Sstc's time >= stimecmp) counts as
+  possibly pending when it was high at some cycle of the last W = 16 cycles (the latest
+  time), surely pending when it was high through all of them (the time of 16 cycles ago);
+  software bits are the model's, in program order. An interrupt the core takes (standard
+  causes) must be possibly pending and enabled at that instruction, with no surely pending,
+  enabled interrupt before it in the priority order. While an interrupt is surely pending
+  and enabled, at most B = 32 instructions may retire before the core takes an interrupt.
+  W and B from the design: a line passes a two-flop synchronizer (2 cycles), the CSR file's
+  choice of the interrupt is registered (1), the bench drives a level one cycle after it
+  computes it and the commit monitor sees the trap in the cycle the trace shows it (1 to 2),
+  and the time crossing takes 4 to 5 core cycles plus a registered compare: at most about
+  9 cycles from the agent's level to the core's decision, 16 with margin. After the
+  decision the trap is taken at the next commit: the ROB head is the oldest instruction, and
+  up to four retire in the cycle before (commit width 4), plus those retiring while the
+  decision is made from a line that rose inside the window, at most 4 x 3 = 12 more; 32
+  leaves room for a CSR write in that window. The longest wait measured is printed as
+  ``IRQ-CHECK ... longest wait N retirements`` in ``bench.log`` (see the results below).
+
 Test class (``wh_test``)
   Reads the plusargs, builds and connects the agents, loads the ELF or generates a random
   program, runs to the end and prints the ``RESULT`` line. A program names the cover points
@@ -590,6 +653,13 @@ Return stack                   ``ras_leaf.S`` (16 two-deep leaf calls and corout
                                returns: zero mispredicts once trained, EV_BR_MISPREDICT)
 Random streams                 ``make test-random`` (seeds 1..8 on both configurations, from
                                random initial state with the same seed, AXI adversary)
+Random S and U programs        ``random-su.<config>.<seed>`` (seeds 31..35, both
+                               configurations, random initial state with the same seed,
+                               AXI adversary): ``wh_rand_priv_program``, fails when a
+                               ``COVER-PRIV`` point is not hit or no pair formed in S or U
+Interrupt priority and latency every top-level run (``wh_irq_checker``): cause, pending,
+                               enabled and first in priority at the instruction; taken
+                               within 32 retirements of being pending and enabled
 Grouping on and off            every program runs with grouping on (``prog.*``) and again
                                with grouping off from random initial state
                                (``progalt.*``, seed ``PROGALT_SEED`` = 11); ``make perf``

@@ -7,6 +7,7 @@
 #   make run [ELF=f]         one program on the core, checked by the model and Spike
 #   make test-programs       every program on both configurations, model and Spike
 #   make test-random         random instruction streams on fixed seeds, checked by the model
+#   make random-su.<config>.<seed>   one random privileged program (S and U, interrupts)
 #   make test-debug          the debug tests on both configurations (debugger on the JTAG pins)
 #   make debug-sim [ELF=f] JTAG_PORT=n   the bench waiting for a debugger on TCP port n
 #   make perf                the requirement targets at vision-host with the 100-cycle memory
@@ -343,6 +344,27 @@ run-random-mem: $(TB_BIN) $(BOOT_ELF)
 	  { grep -q '^COVER CovOrderViolation [1-9]' $(BUILD)/random-mem/$(CONFIG)-$(SEED)/bench.log || \
 	    { echo "RESULT fail random-mem seed $(SEED) config=$(CONFIG): no ordering violation"; \
 	      exit 1; }; }
+
+# Random privileged programs (wh_rand_priv_program, +random_priv=1): Sv39 page tables with
+# 4 KiB, 2 MiB and 1 GiB pages and random permissions and A/D bits, S- and U-mode segments
+# entered by MRET and SRET, traps delegated by medeleg and mideleg to handlers in M and S,
+# interrupts from the interrupt agent's scheduler at random times and from software (SSIP,
+# STIP, Sstc), loops that train MOP pointers, AMO, LR/SC, FENCE.I after code written at run
+# time; checked by the model, with the scoreboard's interrupt checks (wh_irq_checker). A run
+# fails when one of its cover points (COVER-PRIV lines in bench.log) is not hit, or when no
+# pair formed in S or U (the program's exit code). About 110,000 instructions a seed.
+RANDOM_SU_SEEDS  ?= 31 32 33 34 35
+RANDOM_SU_CHECKS  = $(foreach c,$(CONFIGS),$(foreach s,$(RANDOM_SU_SEEDS),random-su.$(c).$(s)))
+TOP_TESTS        += $(RANDOM_SU_CHECKS)
+
+.PHONY: $(RANDOM_SU_CHECKS) run-random-su
+$(RANDOM_SU_CHECKS): random-su.%:
+	@$(MAKE) --no-print-directory -s run-random-su CONFIG=$(call CHECK_WORD,1,$*) \
+	  SEED=$(call CHECK_WORD,2,$*) INIT=random INIT_SEED=$(call CHECK_WORD,2,$*) \
+	  RUN_ARGS="+random_priv=1"
+
+run-random-su: $(TB_BIN) $(BOOT_ELF)
+	@$(call dv_run_one,random:$(SEED),$(BUILD)/random-su/$(CONFIG)-$(SEED))
 
 # Debug-mode programs on both configurations, checked by the model.
 test-debug: programs

@@ -5,8 +5,14 @@
 // time_i counts up once every `time_div` core cycles. A line is high while the program's
 // device registers or mailbox ask for it (wh_irq_device, fed with the retired stores by the
 // scoreboard, so a level changes two core cycles after the store's retirement is traced), or
-// when raised at a given cycle from a plusarg and held for `hold_cycles` cycles.
+// when raised at a given cycle from a plusarg and held for `hold_cycles` cycles, or while the
+// device's interrupt scheduler holds it (random times, wh_irq_scheduler).
+// The agent keeps the last HistCycles cycles of what it drove (lines and time), for the
+// scoreboard's interrupt checks (wh_irq_checker): which lines were high at some cycle of a
+// window, which were high through all of it, and the time at its start.
 class wh_irq_agent;
+
+  localparam int unsigned HistCycles = 64;
 
   virtual wh_tb_irq_if vif;
   wh_irq_device dev;
@@ -15,6 +21,8 @@ class wh_irq_agent;
   // Per line (mcause code 1..11): cycle to raise it (0 = never) and how long to hold it.
   longint unsigned raise_at[12];
   longint unsigned hold_cycles = 200;
+  protected bit [63:0] hist_lines[HistCycles];  // indexed by slot(cycle)
+  protected bit [63:0] hist_time[HistCycles];
 
   function new(virtual wh_tb_irq_if vif);
     this.vif = vif;
@@ -40,19 +48,50 @@ class wh_irq_agent;
     return v & wh_irq_device::LineMask;
   endfunction
 
+  static function int unsigned slot(longint unsigned c);
+    return int'(c % HistCycles);
+  endfunction
+
+  // Lines driven at some cycle of the last `w` cycles (w < HistCycles).
+  function bit [63:0] lines_any(int unsigned w);
+    bit [63:0] v = '0;
+    for (int unsigned i = 0; i <= w && i <= cycle; i++) v |= hist_lines[slot(cycle-i)];
+    return v;
+  endfunction
+
+  // Lines driven through each of the last `w` cycles (none before `w` cycles have passed).
+  function bit [63:0] lines_all(int unsigned w);
+    bit [63:0] v = '1;
+    if (cycle < w) return '0;
+    for (int unsigned i = 0; i <= w; i++) v &= hist_lines[slot(cycle-i)];
+    return v;
+  endfunction
+
+  // Time driven `w` cycles ago (0 before).
+  function bit [63:0] time_ago(int unsigned w);
+    if (cycle < w) return '0;
+    return hist_time[slot(cycle-w)];
+  endfunction
+
   task run();
+    bit [63:0] now_time = '0;
     vif.mtime <= '0;
     forever begin
+      bit [63:0] v;
       @(posedge vif.clk);
       cycle++;
       dev.tick(cycle);
-      vif.m_ext   <= level(11);
-      vif.m_timer <= level(7);
-      vif.m_soft  <= level(3);
-      vif.s_ext   <= level(9);
+      v = lines();
+      vif.m_ext   <= v[11];
+      vif.m_timer <= v[7];
+      vif.m_soft  <= v[3];
+      vif.s_ext   <= v[9];
       vif.s_timer <= 1'b0;
       vif.s_soft  <= 1'b0;
-      if (cycle % time_div == 0) vif.mtime <= vif.mtime + 1;
+      if (cycle % time_div == 0) now_time++;
+      vif.mtime <= now_time;
+      hist_lines[slot(cycle)] = v;
+      hist_time[slot(cycle)]  = now_time;
     end
   endtask
 

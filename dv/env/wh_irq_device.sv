@@ -14,6 +14,8 @@
 //   {delay[31:16], lines[11:0]} sets the interrupt lines to `lines` (an mip image) `delay`
 //   cycles later (retired instructions in the model-only run). Spike sees an ordinary store
 //   and takes no interrupt, so handlers driven through it are asynchronous (see the test plan).
+// * The interrupt scheduler (wh_irq_scheduler, when the test sets `sched`): lines raised at
+//   random times and held until the program acknowledges them.
 class wh_irq_device;
 
   localparam bit [63:0] MsipAddr = 64'h0200_0000;
@@ -40,6 +42,7 @@ class wh_irq_device;
   bit [31:0] plic_enable[PlicContexts];
   bit [31:0] plic_threshold[PlicContexts];
   bit [63:0] mailbox_lines;
+  wh_irq_scheduler sched;
   protected action_t actions[$];
 
   // Applies a retired store (address, data and size as the trace reports them) at time `now`.
@@ -58,6 +61,7 @@ class wh_irq_device;
       if (addr == PlicEnableBase + 64'(c) * 'h80) plic_enable[c] = data[31:0];
       if (addr == PlicThresholdBase + 64'(c) * 'h1000) plic_threshold[c] = data[31:0];
     end
+    if (sched != null) sched.observe_store(addr, data);
     if (mailbox_addr != 0 && addr == mailbox_addr) begin
       action_t a;
       a.due   = now + longint'(data[31:16]);
@@ -68,6 +72,7 @@ class wh_irq_device;
 
   // Applies the mailbox actions that are due at `now`.
   function void tick(longint unsigned now);
+    if (sched != null) sched.tick(now);
     while (actions.size() > 0 && actions[0].due <= now) begin
       mailbox_lines = actions[0].lines;
       void'(actions.pop_front());
@@ -76,7 +81,7 @@ class wh_irq_device;
 
   // Interrupt levels as an mip image at platform time `mtime`.
   function bit [63:0] lines(bit [63:0] mtime);
-    bit [63:0] v = mailbox_lines;
+    bit [63:0] v = mailbox_lines | ((sched != null) ? (sched.lines & LineMask) : '0);
     v[3]  = v[3] | msip;
     v[7]  = v[7] | (mtime >= mtimecmp);
     v[11] = v[11] | plic_routes(0);

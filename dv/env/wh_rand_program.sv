@@ -25,17 +25,22 @@ class wh_rand_program;
   int unsigned n_instr = 2000;
   protected bit [4:0] last_rd = 5'd1;
   int unsigned mem_order_pct = 0;
+  // Registers the stream may write: x1..x<n_regs> (the rest belong to handlers and bases).
+  int unsigned n_regs = 28;
+  // Address the code at `pc` runs at, minus pc (the code's virtual address under
+  // translation): PC-relative sequences use it.
+  bit [63:0] va_delta = '0;
 
   function new(wh_sparse_mem mem);
     this.mem = mem;
   endfunction
 
-  protected function void emit(bit [31:0] ins);
+  function void emit(bit [31:0] ins);
     mem.write(pc, 4, 64'(ins));
     pc += 4;
   endfunction
 
-  protected function void emit16(bit [15:0] ins);
+  function void emit16(bit [15:0] ins);
     mem.write(pc, 2, 64'(ins));
     pc += 2;
   endfunction
@@ -109,28 +114,40 @@ class wh_rand_program;
   endfunction
 
   // rd = target, PC-relative (auipc + addi).
-  protected function void emit_la(bit [4:0] rd, bit [63:0] target);
-    bit [63:0] delta = target - pc;
+  function void emit_la(bit [4:0] rd, bit [63:0] target);
+    bit [63:0] delta = target - (pc + va_delta);
     bit [63:0] hi = (delta + 64'h800) >> 12;
     bit [63:0] lo = delta - (hi << 12);
     emit({hi[19:0], rd, 7'b0010111});
     emit(i_type(lo[11:0], rd, 3'b000, rd, 7'b0010011));
   endfunction
 
+  static function bit [31:0] csr_op(bit [11:0] csr, bit [4:0] rs1, bit [2:0] f3, bit [4:0] rd);
+    return i_type(csr, rs1, f3, rd, 7'b1110011);
+  endfunction
+
+  // rd = a 32-bit value, sign-extended (lui + addiw).
+  function void emit_li(bit [4:0] rd, bit [31:0] value);
+    bit [31:0] hi = (value + 32'h800) >> 12;
+    bit [31:0] lo = value - (hi << 12);
+    emit({hi[19:0], rd, 7'b0110111});
+    emit(i_type(lo[11:0], rd, 3'b000, rd, 7'b0011011));
+  endfunction
+
   protected function bit [4:0] pick_rd();
-    bit [4:0] rd = 5'(1 + $urandom % 28);
+    bit [4:0] rd = 5'(1 + $urandom % n_regs);
     return rd;
   endfunction
 
   protected function bit [4:0] pick_src();
     if ($urandom % 2 == 0) return last_rd;
-    return 5'($urandom % 29);
+    return 5'($urandom % (n_regs + 1));
   endfunction
 
   protected function void emit_alu();
     bit [4:0] rd = pick_rd();
     bit [4:0] rs1 = pick_src();
-    bit [4:0] rs2 = 5'($urandom % 29);
+    bit [4:0] rs2 = 5'($urandom % (n_regs + 1));
     bit [2:0] f3 = 3'($urandom);
     int unsigned kind = $urandom % 6;
     unique case (kind)

@@ -8,7 +8,9 @@
 // model where the core took it, after checking that the debug agent had requested one that
 // was not yet taken; a halt on reset (21) only at the reset PC with nothing retired since the
 // reset and the agent's resethaltreq armed; EBREAK (17), trigger (18) and single-step (20)
-// entries must come from the model's own step. The debug module's region is not in the
+// entries must come from the model's own step. Interrupts are also checked against the
+// model's pending and enable state and priority order, and for the bound on the retirements
+// between an interrupt becoming pending and enabled and its being taken (wh_irq_checker). The debug module's region is not in the
 // model's memory: each record's instruction word and loaded value go to the model, which
 // uses them for a fetch or load there; a trap in that region (an exception in the program
 // buffer or the ROM) is taken by the model without its instruction: it checks the PC and
@@ -23,6 +25,8 @@ class wh_scoreboard;
   wh_coverage cov;
   wh_irq_agent irq;  // receives the retired stores (device registers, mailbox)
   wh_debug_agent dbg;  // halt requests issued; told of entries and DRETs
+  wh_irq_checker irq_chk;  // interrupts taken: pending, enabled, priority, latency bound
+  wh_rand_priv_cover priv_cov;  // cover points of the random privileged program
   mailbox #(wh_retire_t) in;
   int errors;
   bit done;
@@ -134,6 +138,13 @@ class wh_scoreboard;
              ));
         return;
       end
+      if (irq_chk != null) begin
+        string why = irq_chk.check_taken(model, int'(d.cause));
+        if (why != "") begin
+          fail(why);
+          return;
+        end
+      end
       model.csr.hardware_pending(int'(d.cause));
       model.csr.mip_hw[d.cause] = 1'b1;
       m = model.take_interrupt(d.cause);
@@ -158,6 +169,7 @@ class wh_scoreboard;
     if (cov != null && !debug_entry(d)) begin
       cov.sample_trap(d, model.csr.priv == 2'b01, model.csr.debug_mode, model.step_done);
     end
+    if (priv_cov != null && !debug_entry(d)) priv_cov.sample_trap(d, model.csr.priv);
   endfunction
 
   protected function void check_retire(wh_retire_t d);
@@ -167,6 +179,13 @@ class wh_scoreboard;
     if (irq != null) begin
       model.set_irq_lines(irq.lines());
       model.set_time(irq.vif.mtime);
+    end
+    if (irq_chk != null) begin
+      string why = irq_chk.count_retire(model);
+      if (why != "") begin
+        fail(why);
+        return;
+      end
     end
     model.ext_instr = d.instr;
     model.ext_rd_data = d.rd_data;
@@ -198,6 +217,7 @@ class wh_scoreboard;
     if (irq != null && d.st_valid) irq.observe_store(m.st_paddr, d.st_data, d.st_size);
     if (dbg != null && !d.rvc && d.instr == DretEncoding) dbg.dret_seen();
     if (cov != null) cov.sample_retire(m, model.step_done);
+    if (priv_cov != null) priv_cov.sample_retire(m);
     // A debugger's store to tohost (a program load through the program buffer) is not the
     // program's end.
     if (prog.is_tohost_store(m) && !model.csr.debug_mode) begin

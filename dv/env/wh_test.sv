@@ -2,7 +2,8 @@
 // program), builds and connects the agents, the monitor, the scoreboard and the watchdog,
 // and runs until the store to tohost, a mismatch or the watchdog.
 //
-// Plusargs: +elf=<file> or +random_seed=<n> [+random_len=<n>], +boot=<stub ELF>,
+// Plusargs: +elf=<file> or +random_seed=<n> [+random_len=<n>] [+random_priv=1: the random
+// privileged program, wh_rand_priv_program, with the interrupt scheduler], +boot=<stub ELF>,
 // +grouping=on|off, +log=<commit log>, +axi_latency=<core cycles>, +axi_wr_latency=<n>,
 // +axi_stall_pct=<n>, +axi_jitter=<n> (random extra latency per transaction, core cycles),
 // +axi_interleave=0|1 (R beats of different IDs interleaved), +axi_order_check=0|1 (read of
@@ -52,6 +53,8 @@ class wh_test;
   string config_name = "vision-host";
   string reason;
   bit pass;
+  wh_rand_priv_program priv_gen;  // the random privileged program, when one runs
+  int random_seed;
 
   function new(virtual wh_tb_axi_if axi_vif, virtual wh_tb_irq_if irq_vif,
                virtual wh_tb_trace_if trace_vif, virtual wh_tb_jtag_if jtag_vif);
@@ -80,6 +83,7 @@ class wh_test;
   // Loads the program and configures the agents; returns 0 with a reason on a setup error.
   function bit configure();
     string log_path;
+    int priv_arg = 0;
     int seed;
     int len;
     int v;
@@ -88,7 +92,22 @@ class wh_test;
     void'($value$plusargs("boot=%s", boot_path));
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("grouping=%s", grouping));
-    if ($value$plusargs("random_seed=%d", seed)) begin
+    void'($value$plusargs("random_priv=%d", priv_arg));
+    if (priv_arg != 0 && $value$plusargs("random_seed=%d", seed)) begin
+      bit [63:0] entry;
+      void'($urandom(seed));
+      random_seed = seed;
+      priv_gen = new(axi_mem);
+      priv_gen.require_pairs = grouping != "off";
+      if ($value$plusargs("random_len=%d", len)) priv_gen.entries = len;
+      entry = priv_gen.generate_program();
+      $display("RANDOM-PRIV seed %0d %s", seed, priv_gen.describe());
+      elf_path = $sformatf("random-priv-seed-%0d", seed);
+      if (!prog.use_generated(
+              elf_path, entry, priv_gen.TohostAddr, boot_path, grouping == "off", axi_mem, reason
+          ))
+        return 1'b0;
+    end else if ($value$plusargs("random_seed=%d", seed)) begin
       wh_rand_program gen = new(axi_mem);
       bit [63:0] entry;
       void'($urandom(seed));
@@ -168,6 +187,11 @@ class wh_test;
     sb.cov = cov;
     sb.irq = irq;
     sb.dbg = dbg;
+    sb.irq_chk = new(irq);
+    if (priv_gen != null) begin
+      irq.dev.sched = new(random_seed, priv_gen.ack_addr());
+      sb.priv_cov   = priv_gen.new_cover();
+    end
     if ($value$plusargs("log=%s", log_path) && !sb.log.open(log_path)) begin
       reason = {"cannot write ", log_path};
       return 1'b0;
@@ -243,6 +267,15 @@ class wh_test;
     if (reset_at != 0 && !restarted) begin
       pass   = 1'b0;
       reason = {reason, " the run ended before the reset"};
+    end
+    $display("IRQ-CHECK taken %0d longest wait %0d retirements (bound %0d)",
+             sb.irq_chk.taken.sum(), sb.irq_chk.max_wait, wh_irq_checker::TakeBound);
+    if (sb.priv_cov != null) begin
+      string missing;
+      if (!sb.priv_cov.check(missing) && pass) begin
+        pass   = 1'b0;
+        reason = {reason, " privileged cover points not hit:", missing};
+      end
     end
     if (pass) check_cover();
   endtask
