@@ -264,7 +264,8 @@ Scoreboard (``wh_scoreboard``)
   For each monitor transaction it steps the model and compares PC, instruction bits,
   destination register and value, the store (address, data, size) and, for traps, the cause
   and the trapping PC. Interrupts are taken by the model when and where the core reports
-  taking one, after the model checks the interrupt was pending and enabled. The first
+  taking one, after the checks of ``wh_irq_checker`` (below: pending, enabled, first in
+  priority, taken within a bound). The first
   mismatch ends the run with a failure. The run ends when the model retires a store to the
   physical address of ``tohost``, whatever virtual address the program used; the device
   registers are matched by physical address too.
@@ -285,7 +286,7 @@ Random instruction streams (``wh_rand_program``)
 
 Random privileged programs (``wh_rand_priv_program``, ``+random_priv=1``)
   One class per part: ``wh_rand_page_table`` builds the Sv39 tables (4 KiB pages, two 2 MiB
-  code pages, S and U, a writable 2 MiB alias of the S code, two 1 GiB data pages in the
+  code pages, S (RWX) and U (RX), a writable 2 MiB alias of the S code, two 1 GiB data pages in the
   lower and upper halves of the address space, one with U set and one without, and eight
   4 KiB data windows on random pool pages, so that they alias, with random permissions: R,
   RW, RWX, X only, W only (reserved), U or not, A or D clear now and then);
@@ -306,10 +307,13 @@ Random privileged programs (``wh_rand_priv_program``, ``+random_priv=1``)
   The S handler runs in S and is preempted by M-level interrupts; each handler has its own
   registers. Segments draw the stream of ``wh_rand_program`` on x1..x23 plus counted loops
   of dependent ALU operations (8 to 39 times: MOP pointers train, pairs form), LR/SC pairs,
-  and, in S, ``sstatus.SIE`` set and cleared, ``sip.SSIP``, ``stimecmp`` a few ticks ahead
-  (with Sstc), SFENCE.VMA in its four forms, WFI, and code written at run time (a store of
-  an instruction word through the writable alias, FENCE.I, then the patched word, which
-  held another instruction before); in U and S, EBREAK, illegal words, MRET in S and SRET in
+  an address computed just before its load or store (a pair whose tail may fault), and, in
+  S, ``sstatus.SIE`` set and cleared, ``sip.SSIP``, ``stimecmp`` a few ticks ahead (with
+  Sstc), SFENCE.VMA in its four forms followed by a load and a second SFENCE.VMA (which may
+  race the load's walk), WFI, and code written at run time (a store of an instruction word
+  through the writable alias or at its own address, FENCE.I, then the patched word, which
+  held another instruction before, and a consumer of its result, so that a pair formed on an
+  earlier visit is stale); in U and S, EBREAK, illegal words, MRET in S and SRET in
   U (illegal), counter reads (``mcounteren``/``scounteren``) and ``sscratch``/``mscratch``.
   The program ends with a store to ``tohost`` in M-mode, with fail code 2 when the pair
   counter read 0 (grouping on). Cover points (``wh_rand_priv_cover``, ``COVER-PRIV`` lines of
@@ -335,16 +339,19 @@ Interrupt checks (``wh_irq_checker``, every top-level run)
   causes) must be possibly pending and enabled at that instruction, with no surely pending,
   enabled interrupt before it in the priority order. While an interrupt is surely pending
   and enabled, at most B = 32 instructions may retire before the core takes an interrupt.
-  W and B from the design: a line passes a two-flop synchronizer (2 cycles), the CSR file's
-  choice of the interrupt is registered (1), the bench drives a level one cycle after it
-  computes it and the commit monitor sees the trap in the cycle the trace shows it (1 to 2),
-  and the time crossing takes 4 to 5 core cycles plus a registered compare: at most about
-  9 cycles from the agent's level to the core's decision, 16 with margin. After the
-  decision the trap is taken at the next commit: the ROB head is the oldest instruction, and
-  up to four retire in the cycle before (commit width 4), plus those retiring while the
-  decision is made from a line that rose inside the window, at most 4 x 3 = 12 more; 32
-  leaves room for a CSR write in that window. The longest wait measured is printed as
-  ``IRQ-CHECK ... longest wait N retirements`` in ``bench.log`` (see the results below).
+  W and B from the design: a line passes a two-flop synchronizer (2 core cycles), the CSR
+  file's choice of the interrupt is registered (1), the bench drives a level one cycle after
+  it computes it (1) and the commit monitor sees a trap in the cycle the trace shows it (1):
+  6 cycles from the agent's level to the trap; the time crossing takes 4 to 5 core cycles
+  plus a registered compare, 9 in all. W = 16 leaves margin over both. Once an interrupt is
+  surely pending the core has seen it for several cycles (or, for a software bit or an
+  enable written by a CSR instruction, the write has committed, and the registered choice
+  follows one cycle later), so it is taken at the next commit; meanwhile up to four
+  instructions retire a cycle (commit width 4 at vision-host, 2 at bringup-min). B = 32 is
+  eight cycles of four retirements. Each run prints ``IRQ-CHECK taken N longest wait M
+  retirements (bound 32)`` in ``bench.log``: the longest wait over the ``random-su`` runs
+  was 8 retirements at vision-host and 8 at bringup-min (``make random-su.<config>.<seed>``,
+  seeds 31 to 35).
 
 Test class (``wh_test``)
   Reads the plusargs, builds and connects the agents, loads the ELF or generates a random

@@ -16,13 +16,13 @@ class wh_rand_mem_seq;
   localparam int unsigned RegPick = 28;  // x1..x28 may be written
 
   static function bit [4:0] pick_reg();
-    return 5'(1 + $urandom % RegPick);
+    return 5'(1 + wh_rand_program::roll(RegPick));
   endfunction
 
   // Size code 0..3 and an offset in the hot bytes aligned to it.
   static function void pick_access(output bit [2:0] size, output bit [11:0] off);
-    size = 3'($urandom % 4);
-    off  = 12'(($urandom % HotBytes) & ~((1 << size) - 1));
+    size = 3'(wh_rand_program::roll(4));
+    off  = 12'((wh_rand_program::roll(HotBytes)) & ~((1 << size) - 1));
   endfunction
 
   static function bit [31:0] load_word(bit [4:0] rd, bit [4:0] base);
@@ -30,15 +30,15 @@ class wh_rand_mem_seq;
     bit [11:0] off;
     bit [ 2:0] f3;
     pick_access(size, off);
-    f3 = (size != 3 && ($urandom % 2) != 0) ? (size | 3'b100) : size;
+    f3 = (size != 3 && (wh_rand_program::roll(2)) != 0) ? (size | 3'b100) : size;
     return wh_rand_program::i_type(off, base, f3, rd, 7'b0000011);
   endfunction
 
   // One burst: optionally a late base, one or two stores, one to three loads after each.
   static function void burst(ref bit [31:0] words[$]);
     bit [4:0] late = pick_reg();
-    bit late_base = ($urandom % 4) != 0;
-    int unsigned stores = 1 + $urandom % 2;
+    bit late_base = (wh_rand_program::roll(4)) != 0;
+    int unsigned stores = 1 + wh_rand_program::roll(2);
     if (late_base) begin
       words.push_back(wh_rand_program::i_type(12'd3, 5'd0, 3'b000, late, 7'b0010011
                       ));  // addi late, x0, 3
@@ -51,7 +51,7 @@ class wh_rand_mem_seq;
       bit [2:0] size;
       bit [11:0] off;
       bit [4:0] data = pick_reg();
-      int unsigned loads = 1 + $urandom % 3;
+      int unsigned loads = 1 + wh_rand_program::roll(3);
       pick_access(size, off);
       if (data == late) data = 5'(1 + data % RegPick);
       words.push_back(wh_rand_program::s_type(off, data, late_base ? late : RegBase, size));

@@ -1,16 +1,18 @@
 // Random instruction stream of one S- or U-mode segment of the random privileged program:
 // the draws of wh_rand_program (ALU, M, loads, stores and AMOs at the segment's data base in
 // x31, forward branches and jumps, compressed operations), with registers x1..x23 only, and
+// * an address computed just before its load or store;
 // * counted loops of dependent single-cycle ALU operations (loop counter x24), run 8 to 39
 //   times, so that MOP pointers train and pairs form;
 // * LR/SC pairs on the data base, sometimes with an ALU operation between them;
 // * in S-mode, code written at run time: a random ALU instruction stored through a writable
-//   alias of the code (`alias_delta` bytes above it), FENCE.I, then the patched word, which
-//   held another instruction when the program was loaded;
+//   alias of the code (`alias_delta` bytes above it) or at its own address, FENCE.I, then the
+//   patched word, which held another instruction when the program was loaded;
 // * system operations: EBREAK, an illegal word, FENCE.I, reads of cycle, time and instret
 //   (allowed or not by mcounteren/scounteren), sscratch and mscratch accesses, MRET and SRET
 //   (illegal here); in S-mode also sstatus.SIE set or cleared, sip.SSIP set, stimecmp set a
-//   few ticks ahead (with Sstc), SFENCE.VMA in its four forms, and WFI.
+//   few ticks ahead (with Sstc), SFENCE.VMA in its four forms (then a load, whose walk the
+//   second SFENCE.VMA may race), and WFI.
 // x25 is a temporary of these sequences; x26..x30 belong to the trap handlers.
 class wh_rand_priv_body extends wh_rand_program;
 
@@ -33,16 +35,16 @@ class wh_rand_priv_body extends wh_rand_program;
   endfunction
 
   protected function void emit_loop();
-    int unsigned body = 3 + $urandom % 6;
-    int unsigned iters = 8 + $urandom % 32;
+    int unsigned body = 3 + roll(6);
+    int unsigned iters = 8 + roll(32);
     bit [63:0] top;
     emit(i_type(12'(iters), 5'd0, 3'b000, RegLoop, 7'b0010011));  // li x24, iters
     top = pc;
     for (int unsigned i = 0; i < body; i++) begin
       bit [4:0] rd = pick_rd();
-      bit [4:0] rs2 = 5'($urandom % (n_regs + 1));
-      bit [2:0] f3 = ($urandom % 2 == 0) ? 3'b000 : 3'(4 + $urandom % 4);  // add, xor, or, and
-      if ($urandom % 3 == 0) emit(i_type(12'($urandom), last_rd, 3'b000, rd, 7'b0010011));
+      bit [4:0] rs2 = 5'(roll(n_regs + 1));
+      bit [2:0] f3 = (roll(2) == 0) ? 3'b000 : 3'(4 + roll(4));  // add, xor, or, and
+      if (roll(3) == 0) emit(i_type(12'(rnd32()), last_rd, 3'b000, rd, 7'b0010011));
       else emit(r_type(7'b0, rs2, last_rd, f3, rd, 7'b0110011));
       last_rd = rd;
     end
@@ -54,40 +56,54 @@ class wh_rand_priv_body extends wh_rand_program;
   protected function void emit_lr_sc();
     bit [4:0] rd = pick_rd();
     bit [4:0] rs = pick_rd();
-    bit dw = ($urandom % 2) != 0;
+    bit dw = (roll(2)) != 0;
     bit [2:0] f3 = dw ? 3'b011 : 3'b010;
-    emit({5'b00010, 2'($urandom), 5'd0, RegData, f3, rd, 7'b0101111});  // lr
-    if ($urandom % 2 == 0) emit_alu();
-    emit({5'b00011, 2'($urandom), pick_src(), RegData, f3, rs, 7'b0101111});  // sc
+    emit({5'b00010, 2'(rnd32()), 5'd0, RegData, f3, rd, 7'b0101111});  // lr
+    if (roll(2) == 0) emit_alu();
+    emit({5'b00011, 2'(rnd32()), pick_src(), RegData, f3, rs, 7'b0101111});  // sc
     last_rd = rs;
   endfunction
 
   // A random ALU instruction that cannot trap.
   protected function bit [31:0] alu_word();
     bit [4:0] rd = pick_rd();
-    bit [4:0] rs1 = 5'($urandom % (n_regs + 1));
-    bit [4:0] rs2 = 5'($urandom % (n_regs + 1));
+    bit [4:0] rs1 = 5'(roll(n_regs + 1));
+    bit [4:0] rs2 = 5'(roll(n_regs + 1));
     bit [2:0] f3s[4] = '{3'b000, 3'b100, 3'b110, 3'b111};  // add, xor, or, and
-    bit [2:0] f3 = f3s[$urandom%4];
-    if ($urandom % 2 == 0) return i_type(12'($urandom), rs1, f3, rd, 7'b0010011);
+    bit [2:0] f3 = f3s[roll(4)];
+    if (roll(2) == 0) return i_type(12'(rnd32()), rs1, f3, rd, 7'b0010011);
     return r_type(7'b0, rs2, rs1, f3, rd, 7'b0110011);
   endfunction
 
+  // The store goes through the alias or, every other time, to the code's own address (the
+  // S code page is writable too), where a pair formed on an earlier visit may begin: the
+  // patched word is followed by a consumer of its result.
   protected function void emit_patch();
     bit [31:0] word = alu_word();
     bit [63:0] slot;
-    // li x25, word (2); la x24, alias of the slot (2); sw; fence.i; slot.
+    // li x25, word (2); la x24, the slot or its alias (2); sw; fence.i; slot.
     slot = pc + va_delta + 4 * 6;
     emit_li(RegTmp, word);
-    emit_la(RegLoop, slot + alias_delta);
+    emit_la(RegLoop, slot + ((patches % 2 == 0) ? alias_delta : 64'h0));
     emit(s_type(12'd0, RegTmp, RegLoop, 3'b010));
     emit(32'h0000_100F);  // fence.i
     emit(alu_word());  // replaced at run time
+    emit(r_type(7'b0, pick_src(), word[11:7], 3'b000, pick_rd(), 7'b0110011));  // add
     patches++;
   endfunction
 
+  // An address computed just before its load or store (a pair candidate whose tail may fault
+  // on the data window's permissions).
+  protected function void emit_addr_pair();
+    bit [11:0] off = 12'((roll(32)) * 8);
+    bit [ 2:0] size = 3'(roll(4));
+    emit(i_type(off, RegData, 3'b000, RegTmp, 7'b0010011));  // addi x25, x31, off
+    if (roll(2) == 0) emit(i_type(12'd0, RegTmp, size, pick_rd(), 7'b0000011));
+    else emit(s_type(12'd0, pick_src(), RegTmp, size));
+  endfunction
+
   protected function void emit_priv_system();
-    int unsigned pick = $urandom % (s_mode ? 16 : 9);
+    int unsigned pick = roll(s_mode ? 16 : 9);
     bit [11:0] csrs[5] = '{12'h140, 12'h340, 12'hC00, 12'hC01, 12'hC02};
     bit [4:0] rd = pick_rd();
     unique case (pick)
@@ -96,25 +112,27 @@ class wh_rand_priv_body extends wh_rand_program;
       2: emit(32'h0000_100F);  // fence.i
       3: emit(s_mode ? 32'h3020_0073 : 32'h1020_0073);  // mret in S, sret in U: illegal
       4, 5, 6, 7, 8: begin
-        bit [11:0] a = csrs[$urandom%5];
-        bit [ 2:0] f3 = 3'(1 + $urandom % 3);
+        bit [11:0] a = csrs[roll(5)];
+        bit [ 2:0] f3 = 3'(1 + roll(3));
         if (a[11:8] == 4'hC) f3 = 3'b010;
         emit(csr_op(a, (a[11:8] == 4'hC) ? 5'd0 : pick_src(), f3, rd));
         last_rd = rd;
       end
-      9: emit(csr_op(12'h100, 5'd2, ($urandom % 2 == 0) ? 3'b110 : 3'b111, 5'd0));  // SIE
+      9: emit(csr_op(12'h100, 5'd2, (roll(2) == 0) ? 3'b110 : 3'b111, 5'd0));  // SIE
       10: emit(csr_op(12'h144, 5'd2, 3'b110, 5'd0));  // csrsi sip, SSIP
       11, 12: begin
         if (sstc) begin  // stimecmp = time + 1..32 ticks
           emit(csr_op(12'hC01, 5'd0, 3'b010, RegTmp));
-          emit(i_type(12'(1 + $urandom % 32), RegTmp, 3'b000, RegTmp, 7'b0010011));
+          emit(i_type(12'(1 + roll(32)), RegTmp, 3'b000, RegTmp, 7'b0010011));
           emit(csr_op(12'h14D, RegTmp, 3'b001, 5'd0));
         end else emit(csr_op(12'h144, 5'd2, 3'b110, 5'd0));
       end
-      13: begin  // sfence.vma rs1, rs2: x0 or the data base / a register
-        bit [4:0] rs1 = ($urandom % 2 == 0) ? 5'd0 : RegData;
-        bit [4:0] rs2 = ($urandom % 2 == 0) ? 5'd0 : pick_src();
+      13: begin  // sfence.vma rs1, rs2 (x0 or the data base / a register), a load, again
+        bit [4:0] rs1 = (roll(2) == 0) ? 5'd0 : RegData;
+        bit [4:0] rs2 = (roll(2) == 0) ? 5'd0 : pick_src();
         emit({7'b0001001, rs2, rs1, 3'b000, 5'd0, 7'b1110011});
+        emit(i_type(12'((roll(32)) * 8), RegData, 3'b011, pick_rd(), 7'b0000011));
+        emit({7'b0001001, 5'd0, 5'd0, 3'b000, 5'd0, 7'b1110011});
       end
       14: emit(32'h1050_0073);  // wfi
       default: emit_patch();
@@ -125,7 +143,7 @@ class wh_rand_priv_body extends wh_rand_program;
   function void emit_segment(bit [63:0] data_va);
     emit_li(RegData, 32'(data_va));
     for (int unsigned i = 0; i < draws; i++) begin
-      int unsigned pick = $urandom % 24;
+      int unsigned pick = roll(25);
       unique case (pick)
         0, 1, 2, 3, 4, 5, 6, 7: emit_alu();
         8, 9, 10, 11: emit_mem();
@@ -133,6 +151,7 @@ class wh_rand_priv_body extends wh_rand_program;
         15, 16: emit_rvc();
         17, 18: emit_loop();
         19: emit_lr_sc();
+        20: emit_addr_pair();
         default: emit_priv_system();
       endcase
     end

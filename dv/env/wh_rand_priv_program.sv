@@ -1,5 +1,6 @@
 // Random privileged program: M-mode setup, Sv39 page tables and random S- and U-mode
-// segments, written straight into a memory from a fixed seed ($urandom, one call per field).
+// segments, written straight into a memory from a fixed seed (wh_rand_program::roll and
+// rnd32, one call per field).
 // Layout (physical; virtual where translated):
 //   0x8000_0000  M-mode setup: mtvec, one PMP entry over all memory, medeleg and mideleg (a
 //                random nonempty choice each), mie (the six standard interrupts), stvec,
@@ -10,7 +11,7 @@
 //                fail code 2 when no pair formed in S or U (with grouping on).
 //   0x8001_0000  tohost.  0x8008_0000 page tables (wh_rand_page_table).
 //   0x8010_0000  segment table and the scheduler's acknowledge doubleword; VA 0x0010_0000.
-//   0x8020_0000  S code 2 MiB page (VA 0x0020_0000, not U): the S-mode handler, S segments;
+//   0x8020_0000  S code 2 MiB page (VA 0x0020_0000, RWX, not U): S-mode handler, S segments;
 //                a writable alias at VA 0x0060_0000 (code written at run time).
 //   0x8040_0000  U code 2 MiB page (VA 0x0040_0000, U).
 //   0x8060_0000  data pool, 4 pages, reached through the 1 GiB pages VA 0x4000_0000 and
@@ -117,18 +118,18 @@ class wh_rand_priv_program;
 
   protected function void draw_config();
     bit [4:0] mdel[9] = '{0, 2, 3, 4, 6, 8, 12, 13, 15};
-    sstc = ($urandom % 2) != 0;
-    adue = ($urandom % 2) != 0;
-    giga_user = ($urandom % 2) != 0;
-    asid = 16'($urandom);
+    sstc = (wh_rand_program::roll(2)) != 0;
+    adue = (wh_rand_program::roll(2)) != 0;
+    giga_user = (wh_rand_program::roll(2)) != 0;
+    asid = 16'(wh_rand_program::rnd32());
     medeleg = '0;
-    foreach (mdel[i]) if ($urandom % 2 == 0) medeleg[mdel[i]] = 1'b1;
+    foreach (mdel[i]) if (wh_rand_program::roll(2) == 0) medeleg[mdel[i]] = 1'b1;
     if (medeleg == 0) medeleg[8] = 1'b1;
     mideleg = '0;
-    if ($urandom % 2 == 0) mideleg[1] = 1'b1;
-    if ($urandom % 2 == 0) mideleg[9] = 1'b1;
+    if (wh_rand_program::roll(2) == 0) mideleg[1] = 1'b1;
+    if (wh_rand_program::roll(2) == 0) mideleg[9] = 1'b1;
     // STIP delegated only with Sstc: without it only M-mode can clear it.
-    if (sstc && $urandom % 2 == 0) mideleg[5] = 1'b1;
+    if (sstc && wh_rand_program::roll(2) == 0) mideleg[5] = 1'b1;
     if (mideleg == 0) mideleg[1] = 1'b1;
   endfunction
 
@@ -148,7 +149,7 @@ class wh_rand_priv_program;
     };
     pt = new(mem, PtPool, PtPages);
     void'(pt.map(TableVa, TablePa, 0, rw | ad));
-    void'(pt.map(SCodeVa, SCodePa, 1, rx | wh_rand_page_table::PteA));
+    void'(pt.map(SCodeVa, SCodePa, 1, rx | ad | wh_rand_page_table::PteW));
     void'(pt.map(UCodeVa, UCodePa, 1, rx | u | wh_rand_page_table::PteA));
     void'(pt.map(AliasVa, SCodePa, 1, rw | ad));
     void'(pt.map(GigaVa, GigaPa, 2, rw | ad | (giga_user ? u : 8'h0)));
@@ -158,17 +159,17 @@ class wh_rand_priv_program;
       data_vas.push_back(GigaHighVa + (DataPool - GigaPa) + 64'(p) * 4096);
     end
     for (int unsigned w = 0; w < Windows; w++) begin
-      bit [7:0] f = choices[$urandom%7];
-      int unsigned page = $urandom % DataPages;
-      if ($urandom % 2 == 0) f |= u;
+      bit [7:0] f = choices[wh_rand_program::roll(7)];
+      int unsigned page = wh_rand_program::roll(DataPages);
+      if (wh_rand_program::roll(2) == 0) f |= u;
       // A or D clear now and then: an update (menvcfg.ADUE) or a page fault.
-      if ($urandom % 4 == 0) f &= ~wh_rand_page_table::PteD;
-      if ($urandom % 6 == 0) f &= ~wh_rand_page_table::PteA;
+      if (wh_rand_program::roll(4) == 0) f &= ~wh_rand_page_table::PteD;
+      if (wh_rand_program::roll(6) == 0) f &= ~wh_rand_page_table::PteA;
       void'(pt.map(WindowVa + 64'(w) * 4096, DataPool + 64'(page) * 4096, 0, f));
       data_vas.push_back(WindowVa + 64'(w) * 4096);
     end
     for (int unsigned i = 0; i < DataPages * 4096; i += 8)
-    mem.write(DataPool + i, 8, {$urandom, $urandom});
+    mem.write(DataPool + i, 8, {wh_rand_program::rnd32(), wh_rand_program::rnd32()});
   endfunction
 
   protected function void emit_setup();
@@ -184,7 +185,7 @@ class wh_rand_priv_program;
     li_csr(12'h304, 32'hAAA);  // mie
     li_csr(12'h105, 32'(SCodeVa));  // stvec: the S handler at the start of the S code
     li_csr(12'h306, 32'hF);  // mcounteren: CY, TM, IR, HPM3
-    li_csr(12'h106, 32'($urandom % 8));  // scounteren
+    li_csr(12'h106, 32'(wh_rand_program::roll(8)));  // scounteren
     e.emit_li(T0, {29'h0, sstc, 2'b00});
     e.emit(wh_rand_program::i_type(12'(adue), T0, 3'b110, T0, 7'b0010011));  // ori
     slli(T0, 61);
@@ -204,7 +205,7 @@ class wh_rand_priv_program;
     e.emit(wh_rand_program::r_type(7'b0, T1, T0, 3'b110, T0, 7'b0110011));
     csrw(12'h180, T0);  // satp
     e.emit(32'h1200_0073);  // sfence.vma
-    for (int r = 1; r < 24; r++) e.emit_li(5'(r), $urandom);
+    for (int r = 1; r < 24; r++) e.emit_li(5'(r), wh_rand_program::rnd32());
     e.emit(32'h0000_0073);  // ecall: the handler enters the first segment
   endfunction
 
@@ -236,7 +237,7 @@ class wh_rand_priv_program;
     for (int unsigned i = 0; i < n_segments; i++) begin
       segment_t s;
       s.s_mode = (i % 2) == 0;
-      s.data_va = data_vas[$urandom%data_vas.size()];
+      s.data_va = data_vas[wh_rand_program::roll(data_vas.size())];
       body.s_mode = s.s_mode;
       body.pc = s.s_mode ? s_next : u_next;
       body.va_delta = s.s_mode ? (SCodeVa - SCodePa) : (UCodeVa - UCodePa);
@@ -252,16 +253,16 @@ class wh_rand_priv_program;
     mem.write(TablePa, 8, '0);
     mem.write(TablePa + AckOffset, 8, '0);
     for (int unsigned k = 0; k < entries; k++) begin
-      segment_t s = segs[$urandom%segs.size()];
-      bit s_mode = s.s_mode ^ ($urandom % 16 == 0);
+      segment_t s = segs[wh_rand_program::roll(segs.size())];
+      bit s_mode = s.s_mode ^ (wh_rand_program::roll(16) == 0);
       bit [63:0] status = '0;
       bit [63:0] ip = '0;
       bit [63:0] at = TablePa + wh_rand_trap_gen::EntryBase + 64'(k) * wh_rand_trap_gen::EntryBytes;
-      if ($urandom % 2 == 0) status[1] = 1'b1;  // SIE
-      if ($urandom % 2 == 0) status[18] = 1'b1;  // SUM
-      if ($urandom % 4 == 0) status[19] = 1'b1;  // MXR
-      if ($urandom % 4 == 0) ip[1] = 1'b1;  // SSIP
-      if (!sstc && $urandom % 4 == 0) ip[5] = 1'b1;  // STIP
+      if (wh_rand_program::roll(2) == 0) status[1] = 1'b1;  // SIE
+      if (wh_rand_program::roll(2) == 0) status[18] = 1'b1;  // SUM
+      if (wh_rand_program::roll(4) == 0) status[19] = 1'b1;  // MXR
+      if (wh_rand_program::roll(4) == 0) ip[1] = 1'b1;  // SSIP
+      if (!sstc && wh_rand_program::roll(4) == 0) ip[5] = 1'b1;  // STIP
       mem.write(at, 8, s.va);
       mem.write(at + 8, 8, status | (s_mode ? 64'h800 : 64'h0));
       mem.write(at + 16, 8, ip);
@@ -286,6 +287,8 @@ class wh_rand_priv_program;
   // Writes the whole program; returns the entry.
   function bit [63:0] generate_program();
     if (entries > MaxEntries) entries = MaxEntries;
+    // The first draws after seeding with nearby seeds are alike: skip them.
+    repeat (16) void'(wh_rand_program::rnd32());
     draw_config();
     build_tables();
     emit_segments();

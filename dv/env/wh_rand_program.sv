@@ -1,7 +1,8 @@
 // Random instruction-stream generator: writes a machine-mode program straight into a memory,
-// drawn with $urandom from a fixed seed (one call per field, no randomize()). The stream
-// mixes ALU, shift, W and M operations with dependence chains (a consumer of the previous
-// result half of the time, which makes pair candidates), forward bounded branches and jumps,
+// drawn with $urandom from a fixed seed (one call per field, through roll() and rnd32(); no
+// randomize()). The stream mixes ALU, shift, W and M operations with dependence chains (a
+// consumer of the previous result half of the time, which makes pair candidates), forward
+// bounded branches and jumps,
 // loads and stores of every size in a 256-byte region that aliases, AMOs, CSR accesses to
 // scratch registers and counters, traps (ecall, ebreak, illegal, misaligned) served by a
 // handler that skips the trapping instruction, and compressed instructions (RVC arithmetic,
@@ -35,6 +36,17 @@ class wh_rand_program;
     this.mem = mem;
   endfunction
 
+  // Every draw goes through these functions: Verilator 5 evaluates two equal $urandom
+  // expressions of one block (an unrolled loop included) once, so that `$urandom % 2` written
+  // twice gives the same value twice; function calls are evaluated each time.
+  static function int unsigned roll(int unsigned n);
+    return $urandom % n;
+  endfunction
+
+  static function bit [31:0] rnd32();
+    return $urandom;
+  endfunction
+
   function void emit(bit [31:0] ins);
     mem.write(pc, 4, 64'(ins));
     pc += 4;
@@ -47,12 +59,12 @@ class wh_rand_program;
 
   // A nonzero 6-bit immediate or shift amount.
   static function bit [5:0] nonzero6();
-    return 6'(1 + $urandom % 63);
+    return 6'(1 + roll(63));
   endfunction
 
   // Register x8..x15 of the 3-bit fields, as the field value.
   static function bit [2:0] creg();
-    return 3'($urandom);
+    return 3'(rnd32());
   endfunction
 
   // One compressed instruction of the quadrants 1 and 2 (no loads or stores: the data base
@@ -60,12 +72,12 @@ class wh_rand_program;
   protected function void emit_rvc();
     bit [4:0] rd = pick_rd();
     bit [4:0] rs2 = pick_src();
-    bit [5:0] imm = 6'($urandom);
+    bit [5:0] imm = 6'(rnd32());
     bit [5:0] nz = nonzero6();
     bit [2:0] rdc = creg();
     bit [2:0] rs2c = creg();
-    int unsigned kind = $urandom % 10;
-    int unsigned br_kind = $urandom % 3;
+    int unsigned kind = roll(10);
+    int unsigned br_kind = roll(3);
     if (rs2 == 0) rs2 = 5'd1;
     unique case (kind)
       0: emit16({3'b000, nz[5], rd, nz[4:0], 2'b01});  // c.addi
@@ -75,10 +87,10 @@ class wh_rand_program;
         if (rd == 5'd2) rd = 5'd3;
         emit16({3'b011, nz[5], rd, nz[4:0], 2'b01});
       end
-      4: emit16({3'b100, nz[5], 2'($urandom % 3), rdc, nz[4:0], 2'b01});  // c.srli/srai/andi
+      4: emit16({3'b100, nz[5], 2'(roll(3)), rdc, nz[4:0], 2'b01});  // c.srli/srai/andi
       5: begin  // c.sub, c.xor, c.or, c.and, c.subw, c.addw
-        bit w = ($urandom % 3 == 0);
-        emit16({3'b100, w, 2'b11, rdc, w ? 2'($urandom % 2) : 2'($urandom), rs2c, 2'b01});
+        bit w = (roll(3) == 0);
+        emit16({3'b100, w, 2'b11, rdc, w ? 2'(roll(2)) : 2'(rnd32()), rs2c, 2'b01});
       end
       6: emit16({3'b000, nz[5], rd, nz[4:0], 2'b10});  // c.slli
       7: emit16({3'b100, 1'b0, rd, rs2, 2'b10});  // c.mv
@@ -135,51 +147,51 @@ class wh_rand_program;
   endfunction
 
   protected function bit [4:0] pick_rd();
-    bit [4:0] rd = 5'(1 + $urandom % n_regs);
+    bit [4:0] rd = 5'(1 + roll(n_regs));
     return rd;
   endfunction
 
   protected function bit [4:0] pick_src();
-    if ($urandom % 2 == 0) return last_rd;
-    return 5'($urandom % (n_regs + 1));
+    if (roll(2) == 0) return last_rd;
+    return 5'(roll(n_regs + 1));
   endfunction
 
   protected function void emit_alu();
     bit [4:0] rd = pick_rd();
     bit [4:0] rs1 = pick_src();
-    bit [4:0] rs2 = 5'($urandom % (n_regs + 1));
-    bit [2:0] f3 = 3'($urandom);
-    int unsigned kind = $urandom % 6;
+    bit [4:0] rs2 = 5'(roll(n_regs + 1));
+    bit [2:0] f3 = 3'(rnd32());
+    int unsigned kind = roll(6);
     unique case (kind)
       0: begin  // OP
-        bit alt = (f3 == 3'b000 || f3 == 3'b101) && ($urandom % 2 == 1);
+        bit alt = (f3 == 3'b000 || f3 == 3'b101) && (roll(2) == 1);
         emit(r_type({1'b0, alt, 5'b0}, rs2, rs1, f3, rd, 7'b0110011));
       end
       1: begin  // OP-IMM
-        bit [11:0] imm = 12'($urandom);
+        bit [11:0] imm = 12'(rnd32());
         if (f3 == 3'b001) imm = {6'b0, imm[5:0]};
         if (f3 == 3'b101) imm = {1'b0, imm[10], 4'b0, imm[5:0]};
         emit(i_type(imm, rs1, f3, rd, 7'b0010011));
       end
       2: begin  // OP-32
         bit [2:0] w3 = (f3[0]) ? 3'b001 : (f3[1] ? 3'b101 : 3'b000);
-        bit alt = (w3 != 3'b001) && ($urandom % 2 == 1);
+        bit alt = (w3 != 3'b001) && (roll(2) == 1);
         emit(r_type({1'b0, alt, 5'b0}, rs2, rs1, w3, rd, 7'b0111011));
       end
       3: begin  // OP-IMM-32
         bit [ 2:0] w3 = (f3[0]) ? 3'b001 : (f3[1] ? 3'b101 : 3'b000);
-        bit [11:0] imm = 12'($urandom);
+        bit [11:0] imm = 12'(rnd32());
         if (w3 == 3'b001) imm = {7'b0, imm[4:0]};
         if (w3 == 3'b101) imm = {1'b0, imm[10], 5'b0, imm[4:0]};
         emit(i_type(imm, rs1, w3, rd, 7'b0011011));
       end
       4: begin  // M extension, sometimes W
-        bit word = ($urandom % 3 == 0);
+        bit word = (roll(3) == 0);
         bit [2:0] m3 = word ? ((f3 == 3'b000) ? 3'b000 : {1'b1, f3[1:0]}) : f3;
         emit(r_type(7'b0000001, rs2, rs1, m3, rd, word ? 7'b0111011 : 7'b0110011));
       end
       default: begin  // LUI / AUIPC
-        emit({20'($urandom), rd, (($urandom % 2) != 0) ? 7'b0110111 : 7'b0010111});
+        emit({20'(rnd32()), rd, ((roll(2)) != 0) ? 7'b0110111 : 7'b0010111});
       end
     endcase
     last_rd = rd;
@@ -188,16 +200,15 @@ class wh_rand_program;
   protected function void emit_mem();
     int unsigned pick;
     bit [4:0] rd = pick_rd();
-    bit [2:0] size = 3'($urandom % 4);
+    bit [2:0] size = 3'(roll(4));
     // Aligned most of the time; misaligned accesses trap and are skipped by the handler.
-    bit [11:0] off = 12'(($urandom % (DataBytes / 8)) * 8);
-    if ($urandom % 8 != 0) off = off & ~12'((1 << size) - 1);
-    else off = off | 12'($urandom % 8);
-    pick = $urandom % 5;
+    bit [11:0] off = 12'((roll(DataBytes / 8)) * 8);
+    if (roll(8) != 0) off = off & ~12'((1 << size) - 1);
+    else off = off | 12'(roll(8));
+    pick = roll(5);
     unique case (pick)
       0, 1:
-      emit(i_type(
-           off, RegData, (($urandom % 2) != 0 && size != 3) ? size | 3'b100 : size, rd, 7'b0000011
+      emit(i_type(off, RegData, ((roll(2)) != 0 && size != 3) ? size | 3'b100 : size, rd, 7'b0000011
            ));
       2, 3: emit(s_type(off, pick_src(), RegData, size));
       default: begin  // AMO on an aligned word or doubleword at the data base
@@ -213,11 +224,11 @@ class wh_rand_program;
             5'b11100
         };
         emit({
-             funct5[$urandom%9],
+             funct5[roll(9)],
              2'b00,
              pick_src(),
              RegData,
-             (($urandom % 2) != 0) ? 3'b011 : 3'b010,
+             ((roll(2)) != 0) ? 3'b011 : 3'b010,
              rd,
              7'b0101111
              });
@@ -228,15 +239,20 @@ class wh_rand_program;
 
   protected function void emit_control();
     int unsigned pick;
-    int unsigned skip = 1 + $urandom % 4;
-    pick = $urandom % 3;
+    int unsigned skip = 1 + roll(4);
+    pick = roll(3);
     unique case (pick)
       0:
       emit(b_type(
            13'(4 * (skip + 1)),
            pick_src(),
            pick_src(),
-           (($urandom % 2) != 0) ? 3'(4 + $urandom % 4) : 3'($urandom % 2)
+           ((roll(
+               2
+           )) != 0) ? 3'(4 + roll(
+               4
+           )) : 3'(roll(
+               2))
            ));
       1: begin  // jal forward
         bit [20:0] off = 21'(4 * (skip + 1));
@@ -256,20 +272,22 @@ class wh_rand_program;
     int unsigned pick;
     bit [11:0] csrs[4] = '{12'h340, 12'h140, 12'hB00, 12'hB02};
     bit [4:0] rd = pick_rd();
-    pick = $urandom % 6;
+    pick = roll(6);
     unique case (pick)
       0: emit(32'h0000_0073);  // ecall
       1: emit(32'h0010_0073);  // ebreak
       2: emit(32'hFFFF_FFFF);  // illegal
       3: emit(32'h0000_100F);  // fence.i
       default: begin
-        bit [11:0] csr = csrs[$urandom%4];
-        bit [ 2:0] f3 = 3'(1 + $urandom % 3);
+        bit [11:0] csr = csrs[roll(4)];
+        bit [ 2:0] f3 = 3'(1 + roll(3));
         if (csr[11:8] == 4'hB) f3 = 3'b010;  // counters: read only (rs1 = x0 below)
         emit(i_type(
              csr,
              (csr[11:8] == 4'hB) ? 5'd0 : pick_src(),
-             (($urandom % 2) != 0) ? f3 : f3 | 3'b100,
+             ((roll(
+                 2
+             )) != 0) ? f3 : f3 | 3'b100,
              rd,
              7'b1110011
              ));
@@ -292,25 +310,24 @@ class wh_rand_program;
     emit(i_type(12'h2, 5'd30, 3'b000, 5'd30, 7'b0010011));  // addi x30, x30, 2
     emit(i_type(12'h341, 5'd30, 3'b001, 5'd0, 7'b1110011));  // csrw mepc, x30
     emit(32'h3020_0073);  // mret
-    for (int unsigned i = 0; i < DataBytes; i += 8)
-    mem.write(DataBase + i, 8, {$urandom, $urandom});
+    for (int unsigned i = 0; i < DataBytes; i += 8) mem.write(DataBase + i, 8, {rnd32(), rnd32()});
     pc = CodeBase;
     emit_la(5'd30, HandlerAddr);
     emit(i_type(12'h305, 5'd30, 3'b001, 5'd0, 7'b1110011));  // csrw mtvec, x30
     emit_la(RegData, DataBase);
     for (int r = 1; r < 29; r++) begin
-      emit({20'($urandom), 5'(r), 7'b0110111});  // lui
-      emit(i_type(12'($urandom), 5'(r), 3'b000, 5'(r), 7'b0010011));
+      emit({20'(rnd32()), 5'(r), 7'b0110111});  // lui
+      emit(i_type(12'(rnd32()), 5'(r), 3'b000, 5'(r), 7'b0010011));
     end
     void'($value$plusargs("random_mem_order=%d", mem_order_pct));
     for (int unsigned i = 0; i < n_instr; i++) begin
-      if (mem_order_pct != 0 && ($urandom % 100) < mem_order_pct) begin
+      if (mem_order_pct != 0 && (roll(100)) < mem_order_pct) begin
         bit [31:0] words[$];
         wh_rand_mem_seq::burst(words);
         foreach (words[w]) emit(words[w]);
         continue;
       end
-      pick = $urandom % 18;
+      pick = roll(18);
       unique case (pick)
         0, 1, 2, 3, 4, 5, 6, 7: emit_alu();
         8, 9, 10, 11: emit_mem();

@@ -95,7 +95,8 @@ class wh_test;
     void'($value$plusargs("random_priv=%d", priv_arg));
     if (priv_arg != 0 && $value$plusargs("random_seed=%d", seed)) begin
       bit [63:0] entry;
-      void'($urandom(seed));
+      // The stream's seed, spread over the generator's seed space.
+      void'($urandom(seed * 32'h9E37_79B9 + 32'h7F4A_7C15));
       random_seed = seed;
       priv_gen = new(axi_mem);
       priv_gen.require_pairs = grouping != "off";
