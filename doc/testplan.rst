@@ -350,8 +350,8 @@ Interrupt checks (``wh_irq_checker``, every top-level run)
   instructions retire a cycle (commit width 4 at vision-host, 2 at bringup-min). B = 32 is
   eight cycles of four retirements. Each run prints ``IRQ-CHECK taken N longest wait M
   retirements (bound 32)`` in ``bench.log``: the longest wait over the ``random-su`` runs
-  was 8 retirements at vision-host and 8 at bringup-min (``make random-su.<config>.<seed>``,
-  seeds 31 to 35).
+  was 13 retirements (``make random-su.<config>.<seed>``, seeds 31 to 36 on both
+  configurations).
 
 Test class (``wh_test``)
   Reads the plusargs, builds and connects the agents, loads the ELF or generates a random
@@ -660,7 +660,7 @@ Return stack                   ``ras_leaf.S`` (16 two-deep leaf calls and corout
                                returns: zero mispredicts once trained, EV_BR_MISPREDICT)
 Random streams                 ``make test-random`` (seeds 1..8 on both configurations, from
                                random initial state with the same seed, AXI adversary)
-Random S and U programs        ``random-su.<config>.<seed>`` (seeds 31..35, both
+Random S and U programs        ``random-su.<config>.<seed>`` (seeds 31..36, both
                                configurations, random initial state with the same seed,
                                AXI adversary): ``wh_rand_priv_program``, fails when a
                                ``COVER-PRIV`` point is not hit or no pair formed in S or U

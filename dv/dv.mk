@@ -352,8 +352,9 @@ run-random-mem: $(TB_BIN) $(BOOT_ELF)
 # STIP, Sstc), loops that train MOP pointers, AMO, LR/SC, FENCE.I after code written at run
 # time; checked by the model, with the scoreboard's interrupt checks (wh_irq_checker). A run
 # fails when one of its cover points (COVER-PRIV lines in bench.log) is not hit, or when no
-# pair formed in S or U (the program's exit code). About 110,000 instructions a seed.
-RANDOM_SU_SEEDS  ?= 31 32 33 34 35
+# pair formed in S or U (the program's exit code). 108,000 to 138,000 retirements a seed, checked
+# by the model: the twelve checks hold more than a million.
+RANDOM_SU_SEEDS  ?= 31 32 33 34 35 36
 RANDOM_SU_CHECKS  = $(foreach c,$(CONFIGS),$(foreach s,$(RANDOM_SU_SEEDS),random-su.$(c).$(s)))
 TOP_TESTS        += $(RANDOM_SU_CHECKS)
 
