@@ -284,9 +284,9 @@ Random instruction streams (``wh_rand_program``)
   shifts, immediates, forward ``c.beqz``/``c.bnez``/``c.j``; no compressed loads or stores),
   after which 32-bit instructions sit at 2-byte boundaries. Checked by the model only.
   Every draw of the generators goes through a function (``wh_rand_program::roll`` and
-  ``rnd32``): Verilator 5.052 evaluates equal ``$urandom`` expressions of one block once (a
-  loop it unrolls included), so that two ``$urandom % 2`` in a block, or one in a short
-  loop, gave the same value each time.
+  ``rnd32``): Verilator 5.052 evaluates equal expressions over ``$urandom`` in one block
+  once (a loop it unrolls included), so that two ``$urandom % 2`` in a block, or one in a
+  short loop, gave the same value each time.
 
 Random privileged programs (``wh_rand_priv_program``, ``+random_priv=1``)
   One class per part: ``wh_rand_page_table`` builds the Sv39 tables (4 KiB pages, two 2 MiB

@@ -36,8 +36,8 @@ class wh_rand_program;
     this.mem = mem;
   endfunction
 
-  // Every draw goes through these functions: Verilator 5 evaluates two equal $urandom
-  // expressions of one block (an unrolled loop included) once, so that `$urandom % 2` written
+  // Every draw goes through these functions: Verilator 5 evaluates equal expressions over
+  // $urandom in one block (an unrolled loop included) once, so that `$urandom % 2` written
   // twice gives the same value twice; function calls are evaluated each time.
   static function int unsigned roll(int unsigned n);
     return $urandom % n;
