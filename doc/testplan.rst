@@ -342,7 +342,9 @@ Interrupt checks (``wh_irq_checker``, every top-level run)
   software bits are the model's, in program order. An interrupt the core takes (standard
   causes) must be possibly pending and enabled at that instruction, with no surely pending,
   enabled interrupt before it in the priority order. While an interrupt is surely pending
-  and enabled, at most B = 32 instructions may retire before the core takes an interrupt.
+  and enabled, at most B = 32 instructions may retire before the core takes an interrupt
+  (pending and enabled as the model's choice of the interrupt to take sees them; check 1's
+  enable is the model's other enable function, so a fault in either shows).
   W and B from the design: a line passes a two-flop synchronizer (2 core cycles), the CSR
   file's choice of the interrupt is registered (1), the bench drives a level one cycle after
   it computes it (1) and the commit monitor sees a trap in the cycle the trace shows it (1):

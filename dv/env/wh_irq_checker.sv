@@ -17,6 +17,8 @@
 //    there comes before it in the priority order.
 // 2. While an interrupt is surely pending and enabled, at most TakeBound instructions retire
 //    before the core takes an interrupt (the bound and its derivation: doc/testplan.rst).
+//    Pending and enabled are those of the model's choice (pending_interrupt), check 1's
+//    enable is interrupt_enabled: a fault in either of the model's two shows.
 // max_wait is the longest run of such retirements seen (printed at the end of a run).
 class wh_irq_checker;
 
@@ -86,7 +88,12 @@ class wh_irq_checker;
   // Check 2, before the model steps over a retired instruction; returns "" or the failure.
   function string count_retire(wh_rv_model model);
     int c = model_choice(model, irq.lines_all(Window), irq.time_ago(Window), '0);
-    if (c < 0 || !model.interrupt_allowed(c)) begin
+    // The enables are pending_interrupt()'s own (not interrupt_enabled(), which check 1 and
+    // the scoreboard use), so that the two are checked against each other; a single step
+    // holds interrupts back.
+    bit held = model.step_done || (model.step_active &&
+                                   !model.csr.dcsr[wh_rv_csr_file::DcsrStepie]);
+    if (c < 0 || held) begin
       wait_count = 0;
       return "";
     end
