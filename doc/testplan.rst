@@ -264,7 +264,8 @@ Scoreboard (``wh_scoreboard``)
   For each monitor transaction it steps the model and compares PC, instruction bits,
   destination register and value, the store (address, data, size) and, for traps, the cause
   and the trapping PC. Interrupts are taken by the model when and where the core reports
-  taking one, after the model checks the interrupt was pending and enabled. The first
+  taking one, after the checks of ``wh_irq_checker`` (below: pending, enabled, first in
+  priority, taken within a bound). The first
   mismatch ends the run with a failure. The run ends when the model retires a store to the
   physical address of ``tohost``, whatever virtual address the program used; the device
   registers are matched by physical address too.
@@ -282,6 +283,81 @@ Random instruction streams (``wh_rand_program``)
   handler that skips the trapping instruction, and RVC instructions (arithmetic, moves,
   shifts, immediates, forward ``c.beqz``/``c.bnez``/``c.j``; no compressed loads or stores),
   after which 32-bit instructions sit at 2-byte boundaries. Checked by the model only.
+  Every draw of the generators goes through a function (``wh_rand_program::roll`` and
+  ``rnd32``): Verilator 5.052 evaluates equal expressions over ``$urandom`` in one block
+  once (a loop it unrolls included), so that two ``$urandom % 2`` in a block, or one in a
+  short loop, gave the same value each time.
+
+Random privileged programs (``wh_rand_priv_program``, ``+random_priv=1``)
+  One class per part: ``wh_rand_page_table`` builds the Sv39 tables (4 KiB pages, two 2 MiB
+  code pages, S (RWX) and U (RX), a writable 2 MiB alias of the S code, two 1 GiB data pages in the
+  lower and upper halves of the address space, one with U set and one without, and eight
+  4 KiB data windows on random pool pages, so that they alias, with random permissions: R,
+  RW, RWX, X only, W only (reserved), U or not, A or D clear now and then);
+  ``wh_rand_trap_gen`` writes the M- and S-mode handlers; ``wh_rand_priv_body`` writes the
+  S- and U-mode segments; ``wh_irq_scheduler`` raises the platform lines. The M-mode setup
+  draws per seed: ``medeleg`` (a nonempty subset of instruction-address misaligned,
+  illegal instruction, breakpoint, load and store misaligned, ECALL from U and the three
+  page faults), ``mideleg`` (nonempty, of SSI, SEI and, with Sstc, STI), ``menvcfg.STCE`` and
+  ``menvcfg.ADUE``, ``scounteren``, the ASID; it sets one PMP entry over all memory, ``mie``
+  with all six standard interrupts, and ``mhpmevent3`` = pairs formed with MINH, a counter
+  of the pairs formed in S and U. 16 segments (8 S, 8 U) of 150 draws each end in ECALL; a
+  table of 48 visits in random order (each with its mode, now and then the other one, whose
+  fetch faults; SIE, SUM and MXR; SSIP or, without Sstc, STIP to raise) drives the handlers,
+  which enter each visit with MRET or SRET. Handlers: an ECALL or an instruction fetch fault
+  switches to the next visit, any other exception returns past the (32-bit) trapping
+  instruction, an interrupt clears its source (``mip``/``sip`` software bit, ``stimecmp``
+  set to all ones, a store of the cause's bit to the scheduler's acknowledge doubleword).
+  The S handler runs in S and is preempted by M-level interrupts; each handler has its own
+  registers. Segments draw the stream of ``wh_rand_program`` on x1..x23 plus counted loops
+  of dependent ALU operations (8 to 39 times: MOP pointers train, pairs form), LR/SC pairs,
+  an address computed just before its load or store (a pair whose tail may fault), and, in
+  S, ``sstatus.SIE`` set and cleared, ``sip.SSIP``, ``stimecmp`` a few ticks ahead (with
+  Sstc), SFENCE.VMA in its four forms followed by a load and a second SFENCE.VMA (which may
+  race the load's walk), WFI, and code written at run time (a store of an instruction word
+  through the writable alias or at its own address, FENCE.I, then the patched word, which
+  held another instruction before, and a consumer of its result, so that a pair formed on an
+  earlier visit is stale); in U and S, EBREAK, illegal words, MRET in S and SRET in
+  U (illegal), counter reads (``mcounteren``/``scounteren``) and ``sscratch``/``mscratch``.
+  The program ends with a store to ``tohost`` in M-mode, with fail code 2 when the pair
+  counter read 0 (grouping on). Cover points (``wh_rand_priv_cover``, ``COVER-PRIV`` lines of
+  ``bench.log``), each required at least once per run: instructions retired in S and in U,
+  exceptions and interrupts taken in S (delegated), interrupts taken per cause (SSI, MSI,
+  STI, MTI, SEI, MEI), fetches from the 2 MiB pages, data accesses through the 1 GiB pages,
+  page faults, FENCE.I in S, store-conditionals below M.
+
+Interrupt scheduler (``wh_irq_scheduler``)
+  In the interrupt sources of the agent: every 100 to 1,500 core cycles (its own xorshift
+  generator, seeded with the stream's seed) it raises one of MSI, MTI, SEI and MEI, or in one
+  raise of four also two to four of them at once, and holds each until the program stores
+  its mip bit to the acknowledge doubleword (a retired store, by physical address).
+
+Interrupt checks (``wh_irq_checker``, every top-level run)
+  From the reference model's pending and enable state and the priority order of the
+  privileged specification ("Machine Interrupt Registers": MEI, MSI, MTI, SEI, SSI, STI, then
+  LCOFI; interrupts for M before those for S). The agent keeps the last 64 cycles of the
+  lines and time it drove. A platform line (or STIP from Sstc's time >= stimecmp) counts as
+  possibly pending when it was high at some cycle of the last W = 16 cycles (the latest
+  time), surely pending when it was high through all of them (the time of 16 cycles ago);
+  software bits are the model's, in program order. An interrupt the core takes (standard
+  causes) must be possibly pending and enabled at that instruction, with no surely pending,
+  enabled interrupt before it in the priority order. While an interrupt is surely pending
+  and enabled, at most B = 32 instructions may retire before the core takes an interrupt
+  (pending and enabled as the model's choice of the interrupt to take sees them; check 1's
+  enable is the model's other enable function, so a fault in either shows).
+  W and B from the design: a line passes a two-flop synchronizer (2 core cycles), the CSR
+  file's choice of the interrupt is registered (1), the bench drives a level one cycle after
+  it computes it (1) and the commit monitor sees a trap in the cycle the trace shows it (1):
+  6 cycles from the agent's level to the trap; the time crossing takes 4 to 5 core cycles
+  plus a registered compare, 9 in all. W = 16 leaves margin over both. Once an interrupt is
+  surely pending the core has seen it for several cycles (or, for a software bit or an
+  enable written by a CSR instruction, the write has committed, and the registered choice
+  follows one cycle later), so it is taken at the next commit; meanwhile up to four
+  instructions retire a cycle (commit width 4 at vision-host, 2 at bringup-min). B = 32 is
+  eight cycles of four retirements. Each run prints ``IRQ-CHECK taken N longest wait M
+  retirements (bound 32)`` in ``bench.log``: the longest wait over the ``random-su`` runs
+  was 13 retirements (``make random-su.<config>.<seed>``, seeds 31 to 36 on both
+  configurations).
 
 Test class (``wh_test``)
   Reads the plusargs, builds and connects the agents, loads the ELF or generates a random
@@ -594,6 +670,13 @@ Return stack                   ``ras_leaf.S`` (16 two-deep leaf calls and corout
                                returns: zero mispredicts once trained, EV_BR_MISPREDICT)
 Random streams                 ``make test-random`` (seeds 1..8 on both configurations, from
                                random initial state with the same seed, AXI adversary)
+Random S and U programs        ``random-su.<config>.<seed>`` (seeds 31..36, both
+                               configurations, random initial state with the same seed,
+                               AXI adversary): ``wh_rand_priv_program``, fails when a
+                               ``COVER-PRIV`` point is not hit or no pair formed in S or U
+Interrupt priority and latency every top-level run (``wh_irq_checker``): cause, pending,
+                               enabled and first in priority at the instruction; taken
+                               within 32 retirements of being pending and enabled
 Grouping on and off            every program runs with grouping on (``prog.*``) and again
                                with grouping off from random initial state
                                (``progalt.*``, seed ``PROGALT_SEED`` = 11); ``make perf``
