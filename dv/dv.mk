@@ -62,7 +62,7 @@ DEFAULT_ELF := $(DV_PROGS)/crc.elf
 MODEL_SOURCES := rtl/common/wh_cfg_pkg.sv rtl/common/wh_pkg.sv dv/tb/wh_tb_axi_if.sv \
                  dv/tb/wh_tb_irq_if.sv dv/tb/wh_tb_trace_if.sv dv/tb/wh_tb_jtag_if.sv \
                  dv/model/wh_model_pkg.sv dv/env/wh_dv_pkg.sv
-MODEL_SOURCES += dv/tb/wh_tb_etrace_if.sv
+MODEL_SOURCES += dv/tb/wh_tb_etrace_if.sv dv/tb/wh_tb_perf_if.sv
 MODEL_DEPS    := $(wildcard dv/model/*.sv dv/env/*.sv dv/tb/*.sv dv/coverage/*.sv) \
                  dv/tb/wh_elf_loader.c dv/tb/wh_jtag_rbb.c
 TB_MODEL      := $(BUILD)/tb_model/tb_model
@@ -92,7 +92,7 @@ TB_BIN      = $(TB_DIR)/tb
 TB_PKGS    := dv/model/wh_model_pkg.sv dv/env/wh_dv_pkg.sv
 TB_IFS     := dv/tb/wh_tb_axi_if.sv dv/tb/wh_tb_irq_if.sv dv/tb/wh_tb_trace_if.sv \
               dv/tb/wh_tb_jtag_if.sv
-TB_IFS     += dv/tb/wh_tb_etrace_if.sv
+TB_IFS     += dv/tb/wh_tb_etrace_if.sv dv/tb/wh_tb_perf_if.sv
 TB_SOURCES := dv/tb/tb.sv dv/tb/wh_elf_loader.c dv/tb/wh_jtag_rbb.c
 # Cover points of the specification's corner cases, bound into wh_core.
 TB_COV     := dv/coverage/wh_core_cov.sv dv/coverage/wh_core_cov_bind.sv

@@ -33,7 +33,9 @@ package wh_dv_pkg;
   `include "wh_commit_monitor.sv"
   `include "wh_etrace_checker.sv"
   `include "wh_coverage.sv"
+  typedef class wh_counter_check;
   `include "wh_scoreboard.sv"
+  `include "wh_counter_check.sv"
   `include "wh_watchdog.sv"
   typedef class wh_rand_mem_seq;
   `include "wh_rand_program.sv"

@@ -23,6 +23,7 @@ class wh_scoreboard;
   wh_coverage cov;
   wh_irq_agent irq;  // receives the retired stores (device registers, mailbox)
   wh_debug_agent dbg;  // halt requests issued; told of entries and DRETs
+  wh_counter_check ctr;  // counts the checked records for the end-of-run counter check
   mailbox #(wh_retire_t) in;
   int errors;
   bit done;
@@ -228,6 +229,7 @@ class wh_scoreboard;
       in.get(d);
       if (done) continue;
       checked++;
+      if (ctr != null) ctr.count(d);
       if (d.trap) check_trap(d);
       else check_retire(d);
     end

@@ -28,6 +28,7 @@ class wh_test;
   virtual wh_tb_trace_if trace_vif;
   virtual wh_tb_jtag_if jtag_vif;
   virtual wh_tb_etrace_if etrace_vif;  // set by the bench before configure()
+  virtual wh_tb_perf_if perf_vif;  // set by the bench before configure()
 
   wh_platform_mem axi_mem;
   wh_platform_mem model_mem;
@@ -42,6 +43,7 @@ class wh_test;
   wh_commit_monitor mon;
   wh_etrace_checker etrace;
   wh_scoreboard sb;
+  wh_counter_check ctr;
   wh_watchdog wd;
   wh_coverage cov;
   string elf_path;
@@ -164,6 +166,12 @@ class wh_test;
       return 1'b0;
     end
     etrace = new(etrace_vif, trace_vif, mon, model_mem);
+    if (perf_vif == null) begin
+      reason = "no performance-event vector connected";
+      return 1'b0;
+    end
+    ctr = new(perf_vif, sb);
+    sb.ctr = ctr;
     cov = new();
     sb.cov = cov;
     sb.irq = irq;
@@ -186,6 +194,7 @@ class wh_test;
       watch_ndmreset();
       mon.run();
       etrace.run();
+      ctr.run();
       sb.run();
       wd.run();
     join_none
@@ -220,6 +229,11 @@ class wh_test;
     pass = sb.done && sb.pass && !wd.fired && axi.errors == 0 && mon.errors == 0 && dbg.errors == 0;
     if (sb.done && etrace.errors == 0) void'(etrace.check_counters());
     pass = pass && etrace.errors == 0;
+    // The counters are compared only for a program that passed (a mismatch ends checking).
+    if (sb.done && sb.pass && ctr.errors == 0) void'(ctr.check());
+    if (sb.done && sb.pass && ctr.errors == 0 && prog.elf != null)
+      void'(ctr.check_program(prog.elf, model_mem, grouping == "off"));
+    pass = pass && ctr.errors == 0;
     if (sb.done) reason = sb.reason;
     if (wd.fired && !sb.done) reason = wd.reason;
     if (axi.errors > 0) reason = {reason, " AXI protocol error"};
@@ -240,6 +254,7 @@ class wh_test;
                          sb.checked);
     end
     if (etrace.errors > 0) reason = {reason, " ", etrace.reason};
+    if (ctr.errors > 0) reason = {reason, " ", ctr.reason};
     if (reset_at != 0 && !restarted) begin
       pass   = 1'b0;
       reason = {reason, " the run ended before the reset"};
@@ -308,6 +323,7 @@ class wh_test;
     irq.dev.mailbox_addr = prog.mailbox;
     sb.restart();
     etrace.restart();
+    ctr.restart();
     mon.last_retire_cycle = mon.cycles;
     restarted = 1'b1;
   endfunction

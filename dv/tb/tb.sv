@@ -1,7 +1,8 @@
 // Top-level bench: wh_core as `dut` with its flat ports, the 400 MHz core clock and the
 // 250 MHz AXI clock, both resets held for ResetCycles core cycles, and the test class.
 // At the end it reads the core's counters by hierarchical name (dut.u_hpm.mcycle_q and
-// dut.u_hpm.minstret_q; with minstret and three event increments for the E-Trace checker,
+// dut.u_hpm.minstret_q; with minstret and three event increments for the E-Trace checker and
+// the merged event vector for the counter check,
 // the only hierarchical references of the bench) and prints the one RESULT line. Plusargs:
 // those of wh_test, plus +config=<name> for the RESULT line. With
 // +reset_at=<cycle> both resets are asserted again once, in the middle of AXI traffic, and
@@ -57,6 +58,7 @@ module tb;
   wh_tb_trace_if trace (.clk(clk));
   wh_tb_jtag_if jtag (.clk(clk));
   wh_tb_etrace_if etrace (.clk(clk));
+  wh_tb_perf_if perf (.clk(clk));
 
   // The commit monitor ignores the trace while the core is in reset (registers without a
   // reset hold random values in a run from random initial state).
@@ -69,6 +71,9 @@ module tb;
   assign etrace.ev_instret = dut.perf_merged.inc[wh_pkg::EV_INSTRET];
   assign etrace.ev_exception = dut.perf_merged.inc[wh_pkg::EV_EXCEPTION];
   assign etrace.ev_interrupt = dut.perf_merged.inc[wh_pkg::EV_INTERRUPT];
+  // The counter check's event increments, likewise.
+  assign perf.rst = trace.rst;
+  assign perf.inc = dut.perf_merged.inc;
 
   wh_core dut (
       .clk_i                (clk),
@@ -186,6 +191,7 @@ module tb;
     static string config_name = "vision-host";
     static real t_start = wh_wall_seconds();
     test.etrace_vif = etrace;
+    test.perf_vif = perf;
     void'($value$plusargs("config=%s", config_name));
     if (!test.configure()) begin
       $display("RESULT fail %s config=%s grouping=%s cycles=0 instret=0 ipc=0.000 sim_speed=0 %s",
