@@ -234,15 +234,46 @@ Reference model (``dv/model/``, package ``wh_model_pkg``)
 
   Triggers (``wh_rv_triggers``, Sdtrig as version 1.0 of the specification defines it, the
   version that has mcontrol6): ``tselect``, ``tdata1``, ``tdata2``, ``tdata3`` (0) and
-  ``tinfo`` (version 1, the trigger's type and type 15); a free trigger reads type 15
-  (disabled), its reset value and what a write of type 0, 15 or another type leaves;
-  TriggerCount mcontrol6 triggers (execute, load and store address, select 1 read
-  as 0, match equal, NAPOT, >= and <, size 0, m/s/u, chain, action 0 breakpoint exception
-  with ``tval`` = the address, action 1 debug-mode entry, the triggering instruction does not
-  retire) and one icount trigger at index TriggerCount (count, m/s/u, pending, action).
-  Execute matches are checked before the fetch, load and store matches before the address
-  checks; an action-0 trigger matches in M-mode only with ``mstatus.MIE`` set; action 1 and
-  dmode need debug mode to be written.
+  ``tinfo``: version 1 and one bit per type the selected trigger can take ("Trigger Info":
+  0x0100_0040 for an mcontrol6 trigger, which never reads another type, as a write of type
+  0 or 15 leaves it mcontrol6 with nothing enabled; 0x0100_8008 for the icount trigger,
+  which reads type 15 when free); TriggerCount mcontrol6 triggers on execute, load and store:
+  select 0 compares the virtual address of the access's first byte (or the pc), select 1 the
+  data ("select": the value loaded, of the access's size, zero-extended; the store's rs2 cut
+  to its size; execute is written as 0 with select 1); match equal, NAPOT, >=, <, mask low and
+  mask high, other values written as 0; size 0 or 1, 2, 3, 5 (8, 16, 32 and 64-bit accesses,
+  2 and 3 also 16 and 32-bit instructions), 4, 6 and 7 written as 0; with select 1 and match
+  0 to 3 only the low N bits of the value and of ``tdata2`` are compared for an N-bit access
+  ("match": the specification's rule; with size 0 it defines the result for 64-bit accesses
+  only), match 4 and 5 take the 32-bit halves of the zero-extended value and of ``tdata2``;
+  m/s/u, chain (every trigger of a chain matches the same access, each on its own compare
+  value), action 0 breakpoint exception with ``tval`` = the address, action 1 debug-mode
+  entry, the triggering instruction does not retire; and one icount trigger at index
+  TriggerCount (count, m/s/u, pending, action). Execute matches are checked before the
+  fetch (a trigger with a size after it, when the length is known), load and store address
+  matches and store data matches before the address checks, load data matches after the
+  access and its faults, as the specification's "Synchronous exception priority" orders
+  them; LR is a load, SC a store, an AMO matches by address as either and never by data (the
+  specification leaves AMO data unspecified); an action-0 trigger matches in M-mode only with
+  ``mstatus.MIE`` set; action 1 and dmode need debug mode to be written; no trigger matches
+  a cache-block operation (unspecified in the CMO specification).
+
+  Cache-block operations ("Cache Management Operation" extensions, 64-byte blocks):
+  ``cbo.inval``, ``cbo.clean``, ``cbo.flush`` (Zicbom) and ``cbo.zero`` (Zicboz), rd = 0;
+  below M-mode each needs its ``menvcfg`` enable (CBIE not 00, CBCFE, CBZE), in U-mode the
+  ``senvcfg`` one too, else an illegal instruction (``tval`` the encoding); CBIE 01 makes
+  ``cbo.inval`` a flush. Management operations are permitted where a load or a store is
+  (the accessed bit is checked, the dirty bit is not) and otherwise raise a store page fault
+  where translation permits no access and a store access fault otherwise; ``cbo.zero`` is a
+  store of zeros to the aligned block (store permission, A and D); ``tval`` = rs1; no
+  misaligned exception. The model's memory is the point of coherence; after an invalidate
+  operation (M-mode, or CBIE 11) of a block not cleaned or flushed since the hart's last
+  store to it, loads from the block take the core's value (the specification's load-value
+  rule lets them return the older data in memory) until a ``cbo.zero`` of it. The Zicbop
+  prefetch hints are ORI with rd = x0, no-ops in the base ISA. A CBO retires with no memory
+  record (the trace's store fields carry at most 8 bytes; Spike logs ``cbo.zero`` as 64
+  byte stores, which the log comparison does not compare against a record without writes).
+
   These WARL choices are the model's reading of the specification and are compared with the
   design's documented ones when both are present (see "Not run yet").
 
@@ -312,7 +343,7 @@ Spike cross-check
 -----------------
 
 Every suite program is run on Spike (``--isa=rv64imac_zicsr_zifencei_zicntr_zihpm_sstc_
-sscofpmf_svpbmt_svadu --priv=msu --pmpregions=16`` (8 on bringup-min)
+sscofpmf_svpbmt_svadu_zicbom_zicboz --priv=msu --pmpregions=16`` (8 on bringup-min)
 ``--pmpgranularity=4096 --log-commits``). The bench writes its own commit log in Spike's
 format.
 ``dv/scripts/spike_compare.py`` compares the two logs from the ELF entry (Spike's boot ROM
@@ -540,6 +571,27 @@ Triggers                       ``debug_trigger.S`` (tselect/tinfo; execute, load
                                equal; NAPOT; >= and < chained; a pair's tail; action 0 from
                                U-mode with mcause 3 and mtval; icount 2; no trigger runs to
                                EBREAK)
+Data triggers                  ``trig_data.S`` (M-mode, action 0, no debugger: load data
+                               at 8, 32 and 64 bits, equal, NAPOT, >=, <, mask low and high;
+                               a size that does not match; store data at 32 bits and at size
+                               0; address and data triggers chained on loads and on stores;
+                               the fired load leaves rd, the fired store memory unchanged;
+                               a misaligned load's fault before its data trigger; ``tinfo``;
+                               last, a store data trigger before a misaligned store's fault;
+                               compared with Spike up to the first trigger write, the model
+                               checks the rest)
+Cache-block operations         ``cbo.S`` (M-mode: clean, flush, inval and zero on dirty,
+                               clean and uncached blocks, ``cbo.zero`` of an unaligned
+                               address zeroes exactly its block, prefetch hints never trap;
+                               S-mode with a page mapped as PMA and as NC (Svpbmt): data
+                               reach memory after clean and flush, a store through NC is
+                               seen after inval, CBIE 01 makes inval a flush, IO reads;
+                               page faults (invalid, A clear, U page without SUM, PBMT 3),
+                               no fault on a read-only or D-clear page for management, PMP
+                               access faults; PBMT with PBMTE clear; every legal menvcfg
+                               enable setting in S and every menvcfg and senvcfg pair in U;
+                               tval = rs1 unaligned after the Spike comparison ends, as
+                               Spike reports the block's base)
 ndmreset under traffic         ``debug_ndmreset.S`` (ndmreset while an AXI transaction is in
                                flight, havereset and ackhavereset, the program again to
                                completion)
@@ -639,9 +691,36 @@ Counter cross-check            the same checker at the end of every top-level pr
                                entries are neither), taken at the same cycle; ``minstret`` is
                                not compared in a run that writes ``minstret``,
                                ``mcountinhibit`` or ``dcsr`` or enters debug mode (inhibit,
-                               stopcount), the events always. ``EV_BR_RESOLVED``,
-                               ``EV_LOAD`` and ``EV_STORE`` count executed (speculative)
-                               operations, not retired ones, and are not compared
+                               stopcount), the events always. ``wh_counter_check`` (the
+                               scoreboard hands it every record it has checked) at the end
+                               of every top-level run, from the sums of every event's
+                               increments since reset: ``EV_EXCEPTION`` and
+                               ``EV_INTERRUPT`` equal the checked exceptions and
+                               interrupts; ``EV_INSTRET`` and ``EV_TD_DISPATCHED`` are at
+                               least the retirements, ``EV_BR_RESOLVED`` at least the
+                               retired conditional branches, ``EV_LOAD`` and ``EV_STORE`` at
+                               least the retired loads and stores (these count executions,
+                               wrong-path and replayed ones too, so only the lower bound is
+                               exact); each refusal reason at most ``EV_MOP_REFUSED``,
+                               ``EV_STLF`` at most ``EV_LOAD``; ``EV_TD_DISP_RECOVERY`` =
+                               ``EV_TD_DISPATCHED`` + ``EV_TD_RECOVERY``; the five slot
+                               events add up to W x ``EV_CYCLES`` exactly from the 16th
+                               cycle after reset to the end. Instructions in the debug
+                               module's region are left out of the lower bounds
+Counter events                 ``hpm_events.S``: the eight hpm counters in eight batches
+                               over event numbers 0 to 63 around one workload that provokes
+                               every documented event (pairs and each refusal reason, a full
+                               ROB, issue queue, load and store queue behind a miss, a
+                               replay, forwarding, a bank conflict, an ordering violation
+                               and a store-set wait on fresh code per batch, branch
+                               direction, target and return mispredictions, S-mode TLB
+                               misses and walks, an ECALL, a bus error, an interrupt, 40 KiB
+                               load and store sweeps, a 34 KiB code sweep); the deltas go to
+                               ``wh_hpm_deltas`` and ``wh_counter_check`` requires each
+                               documented event to have moved and EV_NONE, 42 to 44 and 60
+                               to 63 (stored as 0) to stay 0; with grouping off pairs stay
+                               0 and the three refusal reasons are not checked (the
+                               detector is not trained)
 =============================  ==============================================================
 
 Performance targets
@@ -837,7 +916,7 @@ Not run yet
   aimed at; ``mstatus.MPRV`` in debug mode is modelled but no program observes it (it needs
   paging with MPP below M); ``dcsr.stepie`` set leaves the core free to take the interrupt
   or the instruction as the step's event, and the test accepts either; the random streams
-  issue no halt requests; trigger data match (select 1), sizes, the hit bits, tcontrol and
+  issue no halt requests; the hit bits, tcontrol and
   the after timing are not tested. Run for this plan: every ``debug.<config>.*`` check,
   ``openocd.<config>`` and ``gdb.bringup-min`` on the tree with the debug module and the
   hart's debug side merged; the failures are in the project's known-issues list (ndmreset
@@ -856,8 +935,16 @@ Not run yet
   were run to show the failure each directed program is written for.
 * ``jal_far.S`` passed on the core as integrated when it was written: the case it is
   written for (a recovery that restores an older branch's register map) did not show.
-* Zicbom and Zicboz (``cbo.*``) are not in the model or in Spike's ISA string, although
-  ``menvcfg``/``senvcfg`` hold their enable fields.
+* ``trig_data.S`` and ``cbo.S`` were written from the specifications before the design's
+  data triggers and cache-block operations were merged: on the tree they were added to, the
+  core retires the first data-triggered load and takes ``cbo.clean`` as an illegal
+  instruction, so both fail (``dv/known_failures.txt``). The last check of ``trig_data.S``
+  (a store data trigger before a misaligned store's fault, the specification's priority)
+  is where the debug document states a deviation of the design. Zicbop is checked only as
+  hints that never trap; no program observes a prefetch. The counter check and
+  ``hpm_events.S`` were run on both configurations; ``hpm_events.S`` tunes its stalls
+  (ROB, issue queue, FTQ, load and store queue full) to the configurations' sizes only
+  through the passes it makes, not by reading them.
 * Bench lint: ``make lint-bench`` runs Verilator ``-Wall`` over the model, the environment
   and the model-only top (waivers with reasons in ``dv/env/wh_bench_lint.vlt``); the bench
   top with the core and the cover monitor is built, not linted.

@@ -55,7 +55,7 @@ class wh_counter_check;
 
   function new(virtual wh_tb_perf_if vif, wh_scoreboard sb);
     this.vif = vif;
-    this.sb = sb;
+    this.sb  = sb;
   endfunction
 
   protected function void fail(string msg);
@@ -142,14 +142,14 @@ class wh_counter_check;
   endfunction
 
   protected function void at_least(wh_pkg::perf_event_e ev, longint unsigned n, string what);
-    if (ev_total(ev) < n) fail($sformatf("%s %0d, below the %0d %s", ev.name(), ev_total(ev),
-                                           n, what));
+    if (ev_total(ev) < n)
+      fail($sformatf("%s %0d, below the %0d %s", ev.name(), ev_total(ev), n, what));
   endfunction
 
   protected function void at_most(wh_pkg::perf_event_e ev, wh_pkg::perf_event_e bound);
+    string what = bound.name();
     if (ev_total(ev) > ev_total(bound))
-      fail($sformatf("%s %0d, above %s %0d", ev.name(), ev_total(ev), bound.name(),
-                     ev_total(bound)));
+      fail($sformatf("%s %0d, above %s %0d", ev.name(), ev_total(ev), what, ev_total(bound)));
   endfunction
 
   protected function void equal(wh_pkg::perf_event_e ev, longint unsigned n, string what);
@@ -200,22 +200,20 @@ class wh_counter_check;
     at_most(wh_pkg::EV_MOP_REF_LASTARR, wh_pkg::EV_MOP_REFUSED);
     at_most(wh_pkg::EV_MOP_REF_SPLIT, wh_pkg::EV_MOP_REFUSED);
     at_most(wh_pkg::EV_STLF, wh_pkg::EV_LOAD);
-    equal(wh_pkg::EV_TD_DISP_RECOVERY,
-          ev_total(wh_pkg::EV_TD_DISPATCHED) + ev_total(wh_pkg::EV_TD_RECOVERY),
-          "dispatched and recovery slots");
+    td_sum = ev_total(wh_pkg::EV_TD_DISPATCHED) + ev_total(wh_pkg::EV_TD_RECOVERY);
+    equal(wh_pkg::EV_TD_DISP_RECOVERY, td_sum, "dispatched and recovery slots");
     if (samples > TopDownBaseSample) begin
+      longint unsigned cycles = ev_total(wh_pkg::EV_CYCLES) - cycles_base;
       td_sum = top_down_slots(snap_total) - td_base;
-      td_expect = Slots * (ev_total(wh_pkg::EV_CYCLES) - cycles_base);
+      td_expect = Slots * cycles;
       if (td_sum != td_expect)
-        fail($sformatf("top-down slots %0d, %0d cycles x %0d", td_sum,
-                       ev_total(wh_pkg::EV_CYCLES) - cycles_base, Slots));
+        fail($sformatf("top-down slots %0d, %0d cycles x %0d", td_sum, cycles, Slots));
     end
     $display("COUNTERS retired=%0d branches=%0d loads=%0d stores=%0d exceptions=%0d %s",
              snap_count[0], snap_count[1], snap_count[2], snap_count[3], snap_count[4],
              $sformatf("interrupts=%0d EV_INSTRET=%0d EV_BR_RESOLVED=%0d EV_LOAD=%0d EV_STORE=%0d",
-                       snap_count[5], ev_total(wh_pkg::EV_INSTRET),
-                       ev_total(wh_pkg::EV_BR_RESOLVED), ev_total(wh_pkg::EV_LOAD),
-                       ev_total(wh_pkg::EV_STORE)));
+                       snap_count[5], ev_total(wh_pkg::EV_INSTRET), ev_total(wh_pkg::EV_BR_RESOLVED
+                       ), ev_total(wh_pkg::EV_LOAD), ev_total(wh_pkg::EV_STORE)));
     return errors == 0;
   endfunction
 

@@ -47,6 +47,8 @@ class wh_rv_csr_file;
   localparam bit [63:0] MenvcfgMask = 64'hE000_0000_0000_00F1;
   localparam bit [63:0] SenvcfgMask = 64'h0000_0000_0000_00F1;
   localparam int unsigned EnvCbieLo = 4;
+  localparam int unsigned EnvCbcfe = 6;
+  localparam int unsigned EnvCbze = 7;
   localparam int unsigned EnvAdue = 61;
   localparam int unsigned EnvPbmte = 62;
   localparam int unsigned EnvStce = 63;

@@ -1,6 +1,7 @@
-// Reference model of one RV64IMAC hart with Zicsr and Zifencei, M/S/U modes, traps,
-// delegation, interrupts, Sv39 and debug mode. step() executes one instruction (or takes one
-// trap) and returns what retired; the scoreboard calls it once per retirement of the core.
+// Reference model of one RV64IMAC hart with Zicsr, Zifencei, Zicbom, Zicboz and Zicbop, M/S/U
+// modes, traps, delegation, interrupts, Sv39 and debug mode. step() executes one instruction
+// (or takes one trap) and returns what retired; the scoreboard calls it once per retirement
+// of the core.
 // With `auto_interrupts` set (model-only runs) the model takes pending interrupts and halt
 // requests itself before each instruction; otherwise take_interrupt() and take_halt() are
 // called where the core took one.
@@ -26,9 +27,14 @@
 // scoreboard takes the core's destination value and store data for it, which defines the
 // register (only code that saves and restores registers, such as the debug ROM at a halt on
 // reset, does so; a branch on an undefined register is not followed).
-// Triggers: an execute match is checked before the fetch, a load or store match before the
-// address checks; action 0 raises a breakpoint exception (tval = the address), action 1
-// enters debug mode (dcsr.cause 2); a pending icount fires before the next instruction.
+// Triggers: an execute match is checked before the fetch (and, for a trigger with a size,
+// after it, when the instruction's length is known), a load or store address match and a
+// store data match before the address checks, a load data match after the access and its
+// faults (the load does not write its destination); LR is a load, SC a store, an AMO
+// matches by address as either, never by data; action 0 raises a breakpoint exception (tval
+// = the address), action 1 enters debug mode (dcsr.cause 2); a pending icount fires before
+// the next instruction. Cache-block operations (Zicbom, Zicboz) as do_cbo describes; the
+// Zicbop prefetch hints are ORI with rd = x0, which the base ISA already makes a no-op.
 class wh_rv_model;
 
   wh_sparse_mem mem;
@@ -88,6 +94,8 @@ class wh_rv_model;
     halt_pending = 1'b0;
     step_active = 1'b0;
     step_done = 1'b0;
+    cbo_clean.delete();
+    cbo_unknown.delete();
   endfunction
 
   function void set_reg(bit [4:0] rd, bit [63:0] value);
@@ -227,10 +235,23 @@ class wh_rv_model;
     take_exception(5'd3, addr);
   endfunction
 
-  protected function bit data_trigger(wh_rv_triggers::kind_e kind, bit [63:0] va);
+  // Load and store triggers on the access at `va` of `nbytes` bytes; with `has_value`, data
+  // triggers compare `value` (zero-extended to the access size) too.
+  protected function bit data_trigger(wh_rv_triggers::kind_e kind, bit [63:0] va,
+                                      int unsigned nbytes, bit [63:0] value = '0,
+                                      bit has_value = 1'b0);
     int action;
+    bit [63:0] mask = (nbytes >= 8) ? '1 : (64'h1 << (8 * nbytes)) - 64'h1;
     if (!csr.trig.match(
-            kind, va, csr.priv, csr.mstatus[wh_rv_csr_file::StMie], csr.debug_mode, action
+            kind,
+            va,
+            csr.priv,
+            csr.mstatus[wh_rv_csr_file::StMie],
+            csr.debug_mode,
+            action,
+            value & mask,
+            has_value,
+            nbytes
         ))
       return 1'b0;
     trigger_action(action, va);
@@ -307,10 +328,28 @@ class wh_rv_model;
       take_exception(cause, tval);
       return r;
     end
-    r.rvc = (raw[1:0] != 2'b11);
+    r.rvc   = (raw[1:0] != 2'b11);
     r.instr = r.rvc ? {16'h0, raw[15:0]} : raw;
+    // Execute triggers with a size need the instruction's length, known after the fetch.
+    begin
+      int action;
+      if (csr.trig.match(
+              wh_rv_triggers::KindExecute,
+              pc,
+              csr.priv,
+              csr.mstatus[wh_rv_csr_file::StMie],
+              csr.debug_mode,
+              action,
+              '0,
+              1'b0,
+              r.rvc ? 2 : 4
+          )) begin
+        trigger_action(action, pc);
+        return r;
+      end
+    end
     legal = 1'b1;
-    ins = r.rvc ? wh_rvc_expander::expand(raw[15:0], legal) : raw;
+    ins   = r.rvc ? wh_rvc_expander::expand(raw[15:0], legal) : raw;
     if (!legal) begin
       take_exception(5'd2, {32'h0, r.instr});
       return r;
@@ -431,8 +470,10 @@ class wh_rv_model;
       7'b0101111: begin  // AMO, LR, SC
         if (!do_amo(ins, a, b)) return;
       end
-      7'b0001111: begin  // FENCE, FENCE.I: no effect on the model's memory
-        if (f3 > 3'b001) begin
+      7'b0001111: begin  // FENCE, FENCE.I: no effect on the model's memory; CBO (f3 2)
+        if (f3 == 3'b010) begin
+          if (!do_cbo(ins, a)) return;
+        end else if (f3 > 3'b001) begin
           illegal();
           return;
         end
@@ -453,12 +494,15 @@ class wh_rv_model;
     bit [63:0] pa;
     bit [4:0] cause;
     bit [63:0] v;
-    if (data_trigger(wh_rv_triggers::KindLoad, va)) return 1'b0;
+    if (data_trigger(wh_rv_triggers::KindLoad, va, nbytes)) return 1'b0;
     if (!data_access(va, nbytes, wh_rv_mmu::AccLoad, 1'b0, pa, cause)) begin
       take_exception(cause, va);
       return 1'b0;
     end
-    v = mem.read(pa, nbytes);
+    v = wh_rv_mmu::in_debug_region(pa) ? ext_rd_data : mem.read(pa, nbytes);
+    // Load data triggers: after the access and its faults, before the result is written.
+    if (data_trigger(wh_rv_triggers::KindLoad, va, nbytes, v, 1'b1)) return 1'b0;
+    if (cbo_block_unknown(pa)) r.undef = 1'b1;
     if (wh_rv_mmu::in_debug_region(pa)) begin
       // The debug module's data registers and flags: the value the trace shows.
       ext_loads++;
@@ -486,17 +530,112 @@ class wh_rv_model;
     bit [63:0] pa;
     bit [4:0] cause;
     bit [63:0] mask = (size == 2'b11) ? '1 : (64'h1 << (8 * nbytes)) - 1;
-    if (data_trigger(wh_rv_triggers::KindStore, va)) return 1'b0;
+    if (data_trigger(wh_rv_triggers::KindStore, va, nbytes, data, 1'b1)) return 1'b0;
     if (!data_access(va, nbytes, wh_rv_mmu::AccStore, 1'b0, pa, cause)) begin
       take_exception(cause, va);
       return 1'b0;
     end
     mem.write(pa, nbytes, data);
+    cbo_note_store(pa);
     r.st_valid = 1'b1;
     r.st_addr  = va;
     r.st_paddr = pa;
     r.st_data  = data & mask;
     r.st_size  = size;
+    return 1'b1;
+  endfunction
+
+  // Cache-block operations ("Cache Management Operation" extensions, Zicbom and Zicboz,
+  // block CboBlockBytes): cbo.inval (operation 0), cbo.clean (1), cbo.flush (2), cbo.zero (4),
+  // rd = 0; other operations and rd are illegal. Below M-mode each needs its menvcfg enable
+  // (CBIE != 0, CBCFE, CBZE), in U-mode its senvcfg enable as well. The management operations
+  // are permitted where a load or a store is (translated as a load first, so the accessed bit
+  // is checked or set and the dirty bit is not; then as a store); when neither is, a store
+  // page fault if translation allows no access, else a store access fault. cbo.zero is a store
+  // of zeros to the aligned block (store permission, A and D). tval = rs1, no misaligned
+  // exception. The model's memory is the point of coherence: clean and flush change nothing
+  // in it. An invalidate operation (cbo.inval in M-mode, or below M with the CBIE fields 11)
+  // discards stores the hart made to the block that no clean or flush has written back since
+  // (the specification: the block may then expose stale data in memory), so the model keeps
+  // the blocks cleaned or flushed since their last store (cbo_clean) and, after an invalidate
+  // of any other block, takes loads from it as undefined (the scoreboard takes the core's
+  // value) until a cbo.zero defines it again. No trigger matches a cache-block operation (the
+  // specification leaves it unspecified).
+  localparam int unsigned CboBlockBytes = 64;
+  localparam bit [63:0] CboBlockMask = ~64'(CboBlockBytes - 1);
+  protected bit cbo_clean[bit   [63:0]];
+  protected bit cbo_unknown[bit [63:0]];
+
+  // A store, SC or AMO wrote the block of `pa`.
+  protected function void cbo_note_store(bit [63:0] pa);
+    if (cbo_clean.size() != 0) void'(cbo_clean.delete(pa & CboBlockMask));
+  endfunction
+
+  // A load from the block of `pa` after an invalidate the model cannot follow.
+  protected function bit cbo_block_unknown(bit [63:0] pa);
+    return cbo_unknown.size() != 0 && cbo_unknown.exists(pa & CboBlockMask);
+  endfunction
+
+  // cbo.inval performs an invalidate (not a flush) in this privilege.
+  protected function bit cbo_inval_discards();
+    bit [1:0] p = csr.priv;
+    if (p == 2'b11) return 1'b1;
+    if (csr.menvcfg[wh_rv_csr_file::EnvCbieLo+:2] != 2'b11) return 1'b0;
+    return p != 2'b00 || csr.senvcfg[wh_rv_csr_file::EnvCbieLo+:2] == 2'b11;
+  endfunction
+  localparam bit [11:0] CboInval = 12'd0;
+  localparam bit [11:0] CboClean = 12'd1;
+  localparam bit [11:0] CboFlush = 12'd2;
+  localparam bit [11:0] CboZero = 12'd4;
+
+  protected function bit cbo_enabled(bit [11:0] op);
+    bit [1:0] p = csr.priv;
+    unique case (op)
+      CboZero:
+      return (p == 2'b11 || csr.menvcfg[wh_rv_csr_file::EnvCbze]) &&
+          (p != 2'b00 || csr.senvcfg[wh_rv_csr_file::EnvCbze]);
+      CboInval:
+      return (p == 2'b11 || csr.menvcfg[wh_rv_csr_file::EnvCbieLo+:2] != 2'b00) &&
+          (p != 2'b00 || csr.senvcfg[wh_rv_csr_file::EnvCbieLo+:2] != 2'b00);
+      default:
+      return (p == 2'b11 || csr.menvcfg[wh_rv_csr_file::EnvCbcfe]) &&
+          (p != 2'b00 || csr.senvcfg[wh_rv_csr_file::EnvCbcfe]);
+    endcase
+  endfunction
+
+  protected function bit do_cbo(bit [31:0] ins, bit [63:0] a);
+    bit [11:0] op = ins[31:20];
+    bit [63:0] pa;
+    bit [4:0] cause;
+    bit known = op inside {CboInval, CboClean, CboFlush, CboZero};
+    if (ins[11:7] != 5'd0 || !known || !cbo_enabled(op)) begin
+      illegal();
+      return 1'b0;
+    end
+    if (op == CboZero) begin
+      if (!mmu.translate(a, wh_rv_mmu::AccStore, pa, cause)) begin
+        take_exception(cause, a);
+        return 1'b0;
+      end
+      pa &= CboBlockMask;
+      for (int unsigned i = 0; i < CboBlockBytes; i += 8) mem.write(pa + 64'(i), 8, 64'h0);
+      cbo_note_store(pa);
+      if (cbo_unknown.size() != 0) void'(cbo_unknown.delete(pa));
+      return 1'b1;
+    end
+    if (!mmu.translate(a, wh_rv_mmu::AccLoad, pa, cause)) begin
+      bit [4:0] load_cause = cause;
+      if (!mmu.translate(a, wh_rv_mmu::AccStore, pa, cause)) begin
+        take_exception((load_cause == 5'd13 && cause == 5'd15) ? 5'd15 : 5'd7, a);
+        return 1'b0;
+      end
+    end
+    pa &= CboBlockMask;
+    if (op == CboInval && cbo_inval_discards()) begin
+      if (!cbo_clean.exists(pa)) cbo_unknown[pa] = 1'b1;
+    end else begin
+      cbo_clean[pa] = 1'b1;  // clean, flush, or cbo.inval performed as a flush
+    end
     return 1'b1;
   endfunction
 
@@ -518,12 +657,17 @@ class wh_rv_model;
       illegal();
       return 1'b0;
     end
+    // Triggers: LR as a load (address, then its data), SC as a store (address and rs2), an
+    // AMO by its address as a load and as a store (no data compare).
     if (f5 == 5'b00010) begin  // lr
+      if (data_trigger(wh_rv_triggers::KindLoad, a, nbytes)) return 1'b0;
       if (!data_access(a, nbytes, wh_rv_mmu::AccLoad, 1'b0, pa, cause)) begin
         take_exception(cause, a);
         return 1'b0;
       end
       old = mem.read(pa, nbytes);
+      if (data_trigger(wh_rv_triggers::KindLoad, a, nbytes, old, 1'b1)) return 1'b0;
+      if (cbo_block_unknown(pa)) r.undef = 1'b1;
       if (nbytes == 4) old = wh_rv_alu::sext32(old[31:0]);
       reservation_valid = 1'b1;
       reservation_addr = pa;
@@ -531,6 +675,12 @@ class wh_rv_model;
       r.ld_addr = a;
       write_rd(rd, old);
       return 1'b1;
+    end
+    if (f5 == 5'b00011) begin
+      if (data_trigger(wh_rv_triggers::KindStore, a, nbytes, b, 1'b1)) return 1'b0;
+    end else begin
+      if (data_trigger(wh_rv_triggers::KindLoad, a, nbytes)) return 1'b0;
+      if (data_trigger(wh_rv_triggers::KindStore, a, nbytes)) return 1'b0;
     end
     if (!data_access(a, nbytes, wh_rv_mmu::AccStore, 1'b1, pa, cause)) begin
       take_exception(cause, a);
@@ -541,6 +691,7 @@ class wh_rv_model;
       reservation_valid = 1'b0;
       if (ok) begin
         mem.write(pa, nbytes, b);
+        cbo_note_store(pa);
         r.st_valid = 1'b1;
         r.st_addr  = a;
         r.st_paddr = pa;
@@ -551,6 +702,7 @@ class wh_rv_model;
       return 1'b1;
     end
     old = mem.read(pa, nbytes);
+    if (cbo_block_unknown(pa)) r.undef = 1'b1;
     if (nbytes == 4) begin
       old = wh_rv_alu::sext32(old[31:0]);
       b   = wh_rv_alu::sext32(b[31:0]);
@@ -567,6 +719,7 @@ class wh_rv_model;
       default:  nv = (old > b) ? old : b;  // amomaxu
     endcase
     mem.write(pa, nbytes, nv);
+    cbo_note_store(pa);
     r.ld_valid = 1'b1;
     r.ld_addr  = a;
     r.st_valid = 1'b1;

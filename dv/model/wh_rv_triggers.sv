@@ -1,17 +1,26 @@
 // Trigger module of the reference model (RISC-V External Debug Support, "Trigger Module",
 // Sdtrig, in its version 1.0, the one that defines mcontrol6): tselect, tdata1, tdata2, tdata3
-// (reads 0) and tinfo (version 1, the trigger's type and type 15); a free address-match
-// trigger reads as mcontrol6 with no access, mode or action selected, and the icount trigger
-// as type 15 (their reset values, and what a write of type 0, 15 or a type they do not have
-// leaves: the specification lets a disabled trigger keep its type, and OpenOCD 0.12 uses
-// only triggers that read type 2 or 6 for hardware breakpoints); `MatchCount` mcontrol6
-// address-match triggers (indices 0..MatchCount-1) on execute, load and store addresses
-// (select 0; data match select 1 is WARL 0), match types equal, NAPOT, >= and <, any size,
-// m/s/u mode bits, chain, action 0 (breakpoint exception, tval = the matched address) and 1
-// (debug-mode entry, dcsr.cause 2), timing before (the instruction does not retire), and one
-// icount trigger (index MatchCount: count, m/s/u, action). dmode: only debug mode writes a
-// trigger whose dmode is 1; action 1 needs dmode 1 (WARL: written as 0 otherwise). No trigger
-// matches in debug mode. An action-0 trigger matches in M-mode only with mstatus.MIE set (the
+// (reads 0) and tinfo (version 1 and one bit per type the selected trigger can take: 6 for an
+// address/data trigger, which never reads another type, and 3 and 15 for the icount
+// trigger); a free address/data trigger reads as mcontrol6 with no access, mode or action
+// selected, and the icount trigger as type 15 (their reset values, and what a write of type
+// 0, 15 or a type they do not have leaves: the specification lets a disabled trigger keep its
+// type, and OpenOCD 0.12 uses only triggers that read type 2 or 6 for hardware breakpoints);
+// `MatchCount` mcontrol6 triggers (indices 0..MatchCount-1) on execute, load and store: select
+// 0 compares the virtual address of the access's first byte (or the pc), select 1 the data
+// (the value loaded, of the access's size, zero-extended; the store's rs2 cut to its size;
+// execute is written as 0 with select 1); match types equal, NAPOT, >=, <, mask low and mask
+// high (other values written as 0); size 0 (any access) or 1, 2, 3, 5 (8, 16, 32, 64-bit
+// accesses; 2 and 3 also 16 and 32-bit instructions; 4, 6 and 7 written as 0); with select 1
+// and match 0..3 only the low N bits of the value and of tdata2 are compared for an N-bit
+// access (the specification's rule; with size 0 it is well defined only for 64-bit accesses),
+// match 4 and 5 use the 32-bit halves of the zero-extended value and of tdata2; m/s/u mode
+// bits, chain (every trigger of a chain matches the same access, each on its own compare
+// value), action 0 (breakpoint exception, tval = the address) and 1 (debug-mode entry,
+// dcsr.cause 2), timing before (the instruction does not retire), and one icount trigger
+// (index MatchCount: count, m/s/u, action). dmode: only debug mode writes a trigger whose
+// dmode is 1; action 1 needs dmode 1 (WARL: written as 0 otherwise). No trigger matches in
+// debug mode. An action-0 trigger matches in M-mode only with mstatus.MIE set (the
 // specification's reentrancy rule without tcontrol). A fire is reported by the match
 // functions; the model takes the action.
 class wh_rv_triggers;
@@ -41,8 +50,16 @@ class wh_rv_triggers;
   localparam bit [3:0] MatchNapot = 4'd1;
   localparam bit [3:0] MatchGe = 4'd2;
   localparam bit [3:0] MatchLt = 4'd3;
-  // Writable mcontrol6 bits: size, action, chain, match, m, s, u, execute, store, load.
-  localparam bit [63:0] McWrMask = 64'h0000_0000_0007_FFDF;
+  localparam bit [3:0] MatchMaskLow = 4'd4;
+  localparam bit [3:0] MatchMaskHigh = 4'd5;
+  // size encodings that are written as themselves (8, 16, 32 and 64-bit).
+  localparam bit [2:0] Size8 = 3'd1;
+  localparam bit [2:0] Size16 = 3'd2;
+  localparam bit [2:0] Size32 = 3'd3;
+  localparam bit [2:0] Size64 = 3'd5;
+  // Writable mcontrol6 bits: select, size, action, chain, match, m, s, u, execute, store,
+  // load.
+  localparam bit [63:0] McWrMask = 64'h0000_0000_0027_FFDF;
   // icount
   localparam int unsigned IcCountLo = 10;
   localparam int unsigned IcCountWidth = 14;
@@ -60,8 +77,11 @@ class wh_rv_triggers;
   } kind_e;
 
   bit [63:0] tselect;
-  bit [63:0] tdata1  [Count];
-  bit [63:0] tdata2  [Count];
+  bit [63:0] tdata1[Count];
+  bit [63:0] tdata2[Count];
+  // Some match trigger has execute, store or load set (match() is called for every
+  // instruction and access; without one it returns at once).
+  protected bit armed;
 
   function new();
     reset();
@@ -72,6 +92,14 @@ class wh_rv_triggers;
     foreach (tdata1[i]) begin
       tdata1[i] = free_value(i);
       tdata2[i] = '0;
+    end
+    armed = 1'b0;
+  endfunction
+
+  protected function void update_armed();
+    armed = 1'b0;
+    for (int unsigned i = 0; i < MatchCount; i++) begin
+      armed |= tdata1[i][McExecute] | tdata1[i][McStore] | tdata1[i][McLoad];
     end
   endfunction
 
@@ -90,8 +118,9 @@ class wh_rv_triggers;
       12'h7A1: return tdata1[tselect[2:0]];
       12'h7A2: return tdata2[tselect[2:0]];
       12'h7A4:
-      return TinfoVersion1 | (64'h1 << TypeDisabled) |
-          (64'h1 << ((tselect == MatchCount) ? TypeIcount : TypeMcontrol6));
+      return (tselect == MatchCount) ?
+          (TinfoVersion1 | (64'h1 << TypeIcount) | (64'h1 << TypeDisabled)) :
+          (TinfoVersion1 | (64'h1 << TypeMcontrol6));
       default: return 64'h0;  // tdata3
     endcase
   endfunction
@@ -117,6 +146,7 @@ class wh_rv_triggers;
       // Another type (0: none, 15: disabled) leaves the trigger disabled.
       if (value[TypeLo+:4] != native) begin
         tdata1[i] = free_value(i);
+        update_armed();
         return;
       end
       if (i == MatchCount) begin
@@ -125,10 +155,12 @@ class wh_rv_triggers;
       end else begin
         if (!dmode && v[McActionLo+:4] == 4'd1) v[McActionLo+:4] = 4'd0;
         if (v[McActionLo+:4] > 4'd1) v[McActionLo+:4] = 4'd0;
-        if (v[McMatchLo+:4] > MatchLt) v[McMatchLo+:4] = MatchEqual;
-        v[McSizeLo+:3] = '0;
+        if (v[McMatchLo+:4] > MatchMaskHigh) v[McMatchLo+:4] = MatchEqual;
+        if (!(v[McSizeLo+:3] inside {3'd0, Size8, Size16, Size32, Size64})) v[McSizeLo+:3] = '0;
+        if (v[McSelect]) v[McExecute] = 1'b0;
       end
       tdata1[i] = {native, dmode, v[58:0]};
+      update_armed();
     end
   endfunction
 
@@ -141,22 +173,42 @@ class wh_rv_triggers;
     endcase
   endfunction
 
-  protected function bit address_match(int unsigned i, bit [63:0] addr);
+  // The compare of trigger i's match type on compare value v; `bits` is the access size in
+  // bits for a data compare (64 otherwise).
+  protected function bit compare(int unsigned i, bit [63:0] v, int unsigned bits);
     bit [63:0] t2 = tdata2[i];
+    bit [63:0] low = (bits >= 64) ? '1 : (64'h1 << bits) - 64'h1;
     unique case (tdata1[i][McMatchLo+:4])
-      MatchEqual: return addr == t2;
+      MatchEqual: return (v & low) == (t2 & low);
       MatchNapot: begin
         bit [63:0] ones = t2 ^ (t2 + 64'h1);  // trailing ones and the first zero
-        return (addr & ~ones) == (t2 & ~ones);
+        return (v & ~ones & low) == (t2 & ~ones & low);
       end
-      MatchGe: return addr >= t2;
-      default: return addr < t2;
+      MatchGe: return (v & low) >= (t2 & low);
+      MatchLt: return (v & low) < (t2 & low);
+      MatchMaskLow: return (v[31:0] & t2[63:32]) == t2[31:0];
+      default: return (v[63:32] & t2[63:32]) == t2[31:0];
     endcase
   endfunction
 
-  // Whether trigger i on its own matches an access of `kind` at `addr` in `priv`.
+  // Whether size field `size` admits an access or instruction of `nbytes` bytes (an
+  // instruction's 2 or 4 bytes meet sizes 2 and 3 only); 0 bytes: not known yet (an execute
+  // compare before the fetch), which only size 0 admits.
+  static function bit size_ok(bit [2:0] size, int unsigned nbytes);
+    unique case (size)
+      3'd0:    return 1'b1;
+      Size8:   return nbytes == 1;
+      Size16:  return nbytes == 2;
+      Size32:  return nbytes == 4;
+      default: return nbytes == 8;
+    endcase
+  endfunction
+
+  // Whether trigger i on its own matches an access of `kind` at `addr` (data `value` when
+  // `has_value`, `nbytes` wide) in `priv`.
   protected function bit single_match(int unsigned i, kind_e kind, bit [63:0] addr, bit [1:0] priv,
-                                      bit mie);
+                                      bit mie, bit [63:0] value, bit has_value,
+                                      int unsigned nbytes);
     bit [63:0] t1 = tdata1[i];
     bit sel;
     unique case (kind)
@@ -164,24 +216,30 @@ class wh_rv_triggers;
       KindLoad:    sel = t1[McLoad];
       default:     sel = t1[McStore];
     endcase
-    if (!sel || t1[McSelect]) return 1'b0;
+    if (!sel || (t1[McSelect] && !has_value)) return 1'b0;
     if (!mode_enabled(t1, priv, McM, McS, McU)) return 1'b0;
     if (priv == 2'b11 && t1[McActionLo+:4] == 4'd0 && !mie) return 1'b0;
-    return address_match(i, addr);
+    if (!size_ok(t1[McSizeLo+:3], nbytes)) return 1'b0;
+    if (t1[McSelect]) return compare(i, value, 8 * nbytes);
+    return compare(i, addr, 64);
   endfunction
 
   // The first chain that fires for this access: returns 1 and the action of its last trigger.
   // A chain is a run of triggers with chain set followed by one with chain clear; it fires
-  // when all its triggers match.
+  // when all its triggers match. Without `has_value` no data trigger matches (a load before
+  // its data, an instruction before its fetch).
   function bit match(kind_e kind, bit [63:0] addr, bit [1:0] priv, bit mie, bit debug_mode,
-                     output int action);
+                     output int action, input bit [63:0] value = '0, input bit has_value = 1'b0,
+                     input int unsigned nbytes = 0);
     int unsigned start = 0;
     action = 0;
-    if (debug_mode) return 1'b0;
+    if (debug_mode || !armed) return 1'b0;
     for (int unsigned i = 0; i < MatchCount; i++) begin
       if (!tdata1[i][McChain] || i == MatchCount - 1) begin
         bit all = 1'b1;
-        for (int unsigned j = start; j <= i; j++) all &= single_match(j, kind, addr, priv, mie);
+        for (int unsigned j = start; j <= i; j++) begin
+          all &= single_match(j, kind, addr, priv, mie, value, has_value, nbytes);
+        end
         if (all) begin
           action = int'(tdata1[i][McActionLo+:4]);
           return 1'b1;
