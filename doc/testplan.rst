@@ -571,7 +571,7 @@ Triggers                       ``debug_trigger.S`` (tselect/tinfo; execute, load
                                equal; NAPOT; >= and < chained; a pair's tail; action 0 from
                                U-mode with mcause 3 and mtval; icount 2; no trigger runs to
                                EBREAK)
-Data triggers                  ``trig_data.S`` (M-mode, action 0, no debugger: load data
+Data triggers in M-mode        ``trig_data.S`` (action 0, no debugger: load data
                                at 8, 32 and 64 bits, equal, NAPOT, >=, <, mask low and high;
                                a size that does not match; store data at 32 bits and at size
                                0; address and data triggers chained on loads and on stores;
@@ -591,7 +591,10 @@ Cache-block operations         ``cbo.S`` (M-mode: clean, flush, inval and zero o
                                access faults; PBMT with PBMTE clear; every legal menvcfg
                                enable setting in S and every menvcfg and senvcfg pair in U;
                                tval = rs1 unaligned after the Spike comparison ends, as
-                               Spike reports the block's base)
+                               Spike reports the block's base; last, clean, flush and zero
+                               through the NC mapping without a fault: management
+                               operations ignore a PBMT downgrade, main memory supports
+                               cbo.zero)
 ndmreset under traffic         ``debug_ndmreset.S`` (ndmreset while an AXI transaction is in
                                flight, havereset and ackhavereset, the program again to
                                completion)

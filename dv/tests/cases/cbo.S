@@ -21,7 +21,10 @@
 #  U with each of those and each of senvcfg's (144), every operation raises an illegal
 #  instruction exactly where the specification's rules say (tval = the encoding).
 # Last, after the log comparison with Spike ends (wh_spike_until_begin: Spike reports the
-# block's base address in tval), tval of a fault is checked to be rs1 itself, unaligned.
+# block's base address in tval), tval of a fault is checked to be rs1 itself, unaligned, and
+# the operations are performed through the NC mapping without a fault (the specification:
+# management operations ignore a PBMT downgrade to non-cacheable; main memory supports
+# cbo.zero).
 # The handler records mcause in s2 and mtval in s4 and skips the instruction; an ECALL from
 # S or U returns to M at the address in s9.
 #include "test_macros.h"
@@ -300,6 +303,12 @@ enables_u_s:
 wh_spike_until_begin:
   RUN_S(s_tval)
   CHECK(34, s3, 0)
+  # Last: the operations through the NC mapping ("Cache-block management instructions ignore
+  # cacheability attributes ... and any PBMT downgrade"; main memory supports cbo.zero).
+  li    a1, VA_RW
+  li    a2, VA_NC
+  RUN_S(s_nc_ops)
+  CHECK(35, s3, 0)
   PASS
   .globl wh_spike_until_end
 wh_spike_until_end:
@@ -515,6 +524,23 @@ s_tval:
   S_FAULT(97, 7, cbo.flush (a0))
   li    a0, VA_RO + 0x11
   S_FAULT(98, 15, cbo.zero (a0))
+  ecall
+
+s_nc_ops:
+  li    s3, 0
+  li    t1, 0xa5
+  sd    t1, 0x2c0(a1)
+  addi  a0, a2, 0x2c0
+  S_NOTRAP(99, cbo.clean (a0))
+  S_NOTRAP(100, cbo.flush (a0))
+  ld    t2, 0x2c0(a2)
+  S_CHECK(101, t2, 0xa5)
+  addi  a0, a2, 0x300 + 0x18
+  S_NOTRAP(102, cbo.zero (a0))
+  ld    t2, 0x300(a2)
+  S_CHECK(103, t2, 0)
+  ld    t2, 0x338(a2)
+  S_CHECK(104, t2, 0)
   ecall
 
 # The four operations on a0, their causes in s6 (zero), s7 (clean), s8 (flush), s11 (inval);
