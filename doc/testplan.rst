@@ -342,8 +342,8 @@ loaded at 0x1020, where the stub's ``a1`` points.
 Spike cross-check
 -----------------
 
-Every suite program is run on Spike (``--isa=rv64imac_zicsr_zifencei_zicntr_zihpm_sstc_
-sscofpmf_svpbmt_svadu_zicbom_zicboz --priv=msu --pmpregions=16`` (8 on bringup-min)
+Every suite program is run on Spike (``--isa=rv64imac_zicsr_zifencei_zicntr_zihpm_zicbom_
+zicboz_zicbop_sstc_sscofpmf_svpbmt_svadu --priv=msu --pmpregions=16`` (8 on bringup-min)
 ``--pmpgranularity=4096 --log-commits``). The bench writes its own commit log in Spike's
 format.
 ``dv/scripts/spike_compare.py`` compares the two logs from the ELF entry (Spike's boot ROM
