@@ -10,19 +10,21 @@
 #
 # The workload: pairs and refusals (a dependent chain; a head whose result an instruction in
 # between reads while the tail's other source comes from it: a cycle; a tail whose other
-# source is a load: last-arriving; four interleaved chains: split groups); a load miss at the
-# ROB head behind which the ROB, the load queue and the store queue fill and its consumer is
-# replayed; a divide chain whose consumers fill the issue queue; store-to-load forwarding and
-# loads to one bank of two lines; a store whose address waits on a divide while a younger load
-# to the same bytes executes (an ordering violation; the second iteration waits on the store
-# set; a fresh copy of the code per batch, so each batch starts untrained); random branch
-# directions, indirect-jump targets and returns to another address; a load and a store in
-# S-mode after sfence.vma (instruction and data TLB misses, page walks) and ECALL back to M;
-# a load of the bench's error window (a bus error, a load access fault); a supervisor software
-# interrupt taken in M; a 40 KiB sweep of loads and dirtying stores and a second of streaming
-# stores (misses, MSHRs full, prefetches, write-backs, AXI beats, store-drain stalls); and a
-# 34 KiB code sweep of jumps (I-cache misses and prefetches, BTB misses, fetch bubbles, a full
-# fetch target queue).
+# source is a load: last-arriving; four interleaved chains: split groups); stalls, each
+# behind a CSR read and run twice (the second time from the instruction cache): a load miss
+# at the ROB head with its consumer replayed and the ROB filling behind it, a divide chain
+# whose consumers fill the issue queue, one-jump fetch blocks that fill the fetch target
+# queue behind a miss, the load queue and the store queue full behind misses;
+# store-to-load forwarding and loads to one bank of two lines; a store whose address waits on
+# two divides while a younger load to the same bytes executes (an ordering violation; the
+# next pass waits on the store set; a fresh copy of the code per batch, so each batch starts
+# untrained); random branch directions, indirect-jump targets and returns to another
+# address; a load and a store in S-mode after sfence.vma (instruction and data TLB misses,
+# page walks) and ECALL back to M; a load of the bench's error window (a bus error, a load
+# access fault); a supervisor software interrupt taken in M; a 40 KiB sweep of loads and
+# dirtying stores and a second of streaming stores (misses, MSHRs full, prefetches,
+# write-backs, AXI beats, store-drain stalls); and a 34 KiB code sweep of jumps (I-cache
+# misses and prefetches, BTB misses, decode redirects, fetch bubbles).
 #include "test_macros.h"
 #include "sv39.h"
 
