@@ -722,8 +722,9 @@ Counter events                 ``hpm_events.S``: the eight hpm counters in eight
                                ``wh_hpm_deltas`` and ``wh_counter_check`` requires each
                                documented event to have moved and EV_NONE, 42 to 44 and 60
                                to 63 (stored as 0) to stay 0; with grouping off pairs stay
-                               0 and the three refusal reasons are not checked (the
-                               detector is not trained)
+                               0, the three refusal reasons are not checked (the
+                               detector is not trained) and ``EV_MOP_REFUSED`` must still
+                               move (CSR_MWHCTL: every candidate refused as "disabled")
 =============================  ==============================================================
 
 Performance targets
@@ -945,9 +946,11 @@ Not run yet
   (a store data trigger before a misaligned store's fault, the specification's priority)
   is where the debug document states a deviation of the design. Zicbop is checked only as
   hints that never trap; no program observes a prefetch. The counter check and
-  ``hpm_events.S`` were run on both configurations; ``hpm_events.S`` tunes its stalls
-  (ROB, issue queue, FTQ, load and store queue full) to the configurations' sizes only
-  through the passes it makes, not by reading them.
+  ``hpm_events.S`` were run on both configurations; ``hpm_events.S`` does not read the
+  configurations' sizes: its stalls (ROB, issue queue, FTQ, load and store queue full) are
+  long enough for vision-host's. With grouping off (``progalt.*.hpm_events``) it fails:
+  ``EV_MOP_REFUSED`` stays 0, where CSR_MWHCTL's description has every candidate refused
+  with the reason "disabled" (``dv/known_failures.txt``).
 * Bench lint: ``make lint-bench`` runs Verilator ``-Wall`` over the model, the environment
   and the model-only top (waivers with reasons in ``dv/env/wh_bench_lint.vlt``); the bench
   top with the core and the cover monitor is built, not linted.
