@@ -20,7 +20,7 @@ DV_PROGS   := $(BUILD)/programs
 # The privileged extensions of the design: Sstc, Sscofpmf, Svpbmt and Svadu (menvcfg.ADUE
 # resets to 0: a program that wants hardware A/D update sets it, on every platform). PMP: 16
 # entries on vision-host, 8 on bringup-min, 4 KiB grain.
-SPIKE_ISA  := rv64imac_zicsr_zifencei_zicntr_zihpm_sstc_sscofpmf_svpbmt_svadu
+SPIKE_ISA  := rv64imac_zicsr_zifencei_zicntr_zihpm_zicbom_zicboz_zicbop_sstc_sscofpmf_svpbmt_svadu
 PMP_REGIONS_vision-host := 16
 PMP_REGIONS_bringup-min := 8
 # Memory: the bench's HTIF window (wh_platform) and main memory.
@@ -63,7 +63,7 @@ DEFAULT_ELF := $(DV_PROGS)/crc.elf
 MODEL_SOURCES := rtl/common/wh_cfg_pkg.sv rtl/common/wh_pkg.sv dv/tb/wh_tb_axi_if.sv \
                  dv/tb/wh_tb_irq_if.sv dv/tb/wh_tb_trace_if.sv dv/tb/wh_tb_jtag_if.sv \
                  dv/model/wh_model_pkg.sv dv/env/wh_dv_pkg.sv
-MODEL_SOURCES += dv/tb/wh_tb_etrace_if.sv
+MODEL_SOURCES += dv/tb/wh_tb_etrace_if.sv dv/tb/wh_tb_perf_if.sv
 MODEL_DEPS    := $(wildcard dv/model/*.sv dv/env/*.sv dv/tb/*.sv dv/coverage/*.sv) \
                  dv/tb/wh_elf_loader.c dv/tb/wh_jtag_rbb.c
 TB_MODEL      := $(BUILD)/tb_model/tb_model
@@ -93,7 +93,7 @@ TB_BIN      = $(TB_DIR)/tb
 TB_PKGS    := dv/model/wh_model_pkg.sv dv/env/wh_dv_pkg.sv
 TB_IFS     := dv/tb/wh_tb_axi_if.sv dv/tb/wh_tb_irq_if.sv dv/tb/wh_tb_trace_if.sv \
               dv/tb/wh_tb_jtag_if.sv
-TB_IFS     += dv/tb/wh_tb_etrace_if.sv
+TB_IFS     += dv/tb/wh_tb_etrace_if.sv dv/tb/wh_tb_perf_if.sv
 TB_SOURCES := dv/tb/tb.sv dv/tb/wh_elf_loader.c dv/tb/wh_jtag_rbb.c
 # Cover points of the specification's corner cases, bound into wh_core.
 TB_COV     := dv/coverage/wh_core_cov.sv dv/coverage/wh_core_cov_bind.sv

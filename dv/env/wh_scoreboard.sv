@@ -27,6 +27,7 @@ class wh_scoreboard;
   wh_debug_agent dbg;  // halt requests issued; told of entries and DRETs
   wh_irq_checker irq_chk;  // interrupts taken: pending, enabled, priority, latency bound
   wh_rand_priv_cover priv_cov;  // cover points of the random privileged program
+  wh_counter_check ctr;  // counts the checked records for the end-of-run counter check
   mailbox #(wh_retire_t) in;
   int errors;
   bit done;
@@ -248,6 +249,7 @@ class wh_scoreboard;
       in.get(d);
       if (done) continue;
       checked++;
+      if (ctr != null) ctr.count(d);
       if (d.trap) check_trap(d);
       else check_retire(d);
     end
