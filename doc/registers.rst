@@ -355,8 +355,9 @@ Custom machine-mode read/write register.
 =====  ==============  ======================================================================
 Bit    Name            Function
 =====  ==============  ======================================================================
-0      GROUPING_OFF    1: decode forms no macro-op pairs (every candidate is refused with
-                       the reason "disabled"); 0: grouping on. For A/B measurements.
+0      GROUPING_OFF    1: decode forms no macro-op pairs, and the detector neither trains
+                       the MOP pointer table nor counts refusals (EV_MOP_REFUSED and its
+                       reasons stay 0); 0: grouping on. For A/B measurements.
 63:1   reserved        read 0, writes ignored
 =====  ==============  ======================================================================
 

@@ -5,10 +5,10 @@
 # counts nothing (EV_NONE, the reserved 42..44, and 60..63, which mhpmevent stores as 0), 1
 # the counter must have moved, 2 it must move with grouping on and stay 0 with grouping off
 # (pairs formed), 3 it must move with grouping on and is not checked with grouping off (the
-# refusal reasons of the detector, which grouping off does not train). EV_MOP_REFUSED must
-# move with grouping off as well: the register reference's CSR_MWHCTL says every candidate
-# is then refused with the reason "disabled". The program itself does not branch on the
-# counts (Spike's and the model's counters do not count events).
+# refusal reasons of the detector, which grouping off does not train). EV_MOP_REFUSED is a 2:
+# with grouping off decode forms no pairs and refuses none (the register reference's
+# CSR_MWHCTL). The program itself does not branch on the counts (Spike's and the model's
+# counters do not count events).
 #
 # The workload: pairs and refusals (a dependent chain; a head whose result an instruction in
 # between reads while the tail's other source comes from it: a cycle; a tail whose other
@@ -383,7 +383,7 @@ wh_hpm_deltas:
 wh_hpm_expect:
   #     0  1  2  3  4  5  6  7
   .byte 0, 1, 1, 1, 1, 1, 1, 1     # 0..7
-  .byte 1, 2, 1, 3, 3, 3, 1, 1     # 8..15
+  .byte 1, 2, 2, 3, 3, 3, 1, 1     # 8..15
   .byte 1, 1, 1, 1, 1, 1, 1, 1     # 16..23
   .byte 1, 1, 1, 1, 1, 1, 1, 1     # 24..31
   .byte 1, 1, 1, 1, 1, 1, 1, 1     # 32..39
