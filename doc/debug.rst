@@ -160,6 +160,95 @@ The program returns through EBREAK to the halt entry; the HALTED write that foll
 command's GOING ends it (busy 0). An EXCEPTION write while busy sets cmderr 3 first (stores
 reach the debug module in program order, so the data write of a read lands before HALTED).
 
+Trigger module: data match and the compare rules
+------------------------------------------------
+
+The hart's triggers (registers on the register reference page) follow "RISC-V External
+Debug Support" version 1.0, "Sdtrig (ISA Extension)": four ``mcontrol6`` triggers
+(tselect 0 to ``TriggerCount`` - 1) and one ``icount`` trigger (tselect ``TriggerCount``).
+This section gives the implementation's choices where the specification leaves them open,
+and where each compare is made in the pipeline.
+
+Register choices (WARL):
+
+* ``tinfo``: version 1 in bits 31:24 (the ratified layout of ``mcontrol6``: ``hit0`` and
+  ``hit1``, ``size`` in 18:16, no timing bit) and in ``info`` one bit per type the selected
+  trigger supports: 0x0100_0040 on an ``mcontrol6`` trigger (type 6 only: a free trigger
+  reads type 6 with no access enabled, so a write of type 15 or 0 never reads back type 15),
+  0x0100_8008 on the ``icount`` trigger (type 3, and 15 when it is free). ``tselect`` keeps
+  its value when a larger index is written, so ``info`` = 1 (no trigger) is never read.
+* ``mcontrol6.select`` (bit 21) is writable: 0 compares the virtual address, 1 the data
+  value. With ``select`` = 1, ``execute`` is written as 0 (no instruction-opcode compare).
+* ``mcontrol6.size`` (18:16) is writable with 0 (any access), 1 (8-bit), 2 (16-bit),
+  3 (32-bit) and 5 (64-bit); 4, 6 and 7 are written as 0. A trigger with ``size`` N other
+  than 0 matches only memory accesses of N bits, and execute triggers only instructions of N
+  bits (2: a compressed instruction, 3: a 32-bit one; 1 and 5 never match an instruction).
+* ``mcontrol6.match`` (10:7) is writable with 0 (equal), 1 (NAPOT), 2 (>=, unsigned),
+  3 (<, unsigned), 4 (mask low) and 5 (mask high); every other value is written as 0 (the
+  negated matches 8, 9, 12 and 13 are not built). For 4 and 5, with t2 = ``tdata2`` and v
+  the compare value: mask low matches when (v[31:0] & t2[63:32]) == t2[31:0], mask high when
+  (v[63:32] & t2[63:32]) == t2[31:0] (the specification's text, which does not mask
+  t2[31:0]: a pattern bit outside the mask never matches).
+* ``hit0`` (22) and ``hit1`` (25) are not implemented and read 0 (the specification allows
+  it); ``uncertain``, ``uncertainen``, ``vs`` and ``vu`` read 0. ``tdata2`` keeps all 64
+  bits written, for every match type.
+
+Compare value with ``select`` = 1 ("select" and "match" of ``mcontrol6``):
+
+* A load: the value loaded, of the access's size, zero-extended (the memory's bytes, not
+  the sign-extended register value). A store: the low N bits of rs2 for an N-bit store,
+  zero-extended. LR is a load, SC a store (a failing SC too: the compare is made before the
+  SC is performed, which the specification leaves unspecified). AMOs are not compared by
+  data (the specification leaves the data of AMOs unspecified): a ``select`` = 1 trigger
+  never matches an AMO; address triggers match AMOs as loads and as stores. A load whose
+  destination is x0 is compared like any other.
+* ``size`` N other than 0 and match 0 to 3: only the low N bits of ``tdata2`` take part (the
+  compare uses ``tdata2`` with bits N and up cleared; for NAPOT the ignored low bits are
+  still those marked by the trailing ones of the whole ``tdata2``). ``size`` 0: the
+  zero-extended value is compared with all 64 bits of ``tdata2`` (so a byte load with
+  ``tdata2`` = 0x141 never matches equal). Match 4 and 5 always use the 32-bit halves of
+  the zero-extended value and of the whole ``tdata2``, whatever the size.
+* Address compare (``select`` = 0): the virtual address of the access's first byte, as
+  before.
+
+Chains: a chain fires when every trigger of it matches the same instruction; its members
+may mix ``select`` values (an address trigger chained to a data trigger of the same load or
+store). Timing is always "before": the instruction that fires a
+trigger does not retire, ``mepc``/``dpc`` is its pc, ``mtval`` (action 0) the virtual address
+of the access, cause 3 (action 0) or debug-mode entry with ``dcsr.cause`` 2 (action 1); with
+both actions firing on one instruction, debug mode is entered.
+
+Where each compare is made (400 MHz: no compare follows the cache's data path in the same
+cycle):
+
+* Store data: in pipe 0's address stage of the store's data part (stores issue their
+  address and data parts together or apart, in either order), from the registered rs2
+  masked to the store's size. Each store-queue entry keeps one match bit per trigger: the
+  address part writes the address-trigger matches, the data part the data-trigger matches.
+  A chain that fires on address matches alone is the access's exception in the address stage
+  as before. Otherwise the store-queue entry's bits are evaluated as chains when the store
+  completes through the ordering check's completion port (which waits for the data part):
+  a firing chain makes that completion an exception (``tval`` the store's virtual address),
+  so the ROB entry is excepting before it can commit, and the store never drains. An SC or a
+  device store (performed at the ROB head) is not performed while its entry's chains fire;
+  its completion then comes from the same port with the exception.
+* Load data: on the load's result. The pipe's write-back stage holds the loaded value in a
+  register; the compare is made there (value masked to the size) and registered with the
+  load's completion one cycle later, while any load-data trigger is enabled (``load`` and
+  ``select`` set, qualified by the privilege like every trigger): so the ROB sees the load
+  done only with the compare's outcome and cannot commit it in between. With no load-data
+  trigger enabled, loads complete in the write-back stage as before. A firing chain makes
+  the completion an exception: the load does not retire (its physical register is written,
+  as for any excepting instruction, but the architectural state is not, and the instructions
+  after it are flushed); the load itself was performed (a device load's side effects happen),
+  as the specification says of data load triggers with timing before.
+
+Priority (the specification's table "Synchronous exception priority"): address triggers and
+store data triggers come before misalignment and the access's page and access faults, load
+data triggers after every fault (a faulting load has no value). Deviation: a store whose
+address part raises a misalignment, page fault or access fault completes with that fault
+before its data part is known, so a store data trigger on it is not reported.
+
 Routers
 -------
 
