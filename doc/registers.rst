@@ -235,18 +235,21 @@ Trigger module
 The trigger registers of the RISC-V debug specification ("RISC-V External Debug Support",
 chapter "Trigger Module"), with the match-control type 6 (``mcontrol6``) that OpenOCD 0.12
 and Spike also implement. ``tselect`` 0 to ``TriggerCount`` - 1 (``wh_cfg_pkg``, 4) are
-``mcontrol6`` address triggers; ``tselect`` = ``TriggerCount`` is one ``icount`` trigger (type
+``mcontrol6`` address/data match triggers; ``tselect`` = ``TriggerCount`` is one ``icount`` trigger (type
 3). A write of a larger ``tselect`` keeps the old value, so a debugger's enumeration (write,
 read back, read ``tinfo``) finds TriggerCount + 1 triggers.
 
 ``tinfo``: bits 31:24 version = 1 (the trigger module of the specification's 1.0 text, which
-defines ``mcontrol6``); info bit 6 (``mcontrol6``) or bit 3 (``icount``), and bit 15
-(disabled). ``tdata3`` (``textra``) reads 0: no context match.
+defines ``mcontrol6``) and one info bit per type the trigger has: 0x0100_0040 on an
+``mcontrol6`` trigger (type 6 only: it is never read as type 15), 0x0100_8008 on the
+``icount`` trigger (type 3, and 15 when free). ``tdata3`` (``textra``) reads 0: no context
+match.
 
 ``tdata1`` common fields: type 63:60, dmode 59. A write whose type is the trigger's own type
-sets the fields below; any other type (0 included) disables the trigger: it reads type 15
-with every other field 0 except dmode, and never fires. Out of reset every trigger is
-disabled. dmode is written only in debug mode (written from M it becomes 0); while a
+sets the fields below; any other type (0 included) frees the trigger: an ``mcontrol6``
+trigger then reads type 6 with every other field 0 except dmode (no access enabled: OpenOCD
+0.12 places hardware breakpoints only on triggers that read type 2 or 6), the ``icount``
+trigger type 15; a free trigger never fires. Out of reset every trigger is free. dmode is written only in debug mode (written from M it becomes 0); while a
 trigger's dmode is 1, writes of its ``tdata1`` and ``tdata2`` from M-mode are ignored. A
 write that sets dmode on a trigger chained from a trigger without dmode is ignored, and a
 write that clears dmode clears chain when the next trigger has dmode (the specification's
@@ -257,28 +260,32 @@ rules, so M-mode software cannot take over a debugger's chain).
 =======  ==========  ===================================================================
 Bits     Name        Function
 =======  ==========  ===================================================================
-63:60    type        6 (15 when disabled)
+63:60    type        6
 59       dmode       1: only debug mode writes this trigger; needed for action 1
+26, 5    uncertain   read 0 (uncertain and uncertainen)
+25, 22   hit1, hit0  read 0: not implemented (the specification allows it); the debugger
+                     finds the trigger from ``dpc`` or ``mtval``. Every trigger fires before
+                     the instruction, which does not retire
 24:23    vs, vu      read 0 (no hypervisor)
-22       hit0        read 0: not implemented (the specification allows it); the debugger
-                     finds the trigger from ``dpc`` or ``mtval``
-21       select      read 0: address match only (see "Data match" below)
-20       timing      read 0: every trigger fires before the instruction (it does not
-                     retire)
-18:16    size        read 0: an access of any size matches
+21       select      0: compare the virtual address; 1: compare the data value loaded or
+                     stored (see "Data match" below); with 1, execute is written as 0
+18:16    size        0: any size; 1, 2, 3, 5: only 8-, 16-, 32-, 64-bit accesses (2 and 3
+                     for execute: 16- and 32-bit instructions); 4, 6, 7 are written as 0
 15:12    action      0: breakpoint exception; 1: enter debug mode (only with dmode = 1,
                      else written as 0); other values are written as 0
 11       chain       1: the next trigger fires only when this one matches the same access;
                      read 0 on trigger 3 (the icount trigger does not chain)
 10:7     match       0 equal, 1 NAPOT (tdata2 marks the low bits ignored by its trailing
-                     ones), 2 address >= tdata2, 3 address < tdata2; other values are
+                     ones), 2 value >= tdata2, 3 value < tdata2 (unsigned), 4 mask low
+                     ((v[31:0] & tdata2[63:32]) == tdata2[31:0]), 5 mask high
+                     ((v[63:32] & tdata2[63:32]) == tdata2[31:0]); other values are
                      written as 0
 6        m           enable in M-mode
 4        s           enable in S-mode
 3        u           enable in U-mode
 2        execute     match the address of an instruction
-1        store       match the virtual address of a store, SC or AMO
-0        load        match the virtual address of a load, LR or AMO
+1        store       match a store, SC or AMO (an AMO by address only)
+0        load        match a load, LR or AMO (an AMO by address only)
 =======  ==========  ===================================================================
 
 ``icount`` (tselect 4):
@@ -298,8 +305,9 @@ Bits     Name        Function
 =======  ==========  ===================================================================
 
 Matching. A trigger matches an access when it is enabled for its kind (execute, load,
-store) and privilege and its compare holds on the address: the instruction's pc, or the
-virtual address of the load or store's first byte. A chain (triggers with chain set and the
+store), privilege and size and its compare holds on the address (``select`` 0: the
+instruction's pc, or the virtual address of the load or store's first byte) or on the data
+value (``select`` 1, below). A chain (triggers with chain set and the
 first one after them with chain clear) fires when every trigger of it matches the same
 access, with the action of its last trigger. Triggers never fire in debug mode. When several
 fire on one access with different actions, debug mode is entered (the specification's
@@ -328,10 +336,20 @@ registers serialize), so a match computed for an instruction in flight stays val
 reaches the head. ``medeleg`` is written without a flush but matters only in S-mode, which no
 instruction behind an M-mode ``medeleg`` write reaches without a flush.
 
-Data match. ``select`` is read-only 0: the store data of the load-store unit can arrive after
-its address (store address and data issue separately), so a data compare could not be made
-in the address stage for every store, and a later compare would not be precise (timing
-before); loads have their data only after the access.
+Data match (``select`` = 1). The compare value is the value loaded (the access's bytes,
+zero-extended, not the sign-extended register value) or the low bits of rs2 stored, of the
+access's size; LR is a load, SC a store (a failing SC too), AMOs are not compared by data
+(the specification leaves their data unspecified). With ``size`` N other than 0 and match 0
+to 3 only the low N bits of ``tdata2`` are compared; with ``size`` 0 the whole ``tdata2``;
+match 4 and 5 use the 32-bit halves of the zero-extended value and of the whole ``tdata2``.
+A chain may mix address and data triggers of one load or store. A data trigger fires before
+the instruction, which does not retire: ``mepc``/``dpc`` is its pc, ``mtval`` the access's
+virtual address. A load data trigger is taken after the load's faults (a faulting load has
+no value) and the load was performed (a device load's side effects happen, as the
+specification says of timing before); a store data trigger is taken before the store is
+performed (an SC or device store is not performed at all), except that a store whose address
+raises a misalignment, page fault or access fault reports that fault. Where the compares
+are made: the debug unit's page ("Trigger module: data match and the compare rules").
 
 User registers
 --------------

@@ -176,6 +176,18 @@ completes) and is not performed at the head (device stores, which also need thei
 Target (the specification's): a histogram kernel, ``bins[x[i]]++`` over L1-resident data, at
 no more than 5 cycles an element, measured by ``make perf`` (perf_histogram): 2.725.
 
+Triggers (the rules on the debug unit's page, "Trigger module: data match and the compare
+rules"). ``wh_lsu_trig`` in the address stage compares the address with the address triggers
+(a firing chain is the access's exception) and, for a store's data part, rs2 cut to the
+store's size with the data triggers; the per-trigger match bits go into the store-queue
+entry (address half and data half ORed, cleared at allocation). ``wh_lsu_sq`` evaluates the
+chains of every entry (``trig_o``) and does not perform a firing AMO, SC or device store at
+the head; ``wh_lsu_viol`` turns the store's completion into a breakpoint when its entry's
+chains fire (``tval`` the store's address) and, for a store performed at the head, sends a
+completion only then (owed until its data is known). Loads carry their address matches to
+write-back, where ``wh_lsu_ldtrig`` compares the loaded value; while a load data trigger is
+enabled the pipe's completion leaves one cycle after write-back with the compare's outcome.
+
 Store-queue search
 ------------------
 

@@ -216,7 +216,10 @@ interrupt that does not wait for a memory access, takes a breakpoint exception (
 ``tval`` = pc) in the first cycle it is at the head, done or not, so a device access at the
 head has not started. The load-store unit compares loads and stores in its address stage
 (``wh_lsu_trig``) and reports a hit through the ordinary completion as ``EXC_BREAKPOINT``
-(``tval`` the address) or ``EXC_TRIGGER_DEBUG``. ``icount``: while it counts, ``step_one``
+(``tval`` the address) or ``EXC_TRIGGER_DEBUG``; data triggers (``select`` 1) likewise, from
+the store's completion and a load's delayed completion (the debug unit's page, "Trigger
+module: data match and the compare rules"). Execute triggers with ``size`` 2 or 3 compare
+the instruction's length (``is_rvc``). ``icount``: while it counts, ``step_one``
 holds retirement to one instruction a cycle; when the count reaches 0 the fire is pending
 (``icount_fire``) and is taken before the next instruction at the head (breakpoint
 exception, ``tval`` 0, or debug entry with cause 2), which clears it.

@@ -512,16 +512,18 @@ package wh_pkg;
   typedef logic [NumPerfEvents-1:0][2:0] perf_inc_t;
 
   // ---------------------------------------------------------------------------------------
-  // Address-match triggers (mcontrol6, RISC-V External Debug Support, "Trigger Module") as
-  // the ROB (execute) and the load-store unit (load, store) compare them. The enables are
-  // already qualified by the privilege, tcontrol.mte and debug mode, so an in-flight
+  // Address/data match triggers (mcontrol6, RISC-V External Debug Support, "Trigger Module")
+  // as the ROB (execute) and the load-store unit (load, store) compare them. The enables are
+  // already qualified by the privilege, the interrupt enables and debug mode, so an in-flight
   // instruction keeps a valid result: every change of them flushes the pipeline.
   // ---------------------------------------------------------------------------------------
-  typedef enum logic [1:0] {
-    TRIG_MATCH_EQ    = 2'd0,  // address == tdata2
-    TRIG_MATCH_NAPOT = 2'd1,  // address and tdata2 equal above the low bits tdata2 marks
-    TRIG_MATCH_GE    = 2'd2,  // address >= tdata2
-    TRIG_MATCH_LT    = 2'd3   // address < tdata2
+  typedef enum logic [2:0] {
+    TRIG_MATCH_EQ      = 3'd0,  // value == tdata2
+    TRIG_MATCH_NAPOT   = 3'd1,  // value and tdata2 equal above the low bits tdata2 marks
+    TRIG_MATCH_GE      = 3'd2,  // value >= tdata2
+    TRIG_MATCH_LT      = 3'd3,  // value < tdata2
+    TRIG_MATCH_MASK_LO = 3'd4,  // (value[31:0] & tdata2[63:32]) == tdata2[31:0]
+    TRIG_MATCH_MASK_HI = 3'd5   // (value[63:32] & tdata2[63:32]) == tdata2[31:0]
   } trig_match_e;
 
   typedef enum logic [1:0] {
@@ -530,50 +532,102 @@ package wh_pkg;
     TRIG_STORE   = 2'd2
   } trig_access_e;
 
+  // mcontrol6.size: the access (or instruction) size a trigger is limited to, 0 for any.
+  typedef enum logic [2:0] {
+    TRIG_SIZE_ANY = 3'd0,
+    TRIG_SIZE_8   = 3'd1,
+    TRIG_SIZE_16  = 3'd2,
+    TRIG_SIZE_32  = 3'd3,
+    TRIG_SIZE_64  = 3'd5
+  } trig_size_e;
+
   typedef struct packed {
-    logic        execute;    // enabled for instruction addresses
-    logic        load;       // enabled for load addresses
-    logic        store;      // enabled for store addresses
+    logic        execute;    // enabled for instructions
+    logic        load;       // enabled for loads
+    logic        store;      // enabled for stores
+    logic        select;     // 1: compare the data value, 0: the virtual address
+    trig_size_e  size;
     trig_match_e match;
     logic        chain;      // the next trigger fires only if this one matches too
     logic        debug;      // action 1: enter debug mode (else a breakpoint exception)
-    xlen_t       tdata2;
-    xlen_t       napot_ign;  // NAPOT: the address bits ignored by the compare
+    xlen_t       tdata2;     // for a sized data compare with match 0..3, its low bits only
+    xlen_t       napot_ign;  // NAPOT: the value bits ignored by the compare
   } trig_cfg_t;
 
   typedef trig_cfg_t [TriggerCount-1:0] trig_set_t;
+
+  // One match bit per trigger, before the chains are applied.
+  typedef logic [TriggerCount-1:0] trig_vec_t;
 
   typedef struct packed {
     logic fire;   // a trigger, or a whole chain, matched
     logic debug;  // ... one with action 1 (it takes priority over action 0)
   } trig_hit_t;
 
-  // Triggers firing on one access. A chain is a run of triggers with chain set and the first
-  // one after it with chain clear; it fires when all of them match, with the action of its
-  // last trigger. Several firing chains with different actions enter debug mode.
-  function automatic trig_hit_t trig_match(trig_set_t cfg, xlen_t addr, trig_access_e access);
-    trig_hit_t r;
-    logic      chain_ok;
-    r        = '0;
-    chain_ok = 1'b1;
+  function automatic trig_size_e trig_mem_size(mem_size_e size);
+    unique case (size)
+      MEM_B:   return TRIG_SIZE_8;
+      MEM_H:   return TRIG_SIZE_16;
+      MEM_W:   return TRIG_SIZE_32;
+      default: return TRIG_SIZE_64;
+    endcase
+  endfunction
+
+  // The value of an access of `size` in the low bits, zero-extended.
+  function automatic xlen_t trig_data(xlen_t data, mem_size_e size);
+    unique case (size)
+      MEM_B:   return xlen_t'(data[7:0]);
+      MEM_H:   return xlen_t'(data[15:0]);
+      MEM_W:   return xlen_t'(data[31:0]);
+      default: return data;
+    endcase
+  endfunction
+
+  // The compare of one trigger on one value.
+  function automatic logic trig_compare(trig_match_e match, xlen_t tdata2, xlen_t napot_ign,
+                                        xlen_t v);
+    unique case (match)
+      TRIG_MATCH_EQ:      return v == tdata2;
+      TRIG_MATCH_NAPOT:   return ((v ^ tdata2) & ~napot_ign) == '0;
+      TRIG_MATCH_GE:      return v >= tdata2;
+      TRIG_MATCH_LT:      return v < tdata2;
+      TRIG_MATCH_MASK_LO: return (v[31:0] & tdata2[63:32]) == tdata2[31:0];
+      default:            return (v[63:32] & tdata2[63:32]) == tdata2[31:0];
+    endcase
+  endfunction
+
+  // Match bits of the triggers of one kind (address or data compare, `data`) on one access.
+  function automatic trig_vec_t trig_vec(trig_set_t cfg, xlen_t value, trig_access_e access,
+                                         trig_size_e size, logic data);
+    trig_vec_t r;
     for (int unsigned i = 0; i < TriggerCount; i++) begin
       logic en;
-      logic hit;
       unique case (access)
         TRIG_EXECUTE: en = cfg[i].execute;
         TRIG_LOAD:    en = cfg[i].load;
         default:      en = cfg[i].store;
       endcase
-      unique case (cfg[i].match)
-        TRIG_MATCH_EQ:    hit = (addr == cfg[i].tdata2);
-        TRIG_MATCH_NAPOT: hit = ((addr ^ cfg[i].tdata2) & ~cfg[i].napot_ign) == '0;
-        TRIG_MATCH_GE:    hit = (addr >= cfg[i].tdata2);
-        default:          hit = (addr < cfg[i].tdata2);
-      endcase
+      r[i] = en && (cfg[i].select == data) &&
+             ((cfg[i].size == TRIG_SIZE_ANY) || (cfg[i].size == size)) &&
+             trig_compare(cfg[i].match, cfg[i].tdata2, cfg[i].napot_ign, value);
+    end
+    return r;
+  endfunction
+
+  // Triggers firing on one instruction from its match bits. A chain is a run of triggers with
+  // chain set and the first one after it with chain clear; it fires when all of them match,
+  // with the action of its last trigger. Several firing chains with different actions enter
+  // debug mode.
+  function automatic trig_hit_t trig_chain(trig_set_t cfg, trig_vec_t m);
+    trig_hit_t r;
+    logic      chain_ok;
+    r        = '0;
+    chain_ok = 1'b1;
+    for (int unsigned i = 0; i < TriggerCount; i++) begin
       if (cfg[i].chain) begin
-        chain_ok = chain_ok && en && hit;
+        chain_ok = chain_ok && m[i];
       end else begin
-        if (chain_ok && en && hit) begin
+        if (chain_ok && m[i]) begin
           r.fire  = 1'b1;
           r.debug = r.debug || cfg[i].debug;
         end
@@ -581,6 +635,12 @@ package wh_pkg;
       end
     end
     return r;
+  endfunction
+
+  // Address triggers alone: an execute trigger, or a load/store address chain.
+  function automatic trig_hit_t trig_match(trig_set_t cfg, xlen_t addr, trig_access_e access,
+                                           trig_size_e size);
+    return trig_chain(cfg, trig_vec(cfg, addr, access, size, 1'b0));
   endfunction
 
 endpackage

@@ -1,6 +1,7 @@
 rtl/lsu/wh_lsu_pkg.sv
 rtl/lsu/wh_lsu_ring.sv
 rtl/lsu/wh_lsu_trig.sv
+rtl/lsu/wh_lsu_ldtrig.sv
 rtl/lsu/wh_lsu_pipe.sv
 rtl/lsu/wh_lsu_lq.sv
 rtl/lsu/wh_lsu_sq.sv

@@ -73,6 +73,10 @@ module wh_lsu
   logic        [            P-1:0]       x_uncached;
   logic        [            P-1:0][63:0] x_raw;
   logic        [            P-1:0][ 7:0] x_mask;
+  trig_vec_t   [            P-1:0]       x_trig_am;  // store trigger matches per half
+  trig_vec_t   [            P-1:0]       x_trig_dm;
+  trig_hit_t   [    SqEntries-1:0]       sq_trig;
+  xlen_t       [    SqEntries-1:0]       sq_vaddr;
   logic        [            P-1:0]       s_valid;
   paddr_t      [            P-1:0]       s_paddr;
   logic        [            P-1:0][ 7:0] s_mask;
@@ -201,6 +205,8 @@ module wh_lsu
       .x_exc_o         (x_exc[0]),
       .x_uncached_o    (x_uncached[0]),
       .x_raw_o         (x_raw[0]),
+      .x_trig_am_o     (x_trig_am[0]),
+      .x_trig_dm_o     (x_trig_dm[0]),
       .x_mask_o        (x_mask[0]),
       .x_dep_i         (x_dep[0]),
       .trig_i          (trig_i),
@@ -267,6 +273,8 @@ module wh_lsu
       .x_exc_o         (x_exc[1]),
       .x_uncached_o    (x_uncached[1]),
       .x_raw_o         (x_raw[1]),
+      .x_trig_am_o     (x_trig_am[1]),
+      .x_trig_dm_o     (x_trig_dm[1]),
       .x_mask_o        (x_mask[1]),
       .x_dep_i         (x_dep[1]),
       .trig_i          (trig_i),
@@ -425,6 +433,11 @@ module wh_lsu
       .d_we_i           (x_sq_dwe[0]),
       .d_idx_i          (x_op[0].sq_idx),
       .d_data_i         (x_raw[0]),
+      .x_trig_i         (x_trig_am[0]),
+      .d_trig_i         (x_trig_dm[0]),
+      .trig_cfg_i       (trig_i),
+      .trig_o           (sq_trig),
+      .vaddr_o          (sq_vaddr),
       .s_valid_i        (s_valid),
       .s_paddr_i        (s_paddr),
       .s_mask_i         (s_mask),
@@ -561,6 +574,8 @@ module wh_lsu
       .sq_valid_i     (sq_valid),
       .sq_rob_i       (sq_rob),
       .sq_data_valid_i(sq_data_valid),
+      .sq_trig_i      (sq_trig),
+      .sq_vaddr_i     (sq_vaddr),
       .complete_o     (complete_o.port[2]),
       .viol_o         (viol),
       .train_o        (train),
@@ -593,6 +608,7 @@ module wh_lsu
                            ctrl_i.sfence_asid, commit_i.rd_valid, commit_i.rd, commit_i.rd_preg,
                            commit_i.old_preg, commit_i.has_ckpt, commit_i.ckpt,
                            commit_i.ftq_idx, x_sq_we[1], x_sq_dwe[1], st_complete[1], x_raw[1],
+                           x_trig_am[1], x_trig_dm[1],
                            x_exc[1], x_mask[1], ev_store[1], w_store_valid[1], x_dep_ready,
                            trained, ss_clearing};
 

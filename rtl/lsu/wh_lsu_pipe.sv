@@ -64,7 +64,9 @@ module wh_lsu_pipe
     output logic [63:0] x_raw_o,  // store data as the instruction wrote it
     output logic [7:0] x_mask_o,
     input ss_dep_t x_dep_i,  // store-set prediction of the load in X (by x_op_o.lq_idx)
-    input trig_set_t trig_i,  // load/store address triggers (wh_lsu_trig)
+    input trig_set_t trig_i,  // load/store triggers (wh_lsu_trig, wh_lsu_ldtrig)
+    output trig_vec_t x_trig_am_o,  // store address-trigger matches (address half)
+    output trig_vec_t x_trig_dm_o,  // store data-trigger matches (data half)
     // Search of the store queue for a load
     output logic w_search_valid_o,
     output paddr_t w_search_paddr_o,
@@ -129,6 +131,7 @@ module wh_lsu_pipe
   logic               w_err_q;
   logic               w_dc_q;
   ss_dep_t            w_dep_q;
+  trig_vec_t          w_trig_q;  // load address-trigger matches, for the data compare
 
   logic               r_valid_q;
   lsu_op_t            r_op_q;
@@ -143,6 +146,7 @@ module wh_lsu_pipe
   sq_idx_t            r_wait_idx_q;
   rob_id_t            r_wait_rob_q;
   logic               r_wait_cmt_q;
+  trig_vec_t          r_trig_q;
 
   logic               spec1_q;  // a speculative broadcast was made one cycle ago
   logic               spec2_q;  // ... two cycles ago: its load is in R now, or was dropped
@@ -152,6 +156,9 @@ module wh_lsu_pipe
   preg_t              wb_preg_q;
   xlen_t              wb_data_q;
   complete_t          wb_cpl_q;
+  logic               wb_dchk_q;  // a load value for the data triggers
+  mem_size_e          wb_size_q;
+  trig_vec_t          wb_trig_q;
 
   // ---------------------------------------------------------------------------------------
   // Kills: an operation is dropped in the cycle a kill names it
@@ -285,17 +292,28 @@ module wh_lsu_pipe
 
   // Load/store triggers: a hit takes priority over the exceptions above (x_exc_trig); the
   // cache request below does not wait for the compare.
-  exc_t x_exc_trig;
-  exc_t x_trig;
+  exc_t      x_exc_trig;
+  exc_t      x_trig;
+  trig_vec_t x_trig_ld;
+  logic      x_ld_result;  // a device load's or LR's value from the head: its address matches
+                           // are needed by the data compare (its address chains did not fire)
+
+  assign x_ld_result = x_is_result && (x_op_q.op inside {OP_LOAD, OP_LR});
 
   wh_lsu_trig u_trig (
       .cfg_i      (trig_i),
       .vaddr_i    (x_vaddr),
-      .load_i     (x_is_load),
+      .load_i     (x_is_load || x_ld_result),
       .store_i    (x_is_store),
       .op_i       (x_op_q.op),
+      .size_i     (x_op_q.size),
+      .st_data_i  (x_data_q),
+      .st_dpart_i (x_st_data_q),
       .exc_valid_o(x_trig.valid),
-      .exc_cause_o(x_trig.cause)
+      .exc_cause_o(x_trig.cause),
+      .ld_match_o (x_trig_ld),
+      .st_match_o (x_trig_am_o),
+      .st_dmatch_o(x_trig_dm_o)
   );
 
   assign x_exc_trig = x_trig.valid ? x_trig : x_exc;
@@ -343,6 +361,7 @@ module wh_lsu_pipe
       w_err_q      <= x_err_q;
       w_dc_q       <= dc_o.req_valid;
       w_dep_q      <= x_dep_i;
+      w_trig_q     <= x_trig_ld;
     end
   end
 
@@ -400,6 +419,7 @@ module wh_lsu_pipe
       r_wait_idx_q <= w_wait_idx_i;
       r_wait_rob_q <= w_wait_rob_i;
       r_wait_cmt_q <= w_wait_cmt_i;
+      r_trig_q     <= w_trig_q;
     end
   end
 
@@ -535,6 +555,9 @@ module wh_lsu_pipe
       wb_cpl_q.exc_valid <= r_fault;
       wb_cpl_q.exc_cause <= r_cause;
       wb_cpl_q.exc_tval  <= r_vaddr_q;
+      wb_dchk_q          <= r_value && (r_op_q.op inside {OP_LOAD, OP_LR});
+      wb_size_q          <= r_op_q.size;
+      wb_trig_q          <= r_trig_q;
     end
   end
 
@@ -545,10 +568,28 @@ module wh_lsu_pipe
   assign wb_preg_o  = wb_preg_q;
   assign wb_data_o  = wb_data_q;
 
+  complete_t wb_cpl;
+
   always_comb begin
-    complete_o       = wb_cpl_q;
-    complete_o.valid = wb_live;
+    wb_cpl       = wb_cpl_q;
+    wb_cpl.valid = wb_live;
   end
+
+  // Load data triggers: the completion waits a cycle for the compare while one is enabled.
+  wh_lsu_ldtrig u_ldtrig (
+      .clk_i      (clk_i),
+      .rst_i      (rst_i),
+      .br_kill_i  (br_kill_i),
+      .br_rob_id_i(br_rob_id_i),
+      .flush_all_i(flush_all_i),
+      .cfg_i      (trig_i),
+      .cpl_i      (wb_cpl),
+      .value_i    (wb_data_q),
+      .size_i     (wb_size_q),
+      .check_i    (wb_dchk_q),
+      .am_i       (wb_trig_q),
+      .cpl_o      (complete_o)
+  );
 
   // The pipe reads only the memory fields of the micro-op; the response stage does not use the
   // store-queue position; a nack is the remaining case of a cache response.

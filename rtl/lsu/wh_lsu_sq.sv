@@ -16,7 +16,8 @@
 // offered for an address replay (rp_*) after a walk finishes. drain_* presents the oldest
 // committed store; hd_* the oldest uncommitted entry when it is an AMO, SC or device store at
 // the ROB head with nothing committed ahead of it (performed there, so that a bus error is a
-// precise fault). store_info_o shows the oldest uncommitted store.
+// precise fault); store_info_o shows the oldest uncommitted store. trig_o: the trigger chains
+// on an entry's match bits (address half's and data half's); hd_* skips a firing entry.
 module wh_lsu_sq
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -48,6 +49,12 @@ module wh_lsu_sq
     input logic d_we_i,
     input sq_idx_t d_idx_i,
     input logic [63:0] d_data_i,
+    // Trigger matches of the two halves, and the triggers' chains
+    input trig_vec_t x_trig_i,
+    input trig_vec_t d_trig_i,
+    input trig_set_t trig_cfg_i,
+    output trig_hit_t [SqEntries-1:0] trig_o,
+    output xlen_t [SqEntries-1:0] vaddr_o,
     // Searches for loads
     input logic [LsuPipes-1:0] s_valid_i,
     input paddr_t [LsuPipes-1:0] s_paddr_i,
@@ -118,6 +125,7 @@ module wh_lsu_sq
   logic      [       N-1:0] nowrite_q;  // performed SC that failed
   logic      [       N-1:0] tlb_wait_q;
   logic      [       N-1:0] tlb_ready_q;
+  trig_vec_t [       N-1:0] trig_q;
   sq_entry_t [       N-1:0] ent_q;
   sq_idx_t                  head_q;
   sq_idx_t                  head_d;
@@ -196,7 +204,9 @@ module wh_lsu_sq
   assign data_valid_o = data_valid_q;
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      rob_o[i] = ent_q[i].rob_id;
+      rob_o[i]   = ent_q[i].rob_id;
+      vaddr_o[i] = ent_q[i].vaddr;
+      trig_o[i]  = trig_chain(trig_cfg_i, trig_q[i]);
     end
   end
 
@@ -292,7 +302,7 @@ module wh_lsu_sq
   assign drained_o = (head_q == cmt_q) && !(valid_q[head_q] && committed_q[head_q]);
 
   assign hd_valid_o    = drained_o && valid_q[cmt_q] && addr_valid_q[cmt_q] &&
-                         data_valid_q[cmt_q] && !exc_q[cmt_q] &&
+                         data_valid_q[cmt_q] && !exc_q[cmt_q] && !trig_o[cmt_q].fire &&
                          ((ent_q[cmt_q].op.op != OP_STORE) || ent_q[cmt_q].uncached) &&
                          !performed_q[cmt_q] &&
                          head_valid_i && (ent_q[cmt_q].rob_id == head_id_i) && !kill[cmt_q];
@@ -314,6 +324,16 @@ module wh_lsu_sq
   // ---------------------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------------------
+  // The halves add their match bits; a replay of the address half repeats its own.
+  trig_vec_t [N-1:0] trig_add;
+
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      trig_add[i] = ((x_we_i && (x_op_i.sq_idx == sq_idx_t'(i))) ? x_trig_i : '0) |
+                    ((d_we_i && (d_idx_i == sq_idx_t'(i))) ? d_trig_i : '0);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
       valid_q      <= '0;
@@ -325,6 +345,7 @@ module wh_lsu_sq
       nowrite_q    <= '0;
       tlb_wait_q   <= '0;
       tlb_ready_q  <= '0;
+      trig_q       <= '0;
       head_q       <= '0;
       cmt_q        <= '0;
       tail_q       <= '0;
@@ -343,6 +364,7 @@ module wh_lsu_sq
           tlb_wait_q[i]   <= x_tlb_wait_i;
           tlb_ready_q[i]  <= x_tlb_ready_i;
         end
+        trig_q[i] <= trig_q[i] | trig_add[i];
         if (d_we_i && (d_idx_i == sq_idx_t'(i))) begin
           data_valid_q[i] <= 1'b1;
         end
@@ -365,6 +387,7 @@ module wh_lsu_sq
           performed_q[i]  <= 1'b0;
           nowrite_q[i]    <= 1'b0;
           tlb_wait_q[i]   <= 1'b0;
+          trig_q[i]       <= '0;
         end
       end
       head_q  <= head_d;

@@ -12,8 +12,10 @@
 // port to a report, or whose data is not in the store queue yet, owes it (one bit per
 // store-queue entry) and completes in a later cycle in which the port is free and its data
 // is known, so no store completes before the report of a violation it caused, nor before its
-// data part. A faulting store completes without its data. Kills drop every stage's work and
-// owed completions of freed entries.
+// data part. A faulting store completes without its data. A store whose trigger chains fire
+// on its entry's match bits (sq_trig_i, the data triggers) completes with the breakpoint;
+// an AMO, SC or device store (completed at the head) comes here only for that. Kills drop
+// every stage's work and owed completions of freed entries.
 module wh_lsu_viol
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -45,6 +47,8 @@ module wh_lsu_viol
     input  logic      [SqEntries-1:0]      sq_valid_i,
     input  rob_id_t   [SqEntries-1:0]      sq_rob_i,
     input  logic      [SqEntries-1:0]      sq_data_valid_i,
+    input  trig_hit_t [SqEntries-1:0]      sq_trig_i,
+    input  xlen_t     [SqEntries-1:0]      sq_vaddr_i,
     // Results
     output complete_t                      complete_o,
     output logic                           viol_o,           // a report leaves (event)
@@ -127,6 +131,9 @@ module wh_lsu_viol
   // ---------------------------------------------------------------------------------------
   logic      [SqEntries-1:0] owed_q;
   logic      [SqEntries-1:0] owed_d;
+  logic      [SqEntries-1:0] owed_head_q;  // owed only if its triggers fire (head store)
+  logic      [SqEntries-1:0] owed_head_d;
+  logic      [SqEntries-1:0] owed_ready;
   logic                      owed_any;
   sq_idx_t                   owed_idx;
   logic                      send_viol;
@@ -139,17 +146,43 @@ module wh_lsu_viol
     owed_any = 1'b0;
     owed_idx = '0;
     for (int i = SqEntries - 1; i >= 0; i--) begin
-      if (owed_q[i] && sq_valid_i[i] && sq_data_valid_i[i] && !killed(sq_rob_i[i])) begin
+      owed_ready[i] = owed_q[i] && sq_valid_i[i] && sq_data_valid_i[i] &&
+                      (!owed_head_q[i] || sq_trig_i[i].fire);
+      if (owed_ready[i] && !killed(sq_rob_i[i])) begin
         owed_any = 1'b1;
         owed_idx = sq_idx_t'(i);
       end
     end
   end
 
+  // A store completed at the head (no completion from W, no fault) needs this port only when
+  // its triggers fire; it waits for its data to know.
+  logic      v2_head;
+  logic      v2_wants;
+  logic      v2_ready;
+  trig_hit_t v2_trig;
+  trig_hit_t owed_trig;
+
+  assign v2_head   = !v2_cpl_q.valid;
+  assign v2_trig   = sq_trig_i[v2_sq_q];
+  assign v2_ready  = v2_cpl_q.exc_valid || sq_data_valid_i[v2_sq_q];
+  assign v2_wants  = !v2_head || !sq_data_valid_i[v2_sq_q] || v2_trig.fire;
+  assign owed_trig = sq_trig_i[owed_idx];
+
   assign send_viol = v2_live && v2_found;
-  assign send_st   = v2_live && v2_cpl_q.valid && !send_viol &&
-                     (v2_cpl_q.exc_valid || sq_data_valid_i[v2_sq_q]);
+  assign send_st   = v2_live && v2_wants && !send_viol && v2_ready;
   assign send_owed = owed_any && !send_viol && !send_st;
+
+  function automatic complete_t trig_exc(complete_t c, trig_hit_t t, xlen_t vaddr);
+    complete_t r;
+    r = c;
+    if (!c.exc_valid && t.fire) begin
+      r.exc_valid = 1'b1;
+      r.exc_cause = t.debug ? EXC_TRIGGER_DEBUG : EXC_BREAKPOINT;
+      r.exc_tval  = vaddr;
+    end
+    return r;
+  endfunction
 
   always_comb begin
     cpl_d = '0;
@@ -158,21 +191,32 @@ module wh_lsu_viol
       cpl_d.rob_id  = v2_load_rob;
       cpl_d.refetch = 1'b1;
     end else if (send_st) begin
-      cpl_d = v2_cpl_q;
+      cpl_d       = trig_exc(v2_cpl_q, v2_trig, v2_cpl_q.exc_tval);
+      cpl_d.valid = 1'b1;
     end else if (send_owed) begin
       cpl_d.valid  = 1'b1;
       cpl_d.rob_id = sq_rob_i[owed_idx];
+      cpl_d        = trig_exc(cpl_d, owed_trig, sq_vaddr_i[owed_idx]);
     end
   end
 
   // A freed entry owes nothing; a store that lost the port to a report owes its completion.
+  // A head store whose data came without a firing trigger owes nothing: the head completes
+  // it (its data is known before it can be performed there).
   always_comb begin
-    owed_d = owed_q & sq_valid_i;
+    owed_d      = owed_q & sq_valid_i;
+    owed_head_d = owed_head_q;
+    for (int i = 0; i < SqEntries; i++) begin
+      if (owed_head_q[i] && sq_data_valid_i[i] && !sq_trig_i[i].fire) begin
+        owed_d[i] = 1'b0;
+      end
+    end
     if (send_owed) begin
       owed_d[owed_idx] = 1'b0;
     end
-    if (v2_live && v2_cpl_q.valid && !send_st) begin
-      owed_d[v2_sq_q] = 1'b1;
+    if (v2_live && v2_wants && !send_st) begin
+      owed_d[v2_sq_q]      = 1'b1;
+      owed_head_d[v2_sq_q] = v2_head;
     end
     if (flush_all_i) begin
       owed_d = '0;
@@ -197,15 +241,17 @@ module wh_lsu_viol
   // ---------------------------------------------------------------------------------------
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
-      v1_valid_q <= 1'b0;
-      v2_valid_q <= 1'b0;
-      owed_q     <= '0;
-      cpl_q      <= '0;
+      v1_valid_q  <= 1'b0;
+      v2_valid_q  <= 1'b0;
+      owed_q      <= '0;
+      owed_head_q <= '0;
+      cpl_q       <= '0;
     end else begin
-      v1_valid_q <= st_valid_i && !killed(st_rob_i);
-      v2_valid_q <= v1_live;
-      owed_q     <= owed_d;
-      cpl_q      <= cpl_d;
+      v1_valid_q  <= st_valid_i && !killed(st_rob_i);
+      v2_valid_q  <= v1_live;
+      owed_q      <= owed_d;
+      owed_head_q <= owed_head_d;
+      cpl_q       <= cpl_d;
     end
   end
 

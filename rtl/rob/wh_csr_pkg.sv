@@ -167,7 +167,10 @@ package wh_csr_pkg;
   localparam logic [3:0] TrigTypeIcount = 4'd3;
   localparam logic [3:0] TrigTypeMcontrol6 = 4'd6;
   localparam logic [3:0] TrigTypeDisabled = 4'd15;
-  // mcontrol6 fields (select, timing, size and hit read 0).
+  // mcontrol6 fields (hit0, hit1, uncertain, vs and vu read 0).
+  localparam int unsigned Mc6Select = 21;
+  localparam int unsigned Mc6SizeLo = 16;
+  localparam int unsigned Mc6SizeHi = 18;
   localparam int unsigned Mc6ActionLo = 12;
   localparam int unsigned Mc6ActionHi = 15;
   localparam int unsigned Mc6Chain = 11;

@@ -1,14 +1,13 @@
 // Trigger module CSRs (RISC-V External Debug Support, "Trigger Module"): tselect, tdata1,
-// tdata2, tdata3 and tinfo over TriggerCount mcontrol6 address-match triggers
-// (tselect 0..TriggerCount-1) and one icount trigger (tselect TriggerCount).
-// Read: rd_addr_i is answered combinationally; write: wr_valid_i at the commit of the CSR
-// instruction, the value already combined (CSRRS/CSRRC) with the read value.
-// cfg_o gives the address-match triggers to the ROB (execute) and the load-store unit
-// (load, store), their enables qualified by the privilege, the interrupt enables and debug
-// mode; every input of that qualification changes only with a pipeline flush (trap, xRET,
-// DRET, a serialising CSR write), so a match computed for an instruction in flight stays
-// valid until it retires. medeleg, written without a flush, matters only in S-mode, which no
-// instruction in flight behind an M-mode medeleg write can reach without a flush.
+// tdata2, tdata3 and tinfo over TriggerCount mcontrol6 address/data match triggers
+// (tselect 0..TriggerCount-1) and one icount trigger (tselect TriggerCount). Read: rd_addr_i
+// answered combinationally; write: wr_valid_i at the commit of the CSR instruction, the value
+// already combined (CSRRS/CSRRC) with the read value. cfg_o gives the mcontrol6 triggers to
+// the ROB (execute) and the load-store unit (load, store), enables qualified by the privilege,
+// the interrupt enables and debug mode, tdata2 cut to a sized data compare's size; each input
+// of that changes only with a pipeline flush (trap, xRET, DRET, a serialising CSR write), so a
+// match computed for an instruction in flight stays valid until it retires. medeleg, written
+// without a flush, matters only in S-mode, which no instruction behind it reaches unflushed.
 // icount: while the trigger counts (count not 0, enabled at the privilege and interrupt
 // enables the retiring instruction runs with) at most one instruction retires a cycle
 // (icount_one_o); each retirement decrements count (an instruction that traps does not
@@ -58,6 +57,8 @@ module wh_csr_trig
     logic        dmode;
     logic        debug;    // action 1
     logic        chain;
+    logic        select;   // data compare
+    trig_size_e  size;
     trig_match_e match;
     logic        m;
     logic        s;
@@ -99,6 +100,8 @@ module wh_csr_trig
     r[Tdata1Dmode]               = t.dmode;
     r[Mc6ActionLo]               = t.debug;
     r[Mc6Chain]                  = t.chain;
+    r[Mc6Select]                 = t.select;
+    r[Mc6SizeHi:Mc6SizeLo]       = t.size;
     r[Mc6MatchHi:Mc6MatchLo]     = 4'(t.match);
     r[Mc6M]                      = t.m;
     r[Mc6S]                      = t.s;
@@ -145,9 +148,12 @@ module wh_csr_trig
       end
       CSR_TDATA2: rd_data_o = sel_icount ? icount_tdata2_q : tdata2_q[sel];
       CSR_TDATA3: rd_data_o = '0;
+      // A free mcontrol6 trigger reads type 6 (it has no type 15); the icount trigger reads
+      // type 15 when free.
       CSR_TINFO: begin
-        rd_data_o = xlen_t'(1) << TrigTypeDisabled;
-        rd_data_o[sel_icount?6'(TrigTypeIcount) : 6'(TrigTypeMcontrol6)] = 1'b1;
+        rd_data_o = sel_icount ? ((xlen_t'(1) << TrigTypeIcount) |
+                                  (xlen_t'(1) << TrigTypeDisabled)) :
+                                 (xlen_t'(1) << TrigTypeMcontrol6);
         rd_data_o[TinfoVersionHi:TinfoVersionLo] = TinfoVersion;
       end
       default: rd_hit_o = 1'b0;
@@ -158,9 +164,20 @@ module wh_csr_trig
   // Write legality (WARL)
   // ------------------------------------------------------------------------------------
   // A trigger with dmode set is written only in debug mode; dmode is set only in debug mode.
-  // action 1 needs dmode; other actions and match types other than 0..3 become 0; a chain
+  // action 1 needs dmode; other actions and match types other than 0..5 become 0; select 1
+  // clears execute (no instruction compare); sizes other than 0, 1, 2, 3 and 5 become 0; a chain
   // from a trigger without dmode to one with dmode is refused (chain cleared, or dmode not
   // set), as is a chain from the last mcontrol6 trigger (the icount trigger does not chain).
+  function automatic trig_size_e size_legal(logic [2:0] size);
+    unique case (size)
+      3'd1:    return TRIG_SIZE_8;
+      3'd2:    return TRIG_SIZE_16;
+      3'd3:    return TRIG_SIZE_32;
+      3'd5:    return TRIG_SIZE_64;
+      default: return TRIG_SIZE_ANY;
+    endcase
+  endfunction
+
   logic tdata_locked;
   logic new_dmode;
   mc6_t mc6_new;
@@ -183,12 +200,14 @@ module wh_csr_trig
       mc6_new.debug = new_dmode && (wr_data_i[Mc6ActionHi:Mc6ActionLo] == 4'd1);
       mc6_new.chain   = wr_data_i[Mc6Chain] && !(next_dmode && !new_dmode) &&
                         (int'(sel) != int'(TriggerCount) - 1);
-      mc6_new.match   = (wr_data_i[Mc6MatchHi:Mc6MatchLo] < 4'd4) ?
-                        trig_match_e'(wr_data_i[Mc6MatchLo+1:Mc6MatchLo]) : TRIG_MATCH_EQ;
+      mc6_new.match   = (wr_data_i[Mc6MatchHi:Mc6MatchLo] < 4'd6) ?
+                        trig_match_e'(wr_data_i[Mc6MatchLo+2:Mc6MatchLo]) : TRIG_MATCH_EQ;
+      mc6_new.select = wr_data_i[Mc6Select];
+      mc6_new.size = size_legal(wr_data_i[Mc6SizeHi:Mc6SizeLo]);
       mc6_new.m = wr_data_i[Mc6M];
       mc6_new.s = wr_data_i[Mc6S];
       mc6_new.u = wr_data_i[Mc6U];
-      mc6_new.execute = wr_data_i[Mc6Execute];
+      mc6_new.execute = wr_data_i[Mc6Execute] && !wr_data_i[Mc6Select];
       mc6_new.store = wr_data_i[Mc6Store];
       mc6_new.load = wr_data_i[Mc6Load];
     end
@@ -260,6 +279,25 @@ module wh_csr_trig
     endcase
   endfunction
 
+  // A sized data compare with match 0..3 looks at the low bits of tdata2 only ("match": only
+  // the lower N bits of the compare value and of tdata2); the value is zero-extended by the
+  // unit, so clearing the upper bits of tdata2 here gives that compare. The register is
+  // static between flushes, so the mask is off the units' compare paths.
+  function automatic xlen_t tdata2_cmp(logic select, trig_size_e size, trig_match_e match,
+                                       xlen_t tdata2);
+    logic sized;
+    sized = select && (size != TRIG_SIZE_ANY) && (match < TRIG_MATCH_MASK_LO);
+    if (!sized) begin
+      return tdata2;
+    end
+    unique case (size)
+      TRIG_SIZE_8:  return trig_data(tdata2, MEM_B);
+      TRIG_SIZE_16: return trig_data(tdata2, MEM_H);
+      TRIG_SIZE_32: return trig_data(tdata2, MEM_W);
+      default:      return tdata2;
+    endcase
+  endfunction
+
   always_comb begin
     for (int i = 0; i < int'(TriggerCount); i++) begin
       logic on;
@@ -268,11 +306,13 @@ module wh_csr_trig
       cfg_o[i].execute = on && mc6_q[i].execute;
       cfg_o[i].load = on && mc6_q[i].load;
       cfg_o[i].store = on && mc6_q[i].store;
+      cfg_o[i].select = mc6_q[i].select;
+      cfg_o[i].size = mc6_q[i].size;
       cfg_o[i].match = mc6_q[i].match;
       // A trigger that is off breaks its chain: chained, it still needs a match.
       cfg_o[i].chain = mc6_q[i].chain;
       cfg_o[i].debug = mc6_q[i].debug;
-      cfg_o[i].tdata2 = tdata2_q[i];
+      cfg_o[i].tdata2 = tdata2_cmp(mc6_q[i].select, mc6_q[i].size, mc6_q[i].match, tdata2_q[i]);
       cfg_o[i].napot_ign = napot_ign_q[i];
     end
   end

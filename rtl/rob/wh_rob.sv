@@ -73,7 +73,12 @@ module wh_rob
   // result is written with the entry, so the compare stays off the commit path.
   always_comb begin
     for (int j = 0; j < DecodeWidth; j++) begin
-      alloc_trig[j] = trig_match(trig_cfg, alloc_i.entry[j].pc, TRIG_EXECUTE);
+      alloc_trig[j] = trig_match(
+        trig_cfg,
+        alloc_i.entry[j].pc,
+        TRIG_EXECUTE,
+        alloc_i.entry[j].is_rvc ? TRIG_SIZE_16 : TRIG_SIZE_32
+      );
     end
   end
 

@@ -5,7 +5,7 @@
 // the privileged specification (breakpoint exception: mcause 3, mtval the address, mepc the
 // instruction), with the configuration documented in the register reference: TriggerCount
 // mcontrol6 triggers, one icount trigger after them, action-0 triggers in M-mode only while
-// mstatus.MIE is set, select/timing/size/hit of mcontrol6 reading 0.
+// mstatus.MIE is set, hit0/hit1 of mcontrol6 reading 0, select 1 clearing execute.
 
 localparam xlen_t TrigType6 = 64'h6000_0000_0000_0000;
 localparam xlen_t TrigType3 = 64'h3000_0000_0000_0000;
@@ -110,8 +110,8 @@ task automatic trig_csr_cases();
     rd(CSR_TSELECT);
     expect_eq("tselect reads back", rv, 64'(i));
     rd(wh_csr_pkg::CSR_TINFO);
-    expect_eq("tinfo: version 1, the trigger's type and 15", rv,
-              64'h0100_8000 | ((i < TriggerCount) ? 64'h40 : 64'h8));
+    expect_eq("tinfo: version 1 and the trigger's types", rv,
+              64'h0100_0000 | ((i < TriggerCount) ? 64'h40 : 64'h8008));
     rd(wh_csr_pkg::CSR_TDATA1);
     // A free mcontrol6 trigger reads type 6 with nothing selected (OpenOCD 0.12 places
     // breakpoints only on type 2 or 6); the free icount trigger reads type 15.
@@ -123,12 +123,12 @@ task automatic trig_csr_cases();
   rd(CSR_TSELECT);
   expect_eq("tselect keeps its value past the last trigger", rv, 64'(TriggerCount));
   // mcontrol6 outside debug mode: dmode and action 1 not writable, select 1 and match 4
-  // become 0, every enable kept.
+  // kept, execute cleared by select 1, every other enable kept.
   trig_set(0, TrigType6 | TrigDmode | Mc6Action1 | Mc6Select | mc6_match(4
            ) | Mc6M | Mc6S | Mc6U | Mc6Exec | Mc6Store | Mc6Load, 64'h1234);
   rd(wh_csr_pkg::CSR_TDATA1);
-  expect_eq("mcontrol6 WARL from M", rv,
-            TrigType6 | Mc6M | Mc6S | Mc6U | Mc6Exec | Mc6Store | Mc6Load);
+  expect_eq("mcontrol6 WARL from M", rv, TrigType6 | Mc6Select | mc6_match(4
+            ) | Mc6M | Mc6S | Mc6U | Mc6Store | Mc6Load);
   rd(wh_csr_pkg::CSR_TDATA2);
   expect_eq("tdata2 written", rv, 64'h1234);
   // The last mcontrol6 trigger does not chain into the icount trigger.
