@@ -535,11 +535,20 @@ System Bus Access              ``debug_sba.S`` (while the hart moves data: sbcs 
                                written)
 Single step                    ``debug_step.S`` (over a pair's head then tail, over ECALL to
                                mtvec, with msip pending: stepie 0 retires the instruction,
-                               stepie 1 the interrupt or the instruction)
+                               stepie 1 the interrupt or the instruction; steps through the
+                               phase loop and through a loop of a divide and a dependent pair,
+                               whose pointer is trained while the divide is stepped)
 Triggers                       ``debug_trigger.S`` (tselect/tinfo; execute, load, store
                                equal; NAPOT; >= and < chained; a pair's tail; action 0 from
                                U-mode with mcause 3 and mtval; icount 2; no trigger runs to
                                EBREAK)
+Data triggers                  ``debug_dtrig.S`` (mcontrol6 select 1: 64-bit load equal, a word
+                               load compared zero-extended, a byte load with size 8, a word
+                               store with size 32, store NAPOT, a >= and < chain on store
+                               data, a load address trigger chained to a load data trigger,
+                               match 4 on a byte store and 5 on a load, LR and SC data,
+                               action 0 from U-mode with mcause 3 and mtval; the load's
+                               destination and the store's memory unchanged)
 ndmreset under traffic         ``debug_ndmreset.S`` (ndmreset while an AXI transaction is in
                                flight, havereset and ackhavereset, the program again to
                                completion)

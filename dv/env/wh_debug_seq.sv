@@ -22,6 +22,30 @@ class wh_debug_seq;
   // while halted: tests check it against the program's value (and the program after resume).
   localparam int unsigned RomScratchReg = 8;
 
+  // tdata1 fields of the trigger tests (the debug specification's "Trigger Module": type,
+  // dmode; mcontrol6 select, size, action, chain, match, m, u, execute, store, load; icount
+  // count, m, action) and the dcsr bits their runs set.
+  localparam bit [63:0] TrigMc6 = 64'h6 << 60;
+  localparam bit [63:0] TrigIcount = 64'h3 << 60;
+  localparam bit [63:0] TrigDmode = 64'h1 << 59;
+  localparam bit [63:0] TrigSelect = 64'h1 << 21;
+  localparam bit [63:0] TrigSize8 = 64'h1 << 16;
+  localparam bit [63:0] TrigSize32 = 64'h3 << 16;
+  localparam bit [63:0] TrigAction1 = 64'h1 << 12;
+  localparam bit [63:0] TrigChain = 64'h1 << 11;
+  localparam bit [63:0] TrigNapot = 64'h1 << 7;
+  localparam bit [63:0] TrigGe = 64'h2 << 7;
+  localparam bit [63:0] TrigLt = 64'h3 << 7;
+  localparam bit [63:0] TrigMaskLo = 64'h4 << 7;
+  localparam bit [63:0] TrigMaskHi = 64'h5 << 7;
+  localparam bit [63:0] TrigM = 64'h1 << 6;
+  localparam bit [63:0] TrigU = 64'h1 << 3;
+  localparam bit [63:0] TrigExec = 64'h4;
+  localparam bit [63:0] TrigStore = 64'h2;
+  localparam bit [63:0] TrigLoad = 64'h1;
+  localparam bit [63:0] DcsrEbreakm = 64'h8000;
+  localparam bit [63:0] DcsrPrvMask = 64'h3;
+
   wh_debug_agent dbg;
   wh_rv_model model;
   wh_program prog;
@@ -125,6 +149,22 @@ class wh_debug_seq;
     dbg.read_csr(wh_debug_agent::CsrDpc, v);
     check(v == dpc, $sformatf("%s: dpc 0x%h, expected 0x%h", what, v, dpc));
     check(v == model.csr.dpc, $sformatf("%s: dpc 0x%h, model 0x%h", what, v, model.csr.dpc));
+  endtask
+
+  // Resumes at `pc` in privilege `prv` with dcsr.ebreakm (dcsr otherwise `dcsr`), waits for
+  // the next halt, checks dcsr.cause and dpc against `cause`, `dpc` and the model; `hit` tells
+  // whether dpc is the expected one.
+  task automatic run_to_halt(bit [63:0] dcsr, bit [63:0] pc, int unsigned cause, bit [63:0] dpc,
+                             string what, output bit hit, input bit [1:0] prv = 2'b11);
+    bit [31:0] st;
+    bit [63:0] v;
+    dbg.write_csr(wh_debug_agent::CsrDpc, pc);
+    dbg.write_csr(wh_debug_agent::CsrDcsr, (dcsr & ~DcsrPrvMask) | DcsrEbreakm | 64'(prv));
+    dbg.resume(st);
+    dbg.wait_halted(st);
+    check_entry(cause, dpc, what);
+    dbg.read_csr(wh_debug_agent::CsrDpc, v);
+    hit = (v == dpc);
   endtask
 
   // Program buffer words followed by EBREAK (whether or not the module has an implicit one).

@@ -8,8 +8,12 @@
 // step's event (dpc = mtvec) or the instruction is; then 24 steps through the program's
 // phase loop with nothing but resume requests between them (no abstract command, whose ROM
 // path runs FENCE.I and drops the MOP pointers), so the core pairs the loop's add chain and
-// a step ends between a pair's head and tail (CovDebugStepPairSplit). Each entry is checked
-// against the model and the ELF's labels; dpc and the CSRs are put back before the release.
+// a step ends between a pair's head and tail (CovDebugStepPairSplit); then steps through a
+// loop of a divide and a dependent pair, where the front end runs ahead while each divide is
+// stepped (a 2-wide core decodes too few instructions during a one-cycle step to train a MOP
+// pointer: the detector needs seven younger instructions without a flush). Each entry is
+// checked against the model and the ELF's labels; dpc and the CSRs are put back before the
+// release.
 class wh_debug_step_test extends wh_debug_seq;
 
   localparam int unsigned RegA0 = 10;
@@ -24,6 +28,7 @@ class wh_debug_step_test extends wh_debug_seq;
   localparam bit [63:0] MstatusMie = 64'h8;
 
   localparam int unsigned LoopSteps = 24;
+  localparam int unsigned DivLoopSteps = 16;
 
   bit [63:0] dcsr0;
 
@@ -106,6 +111,13 @@ class wh_debug_step_test extends wh_debug_seq;
       dbg.wait_halted(st);
     end
     check_entry(4, model.csr.dpc, "steps through the phase loop");
+    dbg.write_csr(wh_debug_agent::CsrDpc, sym("step_div_loop"));
+    for (int unsigned i = 0; i < DivLoopSteps; i++) begin
+      dbg.resume(st);
+      dbg.wait_halted(st);
+    end
+    check_entry(4, model.csr.dpc, "steps through the divide loop");
+    dbg.write_csr(wh_debug_agent::CsrDpc, park);
     dbg.write_csr(wh_debug_agent::CsrDcsr, dcsr0);
     release_phase(1);
   endtask

@@ -10,6 +10,7 @@ class wh_debug_tests;
     wh_debug_sba_test sba_t;
     wh_debug_step_test step_t;
     wh_debug_trigger_test trigger_t;
+    wh_debug_dtrig_test dtrig_t;
     wh_debug_ndmreset_test ndmreset_t;
     wh_debug_mode_test mode_t;
     unique case (name)
@@ -40,6 +41,10 @@ class wh_debug_tests;
       "trigger": begin
         trigger_t = new();
         return trigger_t;
+      end
+      "dtrig": begin
+        dtrig_t = new();
+        return dtrig_t;
       end
       "ndmreset": begin
         ndmreset_t = new();

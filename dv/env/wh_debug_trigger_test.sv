@@ -11,21 +11,8 @@
 // lists its type. Each entry is checked against the model and the ELF's labels.
 class wh_debug_trigger_test extends wh_debug_seq;
 
-  localparam bit [63:0] Mc6 = 64'h6 << 60;
-  localparam bit [63:0] Ic = 64'h3 << 60;
-  localparam bit [63:0] Dmode = 64'h1 << 59;
-  localparam bit [63:0] Action1 = 64'h1 << 12;
-  localparam bit [63:0] Chain = 64'h1 << 11;
-  localparam bit [63:0] MNapot = 64'h1 << 7;
-  localparam bit [63:0] MGe = 64'h2 << 7;
-  localparam bit [63:0] MLt = 64'h3 << 7;
-  localparam bit [63:0] ModeM = 64'h1 << 6;
-  localparam bit [63:0] ModeU = 64'h1 << 3;
-  localparam bit [63:0] Exec = 64'h4;
-  localparam bit [63:0] Store = 64'h2;
-  localparam bit [63:0] Load = 64'h1;
-  localparam bit [63:0] DcsrEbreakm = 64'h8000;
-  localparam bit [63:0] DcsrPrvMask = 64'h3;
+  // A trigger that halts in M-mode.
+  localparam bit [63:0] HaltM = TrigMc6 | TrigDmode | TrigAction1 | TrigM;
   localparam int unsigned IcountIndex = wh_cfg_pkg::TriggerCount;
   localparam int unsigned RegS4 = 20;
   localparam int unsigned RegS5 = 21;
@@ -47,16 +34,10 @@ class wh_debug_trigger_test extends wh_debug_seq;
   endfunction
 
   // Resumes at `pc` (privilege `prv`) and waits for the next halt; checks cause and dpc.
-  task automatic run_to_halt(bit [63:0] pc, int unsigned cause, bit [63:0] dpc, string what,
-                             input bit [1:0] prv = 2'b11);
-    bit [31:0] st;
-    bit [63:0] d;
-    dbg.write_csr(wh_debug_agent::CsrDpc, pc);
-    dbg.write_csr(wh_debug_agent::CsrDcsr, (dcsr0 & ~DcsrPrvMask) | DcsrEbreakm | 64'(prv));
-    dbg.resume(st);
-    dbg.wait_halted(st);
-    dbg.read_csr(wh_debug_agent::CsrDcsr, d);
-    check_entry(cause, dpc, what);
+  task automatic run_to(bit [63:0] pc, int unsigned cause, bit [63:0] dpc, string what,
+                        input bit [1:0] prv = 2'b11);
+    bit hit;
+    run_to_halt(dcsr0, pc, cause, dpc, what, hit, prv);
   endtask
 
   virtual task body();
@@ -75,53 +56,53 @@ class wh_debug_trigger_test extends wh_debug_seq;
       check_csr(wh_debug_agent::CsrTinfo, $sformatf("tinfo of trigger %0d", i));
     end
     // No trigger: the body runs to its EBREAK.
-    run_to_halt(body_pc, 1, sym("trig_end"), "no trigger");
+    run_to(body_pc, 1, sym("trig_end"), "no trigger");
     // Execute, equal, action 1.
-    dbg.set_trigger(0, Mc6 | Dmode | Action1 | ModeM | Exec, sym("trig_exec"));
+    dbg.set_trigger(0, HaltM | TrigExec, sym("trig_exec"));
     check_csr(wh_debug_agent::CsrTdata1, "mcontrol6 execute");
-    run_to_halt(body_pc, 2, sym("trig_exec"), "execute trigger");
+    run_to(body_pc, 2, sym("trig_exec"), "execute trigger");
     count_cover("DebugTriggerExecute");
     dbg.clear_trigger(0);
     // Load, equal.
-    dbg.set_trigger(1, Mc6 | Dmode | Action1 | ModeM | Load, data);
-    run_to_halt(body_pc, 2, sym("trig_load"), "load trigger");
+    dbg.set_trigger(1, HaltM | TrigLoad, data);
+    run_to(body_pc, 2, sym("trig_load"), "load trigger");
     count_cover("DebugTriggerLoad");
     dbg.clear_trigger(1);
     // Store, equal (the first store, at data + 0, does not match).
-    dbg.set_trigger(2, Mc6 | Dmode | Action1 | ModeM | Store, data + 8);
-    run_to_halt(body_pc, 2, sym("trig_store"), "store trigger");
+    dbg.set_trigger(2, HaltM | TrigStore, data + 8);
+    run_to(body_pc, 2, sym("trig_store"), "store trigger");
     count_cover("DebugTriggerStore");
     dbg.clear_trigger(2);
     // NAPOT over data + 8 .. data + 15: the load at data + 0 does not match, trig_load2 does.
-    dbg.set_trigger(3, Mc6 | Dmode | Action1 | ModeM | Load | MNapot, (data + 8) | 64'h3);
-    run_to_halt(body_pc, 2, sym("trig_load2"), "NAPOT load trigger");
+    dbg.set_trigger(3, HaltM | TrigLoad | TrigNapot, (data + 8) | 64'h3);
+    run_to(body_pc, 2, sym("trig_load2"), "NAPOT load trigger");
     count_cover("DebugTriggerNapot");
     dbg.clear_trigger(3);
     // Chain: store address >= data + 8 and < data + 16.
-    dbg.set_trigger(0, Mc6 | Dmode | Action1 | ModeM | Store | MGe | Chain, data + 8);
-    dbg.set_trigger(1, Mc6 | Dmode | Action1 | ModeM | Store | MLt, data + 16);
-    run_to_halt(body_pc, 2, sym("trig_store"), "chained store trigger");
+    dbg.set_trigger(0, HaltM | TrigStore | TrigGe | TrigChain, data + 8);
+    dbg.set_trigger(1, HaltM | TrigStore | TrigLt, data + 16);
+    run_to(body_pc, 2, sym("trig_store"), "chained store trigger");
     count_cover("DebugTriggerChain");
     dbg.clear_trigger(0);
     dbg.clear_trigger(1);
     // A pair's tail.
-    dbg.set_trigger(0, Mc6 | Dmode | Action1 | ModeM | Exec, sym("trig_pair_tail"));
-    run_to_halt(body_pc, 2, sym("trig_pair_tail"), "trigger on a pair's tail");
+    dbg.set_trigger(0, HaltM | TrigExec, sym("trig_pair_tail"));
+    run_to(body_pc, 2, sym("trig_pair_tail"), "trigger on a pair's tail");
     check_gpr(10, "the pair's head retired");
     dbg.clear_trigger(0);
     // A pair's tail in a U-mode loop with action 0: the first pass trains the MOP pointers
     // (the debug ROM's FENCE.I dropped them), later passes pair head and tail and the
     // breakpoint is taken on the tail alone; the handler skips the tail and returns, the
     // loop ends in an ECALL, after which the handler halts by EBREAK.
-    dbg.set_trigger(0, Mc6 | ModeU | Exec, sym("trig_loop_tail"));
-    run_to_halt(sym("trig_loop"), 1, sym("trig_handler_halt"), "breakpoints in a loop", 2'b00);
+    dbg.set_trigger(0, TrigMc6 | TrigU | TrigExec, sym("trig_loop_tail"));
+    run_to(sym("trig_loop"), 1, sym("trig_handler_halt"), "breakpoints in a loop", 2'b00);
     dbg.read_gpr(RegS6, v);
     check(v == 64'(LoopPasses), $sformatf(
           "%0d breakpoints on the loop's tail, expected %0d", v, LoopPasses));
     dbg.clear_trigger(0);
     // Action 0 in U-mode: breakpoint exception; the handler halts by EBREAK.
-    dbg.set_trigger(0, Mc6 | ModeU | Exec, sym("trig_user"));
-    run_to_halt(sym("trig_user"), 1, sym("trig_handler_halt"), "breakpoint exception", 2'b00);
+    dbg.set_trigger(0, TrigMc6 | TrigU | TrigExec, sym("trig_user"));
+    run_to(sym("trig_user"), 1, sym("trig_handler_halt"), "breakpoint exception", 2'b00);
     dbg.read_gpr(RegS4, v);
     check(v == 64'd3, $sformatf("mcause %0d after an action-0 trigger, expected 3", v));
     dbg.read_gpr(RegS5, v);
@@ -129,8 +110,9 @@ class wh_debug_trigger_test extends wh_debug_seq;
     if (v == sym("trig_user")) count_cover("DebugTriggerAction0");
     dbg.clear_trigger(0);
     // icount: two instructions, then debug mode.
-    dbg.set_trigger(IcountIndex, Ic | Dmode | (64'd2 << 10) | (64'h1 << 9) | 64'h1, 64'h0);
-    run_to_halt(body_pc, 2, body_pc + 8, "icount 2");
+    dbg.set_trigger(IcountIndex, TrigIcount | TrigDmode | (64'd2 << 10) | (64'h1 << 9) | 64'h1,
+                    64'h0);
+    run_to(body_pc, 2, body_pc + 8, "icount 2");
     count_cover("DebugTriggerIcount");
     dbg.clear_trigger(IcountIndex);
     dbg.write_csr(wh_debug_agent::CsrDcsr, dcsr0);

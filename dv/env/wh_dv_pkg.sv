@@ -45,6 +45,7 @@ package wh_dv_pkg;
   `include "wh_debug_sba_test.sv"
   `include "wh_debug_step_test.sv"
   `include "wh_debug_trigger_test.sv"
+  `include "wh_debug_dtrig_test.sv"
   `include "wh_debug_ndmreset_test.sv"
   `include "wh_debug_mode_test.sv"
   `include "wh_debug_tests.sv"

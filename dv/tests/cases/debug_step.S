@@ -1,9 +1,11 @@
 # Single step through the debug module (RISC-V External Debug Support 0.13.2, "Single
 # Step"): the program waits in phase 1 while the bench's debugger (wh_debug_step_test) steps
 # the code below, which the program itself never runs: a dependent pair of single-cycle adds,
-# an ECALL, an add stepped with a machine software interrupt pending (stepie 0 and 1). The
-# trap handler skips the trapping instruction and clears msip. Spike: compared up to the
-# first debug-mode entry.
+# an ECALL, an add stepped with a machine software interrupt pending (stepie 0 and 1), and a
+# loop of a long divide and a dependent pair (while the divide is stepped, the front end runs
+# ahead through the loop, trains the pair's MOP pointer and forms the pair in later
+# iterations). The trap handler skips the trapping instruction and clears msip. Spike:
+# compared up to the first debug-mode entry.
 #include "test_macros.h"
 #include "debug_macros.h"
 
@@ -17,6 +19,8 @@ _start:
   csrw  mtvec, t0
   li    s11, 0
   li    a0, 5
+  li    t4, 0x7fffffffffffffff
+  li    t5, 3
   DBG_PHASE(1)
   REQUIRE_COVER(DebugStepTrap)
   REQUIRE_COVER(DebugStepIrqMasked)
@@ -39,6 +43,14 @@ step_irq:
   addi  a2, a2, 1
   nop
   nop
+
+  .globl step_div_loop
+  .balign 16
+step_div_loop:
+  div   t3, t4, t5
+  addi  a3, a3, 1
+  addi  a4, a3, 2
+  j     step_div_loop
 
   .balign 64
 mhandler:

@@ -14,7 +14,11 @@
 // read too early must be reported with refetch (the bench then flushes from it at the head,
 // as the ROB does); a missed violation shows as a wrong value at commit. The instruction
 // addresses come from small pools, so store sets form and hold loads. A plain store issues
-// its address and data parts together or apart in either order. One PASS or FAIL line.
+// its address and data parts together or apart in either order. A store data trigger is
+// armed (RISC-V External Debug Support, "Trigger Module": mcontrol6 select 1, match 4, action
+// 0): a store or SC whose value has (v[31:0] & 0x1f) == 0x0a must trap with a breakpoint
+// (tval its address) before it is performed, after its own misalignment or page fault; AMOs
+// are not compared by data. One PASS or FAIL line.
 module tb;
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -44,6 +48,21 @@ module tb;
   wh_ctrl_if ctrl ();
   wh_perf_if perf ();
 
+  // The store data trigger (trigger 0; the others are free).
+  localparam logic [31:0] TrigMask = 32'h0000_001F;
+  localparam logic [31:0] TrigValue = 32'h0000_000A;
+  trig_set_t trig;
+
+  always_comb begin
+    trig              = '0;
+    trig[0].store     = 1'b1;
+    trig[0].select    = 1'b1;
+    trig[0].size      = TRIG_SIZE_ANY;
+    trig[0].match     = TRIG_MATCH_MASK_LO;
+    trig[0].tdata2    = {TrigMask, TrigValue};
+    trig[0].napot_ign = '0;
+  end
+
   wh_lsu dut (
       .clk_i        (clk),
       .rst_i        (rst),
@@ -62,6 +81,7 @@ module tb;
       .dc_st_o      (dcs),
       .store_info_o (sinfo),
       .ctrl_i       (ctrl),
+      .trig_i       (trig),
       .perf_o       (perf)
   );
 
@@ -180,6 +200,7 @@ module tb;
   int unsigned n_ss_wait;
   int unsigned n_refill_err;
   int unsigned n_split_parts;  // store parts issued alone
+  int unsigned n_trig;  // store data triggers taken
   // Speculative broadcasts of the last two cycles, per pipe ([1] the older)
   logic [1:0][1:0] spec_hist_v;
   preg_t [1:0][1:0] spec_hist_tag;
@@ -218,6 +239,13 @@ module tb;
       MEM_W:   return sgn ? {{32{v[31]}}, v[31:0]} : {32'd0, v[31:0]};
       default: return v;
     endcase
+  endfunction
+
+  // The store data trigger on a store or SC: its value, zero-extended from its size.
+  function automatic bit trig_fires(kind_e kind, mem_size_e size, logic [63:0] data);
+    logic [63:0] v;
+    v = (size == MEM_D) ? data : (data & ((64'd1 << (8 << size)) - 1));
+    return ((kind == K_STORE) || (kind == K_SC)) && ((v[31:0] & TrigMask) == TrigValue);
   endfunction
 
   function automatic bit is_misaligned(mem_size_e size, longint unsigned a);
@@ -591,6 +619,9 @@ module tb;
           exp_cause = uses_sq(e.kind) ? EXC_STORE_MISALIGNED : EXC_LOAD_MISALIGNED;
         end else if (is_fault(e.addr)) begin
           exp_cause = uses_sq(e.kind) ? EXC_STORE_PAGE_FAULT : EXC_LOAD_PAGE_FAULT;
+        end else if (trig_fires(e.kind, e.size, e.data)) begin
+          exp_cause = EXC_BREAKPOINT;
+          n_trig++;
         end else if (is_err(e.addr)) begin
           exp_cause = uses_sq(e.kind) ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
         end else begin
@@ -624,6 +655,10 @@ module tb;
       end
       if (is_mem(e.kind) && is_misaligned(e.size, e.addr)) begin
         $fatal(1, "FAIL lsu: rob %0d misaligned %h completed without a fault", r.idx, e.addr);
+      end
+      if (trig_fires(e.kind, e.size, e.data)) begin
+        $fatal(1, "FAIL lsu: rob %0d %s of %h completed without its data trigger", r.idx,
+               e.kind.name(), e.data);
       end
       // Architectural effect and value check
       if ($test$plusargs("trace") && (e.kind != K_LOAD) && (e.kind != K_BRANCH)) begin
@@ -892,6 +927,7 @@ module tb;
     n_ss_wait     = 0;
     n_refill_err  = 0;
     n_split_parts = 0;
+    n_trig        = 0;
     spec_hist_v   = '0;
     n_fence       = 0;
     min_lat       = 1000;
@@ -942,11 +978,12 @@ module tb;
              n_spec_hit, n_spec_cancel);
     $display("lsu: ordering violations %0d (event %0d), store-set waits %0d, failed refills %0d",
              n_refetch, n_viol_ev, n_ss_wait, n_refill_err);
-    $display("lsu: store address or data parts issued alone %0d", n_split_parts);
+    $display("lsu: store address or data parts issued alone %0d, data triggers %0d", n_split_parts,
+             n_trig);
     if ((n_stlf == 0) || (n_sc_ok == 0) || (n_commit_dev == 0) || (n_traps == 0) ||
         (n_kills == 0) || (n_commit_amo == 0) || (tlb_misses == 0) || (n_fence == 0) ||
         (n_spec_hit == 0) || (n_spec_cancel == 0) || (n_refetch == 0) || (n_ss_wait == 0) ||
-        (n_refill_err == 0) || (n_split_parts == 0)) begin
+        (n_refill_err == 0) || (n_split_parts == 0) || (n_trig == 0)) begin
       $fatal(1, "FAIL lsu: a feature was not exercised (counts above)");
     end
     if (n_viol_ev != n_refetch) begin
