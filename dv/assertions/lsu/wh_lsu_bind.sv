@@ -6,6 +6,7 @@ bind wh_lsu wh_lsu_chk i_lsu_chk (
     .wb_valid     (ldwb_o.valid),
     .wb_preg      (ldwb_o.preg),
     .cpl_valid    ({pipe_complete[1].valid, pipe_complete[0].valid}),
+    .cpl_late     ({u_pipe1.u_ldtrig.armed, u_pipe0.u_ldtrig.armed}),
     .br_kill      (flush_i.br_kill),
     .flush_all    (flush_i.flush_all),
     .st_req_valid (dc_st_o.req_valid),

@@ -1,6 +1,7 @@
 // Checker for wh_lsu, bound by module type (wh_lsu_bind.sv).
 // A load tag broadcast is followed in the next cycle by the register write of that tag on
-// the same pipe, unless a kill arrives; a register write comes with a completion; the store
+// the same pipe, unless a kill arrives; a register write comes with a completion (one cycle
+// later, unless a kill arrives, while a load data trigger is enabled: cpl_late); the store
 // port request holds until accepted unless flush_all withdraws a head operation; the queue
 // occupancies stay within their sizes and rename never allocates more than is free; a load
 // reaches its first address stage only after its store-set prediction was recorded (one
@@ -20,6 +21,7 @@ module wh_lsu_chk
     input logic      [            1:0] wb_valid,
     input preg_t     [            1:0] wb_preg,
     input logic      [            1:0] cpl_valid,
+    input logic      [            1:0] cpl_late,
     input logic                        br_kill,
     input logic                        flush_all,
     input logic                        st_req_valid,
@@ -93,7 +95,11 @@ module wh_lsu_chk
         wakeup[p].tag
     ))) || br_kill || flush_all));
     LsuWriteCompletes_A :
-    assert property (@(posedge clk_i) disable iff (rst_i) wb_valid[p] |-> cpl_valid[p]);
+    assert property (@(posedge clk_i) disable iff (rst_i)
+      (wb_valid[p] && !cpl_late[p]) |-> cpl_valid[p]);
+    LsuWriteCompletesLate_A :
+    assert property (@(posedge clk_i) disable iff (rst_i)
+      (wb_valid[p] && cpl_late[p]) |=> (cpl_valid[p] || br_kill || flush_all));
   end
 
   LsuStoreReqHeld_A :
