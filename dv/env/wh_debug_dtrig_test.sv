@@ -11,7 +11,8 @@
 // NAPOT range; a chain of >= and < on store data; a chain of a load address trigger and a
 // load data trigger (with a data value that does not match, nothing fires); match 4 on a byte
 // store and match 5 on a load; LR and SC data; action 0 from U-mode (breakpoint exception,
-// mcause 3, mtval the load's address). Each entry is checked against the ELF's labels and
+// mcause 3, mtval the load's address); an execute trigger with size 16 (no match on a 32-bit
+// instruction) and size 32. Each entry is checked against the ELF's labels and
 // the model; tinfo and tdata1 of a data trigger against the model.
 class wh_debug_dtrig_test extends wh_debug_seq;
 
@@ -44,6 +45,7 @@ class wh_debug_dtrig_test extends wh_debug_seq;
     declare_cover("DebugDtrigLr");
     declare_cover("DebugDtrigSc");
     declare_cover("DebugDtrigAction0");
+    declare_cover("DebugDtrigExecSize");
   endfunction
 
   task automatic run_to(bit [63:0] pc, int unsigned cause, bit [63:0] dpc, string what,
@@ -136,6 +138,14 @@ class wh_debug_dtrig_test extends wh_debug_seq;
     // A data trigger's tdata1 reads back as written.
     dbg.set_trigger(0, DataM | TrigSize8 | TrigMaskLo | TrigLoad, 64'h0);
     check_csr(wh_debug_agent::CsrTdata1, "mcontrol6 select 1, size 8, match 4");
+    dbg.clear_trigger(0);
+    // Size on an execute trigger: 2 (16-bit instructions) never matches the body's 32-bit
+    // instructions, 3 does.
+    dbg.set_trigger(0, TrigMc6 | TrigDmode | TrigAction1 | TrigM | TrigExec | TrigSize16, body_pc);
+    run_to(body_pc, 1, sym("dt_end"), "execute trigger, size 16", hit);
+    dbg.set_trigger(0, TrigMc6 | TrigDmode | TrigAction1 | TrigM | TrigExec | TrigSize32, body_pc);
+    run_to(body_pc, 2, body_pc, "execute trigger, size 32", hit2);
+    if (hit && hit2) count_cover("DebugDtrigExecSize");
     dbg.clear_trigger(0);
     // Load data, equal, 64 bits.
     load_case(0, DataM | TrigLoad, 64'h1122_3344_5566_7788, body_pc, RegA6, "load data",

@@ -30,6 +30,7 @@ class wh_debug_seq;
   localparam bit [63:0] TrigDmode = 64'h1 << 59;
   localparam bit [63:0] TrigSelect = 64'h1 << 21;
   localparam bit [63:0] TrigSize8 = 64'h1 << 16;
+  localparam bit [63:0] TrigSize16 = 64'h2 << 16;
   localparam bit [63:0] TrigSize32 = 64'h3 << 16;
   localparam bit [63:0] TrigAction1 = 64'h1 << 12;
   localparam bit [63:0] TrigChain = 64'h1 << 11;

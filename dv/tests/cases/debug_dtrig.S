@@ -36,6 +36,7 @@ _start:
   REQUIRE_COVER(DebugDtrigLr)
   REQUIRE_COVER(DebugDtrigSc)
   REQUIRE_COVER(DebugDtrigAction0)
+  REQUIRE_COVER(DebugDtrigExecSize)
   PASS
 
   .globl dt_body, dt_lw, dt_lb, dt_sd, dt_sw, dt_sb, dt_lr, dt_sc, dt_end
