@@ -245,9 +245,20 @@ cycle):
 
 Priority (the specification's table "Synchronous exception priority"): address triggers and
 store data triggers come before misalignment and the access's page and access faults, load
-data triggers after every fault (a faulting load has no value). Deviation: a store whose
-address part raises a misalignment, page fault or access fault completes with that fault
-before its data part is known, so a store data trigger on it is not reported.
+data triggers after every fault (a faulting load has no value). A store whose address part
+raises a misalignment, page fault or access fault therefore completes only once its data
+part is known (the fault is kept with its owed completion), with the breakpoint when a
+chain fires and with the fault otherwise.
+
+What was run for the triggers: ``make test-lsu`` (both configurations; the bench arms a
+store data trigger, match 4, and checks every store and SC against it: 103 breakpoints at
+bringup-min, 127 at vision-host), ``make test-rob`` (both configurations), ``make lint``,
+``make elab``, ``prog.<config>.loadstore``, ``amo`` and ``store_drain`` on both
+configurations, and ``debug.<config>.debug_dtrig`` and ``debug_trigger`` on both
+configurations against the reference model's data-match support before it was merged (on a
+scratch copy of the tree; with the model of the same tree they stop at the first ``tinfo``
+read, where the model's value is the earlier one). Each compare starts from a register (the
+design's choice for 400 MHz); the logic was not synthesized, so its timing is not measured.
 
 Routers
 -------

@@ -347,9 +347,9 @@ the instruction, which does not retire: ``mepc``/``dpc`` is its pc, ``mtval`` th
 virtual address. A load data trigger is taken after the load's faults (a faulting load has
 no value) and the load was performed (a device load's side effects happen, as the
 specification says of timing before); a store data trigger is taken before the store is
-performed (an SC or device store is not performed at all), except that a store whose address
-raises a misalignment, page fault or access fault reports that fault. Where the compares
-are made: the debug unit's page ("Trigger module: data match and the compare rules").
+performed (an SC or device store is not performed at all) and before a misalignment, page
+fault or access fault of its address. Where the compares are made: the debug unit's page
+("Trigger module: data match and the compare rules").
 
 User registers
 --------------

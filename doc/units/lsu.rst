@@ -169,8 +169,9 @@ part writes the address, mask, exception and DTLB state of the entry and starts 
 check; the data part writes the data and its known flag; a DTLB replay of the store rewrites
 the address only. The store completes on ``complete_o[2]`` when both are done: at the end of
 its ordering check when its data is known then, or else in the first free cycle of the port
-after its data arrives (the completion is owed, as after a violation report), and at once
-with its exception when the address faults. A store with its address and without its data
+after its data arrives (the completion is owed, as after a violation report); a store whose
+address faults completes with its exception likewise once its data is known (a store data
+trigger comes before the fault; the fault is kept with the owed bit). A store with its address and without its data
 holds overlapping younger loads (below), is never drained (it cannot commit before it
 completes) and is not performed at the head (device stores, which also need their data).
 Target (the specification's): a histogram kernel, ``bins[x[i]]++`` over L1-resident data, at

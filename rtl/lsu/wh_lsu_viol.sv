@@ -12,10 +12,11 @@
 // port to a report, or whose data is not in the store queue yet, owes it (one bit per
 // store-queue entry) and completes in a later cycle in which the port is free and its data
 // is known, so no store completes before the report of a violation it caused, nor before its
-// data part. A faulting store completes without its data. A store whose trigger chains fire
-// on its entry's match bits (sq_trig_i, the data triggers) completes with the breakpoint;
-// an AMO, SC or device store (completed at the head) comes here only for that. Kills drop
-// every stage's work and owed completions of freed entries.
+// data part, a faulting store too (its fault is kept with the owed bit). A store whose trigger
+// chains fire on its entry's match bits (sq_trig_i, address and data triggers) completes with
+// the breakpoint, before a misalignment or fault of its address; an AMO, SC or device store
+// (completed at the head) comes here only for that. Kills drop every stage's work and owed
+// completions of freed entries.
 module wh_lsu_viol
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -129,18 +130,20 @@ module wh_lsu_viol
   // ---------------------------------------------------------------------------------------
   // V3: the completion register of port 2
   // ---------------------------------------------------------------------------------------
-  logic      [SqEntries-1:0] owed_q;
-  logic      [SqEntries-1:0] owed_d;
-  logic      [SqEntries-1:0] owed_head_q;  // owed only if its triggers fire (head store)
-  logic      [SqEntries-1:0] owed_head_d;
-  logic      [SqEntries-1:0] owed_ready;
-  logic                      owed_any;
-  sq_idx_t                   owed_idx;
-  logic                      send_viol;
-  logic                      send_st;
-  logic                      send_owed;
-  complete_t                 cpl_q;
-  complete_t                 cpl_d;
+  logic       [SqEntries-1:0] owed_q;
+  logic       [SqEntries-1:0] owed_d;
+  logic       [SqEntries-1:0] owed_head_q;  // owed only if its triggers fire (head store)
+  logic       [SqEntries-1:0] owed_head_d;
+  logic       [SqEntries-1:0] owed_ready;
+  logic       [SqEntries-1:0] owed_exc_q;  // ... with the fault of its address
+  exc_cause_e [SqEntries-1:0] owed_cause_q;
+  logic                       owed_any;
+  sq_idx_t                    owed_idx;
+  logic                       send_viol;
+  logic                       send_st;
+  logic                       send_owed;
+  complete_t                  cpl_q;
+  complete_t                  cpl_d;
 
   always_comb begin
     owed_any = 1'b0;
@@ -155,8 +158,9 @@ module wh_lsu_viol
     end
   end
 
-  // A store completed at the head (no completion from W, no fault) needs this port only when
-  // its triggers fire; it waits for its data to know.
+  // Every store waits for its data: its data triggers come before a fault of its address. A
+  // store completed at the head (no completion from W, no fault) needs this port only when its
+  // triggers fire.
   logic      v2_head;
   logic      v2_wants;
   logic      v2_ready;
@@ -165,7 +169,7 @@ module wh_lsu_viol
 
   assign v2_head   = !v2_cpl_q.valid;
   assign v2_trig   = sq_trig_i[v2_sq_q];
-  assign v2_ready  = v2_cpl_q.exc_valid || sq_data_valid_i[v2_sq_q];
+  assign v2_ready  = sq_data_valid_i[v2_sq_q];
   assign v2_wants  = !v2_head || !sq_data_valid_i[v2_sq_q] || v2_trig.fire;
   assign owed_trig = sq_trig_i[owed_idx];
 
@@ -176,7 +180,7 @@ module wh_lsu_viol
   function automatic complete_t trig_exc(complete_t c, trig_hit_t t, xlen_t vaddr);
     complete_t r;
     r = c;
-    if (!c.exc_valid && t.fire) begin
+    if (t.fire) begin
       r.exc_valid = 1'b1;
       r.exc_cause = t.debug ? EXC_TRIGGER_DEBUG : EXC_BREAKPOINT;
       r.exc_tval  = vaddr;
@@ -194,9 +198,12 @@ module wh_lsu_viol
       cpl_d       = trig_exc(v2_cpl_q, v2_trig, v2_cpl_q.exc_tval);
       cpl_d.valid = 1'b1;
     end else if (send_owed) begin
-      cpl_d.valid  = 1'b1;
-      cpl_d.rob_id = sq_rob_i[owed_idx];
-      cpl_d        = trig_exc(cpl_d, owed_trig, sq_vaddr_i[owed_idx]);
+      cpl_d.valid     = 1'b1;
+      cpl_d.rob_id    = sq_rob_i[owed_idx];
+      cpl_d.exc_valid = owed_exc_q[owed_idx];
+      cpl_d.exc_cause = owed_cause_q[owed_idx];
+      cpl_d.exc_tval  = sq_vaddr_i[owed_idx];
+      cpl_d           = trig_exc(cpl_d, owed_trig, sq_vaddr_i[owed_idx]);
     end
   end
 
@@ -245,13 +252,17 @@ module wh_lsu_viol
       v2_valid_q  <= 1'b0;
       owed_q      <= '0;
       owed_head_q <= '0;
+      owed_exc_q  <= '0;
       cpl_q       <= '0;
     end else begin
       v1_valid_q  <= st_valid_i && !killed(st_rob_i);
       v2_valid_q  <= v1_live;
       owed_q      <= owed_d;
       owed_head_q <= owed_head_d;
-      cpl_q       <= cpl_d;
+      if (v2_live && v2_wants && !send_st) begin
+        owed_exc_q[v2_sq_q] <= v2_cpl_q.exc_valid;
+      end
+      cpl_q <= cpl_d;
     end
   end
 
@@ -263,6 +274,9 @@ module wh_lsu_viol
       v1_rob_q    <= st_rob_i;
       v1_sq_q     <= st_sq_idx_i;
       v1_search_q <= !st_exc_i;
+    end
+    if (v2_live && v2_wants && !send_st) begin
+      owed_cause_q[v2_sq_q] <= v2_cpl_q.exc_cause;
     end
     if (v1_valid_q) begin
       v2_cpl_q   <= v1_cpl_q;

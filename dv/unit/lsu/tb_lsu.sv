@@ -17,8 +17,8 @@
 // its address and data parts together or apart in either order. A store data trigger is
 // armed (RISC-V External Debug Support, "Trigger Module": mcontrol6 select 1, match 4, action
 // 0): a store or SC whose value has (v[31:0] & 0x1f) == 0x0a must trap with a breakpoint
-// (tval its address) before it is performed, after its own misalignment or page fault; AMOs
-// are not compared by data. One PASS or FAIL line.
+// (tval its address) before it is performed, and before its own misalignment or page fault;
+// AMOs are not compared by data. One PASS or FAIL line.
 module tb;
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -201,6 +201,7 @@ module tb;
   int unsigned n_refill_err;
   int unsigned n_split_parts;  // store parts issued alone
   int unsigned n_trig;  // store data triggers taken
+  int unsigned n_trig_fault;  // ... on a store whose address is misaligned or faults
   // Speculative broadcasts of the last two cycles, per pipe ([1] the older)
   logic [1:0][1:0] spec_hist_v;
   preg_t [1:0][1:0] spec_hist_tag;
@@ -615,13 +616,15 @@ module tb;
         bit exp_exc;
         exc_cause_e exp_cause;
         exp_exc = 1'b1;
-        if (is_misaligned(e.size, e.addr)) begin
+        // The specification's priority: store data triggers before misalignment and faults.
+        if (trig_fires(e.kind, e.size, e.data)) begin
+          exp_cause = EXC_BREAKPOINT;
+          n_trig++;
+          if (is_misaligned(e.size, e.addr) || is_fault(e.addr)) n_trig_fault++;
+        end else if (is_misaligned(e.size, e.addr)) begin
           exp_cause = uses_sq(e.kind) ? EXC_STORE_MISALIGNED : EXC_LOAD_MISALIGNED;
         end else if (is_fault(e.addr)) begin
           exp_cause = uses_sq(e.kind) ? EXC_STORE_PAGE_FAULT : EXC_LOAD_PAGE_FAULT;
-        end else if (trig_fires(e.kind, e.size, e.data)) begin
-          exp_cause = EXC_BREAKPOINT;
-          n_trig++;
         end else if (is_err(e.addr)) begin
           exp_cause = uses_sq(e.kind) ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
         end else begin
@@ -928,6 +931,7 @@ module tb;
     n_refill_err  = 0;
     n_split_parts = 0;
     n_trig        = 0;
+    n_trig_fault  = 0;
     spec_hist_v   = '0;
     n_fence       = 0;
     min_lat       = 1000;
@@ -978,8 +982,9 @@ module tb;
              n_spec_hit, n_spec_cancel);
     $display("lsu: ordering violations %0d (event %0d), store-set waits %0d, failed refills %0d",
              n_refetch, n_viol_ev, n_ss_wait, n_refill_err);
-    $display("lsu: store address or data parts issued alone %0d, data triggers %0d", n_split_parts,
-             n_trig);
+    $display(
+        "lsu: store address or data parts issued alone %0d, data triggers %0d (%0d on a fault)",
+        n_split_parts, n_trig, n_trig_fault);
     if ((n_stlf == 0) || (n_sc_ok == 0) || (n_commit_dev == 0) || (n_traps == 0) ||
         (n_kills == 0) || (n_commit_amo == 0) || (tlb_misses == 0) || (n_fence == 0) ||
         (n_spec_hit == 0) || (n_spec_cancel == 0) || (n_refetch == 0) || (n_ss_wait == 0) ||
