@@ -251,14 +251,15 @@ part is known (the fault is kept with its owed completion), with the breakpoint 
 chain fires and with the fault otherwise.
 
 What was run for the triggers: ``make test-lsu`` (both configurations; the bench arms a
-store data trigger, match 4, and checks every store and SC against it: 103 breakpoints at
-bringup-min, 127 at vision-host), ``make test-rob`` (both configurations), ``make lint``,
-``make elab``, ``prog.<config>.loadstore``, ``amo`` and ``store_drain`` on both
-configurations, and ``debug.<config>.debug_dtrig`` and ``debug_trigger`` on both
-configurations against the reference model's data-match support before it was merged (on a
-scratch copy of the tree; with the model of the same tree they stop at the first ``tinfo``
-read, where the model's value is the earlier one). Each compare starts from a register (the
-design's choice for 400 MHz); the logic was not synthesized, so its timing is not measured.
+store data trigger, match 4, and checks every store and SC against it, the specification's
+priority included: 115 breakpoints at bringup-min, 103 at vision-host), ``make test-rob``,
+``make test-lsu-order`` and ``make test-lsu-ssp`` (bringup-min), ``make lint``, ``make
+elab``, the load, store, AMO, misalignment, paging and debug programs on both
+configurations, and ``prog.<config>.trig_data``, ``debug.<config>.debug_dtrig`` and
+``debug.<config>.debug_trigger`` on both configurations, run on a merge of this design with
+the reference model's data-match change (with the model before that change they stop at the
+first ``tinfo`` read). Each compare starts from a register (the design's choice
+for 400 MHz); the logic was not synthesized, so its timing is not measured.
 
 Routers
 -------
