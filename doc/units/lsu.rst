@@ -169,12 +169,25 @@ part writes the address, mask, exception and DTLB state of the entry and starts 
 check; the data part writes the data and its known flag; a DTLB replay of the store rewrites
 the address only. The store completes on ``complete_o[2]`` when both are done: at the end of
 its ordering check when its data is known then, or else in the first free cycle of the port
-after its data arrives (the completion is owed, as after a violation report), and at once
-with its exception when the address faults. A store with its address and without its data
+after its data arrives (the completion is owed, as after a violation report); a store whose
+address faults completes with its exception likewise once its data is known (a store data
+trigger comes before the fault; the fault is kept with the owed bit). A store with its address and without its data
 holds overlapping younger loads (below), is never drained (it cannot commit before it
 completes) and is not performed at the head (device stores, which also need their data).
 Target (the specification's): a histogram kernel, ``bins[x[i]]++`` over L1-resident data, at
 no more than 5 cycles an element, measured by ``make perf`` (perf_histogram): 2.725.
+
+Triggers (the rules on the debug unit's page, "Trigger module: data match and the compare
+rules"). ``wh_lsu_trig`` in the address stage compares the address with the address triggers
+(a firing chain is the access's exception) and, for a store's data part, rs2 cut to the
+store's size with the data triggers; the per-trigger match bits go into the store-queue
+entry (address half and data half ORed, cleared at allocation). ``wh_lsu_sq`` evaluates the
+chains of every entry (``trig_o``) and does not perform a firing AMO, SC or device store at
+the head; ``wh_lsu_viol`` turns the store's completion into a breakpoint when its entry's
+chains fire (``tval`` the store's address) and, for a store performed at the head, sends a
+completion only then (owed until its data is known). Loads carry their address matches to
+write-back, where ``wh_lsu_ldtrig`` compares the loaded value; while a load data trigger is
+enabled the pipe's completion leaves one cycle after write-back with the compare's outcome.
 
 Stores to a page with D clear
 -----------------------------
