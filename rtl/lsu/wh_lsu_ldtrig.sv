@@ -63,6 +63,7 @@ module wh_lsu_ldtrig
       c_q.exc_cause <= fire ? (hit.debug ? EXC_TRIGGER_DEBUG : EXC_BREAKPOINT) : cpl_i.exc_cause;
       c_q.exc_tval  <= cpl_i.exc_tval;
       c_q.refetch   <= cpl_i.refetch;
+      c_q.flush_after <= cpl_i.flush_after;
     end
   end
 

@@ -200,13 +200,13 @@ module wh_lsu_viol
       cpl_d       = trig_exc(v2_cpl_q, v2_trig, v2_cpl_q.exc_tval);
       cpl_d.valid = 1'b1;
     end else if (send_owed) begin
-      cpl_d.valid     = 1'b1;
-      cpl_d.rob_id    = sq_rob_i[owed_idx];
-      cpl_d.exc_valid = owed_exc_q[owed_idx];
-      cpl_d.exc_cause = owed_cause_q[owed_idx];
+      cpl_d.valid       = 1'b1;
+      cpl_d.rob_id      = sq_rob_i[owed_idx];
+      cpl_d.exc_valid   = owed_exc_q[owed_idx];
+      cpl_d.exc_cause   = owed_cause_q[owed_idx];
       cpl_d.flush_after = owed_after_q[owed_idx];
-      cpl_d.exc_tval  = sq_vaddr_i[owed_idx];
-      cpl_d           = trig_exc(cpl_d, owed_trig, sq_vaddr_i[owed_idx]);
+      cpl_d.exc_tval    = sq_vaddr_i[owed_idx];
+      cpl_d             = trig_exc(cpl_d, owed_trig, sq_vaddr_i[owed_idx]);
     end
   end
 
