@@ -167,7 +167,9 @@ domain. Cacheable accesses are whole 64-byte lines, INCR bursts of four 16-byte 
 device accesses are single beats of the access size. AxLOCK is 0: LR/SC and AMOs are
 performed in the L1 data cache and are atomic only with respect to this hart (no exclusive or
 atomic transactions on AXI). AxPROT[0] marks privileged accesses (M or S mode, page-table
-walks, write-backs), AxPROT[1] is the bus interface unit's ``ProtNonSecure`` parameter (0 by
+walks, write-backs): a load or a line refill takes the effective privilege of the access that
+caused it, a store (also one that drains from the store queue after a return to U mode) the
+privilege it executed with, an instruction fetch the privilege of the fetch; AxPROT[1] is the bus interface unit's ``ProtNonSecure`` parameter (0 by
 default: every access secure), AxPROT[2] marks instruction fetches. AxCACHE is ``4'b1111``
 (write-back, allocate) for cacheable line transfers and ``4'b0000`` (device non-bufferable)
 for device accesses. Every AXI output leaves from a register in the ``sys_clk_i`` domain.

@@ -153,6 +153,23 @@ control interface: ADUE selects hardware A/D update (Svadu), PBMTE enables the P
 types (Svpbmt), CBIE/CBCFE/CBZE gate the cache-block operations (Zicbom, Zicboz), STCE enables
 the Sstc timer. senvcfg has FIOM, CBIE, CBCFE, CBZE.
 
+The cache-block fields act as the CMO specification's "CSR controls" describe; M mode is never
+restricted. The load-store unit reads them when the operation executes:
+
+==========  ========================================================================================
+Field       Effect below M (S: menvcfg; U: menvcfg and senvcfg, each must allow it)
+==========  ========================================================================================
+CBCFE (6)   0: ``cbo.clean`` and ``cbo.flush`` raise an illegal-instruction exception; 1: performed
+CBZE (7)    0: ``cbo.zero`` raises an illegal-instruction exception; 1: performed
+CBIE (5:4)  00: ``cbo.inval`` raises an illegal-instruction exception; 01: performed as a flush
+            (write-back of a dirty line, then invalidate); 11: performed as an invalidate (a dirty
+            line is dropped without write-back); 10 is reserved and never held. In U mode 01 in
+            either register makes it a flush
+==========  ========================================================================================
+
+A write of menvcfg or senvcfg holds the instructions after it at rename until it retires, so
+a cache-block operation always sees the value written before it.
+
 PMP
 ---
 

@@ -19,7 +19,7 @@ DV_PROGS   := $(BUILD)/programs
 # The privileged extensions of the design: Sstc, Sscofpmf, Svpbmt and Svadu (menvcfg.ADUE
 # resets to 0: a program that wants hardware A/D update sets it, on every platform). PMP: 16
 # entries on vision-host, 8 on bringup-min, 4 KiB grain.
-SPIKE_ISA  := rv64imac_zicsr_zifencei_zicntr_zihpm_sstc_sscofpmf_svpbmt_svadu
+SPIKE_ISA  := rv64imac_zicsr_zifencei_zicntr_zihpm_zicbom_zicboz_zicbop_sstc_sscofpmf_svpbmt_svadu
 PMP_REGIONS_vision-host := 16
 PMP_REGIONS_bringup-min := 8
 # Memory: the bench's HTIF window (wh_platform) and main memory.

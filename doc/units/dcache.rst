@@ -352,10 +352,72 @@ Bus attributes: ``ar_cacheable`` / ``aw_cacheable`` (AxCACHE write-back allocate
 non-bufferable, in the bus interface unit) follow the memory type: line refills and
 write-backs cacheable, device transfers not. ``ar_priv`` / ``aw_priv`` (AxPROT[0]) give the
 privilege of the access: an MSHR records, when it is allocated, whether the allocating access
-was privileged (the effective privilege of loads and stores, ``ctrl_i.ld_st_priv``, is M or S;
-a walker read always is); a device access takes the privilege of the cycle it is sent in;
-a write-back belongs to no access and is marked privileged. A committed store that drains
-after a return to U mode is attributed to U (the store queue keeps no privilege).
+was privileged (loads from the effective privilege of loads and stores,
+``ctrl_i.ld_st_priv``, M or S; a walker read always is; a store-port request from
+``req_priv``); a device access takes ``req_priv`` of its request; a write-back belongs to no
+access and is marked privileged. ``req_priv`` is the privilege the store queue recorded when
+the store executed (``wh_dc_store_if``), so a committed store that drains after a return to U
+mode keeps the privilege it executed with.
+
+Cache-block operations
+----------------------
+
+``OP_CBO_CLEAN``, ``OP_CBO_FLUSH``, ``OP_CBO_INVAL`` and ``OP_CBO_ZERO`` come from the
+load-store unit's drain, in order with the committed stores (``cbo.inval`` already turned into
+a flush where the envcfg registers ask for it, see the load-store unit). Each takes the serial
+engine once the store pipeline is empty, is answered with ``resp_valid`` (never ``resp_err``)
+once performed, and holds the port until then; the block is the 64-byte line of
+``req_paddr``.
+
+* A: accept, read the store port's tag copy.
+* A+1: compare. A miss asks the MSHRs: the management operations only search them (a probe
+  that never allocates; a match with a store-allocated MSHR that holds its read sends the
+  read, as a load's would); ``cbo.zero`` looks up like a store (match, or allocate with the
+  read held back).
+* Line present (hit):
+
+  - ``cbo.clean``: a dirty line goes through the install engine as in the FENCE.I clean
+    (read of its 8 banks, push to the write-back buffer, dirty bit cleared; two cycles,
+    waiting for a free write-back entry); the line stays valid. A clean line: nothing.
+  - ``cbo.flush``: the same, and the way is marked invalid in the write cycle (an eviction:
+    an LR reservation on the line is cleared).
+  - ``cbo.inval``: the way is marked invalid and clean in one cycle, without a write-back, even
+    when it is dirty (the stores to it are lost, as the CMO specification allows for an
+    invalidate; this is what ``cbo.inval`` does in M mode and with CBIE = 11).
+  - ``cbo.zero``: the 8 words are written with zeros, one bank a cycle (8 cycles; the banks
+    have one write port), and the line is marked dirty; the reservation on the line is
+    cleared as by a store.
+
+* Line absent, an MSHR holds it (a refill in flight, a prefetch, store bytes waiting):
+
+  - management operations wait for that MSHR's install (``refill_valid`` naming it; a failed
+    refill installs nothing and counts as absent) and look up again, so the line they act on
+    holds every older store;
+  - ``cbo.zero`` merges 64 zero bytes into that MSHR, one 8-byte word a cycle (8 cycles); the
+    MSHR's store mask is then full, later beats keep the zeros, and the install writes the
+    line dirty.
+
+* Line absent and in no MSHR: the management operations do nothing to the arrays;
+  ``cbo.zero`` allocates an MSHR with the read held back (as a store miss does) and merges
+  the 64 zero bytes into it, so the MSHR becomes full without any read from memory; its
+  install allocates the line (a dirty victim is written back as usual). Without a free MSHR
+  it waits for one, as a parked store does.
+
+* Answer: ``cbo.zero`` once its last word is written (in the banks or in the MSHR);
+  ``cbo.clean``, ``cbo.flush`` and ``cbo.inval`` once, in addition, no write-back buffer entry
+  waits for its B response (the engine waits for ``wbb_busy`` low), so that when the
+  load-store unit frees the entry the cleaned data has reached memory and no older write-back
+  of the line can arrive there later; a device access that software orders after the
+  operation with a FENCE (a DMA start) therefore comes after the data.
+
+Interactions: a load pipe lookup of the line while the operation is in progress is not
+ordered by the cache (the load-store unit holds younger loads of the line until the answer);
+a walker read of the line sees the line before or after the operation. A prefetch lookup may
+allocate an MSHR for the line after a flush or an invalidate; it reads memory, which is what
+the invalidate makes visible. The install engine runs between the steps of an operation
+(refills go first); the operation holds the arrays (``arr_busy``) only in its lookup and
+while it writes banks or merges. The store pipeline accepts nothing while an operation is in
+service.
 
 Performance events
 ------------------
@@ -462,5 +524,10 @@ Not built yet
 * No prefetch for ownership: a store's line is fetched only when the committed store misses
   (the store queue sends no request when the address is known before commit).
 * Device accesses, AMO, LR/SC and walker updates are served one at a time.
+* Cache-block operations are served one at a time by the serial engine; ``cbo.zero`` writes
+  one word a cycle (8 cycles a line).
+* Svpbmt NC pages go to the bus as device transfers (AxCACHE 0000, single beats), not as
+  normal non-cacheable bufferable transfers (AxCACHE 0011): the translation reports only
+  whether an access is cacheable.
 * ``wh_dcache_store`` (about 710 lines) and ``wh_dcache`` (about 830 lines) are past the house
   size for one module; the store pipeline is not yet a module of its own.

@@ -310,6 +310,73 @@ Head operations and the store port
 Faults: misaligned accesses raise ``EXC_LOAD_MISALIGNED`` or ``EXC_STORE_MISALIGNED`` (AMO,
 SC) with the address in ``tval``, as Spike does; nothing misaligned reaches the cache.
 
+Cache-block operations
+----------------------
+
+The cache-block operations of Zicbom (``cbo.clean``, ``cbo.flush``, ``cbo.inval``) and Zicboz
+(``cbo.zero``) work on the 64-byte block of the data cache that holds the address in rs1 (the
+cache-block size the platform reports is 64; the bench runs Spike with its default CMO block
+size, 64). They are store-class operations: rename gives them a store-queue entry, MEM0 and
+pipe 0 execute their address part, the store queue carries them in program order with the
+stores, and the drain performs them after they commit, in order with the committed stores
+before and after them (the RISC-V CMO specification orders them like stores for FENCE).
+
+Decode (``wh_instr_decode``): MISC-MEM with funct3 010 and rd = 0; imm[11:0] 0 is
+``cbo.inval`` (``OP_CBO_INVAL``), 1 ``cbo.clean`` (``OP_CBO_CLEAN``), 2 ``cbo.flush``
+(``OP_CBO_FLUSH``), 4 ``cbo.zero`` (``OP_CBO_ZERO``); any other immediate or rd is an illegal
+instruction. Unit FU_ST, rs1 the only operand, immediate 0, size MEM_D. The prefetch hints of
+Zicbop (ORI with rd = 0 and imm[4:0] = 0 for ``prefetch.i``, 1 for ``prefetch.r``, 3 for
+``prefetch.w``) stay the ORI to x0 they are architecturally: no register is written, no
+exception is raised (the prefetch they could start is not built, see Hazards and limits).
+
+Illegal instruction (X stage, from ``ctrl_i.priv`` and the envcfg registers on ``ctrl_i``; a
+write of menvcfg or senvcfg holds the instructions after it at rename until it retires, and
+the privilege changes only at a trap or xRET, so both are those of the instruction): below M,
+``cbo.clean`` and ``cbo.flush`` need ``menvcfg.CBCFE``, ``cbo.zero`` ``menvcfg.CBZE``, and
+``cbo.inval`` a ``menvcfg.CBIE`` other than 00; in U mode the same bits of ``senvcfg`` are
+needed too. The operation then completes with ``EXC_ILLEGAL_INSTR`` (the ROB puts the encoding
+in tval) and does nothing else: no translation, no fault of higher number. Without H there is
+no virtual-instruction case.
+
+Effective ``cbo.inval``: in M mode an invalidate; below M, with CBIE = 01 (flush) in menvcfg,
+or in U mode in either menvcfg or senvcfg, it is performed as ``cbo.flush``; otherwise (11)
+as an invalidate. The X stage rewrites the operation to ``OP_CBO_FLUSH`` in that case, so the
+store queue and the cache see the operation to perform.
+
+Address stage (X): the address is rs1 (no offset), never misaligned. Translation is requested
+as a store for ``cbo.zero`` (write permission; D is set or its absence faults, as for a store)
+and as a load for the other three (read permission, A only; a page that permits any access
+permits them, since W without R is reserved). Every fault is reported as a store fault: a
+page fault as ``EXC_STORE_PAGE_FAULT``, a PMP or physical-region fault as
+``EXC_STORE_ACCESS``, with tval the value of rs1 (not rounded to the block). An operation on
+an address outside the cacheable main-memory region (a device region, by the physical memory
+attributes) takes ``EXC_STORE_ACCESS`` too, as Spike does for the management operations;
+``cbo.zero`` through a page of Svpbmt type NC or IO takes ``EXC_STORE_ACCESS`` (the zero is
+performed only by allocating a line), while the management operations through such a page
+work on the physical block (a line of it may be cached through another mapping). The
+store-queue entry is written with the physical address, mask 8'hFF, its data known (there is
+no data part) and the completion follows the ordering check like a store's.
+
+Ordering within the unit: a CBO entry matches every access to its 64-byte line, not only its
+8-byte word:
+
+* store-queue search: a load younger than a CBO entry to its line treats it as a partial
+  overlap (``SQV_DRAIN``): the load waits until the CBO has been performed and left the
+  queue, then replays and reads the cache (after ``cbo.zero`` zeros, after ``cbo.inval`` the
+  memory value, as the CMO specification's preserved program order requires for
+  invalidate, clean and flush followed by an overlapping load);
+* ordering check: when a CBO's address is written, every younger load of its line that
+  already obtained its data is a violation (reported from the load, as for a store);
+* younger stores to the line are drained after it (the queue is in order), so a store after
+  ``cbo.zero`` or ``cbo.inval`` writes over the result.
+
+Drain: a committed CBO at the store-queue head is presented to the store port with its
+operation (``req_op`` = ``OP_CBO_*``, ``req_uncached`` 0, the line's physical address). The
+cache answers it once performed (``resp_valid``, several cycles later, see the data-cache
+section): the entry is freed then, and the next committed store is presented only after the
+answer. A bus error on the write-back of a clean or flush cannot be precise and goes to the
+bus-error record, like any write-back error.
+
 Kills
 -----
 
@@ -338,6 +405,16 @@ Hazards and limits
   cache holds walker reads while the store port has work, which covers committed stores
   (see the data-cache section), but a walk that starts before a page-table store commits
   reads the old entry, as the privileged specification allows before SFENCE.VMA.
+* Zicbop: ``prefetch.r`` and ``prefetch.w`` start no prefetch yet. The design: a load-class
+  operation without a destination that completes in its R stage whatever the outcome (hit,
+  miss, nack, fault: no exception), whose cache request allocates an MSHR on a miss like a
+  load, and whose DTLB miss is dropped without a walk (a prefetch neither checks nor sets A
+  and D); ``prefetch.i`` stays a no-op (the instruction cache has its own next-line
+  prefetch).
+* Privilege of committed stores on AXI: the store-queue entry records the effective
+  privilege of the store when it executes (``ctrl_i.ld_st_priv`` M or S) and the drain sends
+  it as ``req_priv`` on ``dc_st_o``, so a store that drains after a return to U mode keeps
+  AxPROT[0] of the mode it executed in.
 
 
 Verification
