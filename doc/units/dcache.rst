@@ -471,6 +471,20 @@ rate is printed, not checked). Stores to the error window are answered without a
 their lost bytes must appear as imprecise store errors, at least one and at most one per
 such store.
 
+Cache-block operations are 8% of the random store-port requests (any byte of a line outside
+the refill-error window): after a clean or a flush every word of the line must be in the bus
+memory; an invalidate or a zero is recorded when it is accepted, so a load from then to the
+answer may return the old value or the new one (the line's bus-memory value, or zeros), and
+only the new one after the answer. The run requires each of the four operations, one that
+found its line present and a management operation that found it in an MSHR. Store-port
+requests carry a random privilege; a device read or write must carry it on AxPROT[0], a
+write-back must be privileged. A directed sequence follows the store stream, checked against
+the values it wrote: ``cbo.clean`` of a dirty line puts its data in memory and leaves the
+line (a load then causes no refill), ``cbo.flush`` does the same and removes it (a load
+refills it), ``cbo.inval`` of a dirty line drops the store (a load reads memory's older
+value), and ``cbo.zero`` of a line never read yields zeros without any read of the line, and
+zeros in memory after a flush.
+
 The bound checker (``dv/assertions/dcache``, in the unit bench and at the top level) holds
 the bus handshakes, the one-hot load responses and unique MSHR lines, and the refill hazard
 both ways: no refill read (AR of an MSHR tag) while a write-back entry holds its line until

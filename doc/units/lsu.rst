@@ -41,11 +41,14 @@ Interfaces
    * - ``dc_ld0_o``, ``dc_ld1_o``
      - data-cache load ports, request in S+2 (T), response in S+4 (T+2)
    * - ``dc_st_o``
-     - the cache's in-order port: committed stores, head operations
+     - the cache's in-order port: committed stores and cache-block operations, head
+       operations; ``req_priv`` the privilege of the access
    * - ``store_info_o``
      - the oldest uncommitted store (address, data in the low bytes, size) for the trace
    * - ``ctrl_i``
-     - not used yet (translation controls are the MMU's)
+     - ``priv``, ``menvcfg``, ``senvcfg`` for the cache-block operations' illegal-instruction
+       check; ``ld_st_priv``, recorded with each store for AxPROT[0] (translation controls
+       are the MMU's)
    * - ``perf_o``
      - ``EV_LOAD`` (loads completed), ``EV_STORE`` (stores executed), ``EV_STLF`` (loads
        forwarded from the store queue), ``EV_DTLB_MISS``, ``EV_ORDER_VIOLATION`` (violation
@@ -348,14 +351,16 @@ as a store for ``cbo.zero`` (write permission; D is set or its absence faults, a
 and as a load for the other three (read permission, A only; a page that permits any access
 permits them, since W without R is reserved). Every fault is reported as a store fault: a
 page fault as ``EXC_STORE_PAGE_FAULT``, a PMP or physical-region fault as
-``EXC_STORE_ACCESS``, with tval the value of rs1 (not rounded to the block). An operation on
-an address outside the cacheable main-memory region (a device region, by the physical memory
-attributes) takes ``EXC_STORE_ACCESS`` too, as Spike does for the management operations;
-``cbo.zero`` through a page of Svpbmt type NC or IO takes ``EXC_STORE_ACCESS`` (the zero is
-performed only by allocating a line), while the management operations through such a page
-work on the physical block (a line of it may be cached through another mapping). The
-store-queue entry is written with the physical address, mask 8'hFF, its data known (there is
-no data part) and the completion follows the ordering check like a store's.
+``EXC_STORE_ACCESS``, with tval the value of rs1 (not rounded to the block; Spike reports the
+block's base). An operation whose access is not cacheable (``resp_cacheable`` low: a device
+region by the physical memory attributes, or a page of Svpbmt type NC or IO) takes
+``EXC_STORE_ACCESS`` too: Spike does so for the management operations outside main memory,
+and ``cbo.zero`` is performed only by allocating a line. Software operates on a block
+through a mapping of type PMA (the translation does not tell the unit whether an NC or IO
+page lies in main memory). No load or store address trigger matches a cache-block operation
+(the debug specification leaves it open). The store-queue entry is written with the physical
+address, mask 8'hFF, its data known (there is no data part) and the completion follows the
+ordering check like a store's; the commit trace shows no store for it (``store_info_o``).
 
 Ordering within the unit: a CBO entry matches every access to its 64-byte line, not only its
 8-byte word:
@@ -439,7 +444,17 @@ violations occur; the bench takes each refetch report as the ROB does (a flush f
 at the head, the load not retired), and a missed violation shows as a wrong value at commit.
 Instruction addresses come from small pools, so store sets form and hold loads; the run
 requires violations (reported as often as ``EV_ORDER_VIOLATION`` counts), store-set waits and
-failed refills to occur. Seeds are fixed (``-GSeed`` selects another).
+failed refills to occur. Cache-block operations are about 4% of the memory instructions (any
+byte of the bench's lines, a few in a page that faults and in device regions), and at each
+trap the bench may change the privilege (M, S, U) and the CBIE, CBCFE and CBZE fields of
+menvcfg and senvcfg: it expects, from the CMO specification's rules, the illegal-instruction
+exception, the store page fault, the store access fault of a non-cacheable address, or no
+exception; for each one that commits, the operation the cache receives in order with the
+stores (``cbo.inval`` as ``OP_CBO_FLUSH`` where CBIE = 01 applies), and the privilege of every
+drained store and operation. A ``cbo.zero`` zeroes the architectural memory at commit, so a
+younger load of its line that read the old value is a failure at commit. The run requires
+each operation, an illegal one and an invalidate performed as a flush. Seeds are fixed
+(``-GSeed`` selects another).
 
 ``make test-lsu-order`` (both configurations) is a directed bench of the ordering machinery
 with the cache model in hit-only mode and a clear period of 2^13 cycles: for an exact, a

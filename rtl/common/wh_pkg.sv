@@ -217,7 +217,12 @@ package wh_pkg;
     OP_WFI,
     OP_FENCE,
     OP_FENCE_I,
-    OP_SFENCE_VMA
+    OP_SFENCE_VMA,
+    // FU_ST: cache-block operations on the 64-byte block that holds rs1 (Zicbom, Zicboz)
+    OP_CBO_CLEAN,
+    OP_CBO_FLUSH,
+    OP_CBO_INVAL,
+    OP_CBO_ZERO
   } op_e;
 
   typedef enum logic [1:0] {
@@ -313,6 +318,12 @@ package wh_pkg;
 
   function automatic logic fu_is_mem(fu_e fu);
     return (fu == FU_LD) || (fu == FU_ST);
+  endfunction
+
+  // A cache-block operation: it acts on the whole 64-byte block of its address.
+  function automatic logic op_is_cbo(op_e op);
+    return (op == OP_CBO_CLEAN) || (op == OP_CBO_FLUSH) || (op == OP_CBO_INVAL) ||
+           (op == OP_CBO_ZERO);
   endfunction
 
   // ---------------------------------------------------------------------------------------

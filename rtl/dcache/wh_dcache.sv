@@ -5,15 +5,16 @@
 // data banks hold one 8-byte word of each line; two pipes proceed in one cycle unless they
 // address different words of one bank (pipe 1 is refused), or a line that an answered store
 // has not yet written. Store port (wh_dc_store_if): committed stores one a cycle, answered at
-// acceptance; other requests and the walkers' A/D updates (wh_pte_update_if) one at a time
-// (wh_dcache_store). Misses go to the MSHRs, which also take the bytes of missing stores; the
-// install engine writes a refilled line in two cycles (victim read, then line write), moves
-// a dirty victim to the write-back buffer and pulses refill_valid on all load ports in the
-// second. Walker reads wait after an SFENCE.VMA until the stores committed before it are in.
-// Bus side (wh_mem_if): AR through a one-entry register, R by tag, AW/W/B from the write-back
-// buffer's engine. Errors: a failed refill is not installed; its refill pulse carries
-// refill_err, the store port answers resp_err, a waiting walker gets resp_err on its retry;
-// lost store bytes and write-back B errors are reported on bus_err_o (imprecise).
+// acceptance; other requests (cache-block operations too) and the walkers' A/D updates
+// (wh_pte_update_if) one at a time (wh_dcache_store). Misses go to the MSHRs, which also take
+// the bytes of missing stores; the install engine writes a refilled line in two cycles
+// (victim read, then line write), moves a dirty victim to the write-back buffer and pulses
+// refill_valid on all load ports in the second. Walker reads wait after an SFENCE.VMA until
+// the stores committed before it are in. Bus side (wh_mem_if): AR through a one-entry
+// register, R by tag, AW/W/B from the write-back buffer's engine. Errors: a failed refill is
+// not installed; its refill pulse carries refill_err, the store port answers resp_err, a
+// waiting walker gets resp_err on its retry; lost store bytes and write-back B errors are
+// reported on bus_err_o (imprecise).
 module wh_dcache
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -156,6 +157,15 @@ module wh_dcache
   logic                                                 st_tr_valid;
   logic          [   DcOffsetBits-1:0]                  fill_st_off;
   logic                                                 st_lk_write;
+  logic                                                 st_lk_probe;
+  logic                                                 st_lk_priv;
+  logic                                                 st_dev_priv;
+  logic                                                 cbo_req;
+  dc_line_addr_t                                        cbo_line;
+  dc_way_t                                              cbo_way;
+  logic                                                 cbo_wb;
+  logic                                                 cbo_inv;
+  logic                                                 cbo_done;
   logic          [                5:0]                  st_recent_q;  // since a keeping miss
   logic                                                 demand_full;
   logic                                                 pf_keep;
@@ -490,6 +500,8 @@ module wh_dcache
       .dirty_way_o    (st_dirty_way),
       .lk_valid_o     (lk_valid[DcLookupStore]),
       .lk_write_o     (st_lk_write),
+      .lk_probe_o     (st_lk_probe),
+      .lk_priv_o      (st_lk_priv),
       .lk_line_o      (lk_line[DcLookupStore]),
       .lk_ok_i        (lk_ok[DcLookupStore]),
       .lk_full_i      (lk_full[DcLookupStore]),
@@ -522,8 +534,16 @@ module wh_dcache
       .dev_size_o     (dev_size),
       .dev_wdata_o    (dev_wdata),
       .dev_mask_o     (dev_mask),
+      .dev_priv_o     (st_dev_priv),
       .clean_req_o    (clean_req),
       .clean_done_i   (clean_done),
+      .cbo_req_o      (cbo_req),
+      .cbo_line_o     (cbo_line),
+      .cbo_way_o      (cbo_way),
+      .cbo_wb_o       (cbo_wb),
+      .cbo_inv_o      (cbo_inv),
+      .cbo_done_i     (cbo_done),
+      .wbb_busy_i     (|wbb_busy),
       .tr_valid_o     (st_tr_valid),
       .tr_miss_o      (st_tr_miss),
       .tr_line_o      (st_tr_line),
@@ -608,7 +628,7 @@ module wh_dcache
       .lk_line_i    (lk_line),
       .lk_pf_i      ({1'b0, pf_s1}),
       .pf_keep_i    (pf_keep),
-      .lk_priv_i    ({acc_priv, acc_priv || s1_ptw[1], acc_priv || s1_ptw[0]}),
+      .lk_priv_i    ({st_lk_priv, acc_priv || s1_ptw[1], acc_priv || s1_ptw[0]}),
       .lk_ok_o      (lk_ok),
       .lk_full_o    (lk_full),
       .lk_mshr_o    (lk_mshr),
@@ -617,6 +637,7 @@ module wh_dcache
       .room_o       (mshr_room),
       .store_wait_i (mshr_store_wait),
       .st_write_i   (st_lk_write),
+      .st_probe_i   (st_lk_probe),
       .wbb_busy_i   (wbb_busy),
       .wbb_line_i   (wbb_line),
       .ar_valid_o   (mshr_ar_valid),
@@ -740,6 +761,12 @@ module wh_dcache
       .st_way_i       (st_dirty_way),
       .clean_req_i    (clean_req),
       .clean_done_o   (clean_done),
+      .cbo_req_i      (cbo_req),
+      .cbo_line_i     (cbo_line),
+      .cbo_way_i      (cbo_way),
+      .cbo_wb_i       (cbo_wb),
+      .cbo_inv_i      (cbo_inv),
+      .cbo_done_o     (cbo_done),
       .valid_o        (valid_q),
       .busy_o         (ins_busy),
       .read_o         (ins_read),
@@ -789,7 +816,7 @@ module wh_dcache
       ar_size_q      <= {1'b0, dev_size};
       ar_cacheable_q <= 1'b0;
       ar_tag_q       <= DcDeviceTag;
-      ar_priv_q      <= acc_priv;
+      ar_priv_q      <= st_dev_priv;
     end else if (mshr_ar_taken) begin
       ar_addr_q      <= {mshr_ar_line, {DcOffsetBits{1'b0}}};
       ar_len_q       <= DcLineLen;
@@ -808,14 +835,14 @@ module wh_dcache
   assign mem_o.ar_instr     = 1'b0;
   assign mem_o.ar_priv      = ar_priv_q;
 
-  // AxPROT[0]: an access in M or S mode (the effective privilege of loads and stores, MPRV
-  // applied), a page-walk read always. A committed store drains under the privilege of the
-  // moment, which can differ from the one it executed in after a return to a lower mode.
+  // AxPROT[0]: a load in M or S mode (the effective privilege of loads and stores, MPRV
+  // applied), a page-walk read always; a store-port request carries its own (req_priv: a
+  // committed store the privilege it executed in, also after a return to a lower mode).
   assign acc_priv           = (ctrl_i.ld_st_priv != PRIV_U);
 
   always_ff @(posedge clk_i) begin
     if (dev_aw_req && !dev_sent) begin
-      dev_priv_q <= acc_priv;
+      dev_priv_q <= st_dev_priv;
     end
   end
   assign mem_o.ar_tag = ar_tag_q;

@@ -1,6 +1,5 @@
 // Line-install engine of the L1 data cache, with the valid, dirty and replacement state of
-// every line and the FENCE.I clean walk.
-//
+// every line, the FENCE.I clean walk and the line operations of cbo.clean/flush/inval.
 // Install, for the lowest full MSHR (fill_*), when the store port is off the arrays
 // (st_arr_busy_i low) and, for a dirty victim, a write-back entry is free: cycle X (read_o)
 // chooses the victim (first invalid way, else the set's round-robin pointer) and reads its
@@ -15,6 +14,9 @@
 // Clean walk (clean_req_i): sets in turn, one a cycle without dirty ways; each dirty way goes
 // through the same two cycles without the line write (pushed, then clean); after the last
 // set, once no write-back entry waits for its B, clean_done_o pulses. Refills go first.
+// Line operation (cbo_req_i, the store port holds installs off meanwhile): a dirty way with
+// cbo_wb_i goes through the clean's two cycles, invalidated too with cbo_inv_i; otherwise
+// the way is invalidated (cbo_inv_i) or left alone in one cycle. cbo_done_o ends it.
 module wh_dcache_fill
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -38,6 +40,12 @@ module wh_dcache_fill
     input dc_way_t st_way_i,
     input logic clean_req_i,
     output logic clean_done_o,
+    input logic cbo_req_i,
+    input dc_line_addr_t cbo_line_i,
+    input dc_way_t cbo_way_i,
+    input logic cbo_wb_i,  // write a dirty line back
+    input logic cbo_inv_i,  // invalidate the line
+    output logic cbo_done_o,
     // Line state
     output logic [DcSets-1:0][DcacheWays-1:0] valid_o,
     // Arrays
@@ -89,6 +97,11 @@ module wh_dcache_fill
   logic                                      ins_victim_dirty_q;
   logic                                      ins_err_q;
   logic                                      ins_clean_q;
+  logic                                      ins_inv_q;  // the clean also invalidates (flush)
+  dc_set_t                                   cbo_set;
+  logic                                      cbo_dirty;
+  logic                                      cbo_start;  // write-back of the line, two cycles
+  logic                                      cbo_quick;  // invalidate or nothing, one cycle
   logic                                      ins_start;
   dc_set_t                                   fill_set;
   dc_way_t                                   victim_way;
@@ -146,6 +159,13 @@ module wh_dcache_fill
   assign clean_next_set = clean_slot && !(|dirty_q[clean_set_q]);
   assign clean_done_o = (clean_state_q == CL_DONE);
 
+  // Line operation: the store port keeps installs and the clean walk off while it asks.
+  assign cbo_set = cbo_line_i[DcIndexBits-1:0];
+  assign cbo_dirty = valid_q[cbo_set][cbo_way_i] && dirty_q[cbo_set][cbo_way_i];
+  assign cbo_start = (ins_state_q == INS_IDLE) && cbo_req_i && cbo_wb_i && cbo_dirty && wbb_free_i;
+  assign cbo_quick = (ins_state_q == INS_IDLE) && cbo_req_i && !(cbo_wb_i && cbo_dirty);
+  assign cbo_done_o = cbo_quick || ((ins_state_q == INS_WRITE) && ins_clean_q && cbo_req_i);
+
   always_comb begin
     clean_state_d = clean_state_q;
     unique case (clean_state_q)
@@ -178,7 +198,7 @@ module wh_dcache_fill
   always_comb begin
     ins_state_d = ins_state_q;
     unique case (ins_state_q)
-      INS_IDLE:  ins_state_d = (ins_start || clean_start) ? INS_READ : INS_IDLE;
+      INS_IDLE:  ins_state_d = (ins_start || clean_start || cbo_start) ? INS_READ : INS_IDLE;
       INS_READ:  ins_state_d = INS_WRITE;
       INS_WRITE: ins_state_d = INS_IDLE;
       default:   ins_state_d = INS_IDLE;
@@ -192,9 +212,11 @@ module wh_dcache_fill
   end
 
   assign tag_we_o = (ins_state_q == INS_WRITE) && !ins_clean_q && !ins_err_q;
-  assign evict_line_o = {tag_rdata_i[ins_way_q], ins_set_q};
-  assign evict_valid_o   = (ins_state_q == INS_WRITE) && ins_victim_valid_q && !ins_clean_q &&
-                           !ins_err_q;
+  // An eviction: a victim replaced, a line flushed, a line invalidated in one cycle
+  assign evict_line_o = cbo_quick ? cbo_line_i : {tag_rdata_i[ins_way_q], ins_set_q};
+  assign evict_valid_o   = ((ins_state_q == INS_WRITE) && ins_victim_valid_q &&
+                            (!ins_clean_q || ins_inv_q) && !ins_err_q) ||
+                           (cbo_quick && cbo_inv_i);
   assign wbb_push_o = (ins_state_q == INS_WRITE) && ins_victim_dirty_q && !ins_err_q;
   assign wbb_push_line_o = evict_line_o;
   always_comb begin
@@ -212,12 +234,15 @@ module wh_dcache_fill
     if (rst_i) begin
       ins_state_q <= INS_IDLE;
       ins_clean_q <= 1'b0;
+      ins_inv_q   <= 1'b0;
     end else begin
       ins_state_q <= ins_state_d;
       if (ins_start) begin
         ins_clean_q <= 1'b0;
-      end else if (clean_start) begin
+        ins_inv_q   <= 1'b0;
+      end else if (clean_start || cbo_start) begin
         ins_clean_q <= 1'b1;
+        ins_inv_q   <= cbo_start && cbo_inv_i;
       end
     end
   end
@@ -230,9 +255,9 @@ module wh_dcache_fill
       ins_victim_valid_q <= victim_valid;
       ins_victim_dirty_q <= victim_dirty;
       ins_err_q          <= fill_err_i;
-    end else if (clean_start) begin
-      ins_set_q          <= clean_set_q;
-      ins_way_q          <= clean_way;
+    end else if (clean_start || cbo_start) begin
+      ins_set_q          <= cbo_start ? cbo_set : clean_set_q;
+      ins_way_q          <= cbo_start ? cbo_way_i : clean_way;
       ins_victim_valid_q <= 1'b1;
       ins_victim_dirty_q <= 1'b1;
       ins_err_q          <= 1'b0;
@@ -247,6 +272,13 @@ module wh_dcache_fill
       repl_q  <= '0;
     end else if ((ins_state_q == INS_WRITE) && ins_clean_q) begin
       dirty_q[ins_set_q][ins_way_q] <= 1'b0;
+      if (ins_inv_q) begin
+        valid_q[ins_set_q][ins_way_q] <= 1'b0;
+      end
+    end else if (cbo_quick && cbo_inv_i) begin
+      // cbo.inval: the line is dropped, dirty or not
+      valid_q[cbo_set][cbo_way_i] <= 1'b0;
+      dirty_q[cbo_set][cbo_way_i] <= 1'b0;
     end else if ((ins_state_q == INS_WRITE) && !ins_err_q) begin
       valid_q[ins_set_q][ins_way_q] <= 1'b1;
       dirty_q[ins_set_q][ins_way_q] <= fill_dirty_i;

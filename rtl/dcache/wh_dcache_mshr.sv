@@ -15,9 +15,9 @@
 // and frees it (fill_done_i). Store bytes (merge_*, one 8-byte word a cycle) are written
 // into a live MSHR's line buffer and marked; later R beats keep the marked bytes, so the
 // install writes the stores over the refill (fill_dirty_o: the line is dirty). st_pend_o: some
-// MSHR holds store bytes. An MSHR that the store port allocates holds its read back (write
-// validate): the stores of a line written whole make it full without a read; a load or walker
-// lookup merging into it, or HoldCycles cycles, send the read.
+// MSHR holds store bytes. An MSHR the store port allocates holds its read back (write
+// validate): stores writing the line whole make it full without a read; a load, walker or
+// probe merging into it, or HoldCycles cycles, send the read. A probe (st_probe_i) allocates none.
 module wh_dcache_mshr
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -39,6 +39,7 @@ module wh_dcache_mshr
     output logic room_o,  // a prefetch may allocate
     input logic store_wait_i,  // store port waits for an MSHR
     input logic st_write_i,  // the store port's lookup is a store's
+    input logic st_probe_i,  // ... it matches only, never allocates
     // Write-back buffer contents, for the refill hazard
     input logic [DcacheWbEntries-1:0] wbb_busy_i,
     input dc_line_addr_t [DcacheWbEntries-1:0] wbb_line_i,
@@ -195,6 +196,9 @@ module wh_dcache_mshr
         end else if (|m_new) begin
           lk_ok_o[r]   = 1'b1;
           lk_mshr_o[r] = enc(m_new);
+        end else if ((r == DcLookupStore) && st_probe_i) begin
+          // A cache-block management operation only looks: no MSHR holds the line
+          lk_ok_o[r] = 1'b0;
         end else if ((|avail) && (!store_wait_i || (r == DcLookupStore)) &&
                      (!lk_pf_i[r] || !pf_keep_i || (|(avail & (avail - 1'b1))))) begin
           alloc_onehot[r] = lowest(avail);

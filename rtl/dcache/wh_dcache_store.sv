@@ -1,21 +1,22 @@
 // Store port of the L1 data cache: committed stores, AMO, LR/SC, store-port loads, device
-// loads and stores, and the page walkers' A/D updates (a compare-and-swap of the PTE).
+// loads and stores, cache-block operations and the walkers' A/D updates (a PTE compare-and-swap).
 // Cacheable OP_STORE requests take the store pipeline, one a cycle, answered in the cycle of
 // acceptance (resp_valid with req_ready): A reads the tag copy, L compares and reads the
-// word's bank, W writes the merged word (the banks have no write mask) and the dirty bit; a
-// miss in L merges its bytes into the line's MSHR or allocates one (write-allocate), and the
-// install writes them over the refill. Every other request takes the serial engine, one at a
-// time, once the pipeline is empty: A tag read; A+1 compare and bank read; AMO/LR/SC/load
-// capture the old word in A+2 and write and respond in A+3; a miss waits for its refill and
-// looks up again; a refill that failed is answered with resp_err. Device requests are single
-// bus transfers (dev_ar_* through wh_dcache's AR stage, dev_aw_* through the write-back
-// buffer's engine). A waiting walker update is accepted before the LSU's request unless that
-// request is to the same line (an older committed store goes first), at most SqEntries times
-// in a row. arr_busy_o keeps the install engine off the arrays while a lookup or write is in
-// progress; ins_block_i keeps this port from starting one while an install is pending or
-// running. OP_FENCE_I, accepted once no MSHR holds store bytes, writes back every dirty line
-// and responds when the last write-back has its B response. hz_*_o name the lines of
-// answered stores not yet written (the load pipes refuse them).
+// word's bank, W writes the merged word (no bank write mask) and the dirty bit; a miss in L
+// merges its bytes into the line's MSHR or allocates one (write-allocate). Every other request
+// takes the serial engine, one at a time, once the pipeline is empty: A tag read; A+1 compare
+// and bank read; AMO/LR/SC/load capture the old word in A+2, write and respond in A+3; a miss
+// waits for its refill and looks up again; a failed refill is answered with resp_err. Device
+// requests are single bus transfers (dev_ar_*, dev_aw_* through the write-back buffer). A
+// walker update goes before the LSU's request unless that is to the same line (an older
+// committed store), at most SqEntries times in a row. arr_busy_o keeps installs off the arrays
+// during a lookup or write; ins_block_i holds this port while an install is pending or running.
+// OP_FENCE_I (no MSHR holding store bytes) writes back every dirty line, answered when the last
+// B is in. OP_CBO_*: clean/flush/inval probe the MSHRs, wait for a refill of their line, have
+// the install engine write back and/or invalidate a present way (cbo_*), answer once no
+// write-back awaits its B; zero writes 8 zero words into the line or its MSHR (allocated with
+// the read held). hz_*_o: lines of answered stores not yet written (loads refuse them).
+// lk_priv_o / dev_priv_o: AxPROT[0] of the request (req_priv; walker updates 1).
 module wh_dcache_store
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -53,6 +54,8 @@ module wh_dcache_store
     // MSHR lookup (requester DcLookupStore) and the store bytes merged into an MSHR
     output logic lk_valid_o,
     output logic lk_write_o,  // the lookup is a store's (its MSHR may hold the read)
+    output logic lk_probe_o,  // the lookup only looks (cache-block management)
+    output logic lk_priv_o,  // the lookup's access is privileged
     output dc_line_addr_t lk_line_o,
     input logic lk_ok_i,
     input logic lk_full_i,
@@ -89,9 +92,18 @@ module wh_dcache_store
     output mem_size_e dev_size_o,
     output logic [63:0] dev_wdata_o,
     output logic [7:0] dev_mask_o,
+    output logic dev_priv_o,
     // Write-back of every dirty line (FENCE.I)
     output logic clean_req_o,
     input logic clean_done_i,
+    // Line operation of cbo.clean, cbo.flush, cbo.inval on a present way
+    output logic cbo_req_o,
+    output dc_line_addr_t cbo_line_o,
+    output dc_way_t cbo_way_o,
+    output logic cbo_wb_o,
+    output logic cbo_inv_o,
+    input logic cbo_done_i,
+    input logic wbb_busy_i,  // some write-back waits for its B response
     // Prefetcher training: the pipeline's lookup in L
     output logic tr_valid_o,
     output logic tr_miss_o,
@@ -100,21 +112,24 @@ module wh_dcache_store
     output logic miss_o
 );
 
-  typedef enum logic [3:0] {
-    ST_IDLE      = 4'd0,
-    ST_LOOKUP    = 4'd1,   // tag compare, bank read
-    ST_WRITE     = 4'd2,   // parked store: merged word written
-    ST_AMO_RD    = 4'd3,   // old word captured
-    ST_AMO_WR    = 4'd4,   // AMO/SC write, reservation, response
-    ST_WAIT_FILL = 4'd5,   // waiting for the MSHR of the miss
-    ST_WAIT_MSHR = 4'd6,   // no MSHR was free
-    ST_REREAD    = 4'd7,   // repeat the tag read
-    ST_DEV_AR    = 4'd8,
-    ST_DEV_R     = 4'd9,
-    ST_DEV_AW    = 4'd10,
-    ST_DEV_B     = 4'd11,
-    ST_ERR       = 4'd12,  // uncached AMO, LR or SC: access fault
-    ST_CLEAN     = 4'd13   // FENCE.I: every dirty line written back
+  typedef enum logic [4:0] {
+    ST_IDLE      = 5'd0,
+    ST_LOOKUP    = 5'd1,   // tag compare, bank read
+    ST_WRITE     = 5'd2,   // parked store: merged word written
+    ST_AMO_RD    = 5'd3,   // old word captured
+    ST_AMO_WR    = 5'd4,   // AMO/SC write, reservation, response
+    ST_WAIT_FILL = 5'd5,   // waiting for the MSHR of the miss
+    ST_WAIT_MSHR = 5'd6,   // no MSHR was free
+    ST_REREAD    = 5'd7,   // repeat the tag read
+    ST_DEV_AR    = 5'd8,
+    ST_DEV_R     = 5'd9,
+    ST_DEV_AW    = 5'd10,
+    ST_DEV_B     = 5'd11,
+    ST_ERR       = 5'd12,  // uncached AMO, LR or SC: access fault
+    ST_CLEAN     = 5'd13,  // FENCE.I: every dirty line written back
+    ST_CBO_LINE  = 5'd14,  // clean/flush/inval: the install engine acts on the way
+    ST_CBO_DRAIN = 5'd15,  // ... answered once no write-back waits for its B
+    ST_CBO_ZERO  = 5'd16   // cbo.zero: one zero word a cycle into the line or its MSHR
   } st_state_e;
 
   localparam int unsigned DeferWidth = $clog2(SqEntries + 1);
@@ -137,12 +152,16 @@ module wh_dcache_store
   logic                           resv_valid_q;
   dc_line_addr_t                  resv_line_q;
   logic                           wait_mshr_q;
+  logic                           priv_q;  // the request in service is privileged
+  dc_bank_t                       zero_word_q;  // cbo.zero: word written this cycle
+  logic                           zero_hit_q;  // ... into the present line, else its MSHR
   // Store pipeline: L (lookup) and W (write) stages
   logic                           l_valid_q;
   logic                           l_reread_q;  // L must read its tag again before the lookup
   paddr_t                         l_paddr_q;
   logic          [          63:0] l_wdata_q;
   logic          [           7:0] l_mask_q;
+  logic                           l_priv_q;
   logic                           w_valid_q;
   word_addr_t                     w_word_q;
   dc_way_t                        w_way_q;
@@ -188,6 +207,10 @@ module wh_dcache_store
   logic                           is_store;
   logic                           is_sc;
   logic                           is_lr;
+  logic                           is_zero;  // cbo.zero
+  logic                           is_mgmt;  // cbo.clean, cbo.flush, cbo.inval
+  logic                           z_merge;  // cbo.zero writes a zero word into its MSHR
+  logic                           zero_last;
   logic                           amo_writes;
   logic          [          63:0] amo_result;
   logic          [          63:0] mask_bits;
@@ -212,6 +235,10 @@ module wh_dcache_store
   assign is_store   = (op_q == OP_STORE);
   assign is_sc      = (op_q == OP_SC);
   assign is_lr      = (op_q == OP_LR);
+  assign is_zero    = (op_q == OP_CBO_ZERO);
+  assign is_mgmt    = op_is_cbo(op_q) && !is_zero;
+  assign z_merge    = (state_q == ST_CBO_ZERO) && !zero_hit_q;
+  assign zero_last  = (zero_word_q == dc_bank_t'(DcBanks - 1));
   assign amo_writes = !is_lr && (op_q != OP_LOAD);
 
   always_comb begin
@@ -332,7 +359,7 @@ module wh_dcache_store
         l_valid_q <= accept_fast;
       end
       w_valid_q  <= l_to_w;
-      mg_valid_q <= l_merge || s_merge;
+      mg_valid_q <= l_merge || s_merge || z_merge;
     end
   end
 
@@ -341,6 +368,7 @@ module wh_dcache_store
       l_paddr_q <= st_i.req_paddr;
       l_wdata_q <= st_i.req_wdata;
       l_mask_q  <= st_i.req_mask;
+      l_priv_q  <= st_i.req_priv;
     end
   end
 
@@ -361,7 +389,12 @@ module wh_dcache_store
   assign s_merge = s_lookup && is_store && !hit && lk_ok_i;
 
   always_ff @(posedge clk_i) begin
-    if (l_merge || s_merge) begin
+    if (z_merge) begin
+      mg_mshr_q <= mshr_q;
+      mg_word_q <= zero_word_q;
+      mg_data_q <= '0;
+      mg_mask_q <= 8'hFF;
+    end else if (l_merge || s_merge) begin
       mg_mshr_q <= lk_mshr_i;
       mg_word_q <= s_merge ? paddr_q[DcWordBits+:DcBankBits] : l_paddr_q[DcWordBits+:DcBankBits];
       mg_data_q <= s_merge ? wdata_q : l_wdata_q;
@@ -414,8 +447,10 @@ module wh_dcache_store
   assign lk_valid_o = l_miss || (s_lookup && !sc_fail && !hit);
   assign lk_line_o  = s_lookup ? paddr_q[PAddrWidth-1:DcOffsetBits] :
                                  l_paddr_q[PAddrWidth-1:DcOffsetBits];
-  assign lk_write_o = l_miss || (s_lookup && is_store);
-  assign miss_o = lk_valid_o;
+  assign lk_write_o = l_miss || (s_lookup && (is_store || is_zero));
+  assign lk_probe_o = s_lookup && is_mgmt;
+  assign lk_priv_o = s_lookup ? priv_q : l_priv_q;
+  assign miss_o = lk_valid_o && !lk_probe_o;
   assign tr_valid_o = l_go && !l_stall;
   assign tr_miss_o = l_miss;
   assign tr_line_o = l_paddr_q[PAddrWidth-1:DcOffsetBits];
@@ -450,12 +485,17 @@ module wh_dcache_store
         if (sc_fail) begin
           state_d = ST_IDLE;
         end else if (hit) begin
-          state_d = is_store ? ST_WRITE : ST_AMO_RD;
+          state_d = is_store ? ST_WRITE : is_zero ? ST_CBO_ZERO : is_mgmt ? ST_CBO_LINE : ST_AMO_RD;
         end else if (lk_full_i) begin
           state_d = ST_WAIT_MSHR;
         end else if (is_store) begin
           // A parked store's bytes go into the MSHR; the install writes them.
           state_d = ST_IDLE;
+        end else if (is_zero) begin
+          state_d = ST_CBO_ZERO;
+        end else if (is_mgmt && !lk_ok_i) begin
+          // Neither in the arrays nor in an MSHR: nothing to operate on
+          state_d = ST_CBO_DRAIN;
         end else begin
           state_d = ST_WAIT_FILL;
         end
@@ -464,7 +504,8 @@ module wh_dcache_store
       ST_AMO_WR:    state_d = ST_IDLE;
       ST_WAIT_FILL: begin
         if (fill_failed) begin
-          state_d = ST_IDLE;
+          // A management operation finds the line absent: the refill installed nothing
+          state_d = is_mgmt ? ST_CBO_DRAIN : ST_IDLE;
         end else if (refill_valid_i && (refill_mshr_i == mshr_q)) begin
           state_d = ST_REREAD;
         end
@@ -499,9 +540,12 @@ module wh_dcache_store
           state_d = ST_IDLE;
         end
       end
-      ST_ERR:   state_d = ST_IDLE;
-      ST_CLEAN: state_d = clean_done_i ? ST_IDLE : ST_CLEAN;
-      default:  state_d = ST_IDLE;
+      ST_ERR:       state_d = ST_IDLE;
+      ST_CLEAN:     state_d = clean_done_i ? ST_IDLE : ST_CLEAN;
+      ST_CBO_LINE:  state_d = cbo_done_i ? ST_CBO_DRAIN : ST_CBO_LINE;
+      ST_CBO_DRAIN: state_d = wbb_busy_i ? ST_CBO_DRAIN : ST_IDLE;
+      ST_CBO_ZERO:  state_d = zero_last ? ST_IDLE : ST_CBO_ZERO;
+      default:      state_d = ST_IDLE;
     endcase
   end
 
@@ -517,8 +561,14 @@ module wh_dcache_store
         st_i.resp_rdata = 64'd1;
       end
       ST_WAIT_FILL: begin
-        resp_valid = fill_failed;
+        resp_valid = fill_failed && !is_mgmt;
         resp_err   = 1'b1;
+      end
+      ST_CBO_DRAIN: begin
+        resp_valid = !wbb_busy_i;
+      end
+      ST_CBO_ZERO: begin
+        resp_valid = zero_last;
       end
       ST_AMO_WR: begin
         resp_valid = 1'b1;
@@ -582,6 +632,9 @@ module wh_dcache_store
     if ((state_q == ST_LOOKUP) || (state_q == ST_WRITE) || (state_q == ST_AMO_WR)) begin
       bank_busy_o[paddr_q[DcWordBits+:DcBankBits]] = 1'b1;
     end
+    if ((state_q == ST_CBO_ZERO) && zero_hit_q) begin
+      bank_busy_o[zero_word_q] = 1'b1;
+    end
   end
 
   always_comb begin
@@ -618,13 +671,23 @@ module wh_dcache_store
       end else begin
         bank_wdata_o = (old_q & ~mask_bits) | (amo_result & mask_bits);
       end
+    end else if ((state_q == ST_CBO_ZERO) && zero_hit_q) begin
+      bank_we_o    = 1'b1;
+      bank_wr_o    = zero_word_q;
+      bank_waddr_o = {paddr_q[DcOffsetBits+:DcIndexBits], way_q};
+      bank_wdata_o = '0;
+      dirty_set_o  = paddr_q[DcOffsetBits+:DcIndexBits];
+      dirty_way_o  = way_q;
     end
   end
 
   assign dirty_we_o = bank_we_o;
   assign busy_o = (state_q != ST_IDLE) || l_valid_q || w_valid_q || mg_valid_q;
+  // A line operation keeps installs off, so the way it names keeps its line.
   assign arr_busy_o = l_go || w_valid_q || mg_valid_q || (state_q == ST_LOOKUP) ||
-                      (state_q == ST_WRITE) || (state_q == ST_AMO_RD) || (state_q == ST_AMO_WR);
+                      (state_q == ST_WRITE) || (state_q == ST_AMO_RD) ||
+                      (state_q == ST_AMO_WR) || (state_q == ST_CBO_LINE) ||
+                      (state_q == ST_CBO_ZERO);
 
   // Reservation: LR sets it; SC, a store or AMO to the line, and an eviction of the line
   // clear it. A store merged into an MSHR cannot hit a reserved line (that line is in the
@@ -644,6 +707,14 @@ module wh_dcache_store
   assign dev_size_o = size_q;
   assign dev_wdata_o = wdata_q;
   assign dev_mask_o = mask_q;
+  assign dev_priv_o = priv_q;
+
+  // Line operation: clean and flush write a dirty line back, flush and inval invalidate it
+  assign cbo_req_o = (state_q == ST_CBO_LINE);
+  assign cbo_line_o = paddr_q[PAddrWidth-1:DcOffsetBits];
+  assign cbo_way_o = way_q;
+  assign cbo_wb_o = (op_q != OP_CBO_INVAL);
+  assign cbo_inv_o = (op_q != OP_CBO_CLEAN);
 
   // Control state
   always_ff @(posedge clk_i) begin
@@ -654,6 +725,7 @@ module wh_dcache_store
       upd_q        <= 1'b0;
       quiet_q      <= 1'b0;
       upd_defer_q  <= '0;
+      zero_word_q  <= '0;
     end else begin
       state_q <= state_d;
       if (l_park) begin
@@ -680,6 +752,11 @@ module wh_dcache_store
       end else if (resv_clr) begin
         resv_valid_q <= 1'b0;
       end
+      if (state_q == ST_CBO_ZERO) begin
+        zero_word_q <= zero_word_q + 1'b1;
+      end else begin
+        zero_word_q <= '0;
+      end
     end
   end
 
@@ -687,12 +764,14 @@ module wh_dcache_store
   always_ff @(posedge clk_i) begin
     if (l_park) begin
       op_q    <= OP_STORE;
+      priv_q  <= l_priv_q;
       paddr_q <= l_paddr_q;
       size_q  <= MEM_D;
       wdata_q <= l_wdata_q;
       mask_q  <= l_mask_q;
     end else if (accept_serial) begin
       expect_q <= upd_i.req_expect;
+      priv_q  <= upd_first || st_i.req_priv;
       op_q    <= req_op;
       paddr_q <= req_paddr;
       size_q  <= req_size;
@@ -704,6 +783,9 @@ module wh_dcache_store
   always_ff @(posedge clk_i) begin
     if (s_lookup && hit) begin
       way_q <= hit_way;
+    end
+    if (s_lookup) begin
+      zero_hit_q <= hit;
     end
     if (s_lookup && lk_ok_i) begin
       mshr_q <= lk_mshr_i;

@@ -1,4 +1,5 @@
-// 32-bit instruction decoder for RV64IMA, Zicsr and Zifencei.
+// 32-bit instruction decoder for RV64IMA, Zicsr, Zifencei, Zicbom and Zicboz (the Zicbop
+// prefetch hints are the ORI to x0 they encode).
 // Combinational, no handshake. Fills the decode fields of a uop_t (operation, operands,
 // immediate, serialisation, branch kind); pc, instr, exceptions, prediction and pairing fields
 // are left zero for the caller. `illegal_o` flags every encoding outside the supported
@@ -19,6 +20,13 @@ module wh_instr_decode
   localparam logic [5:0] F6Zero = 6'b000000;
   localparam logic [5:0] F6Alt = 6'b010000;
   localparam logic [6:0] F7SfenceVma = 7'b0001001;
+
+  // Cache-block operations: MISC-MEM, funct3 010, rd 0, the operation in imm[11:0]
+  localparam logic [2:0] F3Cbo = 3'b010;
+  localparam logic [11:0] CboInval = 12'd0;
+  localparam logic [11:0] CboClean = 12'd1;
+  localparam logic [11:0] CboFlush = 12'd2;
+  localparam logic [11:0] CboZero = 12'd4;
 
   localparam logic [31:0] InstrEcall = 32'h0000_0073;
   localparam logic [31:0] InstrEbreak = 32'h0010_0073;
@@ -311,6 +319,22 @@ module wh_instr_decode
           3'b001: begin
             d.op        = OP_FENCE_I;
             d.serialize = 1'b1;
+          end
+          F3Cbo: begin
+            // A store-class operation on rs1's block, no offset and no data
+            d.fu        = FU_ST;
+            d.rs1_valid = 1'b1;
+            d.rd        = '0;
+            d.rs2       = '0;
+            d.mem_size  = MEM_D;
+            ill         = (rd != '0);
+            unique case (instr_i[31:20])
+              CboInval: d.op = OP_CBO_INVAL;
+              CboClean: d.op = OP_CBO_CLEAN;
+              CboFlush: d.op = OP_CBO_FLUSH;
+              CboZero:  d.op = OP_CBO_ZERO;
+              default:  ill = 1'b1;
+            endcase
           end
           default: ill = 1'b1;
         endcase

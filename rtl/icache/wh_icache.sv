@@ -18,7 +18,7 @@ module wh_icache
     input logic               rst_i,
           wh_icache_if.icache fetch_i,  // fetch block requests and responses
           wh_mem_if.client    mem_o,    // line refills to the bus interface unit
-          wh_ctrl_if.sink     ctrl_i,   // fence_i
+          wh_ctrl_if.sink     ctrl_i,   // fence_i, priv (AxPROT[0] of refills)
           wh_perf_if.source   perf_o    // EV_ICACHE_MISS, EV_ICACHE_PREFETCH
 );
 
@@ -539,6 +539,7 @@ module wh_icache
       .mem_o         (mem_o),
       .dm_start_i    (rf_start),
       .dm_line_i     (rf_line),
+      .priv_i        (ctrl_i.priv != PRIV_U),
       .dm_busy_o     (dm_busy),
       .dm_beat_o     (dm_beat),
       .dm_beat_idx_o (dm_beat_idx),
@@ -566,7 +567,7 @@ module wh_icache
 
   // Control inputs this unit does not use.
   logic unused_ctrl;
-  assign unused_ctrl = ^{ctrl_i.priv, ctrl_i.ld_st_priv, ctrl_i.satp, ctrl_i.sum, ctrl_i.mxr,
+  assign unused_ctrl = ^{ctrl_i.ld_st_priv, ctrl_i.satp, ctrl_i.sum, ctrl_i.mxr,
                          ctrl_i.grouping_off, ctrl_i.sfence_vma, ctrl_i.sfence_use_vaddr,
                          ctrl_i.sfence_vaddr, ctrl_i.sfence_use_asid, ctrl_i.sfence_asid,
                          fetch_i.req_paddr[3:0]};

@@ -10,6 +10,7 @@
 // the last beat without error; it is not replaced while pf_hold_i says the cache still has to
 // copy it into the array. Beats of the reads may interleave and are routed by r_tag.
 // pf_clear_i (fence.i) empties the buffer and makes a prefetch in flight finish invalid.
+// AxPROT[0] is the fetch privilege (priv_i: M or S) when the read starts.
 module wh_icache_miss
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -25,6 +26,7 @@ module wh_icache_miss
     // Demand refill
     input logic dm_start_i,  // start a read of dm_line_i
     input logic [LineAddrWidth-1:0] dm_line_i,
+    input logic priv_i,  // the fetch is in M or S mode
     output logic dm_busy_o,  // read outstanding
     output logic dm_beat_o,  // a demand beat arrives
     output logic [BeatWidth-1:0] dm_beat_idx_o,
@@ -52,6 +54,8 @@ module wh_icache_miss
   logic                            dm_busy_q;
   logic                            dm_ar_q;  // AR not yet accepted
   logic [LineAddrWidth-1:0]        dm_line_q;
+  logic                            dm_priv_q;
+  logic                            pf_priv_q;
   logic [    BeatWidth-1:0]        dm_cnt_q;
   logic                            dm_err_q;
   logic [              3:0]        dm_tag_q;
@@ -98,7 +102,7 @@ module wh_icache_miss
   assign mem_o.ar_size = 3'd4;
   assign mem_o.ar_cacheable = 1'b1;
   assign mem_o.ar_instr = 1'b1;
-  assign mem_o.ar_priv = 1'b0;
+  assign mem_o.ar_priv = ar_pf ? pf_priv_q : dm_priv_q;
   assign mem_o.ar_tag = ar_pf ? PrefetchTag : dm_tag_q;
   assign dm_ar_fire = !ar_pf && dm_ar_q && mem_o.ar_ready;
   assign pf_ar_fire = ar_pf && mem_o.ar_ready;
@@ -176,6 +180,7 @@ module wh_icache_miss
   always_ff @(posedge clk_i) begin
     if (dm_start_i) begin
       dm_line_q <= dm_line_i;
+      dm_priv_q <= priv_i;
     end
   end
 
@@ -235,6 +240,7 @@ module wh_icache_miss
   always_ff @(posedge clk_i) begin
     if (pf_start) begin
       pf_line_q <= next_line;
+      pf_priv_q <= priv_i;
     end
   end
 

@@ -14,11 +14,10 @@
 // unknown unless the store-set predictor (wh_lsu_ssp) names one; a store's address is
 // checked against the younger loads that already have their value (wh_lsu_viol), and the
 // oldest such load is reported with refetch on complete_o[2] before the store completes
-// there (S+6), or once its data is in the queue when that comes later. Committed stores
-// drain in order through
-// dc_st_o; device loads, LR, AMO and SC are performed there when they are the ROB head, and
-// their value returns through pipe 0. Kills free younger (br_kill) or all uncommitted
-// (flush_all) queue entries in the cycle they arrive.
+// there (S+6), or once its data is in the queue when that comes later. Committed stores and
+// cache-block operations (checked against menvcfg/senvcfg in X) drain in order through dc_st_o;
+// device loads, LR, AMO and SC are performed there at the ROB head, their value returned
+// through pipe 0. Kills free younger (br_kill) or all uncommitted (flush_all) queue entries.
 module wh_lsu
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -148,6 +147,15 @@ module wh_lsu
   logic        [             63:0]       drain_wword;
   logic        [              7:0]       drain_mask;
   logic                                  drain_uncached;
+  op_e                                   drain_op;
+  logic                                  drain_priv;
+  logic        [     LsuPipes-1:0]       w_store_line;
+  logic                                  cbo_m;
+  logic                                  cbo_u;
+  logic                                  cbo_clean_ok;
+  logic                                  cbo_zero_ok;
+  logic                                  cbo_inval_ok;
+  logic                                  cbo_inval_flush;
   logic                                  drain_done;
   logic                                  drained;
   logic                                  drain_taken;
@@ -203,6 +211,10 @@ module wh_lsu
       .x_raw_o         (x_raw[0]),
       .x_mask_o        (x_mask[0]),
       .x_dep_i         (x_dep[0]),
+      .cbo_clean_ok_i  (cbo_clean_ok),
+      .cbo_zero_ok_i   (cbo_zero_ok),
+      .cbo_inval_ok_i  (cbo_inval_ok),
+      .cbo_inval_wb_i  (cbo_inval_flush),
       .trig_i          (trig_i),
       .w_search_valid_o(s_valid[0]),
       .w_search_paddr_o(s_paddr[0]),
@@ -211,6 +223,7 @@ module wh_lsu
       .w_search_sq_o   (s_sq_idx[0]),
       .w_search_dep_o  (s_dep[0]),
       .w_store_valid_o (w_store_valid[0]),
+      .w_store_line_o  (w_store_line[0]),
       .w_verdict_i     (s_verdict[0]),
       .w_fwd_word_i    (s_fwd_word[0]),
       .w_wait_idx_i    (s_wait_idx[0]),
@@ -269,6 +282,10 @@ module wh_lsu
       .x_raw_o         (x_raw[1]),
       .x_mask_o        (x_mask[1]),
       .x_dep_i         (x_dep[1]),
+      .cbo_clean_ok_i  (1'b0),
+      .cbo_zero_ok_i   (1'b0),
+      .cbo_inval_ok_i  (1'b0),
+      .cbo_inval_wb_i  (1'b0),
       .trig_i          (trig_i),
       .w_search_valid_o(s_valid[1]),
       .w_search_paddr_o(s_paddr[1]),
@@ -277,6 +294,7 @@ module wh_lsu
       .w_search_sq_o   (s_sq_idx[1]),
       .w_search_dep_o  (s_dep[1]),
       .w_store_valid_o (w_store_valid[1]),
+      .w_store_line_o  (w_store_line[1]),
       .w_verdict_i     (s_verdict[1]),
       .w_fwd_word_i    (s_fwd_word[1]),
       .w_wait_idx_i    (s_wait_idx[1]),
@@ -421,6 +439,7 @@ module wh_lsu
       .x_tlb_ready_i    (x_tlb_ready[0]),
       .x_exc_i          (x_exc[0]),
       .x_uncached_i     (x_uncached[0]),
+      .x_priv_i         (ctrl_i.ld_st_priv != PRIV_U),
       .x_mask_i         (x_mask[0]),
       .d_we_i           (x_sq_dwe[0]),
       .d_idx_i          (x_op[0].sq_idx),
@@ -451,6 +470,8 @@ module wh_lsu
       .drain_wword_o    (drain_wword),
       .drain_mask_o     (drain_mask),
       .drain_uncached_o (drain_uncached),
+      .drain_op_o       (drain_op),
+      .drain_priv_o     (drain_priv),
       .drain_done_i     (drain_done),
       .drained_o        (drained),
       .head_id_i        (commit_i.head_id),
@@ -479,6 +500,9 @@ module wh_lsu
       .drain_wword_i   (drain_wword),
       .drain_mask_i    (drain_mask),
       .drain_uncached_i(drain_uncached),
+      .drain_op_i      (drain_op),
+      .drain_priv_i    (drain_priv),
+      .priv_i          (ctrl_i.ld_st_priv != PRIV_U),
       .drain_done_o    (drain_done),
       .drain_taken_o   (drain_taken),
       .drained_i       (drained && (commit_stores == '0)),
@@ -547,6 +571,7 @@ module wh_lsu
       .st_cpl_i       (st_complete[0]),
       .st_paddr_i     (s_paddr[0]),
       .st_mask_i      (s_mask[0]),
+      .st_line_i      (w_store_line[0]),
       .st_rob_i       (s_rob[0]),
       .st_sq_idx_i    (s_sq_idx[0]),
       .st_exc_i       (st_complete[0].exc_valid),
@@ -569,6 +594,22 @@ module wh_lsu
   );
 
   // ---------------------------------------------------------------------------------------
+  // Cache-block operations allowed at the present privilege (CMO specification, "CSR
+  // controls"): below M menvcfg must allow it, in U mode senvcfg too. A write of either
+  // register holds the instructions after it at rename, so the values are the instruction's.
+  // ---------------------------------------------------------------------------------------
+  assign cbo_m = (ctrl_i.priv == PRIV_M);
+  assign cbo_u = (ctrl_i.priv == PRIV_U);
+  assign cbo_clean_ok = cbo_m ||
+      (ctrl_i.menvcfg[EnvcfgCbcfe] && (!cbo_u || ctrl_i.senvcfg[EnvcfgCbcfe]));
+  assign cbo_zero_ok = cbo_m ||
+      (ctrl_i.menvcfg[EnvcfgCbze] && (!cbo_u || ctrl_i.senvcfg[EnvcfgCbze]));
+  assign cbo_inval_ok = cbo_m || ((ctrl_i.menvcfg[EnvcfgCbieLo+:2] != CbieIllegal) &&
+      (!cbo_u || (ctrl_i.senvcfg[EnvcfgCbieLo+:2] != CbieIllegal)));
+  assign cbo_inval_flush = !cbo_m && ((ctrl_i.menvcfg[EnvcfgCbieLo+:2] == CbieFlush) ||
+      (cbo_u && (ctrl_i.senvcfg[EnvcfgCbieLo+:2] == CbieFlush)));
+
+  // ---------------------------------------------------------------------------------------
   // Events
   // ---------------------------------------------------------------------------------------
   always_comb begin
@@ -587,13 +628,14 @@ module wh_lsu
 
   // Not used by this unit: the translation controls are the MMU's, pipe 1 carries no stores
   logic unused_inputs;
-  assign unused_inputs = ^{ctrl_i.priv, ctrl_i.ld_st_priv, ctrl_i.satp, ctrl_i.sum, ctrl_i.mxr,
+  assign unused_inputs = ^{ctrl_i.satp, ctrl_i.sum, ctrl_i.mxr,
                            ctrl_i.grouping_off, ctrl_i.sfence_vma,
                            ctrl_i.sfence_use_vaddr, ctrl_i.sfence_vaddr, ctrl_i.sfence_use_asid,
                            ctrl_i.sfence_asid, commit_i.rd_valid, commit_i.rd, commit_i.rd_preg,
                            commit_i.old_preg, commit_i.has_ckpt, commit_i.ckpt,
                            commit_i.ftq_idx, x_sq_we[1], x_sq_dwe[1], st_complete[1], x_raw[1],
-                           x_exc[1], x_mask[1], ev_store[1], w_store_valid[1], x_dep_ready,
+                           x_exc[1], x_mask[1], ev_store[1], w_store_valid[1], w_store_line[1],
+                           x_dep_ready,
                            trained, ss_clearing};
 
 endmodule

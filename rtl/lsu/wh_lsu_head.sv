@@ -2,10 +2,11 @@
 // operations that may run only at the ROB head (device loads, LR from the load queue; AMO and
 // SC from the store queue), then hands their value to pipe 0 as a result operation.
 //
-// Handshakes: dc_st_o is valid/ready, answered by resp_valid. A drain request stays until
-// accepted and its response, in the cycle of acceptance for a cacheable store (one a cycle),
-// frees the store-queue head (drain_done_o). A head operation starts only when no committed
-// store waits (drained_i) and no drain response is due; it is withdrawn before acceptance by
+// Handshakes: dc_st_o is valid/ready, answered by resp_valid. A drain request (a store, or a
+// cache-block operation with its op) stays until accepted and its response, in the cycle of
+// acceptance for a cacheable store (one a cycle), frees the store-queue head (drain_done_o).
+// A head operation starts only when no committed store waits (drained_i) and no drain
+// response is due; it is withdrawn before acceptance by
 // flush_all, and a response after flush_all is dropped. The result (res_*) is offered until
 // pipe 0 takes it. After a FENCE.I (fence_i_i) the port asks the cache to write back every
 // dirty line (OP_FENCE_I) once the older stores have drained; nothing withdraws that request.
@@ -25,6 +26,9 @@ module wh_lsu_head
     input  logic              [63:0] drain_wword_i,
     input  logic              [ 7:0] drain_mask_i,
     input  logic                     drain_uncached_i,
+    input  op_e                      drain_op_i,        // OP_STORE or a cache-block operation
+    input  logic                     drain_priv_i,      // the store executed in M or S mode
+    input  logic                     priv_i,            // M or S mode now (head operations)
     output logic                     drain_done_o,
     output logic                     drain_taken_o,     // the drain request is accepted
     input  logic                     drained_i,
@@ -108,9 +112,11 @@ module wh_lsu_head
       dc_st_o.req_size = op_q.size;
       dc_st_o.req_wdata = wword_q;
       dc_st_o.req_mask = mask_q;
+      dc_st_o.req_priv = priv_i;
     end else begin
       dc_st_o.req_valid    = drain_req;
-      dc_st_o.req_op       = OP_STORE;
+      dc_st_o.req_op       = drain_op_i;
+      dc_st_o.req_priv     = drain_priv_i;
       dc_st_o.req_uncached = drain_uncached_i;
       dc_st_o.req_paddr    = drain_paddr_i;
       dc_st_o.req_size     = drain_size_i;

@@ -1,5 +1,5 @@
-// One memory pipe of the load-store unit (pipe 0 also carries stores, AMO, LR and SC).
-//
+// One memory pipe of the load-store unit (pipe 0 also carries stores, AMO, LR, SC and the
+// cache-block operations, which write a store-queue entry covering their 64-byte line).
 // Stages, for an operation that left register read in S+1 (in_*) or was injected from a
 // queue (inj_*, taken in a cycle without in_valid_i):
 //   X  (S+2): address = base + immediate, DTLB lookup, alignment and fault checks, data-cache
@@ -64,6 +64,11 @@ module wh_lsu_pipe
     output logic [63:0] x_raw_o,  // store data as the instruction wrote it
     output logic [7:0] x_mask_o,
     input ss_dep_t x_dep_i,  // store-set prediction of the load in X (by x_op_o.lq_idx)
+    // Cache-block operations allowed at this privilege (envcfg), cbo.inval performed as flush
+    input logic cbo_clean_ok_i,
+    input logic cbo_zero_ok_i,
+    input logic cbo_inval_ok_i,
+    input logic cbo_inval_wb_i,
     input trig_set_t trig_i,  // load/store address triggers (wh_lsu_trig)
     // Search of the store queue for a load
     output logic w_search_valid_o,
@@ -73,6 +78,7 @@ module wh_lsu_pipe
     output sq_idx_t w_search_sq_o,
     output ss_dep_t w_search_dep_o,
     output logic w_store_valid_o,  // a store passes W (ordering check)
+    output logic w_store_line_o,  // ... a cache-block operation: it covers its whole line
     input sq_verdict_e w_verdict_i,
     input logic [63:0] w_fwd_word_i,
     input sq_idx_t w_wait_idx_i,
@@ -228,13 +234,18 @@ module wh_lsu_pipe
   // ---------------------------------------------------------------------------------------
   xlen_t x_vaddr;
   xlen_t x_base;
-  logic  x_is_store;
-  logic  x_is_load;
-  logic  x_is_result;
-  logic  x_data_only;  // a store's data part alone: no translation, no checks
-  logic  x_misaligned;
-  logic  x_tlb_miss;
-  exc_t  x_exc;
+  logic x_is_store;
+  logic x_is_load;
+  logic x_is_result;
+  logic x_data_only;  // a store's data part alone: no translation, no checks
+  logic x_misaligned;
+  logic x_tlb_miss;
+  exc_t x_exc;
+  logic x_is_cbo;  // a cache-block operation: rs1 is the address, never misaligned
+  logic x_cbo_mgmt;  // clean, flush or inval: translated as a load, faults as a store
+  logic x_cbo_ill;  // not allowed at this privilege by menvcfg / senvcfg
+  logic x_cbo_fault;  // not cacheable: the block cannot be operated on
+  lsu_op_t x_op_eff;  // the operation as performed (cbo.inval as a flush where envcfg says)
 
   // Base bypass. A load woken speculatively is selected in S+3 of its producer and reads its
   // registers in S+4, a cycle before the producer's value is written (S+5, when this load is
@@ -251,26 +262,55 @@ module wh_lsu_pipe
     end
   end
 
-  assign x_vaddr         = x_base + x_imm_q;
-  assign x_is_result     = (x_op_q.kind == LK_RESULT);
-  assign x_is_store      = (x_op_q.kind == LK_STORE) || (x_op_q.kind == LK_REPLAY_STORE);
-  assign x_is_load       = (x_op_q.kind == LK_LOAD) || (x_op_q.kind == LK_REPLAY_LOAD);
-  assign x_data_only     = x_is_store && !x_st_addr_q;
+  assign x_vaddr     = x_base + x_imm_q;
+  assign x_is_result = (x_op_q.kind == LK_RESULT);
+  assign x_is_store  = (x_op_q.kind == LK_STORE) || (x_op_q.kind == LK_REPLAY_STORE);
+  assign x_is_load   = (x_op_q.kind == LK_LOAD) || (x_op_q.kind == LK_REPLAY_LOAD);
+  assign x_data_only = x_is_store && !x_st_addr_q;
 
-  assign tlb_o.req_valid = x_live && !x_is_result && !x_data_only;
+  // Cache-block operations (CMO specification): the envcfg check is an illegal instruction
+  // before any translation; clean, flush and inval need read or write permission (A only),
+  // zero write permission (A and D), and every fault they take is a store fault.
+  assign x_is_cbo    = x_is_store && op_is_cbo(x_op_q.op);
+  assign x_cbo_mgmt  = x_is_cbo && (x_op_q.op != OP_CBO_ZERO);
+  always_comb begin
+    unique case (x_op_q.op)
+      OP_CBO_CLEAN, OP_CBO_FLUSH: x_cbo_ill = !cbo_clean_ok_i;
+      OP_CBO_INVAL:               x_cbo_ill = !cbo_inval_ok_i;
+      OP_CBO_ZERO:                x_cbo_ill = !cbo_zero_ok_i;
+      default:                    x_cbo_ill = 1'b0;
+    endcase
+    // A replay (after a DTLB miss) passed the check before (an illegal operation asks for
+    // no translation) and may carry cbo.inval already turned into a flush.
+    x_cbo_ill = x_cbo_ill && x_is_cbo && (x_op_q.kind == LK_STORE);
+  end
+  assign x_cbo_fault = x_is_cbo && !tlb_o.resp_cacheable;
+
+  always_comb begin
+    x_op_eff = x_op_q;
+    if ((x_op_q.op == OP_CBO_INVAL) && cbo_inval_wb_i) begin
+      x_op_eff.op = OP_CBO_FLUSH;
+    end
+  end
+
+  assign tlb_o.req_valid = x_live && !x_is_result && !x_data_only && !x_cbo_ill;
   assign tlb_o.req_vaddr = x_vaddr;
-  assign tlb_o.req_store = x_is_store;
-  assign tlb_o.req_exec  = 1'b0;
+  assign tlb_o.req_store = x_is_store && !x_cbo_mgmt;
+  assign tlb_o.req_exec = 1'b0;
 
-  assign x_misaligned    = misaligned(x_op_q.size, x_vaddr[2:0]);
-  assign x_tlb_miss      = !x_is_result && !x_data_only && !x_misaligned && !tlb_o.resp_hit;
+  assign x_misaligned = misaligned(x_op_q.size, x_vaddr[2:0]) && !x_is_cbo;
+  assign x_tlb_miss      = !x_is_result && !x_data_only && !x_misaligned && !x_cbo_ill &&
+                           !tlb_o.resp_hit;
 
   // Precedence as in the privileged specification: misalignment, then page fault, then access
   // fault (the physical-attribute check of the translated address).
   always_comb begin
     x_exc = '0;
     if (!x_is_result && !x_data_only) begin
-      if (x_misaligned) begin
+      if (x_cbo_ill) begin
+        x_exc.valid = 1'b1;
+        x_exc.cause = EXC_ILLEGAL_INSTR;
+      end else if (x_misaligned) begin
         x_exc.valid = 1'b1;
         x_exc.cause = x_is_store ? EXC_STORE_MISALIGNED : EXC_LOAD_MISALIGNED;
       end else if (tlb_o.resp_hit && tlb_o.resp_page_fault) begin
@@ -279,6 +319,9 @@ module wh_lsu_pipe
       end else if (tlb_o.resp_hit && tlb_o.resp_access_fault) begin
         x_exc.valid = 1'b1;
         x_exc.cause = x_is_store ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
+      end else if (tlb_o.resp_hit && x_cbo_fault) begin
+        x_exc.valid = 1'b1;
+        x_exc.cause = EXC_STORE_ACCESS;
       end
     end
   end
@@ -298,7 +341,9 @@ module wh_lsu_pipe
       .exc_cause_o(x_trig.cause)
   );
 
-  assign x_exc_trig = x_trig.valid ? x_trig : x_exc;
+  // No address trigger matches a cache-block operation (the debug specification leaves
+  // them unspecified; the reference model makes the same choice).
+  assign x_exc_trig = (x_trig.valid && !x_is_cbo) ? x_trig : x_exc;
 
   // A replay whose refill failed does not ask the cache again: it faults in R.
   assign dc_o.req_valid = x_live && x_is_load && (x_op_q.op != OP_LR) && tlb_o.resp_hit &&
@@ -312,15 +357,15 @@ module wh_lsu_pipe
   assign x_lq_we_o = x_live && x_is_load;
   assign x_sq_we_o = x_live && x_is_store && x_st_addr_q;
   assign x_sq_dwe_o = x_live && x_is_store && x_st_data_q;
-  assign x_op_o = x_op_q;
+  assign x_op_o = x_op_eff;
   assign x_vaddr_o = x_vaddr;
   assign x_paddr_o = tlb_o.resp_paddr;
   assign x_tlb_wait_o = x_tlb_miss;
   assign x_tlb_ready_o = tlb_o.refill;
   assign x_exc_o = x_exc_trig.valid;
-  assign x_uncached_o = !tlb_o.resp_cacheable;
+  assign x_uncached_o = !tlb_o.resp_cacheable && !x_is_cbo;
   assign x_raw_o = x_data_q;
-  assign x_mask_o = byte_mask(x_op_q.size, x_vaddr[2:0]);
+  assign x_mask_o = x_is_cbo ? 8'hFF : byte_mask(x_op_q.size, x_vaddr[2:0]);
   assign ev_tlb_miss_o = x_live && x_tlb_miss;
 
   always_ff @(posedge clk_i) begin
@@ -337,8 +382,8 @@ module wh_lsu_pipe
       w_vaddr_q    <= x_vaddr;
       w_paddr_q    <= tlb_o.resp_paddr;
       w_exc_q      <= x_exc_trig;
-      w_uncached_q <= !tlb_o.resp_cacheable;
-      w_mask_q     <= byte_mask(x_op_q.size, x_vaddr[2:0]);
+      w_uncached_q <= x_uncached_o;
+      w_mask_q     <= x_mask_o;
       w_word_q     <= x_data_q;
       w_err_q      <= x_err_q;
       w_dc_q       <= dc_o.req_valid;
@@ -360,8 +405,8 @@ module wh_lsu_pipe
   // unless they already fault here.
   always_comb begin
     st_complete_o = '0;
-    st_complete_o.valid     = w_live && w_is_store &&
-                              (((w_op_q.op == OP_STORE) && !w_uncached_q) || w_exc_q.valid);
+    st_complete_o.valid = w_live && w_is_store &&
+        ((((w_op_q.op == OP_STORE) || op_is_cbo(w_op_q.op)) && !w_uncached_q) || w_exc_q.valid);
     st_complete_o.rob_id = w_op_q.rob_id;
     st_complete_o.exc_valid = w_exc_q.valid;
     st_complete_o.exc_cause = w_exc_q.cause;
@@ -375,6 +420,7 @@ module wh_lsu_pipe
   assign w_search_sq_o    = w_op_q.sq_idx;
   assign w_search_dep_o   = w_dep_q;
   assign w_store_valid_o  = w_live && w_is_store;
+  assign w_store_line_o   = w_live && w_is_store && op_is_cbo(w_op_q.op);
   assign dc_o.kill        = w_valid_q && w_dc_q && killed(w_op_q.rob_id);
   assign ev_store_o       = w_live && w_is_store;
 

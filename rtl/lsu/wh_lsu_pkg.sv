@@ -7,6 +7,15 @@ package wh_lsu_pkg;
 
   localparam int unsigned LsuPipes = 2;
   localparam int unsigned PageOffsetBits = 12;  // 4 KiB pages: untranslated address bits
+  localparam int unsigned LsuLineBits = $clog2(LineBytes);  // offset of a line (cache block)
+  localparam int unsigned LsuWordBits = 3;  // offset of an 8-byte word
+  // Cache-block operation controls in menvcfg and senvcfg (privileged specification,
+  // "Machine Environment Configuration Register"): CBIE 5:4, CBCFE 6, CBZE 7.
+  localparam int unsigned EnvcfgCbieLo = 4;
+  localparam int unsigned EnvcfgCbcfe = 6;
+  localparam int unsigned EnvcfgCbze = 7;
+  localparam logic [1:0] CbieIllegal = 2'b00;
+  localparam logic [1:0] CbieFlush = 2'b01;
   localparam int unsigned LsuMshrBits = (DcacheMshrs > 1) ? $clog2(DcacheMshrs) : 1;
 
   typedef logic [LsuMshrBits-1:0] lsu_mshr_t;

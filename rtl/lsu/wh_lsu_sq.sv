@@ -1,22 +1,21 @@
-// Store queue: one entry per store, AMO and SC, allocated in program order by rename, marked
-// committed in order at commit, drained in order through the store port, and freed when the
-// cache has taken the store (or, for an AMO/SC performed at the ROB head, at commit). A kill
-// frees the uncommitted entries it names; committed ones always drain.
-//
-// Pipe 0 writes an entry's address half (x_*) and its data half (d_*) in its address stage, in
-// one cycle or apart, in either order; the data is kept as rs2 held it and shifted to its byte
-// lanes where it is read. Two search ports (one per pipe) find,
-// for a load, the youngest older store that overlaps it or is its predicted producer
-// (s_dep_i, from the store-set predictor) without an address yet, and return the verdict of
-// wh_lsu_pkg::sq_verdict_e with the forwarding word (a covering store without its data yet
-// is a wait, SQV_DATA); other stores without an address are passed (the ordering check in
-// wh_lsu_viol catches a load that passed its producer); s_wait_cmt_o tells that the store found
-// has committed, so its ROB identifier may be older than the ROB's window and must not be
-// compared by age. A store whose DTLB lookup missed is
-// offered for an address replay (rp_*) after a walk finishes. drain_* presents the oldest
-// committed store; hd_* the oldest uncommitted entry when it is an AMO, SC or device store at
-// the ROB head with nothing committed ahead of it (performed there, so that a bus error is a
-// precise fault). store_info_o shows the oldest uncommitted store.
+// Store queue: one entry per store, AMO, SC and cache-block operation (CBO), allocated in
+// program order by rename, committed in order at commit, drained in order through the store
+// port, and freed when the cache has taken the store (an AMO/SC performed at the ROB head: at
+// commit). A kill frees the uncommitted entries it names; committed ones always drain.
+// Pipe 0 writes an entry's address half (x_*, with the privilege the store executed in) and
+// its data half (d_*) in its address stage, in one cycle or apart, in either order; the data
+// is kept as rs2 held it and shifted to its byte lanes where it is read. Two search ports (one
+// per pipe) find, for a load, the youngest older store that overlaps it (a CBO: any load of
+// its line) or is its predicted producer (s_dep_i) without an address yet, and return the
+// verdict of wh_lsu_pkg::sq_verdict_e with the forwarding word (a covering store without its
+// data yet is a wait, SQV_DATA); other stores without an address are passed (wh_lsu_viol
+// catches a load that passed its producer); s_wait_cmt_o tells that the store found has
+// committed, so its ROB identifier must not be compared by age. A store whose DTLB lookup
+// missed is offered for an address replay (rp_*) after a walk finishes. drain_* presents the
+// oldest committed store or CBO with its operation and privilege; hd_* the oldest uncommitted
+// entry when it is an AMO, SC or device store at the ROB head with nothing committed ahead of
+// it (performed there, so that a bus error is a precise fault). store_info_o shows the oldest
+// uncommitted store.
 module wh_lsu_sq
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -43,6 +42,7 @@ module wh_lsu_sq
     input logic x_tlb_ready_i,
     input logic x_exc_i,
     input logic x_uncached_i,
+    input logic x_priv_i,  // executed in M or S mode
     input logic [7:0] x_mask_i,
     // Data-half write from pipe 0 (store data as rs2 holds it)
     input logic d_we_i,
@@ -78,6 +78,8 @@ module wh_lsu_sq
     output logic [63:0] drain_wword_o,
     output logic [7:0] drain_mask_o,
     output logic drain_uncached_o,
+    output op_e drain_op_o,  // OP_STORE or a cache-block operation
+    output logic drain_priv_o,  // executed in M or S mode (AxPROT[0])
     input logic drain_done_i,
     output logic drained_o,  // no committed store is waiting
     // AMO or SC at the ROB head
@@ -105,6 +107,7 @@ module wh_lsu_sq
     xlen_t       vaddr;
     paddr_t      paddr;
     logic        uncached;
+    logic        priv;      // executed in M or S mode
     logic [63:0] data;      // as rs2 held it (an AMO: the value it wrote, likewise)
     logic [7:0]  mask;
   } sq_entry_t;
@@ -219,9 +222,13 @@ module wh_lsu_sq
         older = valid_q[i] && (committed_q[i] || rob_younger(s_rob_i[p], ent_q[i].rob_id));
         unknown[i] = older && !addr_valid_q[i] && s_dep_i[p].valid &&
                      (s_dep_i[p].idx == sq_idx_t'(i)) && (s_dep_i[p].rob == ent_q[i].rob_id);
+        // A cache-block operation overlaps every load of its line
         overlap[i]  = older && addr_valid_q[i] && !exc_q[i] &&
-                      (ent_q[i].paddr[PAddrWidth-1:3] == s_paddr_i[p][PAddrWidth-1:3]) &&
-                      |(ent_q[i].mask & s_mask_i[p]);
+                      (ent_q[i].paddr[PAddrWidth-1:LsuLineBits] ==
+                       s_paddr_i[p][PAddrWidth-1:LsuLineBits]) &&
+                      (op_is_cbo(ent_q[i].op.op) ||
+            ((ent_q[i].paddr[LsuLineBits-1:LsuWordBits] ==
+              s_paddr_i[p][LsuLineBits-1:LsuWordBits]) && |(ent_q[i].mask & s_mask_i[p])));
         relevant[i] = unknown[i] || overlap[i];
       end
     end
@@ -289,13 +296,16 @@ module wh_lsu_sq
   assign drain_wword_o = lanes(ent_q[head_q].data, ent_q[head_q].vaddr[2:0]);
   assign drain_mask_o = ent_q[head_q].mask;
   assign drain_uncached_o = ent_q[head_q].uncached;
+  assign drain_op_o = op_is_cbo(ent_q[head_q].op.op) ? ent_q[head_q].op.op : OP_STORE;
+  assign drain_priv_o = ent_q[head_q].priv;
   assign drained_o = (head_q == cmt_q) && !(valid_q[head_q] && committed_q[head_q]);
 
   assign hd_valid_o    = drained_o && valid_q[cmt_q] && addr_valid_q[cmt_q] &&
                          data_valid_q[cmt_q] && !exc_q[cmt_q] &&
-                         ((ent_q[cmt_q].op.op != OP_STORE) || ent_q[cmt_q].uncached) &&
-                         !performed_q[cmt_q] &&
-                         head_valid_i && (ent_q[cmt_q].rob_id == head_id_i) && !kill[cmt_q];
+                         (((ent_q[cmt_q].op.op != OP_STORE) && !op_is_cbo(
+      ent_q[cmt_q].op.op
+  )) || ent_q[cmt_q].uncached) && !performed_q[cmt_q] && head_valid_i &&
+      (ent_q[cmt_q].rob_id == head_id_i) && !kill[cmt_q];
   assign hd_op_o = ent_q[cmt_q].op;
   assign hd_vaddr_o = ent_q[cmt_q].vaddr;
   assign hd_paddr_o = ent_q[cmt_q].paddr;
@@ -303,9 +313,13 @@ module wh_lsu_sq
   assign hd_mask_o = ent_q[cmt_q].mask;
   assign hd_uncached_o = ent_q[cmt_q].uncached;
 
-  // An AMO shows the value it wrote; a failed SC wrote nothing and shows no store.
+  // An AMO shows the value it wrote; a failed SC wrote nothing and a cache-block operation
+  // is no store of a value: neither shows a store.
   assign store_info_o.valid = valid_q[cmt_q] && !committed_q[cmt_q] && addr_valid_q[cmt_q] &&
-                              data_valid_q[cmt_q] && !nowrite_q[cmt_q];
+                              data_valid_q[cmt_q] && !nowrite_q[cmt_q] &&
+                              !op_is_cbo(
+      ent_q[cmt_q].op.op
+  );
   assign store_info_o.rob_id = ent_q[cmt_q].rob_id;
   assign store_info_o.vaddr = ent_q[cmt_q].vaddr;
   assign store_info_o.data = ent_q[cmt_q].data;
@@ -384,6 +398,7 @@ module wh_lsu_sq
         ent_q[i].vaddr    <= x_vaddr_i;
         ent_q[i].paddr    <= x_paddr_i;
         ent_q[i].uncached <= x_uncached_i;
+        ent_q[i].priv     <= x_priv_i;
         ent_q[i].mask     <= x_mask_i;
       end
       if (d_we_i && (d_idx_i == sq_idx_t'(i))) begin

@@ -2,7 +2,8 @@
 //
 // A store leaves pipe 0's W stage (st_*, cycle t+1 after its address was written into the
 // store queue in t). V1 (t+2): every load-queue entry is compared with it (younger, data
-// already obtained, same 8-byte word, intersecting bytes, not forwarded from a younger
+// already obtained, same 8-byte word and intersecting bytes (a cache-block operation: same
+// line), not forwarded from a younger
 // store; a load that forwarded from a committed store shows no forwarding, since that store
 // is older than every store in flight and its ROB identifier may lie outside the ROB's
 // window, where an age compare is wrong); the match vector is registered. V2 (t+3): the
@@ -29,6 +30,7 @@ module wh_lsu_viol
     input  complete_t                      st_cpl_i,         // its completion, if it has one
     input  paddr_t                         st_paddr_i,
     input  logic      [          7:0]      st_mask_i,
+    input  logic                           st_line_i,  // a cache-block operation: whole line
     input  rob_id_t                        st_rob_i,
     input  sq_idx_t                        st_sq_idx_i,
     input  logic                           st_exc_i,         // no memory write: no search
@@ -66,6 +68,7 @@ module wh_lsu_viol
   complete_t                  v1_cpl_q;
   logic      [PAddrWidth-1:3] v1_paddr_q;  // the 8-byte word
   logic      [           7:0] v1_mask_q;
+  logic                       v1_line_q;  // every byte of the line
   rob_id_t                    v1_rob_q;
   sq_idx_t                    v1_sq_q;
   logic                       v1_search_q;
@@ -81,8 +84,12 @@ module wh_lsu_viol
   always_comb begin
     for (int i = 0; i < N; i++) begin
       v1_match[i] = v1_search_q && lq_data_i[i] && !lq_kill_i[i] &&
-          rob_younger(lq_rob_i[i], v1_rob_q) && (lq_paddr_i[i][PAddrWidth-1:3] == v1_paddr_q) &&
-          (|(lq_mask_i[i] & v1_mask_q)) && !(lq_fwd_i[i] && rob_younger(lq_fwd_rob_i[i], v1_rob_q));
+          rob_younger(lq_rob_i[i], v1_rob_q) &&
+          (lq_paddr_i[i][PAddrWidth-1:LsuLineBits] == v1_paddr_q[PAddrWidth-1:LsuLineBits]) &&
+          (v1_line_q ||
+           ((lq_paddr_i[i][LsuLineBits-1:LsuWordBits] == v1_paddr_q[LsuLineBits-1:LsuWordBits]) &&
+            (|(lq_mask_i[i] & v1_mask_q)))) &&
+          !(lq_fwd_i[i] && rob_younger(lq_fwd_rob_i[i], v1_rob_q));
     end
   end
 
@@ -214,6 +221,7 @@ module wh_lsu_viol
       v1_cpl_q    <= st_cpl_i;
       v1_paddr_q  <= st_paddr_i[PAddrWidth-1:3];
       v1_mask_q   <= st_mask_i;
+      v1_line_q   <= st_line_i;
       v1_rob_q    <= st_rob_i;
       v1_sq_q     <= st_sq_idx_i;
       v1_search_q <= !st_exc_i;

@@ -47,7 +47,7 @@ module wh_dcache_chk
     input dc_bank_t                                 st_bank_wr,
     input logic                                     mg_valid,
     input dc_mshr_id_t                              mg_mshr,
-    input logic          [                3:0]      st_state
+    input logic          [                4:0]      st_state
 );
 
   localparam logic [2:0] MshrFree = 3'd0;
@@ -136,6 +136,6 @@ module wh_dcache_chk
   assert property (@(posedge clk_i) disable iff (rst_i) wbb_push |-> wbb_free);
   DcStoreRespBusy_A :
   assert property (@(posedge clk_i) disable iff (rst_i)
-    st_resp_valid |-> ((st_state != 4'd0) || st_accept));
+    st_resp_valid |-> ((st_state != 5'd0) || st_accept));
 
 endmodule

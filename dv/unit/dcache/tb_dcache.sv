@@ -6,7 +6,9 @@
 // frequent. A reset in the middle of the traffic restarts the cache from empty. After the
 // random phase every word the bench touched is loaded again and checked. Then: streaming
 // loads at a 100-cycle latency (all at once, then as a load-queue window), back-to-back
-// stores that hit (one a cycle required), and a store stream over lines not in the cache.
+// stores that hit (one a cycle required), a store stream over lines not in the cache, and
+// directed cache-block operations (clean, flush, inval of a dirty line, zero without a read).
+// Cache-block operations are also part of the random store-port stream.
 // Prints one PASS or FAIL line; a cycle watchdog ends a hung run.
 module tb;
   import wh_pkg::*;
@@ -27,6 +29,8 @@ module tb;
   localparam int unsigned NoLimit = 1 << 30;
   // Store bursts: lines never touched before
   localparam longint unsigned BurstBase = 64'h8060_0000;
+  // Directed cache-block operations: lines no other phase touches
+  localparam longint unsigned CboBase = 64'h8070_0000;
 
   logic clk;
   logic rst;
@@ -181,6 +185,15 @@ module tb;
   logic [63:0] sd_wdata;
   logic [7:0] sd_mask;
   logic sd_uncached;
+  logic sd_priv;  // AxPROT[0] of the request
+  // Directed store-port requests, taken before random ones
+  op_e dq_op[$];
+  longint unsigned dq_addr[$];
+  logic [63:0] dq_wdata[$];
+  int unsigned n_cbo[4];  // cache-block operations answered, by kind
+  int unsigned n_cbo_hit = 0;  // ... that found their line in the arrays
+  int unsigned n_cbo_mshr = 0;  // ... that found it in an MSHR
+  longint unsigned dq_last_rdata;  // value of the last store-port load
   logic sd_lr_pending;  // an SC to the LR's address follows
   longint unsigned sd_lr_addr;
   bit resv_valid;
@@ -257,13 +270,26 @@ module tb;
   task automatic pick_request();
     int unsigned     kind = $urandom_range(99);
     longint unsigned a;
+    bit              cbo = ($urandom_range(99) < 8);
     sd_uncached = 1'b0;
     sd_wdata    = {$urandom(), $urandom()};
-    if (sd_lr_pending) begin
+    sd_priv     = ($urandom_range(3) != 0);
+    if (dq_op.size() > 0) begin
+      sd_op    = dq_op.pop_front();
+      a        = dq_addr.pop_front();
+      sd_wdata = dq_wdata.pop_front();
+      sd_size  = MEM_D;
+    end else if (sd_lr_pending) begin
       sd_op         = OP_SC;
       a             = ($urandom_range(99) < 85) ? sd_lr_addr : cache_addr($urandom_range(99));
       sd_size       = ($urandom_range(1) != 0) ? MEM_D : MEM_W;
       sd_lr_pending = 1'b0;
+    end else if (cbo) begin
+      // A cache-block operation at any byte of a line outside the refill-error window
+      op_e cbo_ops[4] = '{OP_CBO_CLEAN, OP_CBO_FLUSH, OP_CBO_INVAL, OP_CBO_ZERO};
+      sd_op   = cbo_ops[$urandom_range(3)];
+      a       = cache_addr($urandom_range(4, 99));
+      sd_size = MEM_D;
     end else if (kind < 55) begin
       sd_op   = OP_STORE;
       a       = cache_addr($urandom_range(99));
@@ -308,13 +334,15 @@ module tb;
       a       = 64'h8000_0000;
       sd_size = MEM_D;
     end
-    // Natural alignment
-    a = (a >> sd_size) << sd_size;
+    // Natural alignment; a cache-block operation takes any address of its line
+    if (!op_is_cbo(sd_op)) begin
+      a = (a >> sd_size) << sd_size;
+    end
     if (sd_op == OP_LR) begin
       sd_lr_addr = a;
     end
     sd_addr = a;
-    sd_mask = size_mask(sd_size, a);
+    sd_mask = op_is_cbo(sd_op) ? 8'hff : size_mask(sd_size, a);
   endtask
 
   // Present the next request on the store port (a burst store while a burst runs)
@@ -326,13 +354,18 @@ module tb;
       sd_addr     = burst_base + 64'(burst_idx % burst_span) * 8;
       sd_mask     = 8'hff;
       sd_wdata    = {$urandom(), $urandom()};
+      sd_priv     = 1'b1;
       burst_idx <= burst_idx + 1;
     end else begin
       pick_request();
     end
+    if ($test$plusargs("trace")) begin
+      $display("[%0d] store port %s %h presented", now, sd_op.name(), sd_addr);
+    end
     st.req_valid <= 1'b1;
     st.req_op <= sd_op;
     st.req_uncached <= sd_uncached;
+    st.req_priv <= sd_priv;
     st.req_paddr <= paddr_t'(sd_addr);
     st.req_size <= sd_size;
     sd_wdata = (sd_size == MEM_D) ? sd_wdata :
@@ -350,6 +383,9 @@ module tb;
     logic [63:0] old = word_now(w);
     logic [63:0] expect_mask_bits;
     bit err_expected = is_err(sd_addr);
+    if ($test$plusargs("trace")) begin
+      $display("[%0d] store port %s %h answered, accepted %0d", r, sd_op.name(), sd_addr, sd_start);
+    end
     for (int i = 0; i < 8; i++) begin
       expect_mask_bits[8*i+:8] = {8{sd_mask[i]}};
     end
@@ -379,6 +415,35 @@ module tb;
       return;
     end
     unique case (sd_op)
+      OP_CBO_CLEAN, OP_CBO_FLUSH: begin
+        // Every byte of the line is in the bus memory; the values are unchanged
+        for (int k = 0; k < 8; k++) begin
+          longint unsigned wk = line * 8 + longint'(k);
+          if (word_now(wk) != bus_word(wk)) begin
+            $fatal(1, "FAIL dcache: after %s %h the bus memory at %h holds %h, expected %h",
+                   sd_op.name(), sd_addr, wk * 8, bus_word(wk), word_now(wk));
+          end
+        end
+        if ((sd_op == OP_CBO_FLUSH) && resv_valid && (resv_line == line)) begin
+          resv_valid = 1'b0;
+        end
+        n_cbo[(sd_op==OP_CBO_CLEAN)?0 : 1]++;
+        return;
+      end
+      OP_CBO_INVAL, OP_CBO_ZERO: begin
+        // Recorded at acceptance (a load may see the old or the new value from then on): the
+        // line's bus-memory value (its dirty data dropped) or zeros
+        for (int k = 0; k < 8; k++) begin
+          longint unsigned wk = line * 8 + longint'(k);
+          write_done(wk, r, (sd_op == OP_CBO_ZERO) ? 64'd0 : bus_word(wk));
+          touched.push_back(wk);
+        end
+        if (resv_valid && (resv_line == line)) begin
+          resv_valid = 1'b0;
+        end
+        n_cbo[(sd_op==OP_CBO_INVAL)?2 : 3]++;
+        return;
+      end
       OP_FENCE_I: begin
         if (!clean.done) begin
           $fatal(1, "FAIL dcache: FENCE.I answered without the clean-done indication");
@@ -405,6 +470,7 @@ module tb;
         end
       end
       OP_LOAD: begin
+        dq_last_rdata = st.resp_rdata;
         if ((st.resp_rdata & expect_mask_bits) != (old & expect_mask_bits)) begin
           $fatal(1, "FAIL dcache: device load %h got %h expected %h", sd_addr, st.resp_rdata, old);
         end
@@ -464,6 +530,7 @@ module tb;
       n_st_err       <= 0;
       n_st_err_store <= 0;
       n_clean        <= 0;
+      n_cbo          <= '{0, 0, 0, 0};
       n_fast         <= 0;
       n_err_stores   <= 0;
       burst_left     <= 0;
@@ -475,7 +542,8 @@ module tb;
           if (st.resp_valid) begin
             $fatal(1, "FAIL dcache: store port response without a request");
           end
-          if ((enable || sd_lr_pending || (burst_left > 0)) && (sd_gap == 0)) begin
+          if ((enable || sd_lr_pending || (burst_left > 0) || (dq_op.size() > 0)) &&
+              (sd_gap == 0)) begin
             present_request();
           end else if (sd_gap > 0) begin
             sd_gap <= sd_gap - 1;
@@ -508,6 +576,12 @@ module tb;
               if ((sd_op == OP_STORE) && !sd_uncached) begin
                 $fatal(1, "FAIL dcache: cacheable store %h not answered at acceptance", sd_addr);
               end
+              if ((sd_op == OP_CBO_ZERO) || (sd_op == OP_CBO_INVAL)) begin
+                for (int k = 0; k < 8; k++) begin
+                  automatic longint unsigned wk = (sd_addr >> 6) * 8 + longint'(k);
+                  write_pending(wk, now, (sd_op == OP_CBO_ZERO) ? 64'd0 : bus_word(wk));
+                end
+              end
               st.req_valid <= 1'b0;
               sd_state     <= SD_WAIT;
             end
@@ -529,6 +603,43 @@ module tb;
       endcase
     end
   end
+
+  // Device accesses carry the privilege of their request (AxPROT[0])
+  always @(posedge clk) begin
+    if (!rst && mem.ar_valid && mem.ar_ready && !mem.ar_cacheable && (mem.ar_priv != sd_priv)) begin
+      $fatal(1, "FAIL dcache: device read %h priv %0b, request %0b", mem.ar_addr, mem.ar_priv,
+             sd_priv);
+    end
+    if (!rst && mem.aw_valid && mem.aw_ready && !mem.aw_cacheable && (mem.aw_priv != sd_priv)) begin
+      $fatal(1, "FAIL dcache: device write %h priv %0b, request %0b", mem.aw_addr, mem.aw_priv,
+             sd_priv);
+    end
+  end
+
+  // Refill lines read, for the directed checks; cache-block lookups that found their line in
+  // the arrays, or (clean, flush, inval) in an MSHR
+  longint unsigned ar_lines[$];
+  always @(posedge clk) begin
+    if (!rst && mem.ar_valid && mem.ar_ready && mem.ar_cacheable) begin
+      ar_lines.push_back(longint'(mem.ar_addr) >> 6);
+    end
+    if (!rst && dut.u_store.s_lookup && op_is_cbo(dut.u_store.op_q)) begin
+      if (dut.u_store.hit) begin
+        n_cbo_hit++;
+      end else if (dut.u_store.lk_ok_i && (dut.u_store.op_q != OP_CBO_ZERO)) begin
+        n_cbo_mshr++;
+      end
+    end
+  end
+
+  function automatic bit line_read(longint unsigned line);
+    foreach (ar_lines[i]) begin
+      if (ar_lines[i] == line) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
 
   // Event counts
   always_ff @(posedge clk) begin
@@ -632,6 +743,92 @@ module tb;
     end
   endtask
 
+  task automatic dq_push(op_e op, longint unsigned a, logic [63:0] d);
+    dq_op.push_back(op);
+    dq_addr.push_back(a);
+    dq_wdata.push_back(d);
+  endtask
+
+  // Run the directed requests queued and wait until the cache holds no store bytes
+  task automatic dq_run();
+    int unsigned t = 0;
+    @(posedge clk);
+    while ((dq_op.size() > 0) || (sd_state != SD_IDLE) || dut.u_store.busy_o ||
+           dut.u_mshr.st_pend_o) begin
+      @(posedge clk);
+      t++;
+      if (t > 20000) begin
+        $fatal(1, "FAIL dcache: directed requests did not finish");
+      end
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  // Directed cache-block operations, checked against the values the stimulus wrote
+  task automatic cbo_directed();
+    longint unsigned a = CboBase + 8;
+    longint unsigned b = CboBase + 64 * 3;
+    logic [63:0] d1 = 64'h1111_2222_3333_4444;
+    logic [63:0] d2 = 64'h5555_6666_7777_8888;
+    logic [63:0] d3 = 64'h9999_aaaa_bbbb_cccc;
+    int unsigned reads;
+    // cbo.clean of a dirty line: memory has the data, the line stays (no refill after it)
+    dq_push(OP_STORE, a, d1);
+    dq_run();
+    dq_push(OP_CBO_CLEAN, a + 5, '0);
+    dq_run();
+    if (bus_word(a >> 3) != d1) begin
+      $fatal(1, "FAIL dcache: cbo.clean left %h in memory, expected %h", bus_word(a >> 3), d1);
+    end
+    reads = ar_lines.size();
+    dq_push(OP_LOAD, a, '0);
+    dq_run();
+    if ((dq_last_rdata != d1) || (ar_lines.size() != reads)) begin
+      $fatal(1, "FAIL dcache: after cbo.clean a load read %h (%0d refills), expected %h, none",
+             dq_last_rdata, ar_lines.size() - reads, d1);
+    end
+    // cbo.flush of a dirty line: memory has the data, the line is gone (the load refills it)
+    dq_push(OP_STORE, a, d2);
+    dq_push(OP_CBO_FLUSH, a - 8, '0);
+    dq_run();
+    if (bus_word(a >> 3) != d2) begin
+      $fatal(1, "FAIL dcache: cbo.flush left %h in memory, expected %h", bus_word(a >> 3), d2);
+    end
+    reads = ar_lines.size();
+    dq_push(OP_LOAD, a, '0);
+    dq_run();
+    if ((dq_last_rdata != d2) || (ar_lines.size() == reads)) begin
+      $fatal(1, "FAIL dcache: after cbo.flush a load read %h without a refill, expected %h",
+             dq_last_rdata, d2);
+    end
+    // cbo.inval of a dirty line: its data is dropped, a load reads memory's value
+    dq_push(OP_STORE, a, d3);
+    dq_push(OP_CBO_INVAL, a + 50, '0);
+    dq_push(OP_LOAD, a, '0);
+    dq_run();
+    if ((dq_last_rdata != d2) || (bus_word(a >> 3) != d2)) begin
+      $fatal(1, "FAIL dcache: after cbo.inval a load read %h (memory %h), expected %h",
+             dq_last_rdata, bus_word(a >> 3), d2);
+    end
+    // cbo.zero of a line not in the cache: allocated without a read, zeros everywhere
+    dq_push(OP_CBO_ZERO, b + 37, '0);
+    dq_push(OP_LOAD, b, '0);
+    dq_run();
+    if ((dq_last_rdata != 0) || line_read(b >> 6)) begin
+      $fatal(1, "FAIL dcache: after cbo.zero a load read %h (line read: %0b)", dq_last_rdata,
+             line_read(b >> 6));
+    end
+    dq_push(OP_LOAD, b + 56, '0);
+    dq_push(OP_CBO_FLUSH, b, '0);
+    dq_run();
+    for (int k = 0; k < 8; k++) begin
+      if ((bus_word((b >> 3) + longint'(k)) != 0) || line_read(b >> 6)) begin
+        $fatal(1, "FAIL dcache: cbo.zero then cbo.flush left %h at %h", bus_word(
+               (b >> 3) + longint'(k)), b + longint'(8 * k));
+      end
+    end
+  endtask
+
   int unsigned burst_cycles;
   int unsigned sstream_cycles;
   int unsigned stream_cycles;
@@ -706,10 +903,13 @@ module tb;
     store_burst(WindowBase + longint'(StreamLines) * 64, StreamLines * 8, StreamLines * 8,
                 sstream_cycles);
     mem_latency = 0;
+    cbo_directed();
     $write("dcache %0d ways %0d KiB: loads hit %0d/%0d/%0d miss %0d merge %0d nack %0d", DcacheWays,
            DcacheBytes / 1024, hits[0], hits[1], hits[2], misses[0] + misses[1] + misses[2],
            merges[0] + merges[1] + merges[2], nacks[0] + nacks[1] + nacks[2]);
-    $write(" fence.i %0d;", n_clean);
+    $write(" fence.i %0d; cbo clean %0d flush %0d inval %0d zero %0d", n_clean, n_cbo[0], n_cbo[1],
+           n_cbo[2], n_cbo[3]);
+    $write(" (line present %0d, in an MSHR %0d);", n_cbo_hit, n_cbo_mshr);
     $write(" err %0d; stores %0d amo %0d sc %0d/%0d dev %0d err %0d;", errs[0] + errs[1] + errs[2],
            n_store, n_amo, n_sc_ok, n_sc_fail, n_dev, n_st_err);
     $display(" writebacks %0d conflicts %0d mshr-full cycles %0d; swept %0d words", ev_wb,
@@ -730,7 +930,8 @@ module tb;
     if ((ev_wb == 0) || (ev_conflict == 0) || (ev_miss == 0) || (n_sc_ok == 0) ||
         (n_sc_fail == 0) || (n_amo == 0) || (n_dev == 0) || (n_st_err == 0) || (n_clean == 0) ||
         ((errs[0] + errs[1]) == 0) || ((merges[0] + merges[1]) == 0) || (hits[2] == 0) ||
-        (errs[2] == 0)) begin
+        (errs[2] == 0) || (n_cbo[0] == 0) || (n_cbo[1] == 0) || (n_cbo[2] == 0) ||
+        (n_cbo[3] == 0) || (n_cbo_hit == 0) || (n_cbo_mshr == 0)) begin
       $fatal(1, "FAIL dcache: a feature was not exercised (counts above)");
     end
     $display("dcache streaming misses, 100-cycle memory: %0d lines in %0d cycles, %0d.%02d B/cycle",

@@ -6,10 +6,14 @@
 // load (the cache may order it either way), so its value is accepted too. A word not written
 // since the last reset holds what the bus memory (`bus_mem`, kept by tb_mem_slave) holds; a
 // reset loses the cache's dirty data, so reset_history() falls back to bus_mem for all words.
+// A write may take effect over several cycles (a cache-block operation between its acceptance
+// and its answer, recorded when it is accepted): a load requested in that span may return
+// the old or the new value.
 // Memory starts from init_byte().
 package tb_dcache_ref_pkg;
 
   typedef struct {
+    int unsigned     first;  // first cycle in which the write may be seen
     int unsigned     r;
     longint unsigned value;
   } wr_t;
@@ -88,7 +92,7 @@ package tb_dcache_ref_pkg;
     end
     if (hist.exists(w)) begin
       foreach (hist[w][i]) begin
-        if ((hist[w][i].r >= t) && (hist[w][i].r <= t + 1) && (hist[w][i].value == v)) begin
+        if ((hist[w][i].r >= t) && (hist[w][i].first <= t + 1) && (hist[w][i].value == v)) begin
           return 1'b1;
         end
       end
@@ -99,6 +103,24 @@ package tb_dcache_ref_pkg;
   // Write bytes of word w selected by mask, answered in cycle r
   function automatic void write(longint unsigned w, int unsigned r, longint unsigned data,
                                 logic [7:0] mask);
+    write_span(w, r, r, data, mask);
+  endfunction
+
+  // A whole-word write accepted in cycle first and not answered yet: seen or not by a load
+  // from then on, until write_done gives its answer cycle and final value
+  function automatic void write_pending(longint unsigned w, int unsigned first,
+                                        longint unsigned data);
+    write_span(w, first, 32'hffff_ffff, data, 8'hff);
+  endfunction
+
+  function automatic void write_done(longint unsigned w, int unsigned r, longint unsigned data);
+    hist[w][$].r     = r;
+    hist[w][$].value = data;
+  endfunction
+
+  // The same, visible from cycle first on
+  function automatic void write_span(longint unsigned w, int unsigned first, int unsigned r,
+                                     longint unsigned data, logic [7:0] mask);
     wr_t e;
     longint unsigned v = word_now(w);
     for (int i = 0; i < 8; i++) begin
@@ -106,6 +128,7 @@ package tb_dcache_ref_pkg;
         v[8*i+:8] = data[8*i+:8];
       end
     end
+    e.first = first;
     e.r     = r;
     e.value = v;
     hist[w].push_back(e);

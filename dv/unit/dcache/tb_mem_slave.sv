@@ -140,10 +140,10 @@ module tb_mem_slave
                                  (mem.ar_addr[5:0] != 6'd0))) begin
           $fatal(1, "FAIL dcache: refill AR not a 64-byte line burst");
         end
-        // The bench runs in M mode: every data access is privileged (AxPROT[0]), none is an
-        // instruction fetch; AxCACHE follows the memory type
-        if (!mem.ar_priv || mem.ar_instr ||
-            (mem.ar_cacheable != (longint'(mem.ar_addr) >= 64'h8000_0000))) begin
+        // Store-port requests carry a random privilege (AxPROT[0], checked for device reads
+        // by the bench), so a refill or a device read may be unprivileged. No data access is
+        // an instruction fetch; AxCACHE follows the memory type
+        if (mem.ar_instr || (mem.ar_cacheable != (longint'(mem.ar_addr) >= 64'h8000_0000))) begin
           $fatal(1, "FAIL dcache: AR %h priv %0b instr %0b cacheable %0b", mem.ar_addr,
                  mem.ar_priv, mem.ar_instr, mem.ar_cacheable);
         end
@@ -199,7 +199,9 @@ module tb_mem_slave
 
       // AW and W
       if (mem.aw_valid && mem.aw_ready) begin
-        if (!mem.aw_priv || (mem.aw_cacheable != (longint'(mem.aw_addr) >= 64'h8000_0000))) begin
+        // A write-back is privileged; a device write has its request's privilege (the bench)
+        if ((!mem.aw_priv && mem.aw_cacheable) ||
+            (mem.aw_cacheable != (longint'(mem.aw_addr) >= 64'h8000_0000))) begin
           $fatal(1, "FAIL dcache: AW %h priv %0b cacheable %0b", mem.aw_addr, mem.aw_priv,
                  mem.aw_cacheable);
         end

@@ -14,7 +14,11 @@
 // read too early must be reported with refetch (the bench then flushes from it at the head,
 // as the ROB does); a missed violation shows as a wrong value at commit. The instruction
 // addresses come from small pools, so store sets form and hold loads. A plain store issues
-// its address and data parts together or apart in either order. One PASS or FAIL line.
+// its address and data parts together or apart in either order. Cache-block operations
+// (cbo.clean/flush/inval/zero) run among them, with the privilege and the envcfg registers
+// changed at traps: their illegal-instruction cases, faults, drained operation (cbo.inval as
+// flush where CBIE says), order and privilege are checked from the CMO specification's rules,
+// and younger loads of a zeroed line must read zeros. One PASS or FAIL line.
 module tb;
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -82,8 +86,14 @@ module tb;
       .dc_misses_o (dc_misses)
   );
 
-  assign ctrl.priv             = PRIV_M;
-  assign ctrl.ld_st_priv       = PRIV_M;
+  // Privilege and envcfg: changed only at a trap, when nothing is in flight
+  priv_e        cur_priv;
+  logic  [63:0] cur_menvcfg;
+  logic  [63:0] cur_senvcfg;
+  assign ctrl.priv             = cur_priv;
+  assign ctrl.ld_st_priv       = cur_priv;
+  assign ctrl.menvcfg          = cur_menvcfg;
+  assign ctrl.senvcfg          = cur_senvcfg;
   assign ctrl.satp             = '0;
   assign ctrl.sum              = 1'b0;
   assign ctrl.mxr              = 1'b0;
@@ -104,6 +114,7 @@ module tb;
     K_AMO,
     K_LR,
     K_SC,
+    K_CBO,
     K_BRANCH
   } kind_e;
 
@@ -130,6 +141,9 @@ module tb;
     bit              mispredict;
     bit              refetch;
     xlen_t           pc;
+    bit              priv;        // executes in M or S mode
+    bit              cbo_ill;     // a cache-block operation not allowed where it executes
+    op_e             cbo_op;      // ... the operation it performs
   } ins_t;
 
   ins_t            rob                                              [RobEntries];
@@ -149,6 +163,8 @@ module tb;
     logic [63:0]     wword;
     logic [7:0]      mask;
     bit              uncached;
+    op_e             op;        // OP_STORE or the cache-block operation to perform
+    bit              priv;      // executed in M or S mode
   } drain_t;
   drain_t drain_q[$];
   bit sinfo_chk;
@@ -180,6 +196,9 @@ module tb;
   int unsigned n_ss_wait;
   int unsigned n_refill_err;
   int unsigned n_split_parts;  // store parts issued alone
+  int unsigned n_cbo[4];  // cache-block operations drained: clean, flush, inval, zero
+  int unsigned n_cbo_ill;  // ... that raised an illegal-instruction exception
+  int unsigned n_cbo_inv_fl;  // cbo.inval performed as a flush
   // Speculative broadcasts of the last two cycles, per pipe ([1] the older)
   logic [1:0][1:0] spec_hist_v;
   preg_t [1:0][1:0] spec_hist_tag;
@@ -224,22 +243,63 @@ module tb;
     return (a & ((longint'(1) << size) - 1)) != 0;
   endfunction
 
+  // CMO specification, "CSR controls": below M, menvcfg must allow the operation; in U mode
+  // senvcfg too. CBCFE (bit 6) for clean and flush, CBZE (bit 7) for zero, CBIE (5:4) not 00
+  // for inval.
+  function automatic bit cbo_illegal(op_e op);
+    bit m_ok;
+    bit s_ok;
+    if (cur_priv == PRIV_M) return 1'b0;
+    unique case (op)
+      OP_CBO_CLEAN, OP_CBO_FLUSH: begin
+        m_ok = cur_menvcfg[6];
+        s_ok = cur_senvcfg[6];
+      end
+      OP_CBO_ZERO: begin
+        m_ok = cur_menvcfg[7];
+        s_ok = cur_senvcfg[7];
+      end
+      default: begin
+        m_ok = (cur_menvcfg[5:4] != 2'b00);
+        s_ok = (cur_senvcfg[5:4] != 2'b00);
+      end
+    endcase
+    return !m_ok || ((cur_priv == PRIV_U) && !s_ok);
+  endfunction
+
+  // cbo.inval is performed as a flush when CBIE = 01 in force at the instruction's privilege
+  function automatic op_e cbo_performed(op_e op);
+    if ((op == OP_CBO_INVAL) && (cur_priv != PRIV_M) &&
+        ((cur_menvcfg[5:4] == 2'b01) ||
+         ((cur_priv == PRIV_U) && (cur_senvcfg[5:4] == 2'b01)))) begin
+      return OP_CBO_FLUSH;
+    end
+    return op;
+  endfunction
+
   // A new random instruction
   function automatic ins_t gen();
     ins_t i;
     int   k = $urandom_range(99);
     bit   sc_now;
-    i          = '{kind: K_LOAD, op: OP_LOAD, size: MEM_B, cause: EXC_LOAD_ACCESS, default: '0};
-    i.kind     = K_LOAD;
-    i.op       = OP_LOAD;
-    i.size     = mem_size_e'($urandom_range(3));
-    i.sgn      = $urandom_range(1);
-    i.addr     = TbMemBase + longint'($urandom_range(95));
-    i.data     = {$urandom(), $urandom()};
-    i.imm      = 32'($signed($urandom_range(4095)) - 2048);
+    i = '{
+        kind: K_LOAD,
+        op: OP_LOAD,
+        size: MEM_B,
+        cause: EXC_LOAD_ACCESS,
+        cbo_op: OP_LOAD,
+        default: '0
+    };
+    i.kind = K_LOAD;
+    i.op = OP_LOAD;
+    i.size = mem_size_e'($urandom_range(3));
+    i.sgn = $urandom_range(1);
+    i.addr = TbMemBase + longint'($urandom_range(95));
+    i.data = {$urandom(), $urandom()};
+    i.imm = 32'($signed($urandom_range(4095)) - 2048);
     i.rd_valid = ($urandom_range(9) != 0);
     i.ready_at = int'(now) + (($urandom_range(3) == 0) ? $urandom_range(40) : $urandom_range(4));
-    sc_now     = lr_pending && (lr_gap == 0);
+    sc_now = lr_pending && (lr_gap == 0);
     if (lr_pending && (lr_gap != 0)) begin
       lr_gap--;
     end
@@ -301,6 +361,26 @@ module tb;
     if ($urandom_range(99) >= 3) begin
       i.addr = (i.addr >> i.size) << i.size;
     end
+    // A cache-block operation on any byte of a line (rs1, no offset): mostly the loads' and
+    // stores' lines, a few faulting or device ones
+    if (!sc_now && (i.kind != K_BRANCH) && ($urandom_range(99) < 4)) begin
+      op_e cbo_ops[4] = '{OP_CBO_CLEAN, OP_CBO_FLUSH, OP_CBO_INVAL, OP_CBO_ZERO};
+      int w = $urandom_range(19);
+      if (i.kind == K_LR) lr_pending = 1'b0;
+      i.kind = K_CBO;
+      i.op = cbo_ops[$urandom_range(3)];
+      i.size = MEM_D;
+      i.sgn = 1'b0;
+      i.imm = '0;
+      i.rd_valid = 1'b0;
+      i.addr     = ((w == 0) ? TbFaultBase : (w == 1) ? TbDevErrBase : (w == 2) ? TbDevBase :
+                    TbMemBase) + longint'($urandom_range(95));
+    end
+    // The privilege and envcfg change only while nothing is in flight: those of now are the
+    // instruction's
+    i.priv    = (cur_priv != PRIV_U);
+    i.cbo_ill = (i.kind == K_CBO) && cbo_illegal(i.op);
+    i.cbo_op  = cbo_performed(i.op);
     if (i.kind == K_LR) begin
       lr_addr = i.addr;
     end
@@ -322,7 +402,7 @@ module tb;
   endfunction
 
   function automatic bit uses_sq(kind_e k);
-    return (k == K_STORE) || (k == K_AMO) || (k == K_SC);
+    return (k == K_STORE) || (k == K_AMO) || (k == K_SC) || (k == K_CBO);
   endfunction
 
   // Kill every instruction younger than r
@@ -459,7 +539,7 @@ module tb;
         if (e.done) begin
           $fatal(1, "FAIL lsu: second completion of rob %0d", c.idx);
         end
-        if ((p == 2) && (e.kind != K_STORE) && !cpl.port[p].exc_valid) begin
+        if ((p == 2) && (e.kind != K_STORE) && (e.kind != K_CBO) && !cpl.port[p].exc_valid) begin
           $fatal(1, "FAIL lsu: store port completion of a %s", e.kind.name());
         end
         e.done  = 1'b1;
@@ -537,7 +617,7 @@ module tb;
       fence_pending = 1'b0;
       n_fence++;
     end
-    if (st_fire && (dcs.req_op == OP_STORE) && (fence_older != 0)) begin
+    if (st_fire && ((dcs.req_op == OP_STORE) || op_is_cbo(dcs.req_op)) && (fence_older != 0)) begin
       fence_older--;
     end
     if (st_fire && (dcs.req_op == OP_STORE) && dcs.req_uncached) begin
@@ -547,12 +627,28 @@ module tb;
         $fatal(1, "FAIL lsu: device store %h sent while not the oldest instruction", dcs.req_paddr);
       end
     end
+    if (st_fire && op_is_cbo(dcs.req_op)) begin
+      drain_t d;
+      if (drain_q.size() == 0) begin
+        $fatal(1, "FAIL lsu: %s %h sent before it committed", dcs.req_op.name(), dcs.req_paddr);
+      end
+      d = drain_q.pop_front();
+      if ((dcs.req_op != d.op) || ((longint'(dcs.req_paddr) >> 6) != (d.addr >> 6)) ||
+          dcs.req_uncached || (dcs.req_priv != d.priv)) begin
+        $fatal(1, "FAIL lsu: to the cache %s %h priv %0b, expected %s %h priv %0b",
+               dcs.req_op.name(), dcs.req_paddr, dcs.req_priv, d.op.name(), d.addr, d.priv);
+      end
+    end
     if (st_fire && (dcs.req_op == OP_STORE) && !dcs.req_uncached) begin
       drain_t d;
       if (drain_q.size() == 0) begin
         $fatal(1, "FAIL lsu: store %h sent to the cache before it committed", dcs.req_paddr);
       end
       d = drain_q.pop_front();
+      if ((d.op != OP_STORE) || (dcs.req_priv != d.priv)) begin
+        $fatal(1, "FAIL lsu: store %h priv %0b sent for %s priv %0b", dcs.req_paddr, dcs.req_priv,
+               d.op.name(), d.priv);
+      end
       if ((longint'(dcs.req_paddr) != d.addr) || (dcs.req_mask != d.mask) ||
         (dcs.req_uncached != d.uncached) ||
         (((dcs.req_wdata ^ d.wword) & {{8{d.mask[7]}}, {8{d.mask[6]}}, {8{d.mask[5]}},
@@ -587,7 +683,17 @@ module tb;
         bit exp_exc;
         exc_cause_e exp_cause;
         exp_exc = 1'b1;
-        if (is_misaligned(e.size, e.addr)) begin
+        if ((e.kind == K_CBO) && e.cbo_ill) begin
+          exp_cause = EXC_ILLEGAL_INSTR;
+          n_cbo_ill++;
+        end else if ((e.kind == K_CBO) && is_fault(e.addr)) begin
+          exp_cause = EXC_STORE_PAGE_FAULT;
+        end else if ((e.kind == K_CBO) && (e.addr < TbMemBase)) begin
+          // No block of a non-cacheable region can be operated on
+          exp_cause = EXC_STORE_ACCESS;
+        end else if (e.kind == K_CBO) begin
+          exp_exc = 1'b0;
+        end else if (is_misaligned(e.size, e.addr)) begin
           exp_cause = uses_sq(e.kind) ? EXC_STORE_MISALIGNED : EXC_LOAD_MISALIGNED;
         end else if (is_fault(e.addr)) begin
           exp_cause = uses_sq(e.kind) ? EXC_STORE_PAGE_FAULT : EXC_LOAD_PAGE_FAULT;
@@ -597,6 +703,8 @@ module tb;
           exp_exc = 1'b0;
         end
         if (!exp_exc || (e.cause != exp_cause) || (e.tval != xlen_t'(e.addr))) begin
+          $display("priv now %s menvcfg %h senvcfg %h; instruction's priv %0b illegal %0b",
+                   cur_priv.name(), cur_menvcfg, cur_senvcfg, e.priv, e.cbo_ill);
           $fatal(1, "FAIL lsu: rob %0d %s %h: exception %s tval %h unexpected", r.idx,
                  e.kind.name(), e.addr, e.cause.name(), e.tval);
         end
@@ -610,9 +718,13 @@ module tb;
         break;
       end
       nst += uses_sq(e.kind);
+      if ((e.kind == K_CBO) && (e.cbo_ill || is_fault(e.addr) || (e.addr < TbMemBase))) begin
+        $fatal(1, "FAIL lsu: rob %0d %s %h completed without its exception", r.idx, e.op.name(),
+               e.addr);
+      end
       if (is_mem(
               e.kind
-          ) && !is_misaligned(
+          ) && (e.kind != K_CBO) && !is_misaligned(
               e.size, e.addr
           ) && (is_fault(
               e.addr
@@ -622,7 +734,7 @@ module tb;
         $fatal(1, "FAIL lsu: rob %0d %s %h completed without its fault", r.idx, e.kind.name(),
                e.addr);
       end
-      if (is_mem(e.kind) && is_misaligned(e.size, e.addr)) begin
+      if (is_mem(e.kind) && (e.kind != K_CBO) && is_misaligned(e.size, e.addr)) begin
         $fatal(1, "FAIL lsu: rob %0d misaligned %h completed without a fault", r.idx, e.addr);
       end
       // Architectural effect and value check
@@ -658,6 +770,8 @@ module tb;
           d.wword    = w;
           d.mask     = mask_of(e.size, e.addr);
           d.uncached = (e.addr < TbMemBase);
+          d.op       = OP_STORE;
+          d.priv     = e.priv;
           // A device store was performed at the head already
           if (!d.uncached) begin
             drain_q.push_back(d);
@@ -686,6 +800,32 @@ module tb;
           end
           if (resv_valid && (resv_line == (e.addr >> 6))) resv_valid = 1'b0;
           n_commit_amo++;
+        end
+        K_CBO: begin
+          drain_t d;
+          d.addr     = e.addr;
+          d.wword    = '0;
+          d.mask     = 8'hff;
+          d.uncached = 1'b0;
+          d.op       = e.cbo_op;
+          d.priv     = e.priv;
+          drain_q.push_back(d);
+          if (d.op != e.op) n_cbo_inv_fl++;
+          // cbo.zero stores zeros to its block; every other operation leaves the values as
+          // they are (the cache model's memory is the whole memory)
+          if (e.op == OP_CBO_ZERO) begin
+            for (int k = 0; k < 8; k++) begin
+              wr_arch(((e.addr >> 6) << 6) + longint'(8 * k), '0, 8'hff);
+            end
+          end
+          // The cache clears a reservation on a line it zeroes, flushes or invalidates
+          if ((d.op != OP_CBO_CLEAN) && resv_valid && (resv_line == (e.addr >> 6))) begin
+            resv_valid = 1'b0;
+          end
+          // No store is shown in the commit trace
+          sinfo_none     = 1'b1;
+          sinfo_none_rob = r;
+          n_cbo[(d.op==OP_CBO_CLEAN)?0 : (d.op==OP_CBO_FLUSH)?1 : (d.op==OP_CBO_INVAL)?2 : 3]++;
         end
         K_SC: begin
           bit ok = resv_valid && (resv_line == (e.addr >> 6));
@@ -733,6 +873,16 @@ module tb;
       resv_valid = 1'b0;
       head_id = tail_id;
       count = 0;
+      // With nothing in flight the privilege and the envcfg controls may change
+      if ($urandom_range(3) == 0) begin
+        priv_e privs[3] = '{PRIV_M, PRIV_S, PRIV_U};
+        cur_priv = privs[$urandom_range(2)];
+        cur_menvcfg = 64'($urandom_range(15) << 4);
+        cur_senvcfg = 64'($urandom_range(15) << 4);
+        // 10 is a reserved CBIE value that the CSR file never holds
+        if (cur_menvcfg[5:4] == 2'b10) cur_menvcfg[5:4] = 2'b11;
+        if (cur_senvcfg[5:4] == 2'b10) cur_senvcfg[5:4] = 2'b01;
+      end
     end
     flush.flush_all <= trapping;
     // A FENCE.I commits now and then (the pulse follows its flush); one at a time
@@ -856,6 +1006,9 @@ module tb;
       commit.head_valid <= 1'b0;
       flush.br_kill   <= 1'b0;
       flush.flush_all <= 1'b0;
+      cur_priv    = PRIV_M;
+      cur_menvcfg = '0;
+      cur_senvcfg = '0;
       // A reset loses the committed stores not yet in the cache
       arch_mem = cache_mem;
       drain_q.delete();
@@ -892,6 +1045,9 @@ module tb;
     n_ss_wait     = 0;
     n_refill_err  = 0;
     n_split_parts = 0;
+    n_cbo         = '{0, 0, 0, 0};
+    n_cbo_ill     = 0;
+    n_cbo_inv_fl  = 0;
     spec_hist_v   = '0;
     n_fence       = 0;
     min_lat       = 1000;
@@ -943,10 +1099,14 @@ module tb;
     $display("lsu: ordering violations %0d (event %0d), store-set waits %0d, failed refills %0d",
              n_refetch, n_viol_ev, n_ss_wait, n_refill_err);
     $display("lsu: store address or data parts issued alone %0d", n_split_parts);
+    $display("lsu: cache-block operations clean %0d flush %0d (inval as flush %0d) inval %0d",
+             n_cbo[0], n_cbo[1], n_cbo_inv_fl, n_cbo[2]);
+    $display("lsu: cbo.zero %0d, cache-block operations illegal %0d", n_cbo[3], n_cbo_ill);
     if ((n_stlf == 0) || (n_sc_ok == 0) || (n_commit_dev == 0) || (n_traps == 0) ||
         (n_kills == 0) || (n_commit_amo == 0) || (tlb_misses == 0) || (n_fence == 0) ||
         (n_spec_hit == 0) || (n_spec_cancel == 0) || (n_refetch == 0) || (n_ss_wait == 0) ||
-        (n_refill_err == 0) || (n_split_parts == 0)) begin
+        (n_refill_err == 0) || (n_split_parts == 0) || (n_cbo[0] == 0) || (n_cbo[1] == 0) ||
+        (n_cbo[2] == 0) || (n_cbo[3] == 0) || (n_cbo_ill == 0) || (n_cbo_inv_fl == 0)) begin
       $fatal(1, "FAIL lsu: a feature was not exercised (counts above)");
     end
     if (n_viol_ev != n_refetch) begin

@@ -10,9 +10,9 @@
 // HitOnly every load hits and the DTLB never misses. A device address on a load port fails
 // the run.
 // Store port: random ready, one request at a time, answered 1 to 4 cycles after acceptance,
-// when the store, AMO, LR/SC or device access is performed on cache_mem with an LR
-// reservation (any store or AMO to the line clears it). Accepted stores are handed to the
-// bench (st_fire_o) for its order check.
+// when the store, AMO, LR/SC, device access or cache-block operation is performed on
+// cache_mem with an LR reservation (any store or AMO to the line clears it). Accepted
+// stores are handed to the bench (st_fire_o) for its order check.
 module tb_lsu_cache_model
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -268,6 +268,18 @@ module tb_lsu_cache_model
             end
             OP_LOAD: ;
             OP_FENCE_I: ;
+            // Cache-block operations: zero writes its block; the others leave the values (the
+            // model is the whole memory); all but clean drop a reservation on the line
+            OP_CBO_ZERO: begin
+              for (int k = 0; k < 8; k++) begin
+                wr_cache(((addr_q >> 6) << 6) + longint'(8 * k), '0, 8'hff);
+              end
+              if (resv_valid && (resv_line == (addr_q >> 6))) resv_valid = 1'b0;
+            end
+            OP_CBO_CLEAN: ;
+            OP_CBO_FLUSH, OP_CBO_INVAL: begin
+              if (resv_valid && (resv_line == (addr_q >> 6))) resv_valid = 1'b0;
+            end
             OP_LR: begin
               resv_valid = 1'b1;
               resv_line  = addr_q >> 6;
