@@ -327,10 +327,21 @@ before and after them (the RISC-V CMO specification orders them like stores for 
 Decode (``wh_instr_decode``): MISC-MEM with funct3 010 and rd = 0; imm[11:0] 0 is
 ``cbo.inval`` (``OP_CBO_INVAL``), 1 ``cbo.clean`` (``OP_CBO_CLEAN``), 2 ``cbo.flush``
 (``OP_CBO_FLUSH``), 4 ``cbo.zero`` (``OP_CBO_ZERO``); any other immediate or rd is an illegal
-instruction. Unit FU_ST, rs1 the only operand, immediate 0, size MEM_D. The prefetch hints of
-Zicbop (ORI with rd = 0 and imm[4:0] = 0 for ``prefetch.i``, 1 for ``prefetch.r``, 3 for
-``prefetch.w``) stay the ORI to x0 they are architecturally: no register is written, no
-exception is raised (the prefetch they could start is not built, see Hazards and limits).
+instruction. Unit FU_ST, rs1 the only operand, immediate 0, size MEM_D.
+
+Prefetch hints (Zicbop): ORI with rd = 0 and imm[4:0] = 1 (``prefetch.r``) or 3
+(``prefetch.w``) decode as ``OP_PREFETCH``, a load-class operation (a load-queue entry, MEM0
+or MEM1) without a destination, at rs1 + {imm[11:5], 00000}. In its X stage it asks the DTLB
+only while loads and stores are untranslated (effective privilege M, or satp.MODE Bare): the
+CMO specification forbids a prefetch to check or set A and D, and a DTLB miss would start a
+walk that may set A. Where the access is permitted (no page or access fault) and cacheable,
+the data-cache request is a load's: a hit does nothing, a miss allocates an MSHR (the line is
+fetched) and trains the stream prefetcher like a demand miss. Whatever the outcome (hit,
+miss, nack, fault, store-queue verdict, no request at all) the hint completes in its R stage
+without an exception and without waiting; the load-queue entry is marked as having obtained
+no value, so no ordering check reports it. No trigger matches it. ``prefetch.i`` (imm[4:0] =
+0) stays the ORI to x0 it encodes: the instruction cache has its own next-line prefetch.
+Translated code (S and U mode with paging) gets no prefetch from the hints.
 
 Illegal instruction (X stage, from ``ctrl_i.priv`` and the envcfg registers on ``ctrl_i``; a
 write of menvcfg or senvcfg holds the instructions after it at rename until it retires, and
@@ -410,12 +421,9 @@ Hazards and limits
   cache holds walker reads while the store port has work, which covers committed stores
   (see the data-cache section), but a walk that starts before a page-table store commits
   reads the old entry, as the privileged specification allows before SFENCE.VMA.
-* Zicbop: ``prefetch.r`` and ``prefetch.w`` start no prefetch yet. The design: a load-class
-  operation without a destination that completes in its R stage whatever the outcome (hit,
-  miss, nack, fault: no exception), whose cache request allocates an MSHR on a miss like a
-  load, and whose DTLB miss is dropped without a walk (a prefetch neither checks nor sets A
-  and D); ``prefetch.i`` stays a no-op (the instruction cache has its own next-line
-  prefetch).
+* Zicbop: ``prefetch.r`` and ``prefetch.w`` prefetch only while translation is off; with
+  paging they are dropped (a DTLB lookup that cannot start a walk is not built).
+  ``prefetch.i`` is a no-op.
 * Privilege of committed stores on AXI: the store-queue entry records the effective
   privilege of the store when it executes (``ctrl_i.ld_st_priv`` M or S) and the drain sends
   it as ``req_priv`` on ``dc_st_o``, so a store that drains after a return to U mode keeps

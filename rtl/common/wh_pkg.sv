@@ -222,7 +222,9 @@ package wh_pkg;
     OP_CBO_CLEAN,
     OP_CBO_FLUSH,
     OP_CBO_INVAL,
-    OP_CBO_ZERO
+    OP_CBO_ZERO,
+    // FU_LD: prefetch.r / prefetch.w (Zicbop), a hint to fetch the block of rs1 + offset
+    OP_PREFETCH
   } op_e;
 
   typedef enum logic [1:0] {

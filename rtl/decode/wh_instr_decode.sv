@@ -1,5 +1,5 @@
-// 32-bit instruction decoder for RV64IMA, Zicsr, Zifencei, Zicbom and Zicboz (the Zicbop
-// prefetch hints are the ORI to x0 they encode).
+// 32-bit instruction decoder for RV64IMA, Zicsr, Zifencei, Zicbom, Zicboz and Zicbop
+// (prefetch.r/w become a load-class hint, prefetch.i stays the ORI to x0 it encodes).
 // Combinational, no handshake. Fills the decode fields of a uop_t (operation, operands,
 // immediate, serialisation, branch kind); pc, instr, exceptions, prediction and pairing fields
 // are left zero for the caller. `illegal_o` flags every encoding outside the supported
@@ -27,6 +27,10 @@ module wh_instr_decode
   localparam logic [11:0] CboClean = 12'd1;
   localparam logic [11:0] CboFlush = 12'd2;
   localparam logic [11:0] CboZero = 12'd4;
+  // Prefetch hints: ORI with rd 0, the hint in imm[4:0], the offset in imm[11:5]
+  localparam logic [2:0] F3Ori = 3'b110;
+  localparam logic [4:0] PrefetchR = 5'd1;
+  localparam logic [4:0] PrefetchW = 5'd3;
 
   localparam logic [31:0] InstrEcall = 32'h0000_0073;
   localparam logic [31:0] InstrEbreak = 32'h0010_0073;
@@ -259,6 +263,14 @@ module wh_instr_decode
         d.src2_imm  = 1'b1;
         d.imm       = (funct3[1:0] == 2'b01) ? {26'b0, instr_i[25:20]} : imm_i;
         ill         = (funct3[1:0] == 2'b01) && !shift_imm_legal;
+        if ((funct3 == F3Ori) && (rd == '0) &&
+            ((instr_i[24:20] == PrefetchR) || (instr_i[24:20] == PrefetchW))) begin
+          // No register result: a hint the load-store unit passes to the data cache
+          d.fu       = FU_LD;
+          d.op       = OP_PREFETCH;
+          d.rd_valid = 1'b0;
+          d.imm      = {imm_i[31:5], 5'b0};
+        end
       end
       OPC_OP_IMM32: begin
         d.fu = FU_ALU;
@@ -324,8 +336,6 @@ module wh_instr_decode
             // A store-class operation on rs1's block, no offset and no data
             d.fu        = FU_ST;
             d.rs1_valid = 1'b1;
-            d.rd        = '0;
-            d.rs2       = '0;
             d.mem_size  = MEM_D;
             ill         = (rd != '0);
             unique case (instr_i[31:20])

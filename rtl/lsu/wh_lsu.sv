@@ -156,6 +156,7 @@ module wh_lsu
   logic                                  cbo_zero_ok;
   logic                                  cbo_inval_ok;
   logic                                  cbo_inval_flush;
+  logic                                  untranslated;
   logic                                  drain_done;
   logic                                  drained;
   logic                                  drain_taken;
@@ -215,6 +216,7 @@ module wh_lsu
       .cbo_zero_ok_i   (cbo_zero_ok),
       .cbo_inval_ok_i  (cbo_inval_ok),
       .cbo_inval_wb_i  (cbo_inval_flush),
+      .untranslated_i  (untranslated),
       .trig_i          (trig_i),
       .w_search_valid_o(s_valid[0]),
       .w_search_paddr_o(s_paddr[0]),
@@ -286,6 +288,7 @@ module wh_lsu
       .cbo_zero_ok_i   (1'b0),
       .cbo_inval_ok_i  (1'b0),
       .cbo_inval_wb_i  (1'b0),
+      .untranslated_i  (untranslated),
       .trig_i          (trig_i),
       .w_search_valid_o(s_valid[1]),
       .w_search_paddr_o(s_paddr[1]),
@@ -599,6 +602,9 @@ module wh_lsu
   // register holds the instructions after it at rename, so the values are the instruction's.
   // ---------------------------------------------------------------------------------------
   assign cbo_m = (ctrl_i.priv == PRIV_M);
+  // Prefetch hints go to the cache only where no translation (and so no walk) is needed
+  assign untranslated = (ctrl_i.ld_st_priv == PRIV_M) ||
+                        (ctrl_i.satp[SatpModeLsb+:4] == SatpModeBare);
   assign cbo_u = (ctrl_i.priv == PRIV_U);
   assign cbo_clean_ok = cbo_m ||
       (ctrl_i.menvcfg[EnvcfgCbcfe] && (!cbo_u || ctrl_i.senvcfg[EnvcfgCbcfe]));
@@ -628,7 +634,7 @@ module wh_lsu
 
   // Not used by this unit: the translation controls are the MMU's, pipe 1 carries no stores
   logic unused_inputs;
-  assign unused_inputs = ^{ctrl_i.satp, ctrl_i.sum, ctrl_i.mxr,
+  assign unused_inputs = ^{ctrl_i.satp[SatpModeLsb-1:0], ctrl_i.sum, ctrl_i.mxr,
                            ctrl_i.grouping_off, ctrl_i.sfence_vma,
                            ctrl_i.sfence_use_vaddr, ctrl_i.sfence_vaddr, ctrl_i.sfence_use_asid,
                            ctrl_i.sfence_asid, commit_i.rd_valid, commit_i.rd, commit_i.rd_preg,

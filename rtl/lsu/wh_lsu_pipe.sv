@@ -69,6 +69,8 @@ module wh_lsu_pipe
     input logic cbo_zero_ok_i,
     input logic cbo_inval_ok_i,
     input logic cbo_inval_wb_i,
+    // Loads and stores are not translated (a prefetch hint asks for no walk otherwise)
+    input logic untranslated_i,
     input trig_set_t trig_i,  // load/store address triggers (wh_lsu_trig)
     // Search of the store queue for a load
     output logic w_search_valid_o,
@@ -246,6 +248,8 @@ module wh_lsu_pipe
   logic x_cbo_ill;  // not allowed at this privilege by menvcfg / senvcfg
   logic x_cbo_fault;  // not cacheable: the block cannot be operated on
   lsu_op_t x_op_eff;  // the operation as performed (cbo.inval as a flush where envcfg says)
+  logic x_is_pf;  // a prefetch hint: no exception, no wait, no walk
+  logic x_pf_go;  // ... its address is translated without a walk and may be accessed
 
   // Base bypass. A load woken speculatively is selected in S+3 of its producer and reads its
   // registers in S+4, a cycle before the producer's value is written (S+5, when this load is
@@ -293,20 +297,28 @@ module wh_lsu_pipe
     end
   end
 
-  assign tlb_o.req_valid = x_live && !x_is_result && !x_data_only && !x_cbo_ill;
+  // Prefetch hints (CMO specification): a permitted access only, no exception, A and D
+  // neither checked nor set. With translation on, a DTLB lookup could start a walk that sets
+  // A, so the hint is dropped there (it asks for no translation).
+  assign x_is_pf = x_is_load && (x_op_q.op == OP_PREFETCH);
+  assign x_pf_go = untranslated_i && tlb_o.resp_hit && !tlb_o.resp_page_fault &&
+                   !tlb_o.resp_access_fault;
+
+  assign tlb_o.req_valid = x_live && !x_is_result && !x_data_only && !x_cbo_ill &&
+                           (!x_is_pf || untranslated_i);
   assign tlb_o.req_vaddr = x_vaddr;
   assign tlb_o.req_store = x_is_store && !x_cbo_mgmt;
   assign tlb_o.req_exec = 1'b0;
 
   assign x_misaligned = misaligned(x_op_q.size, x_vaddr[2:0]) && !x_is_cbo;
   assign x_tlb_miss      = !x_is_result && !x_data_only && !x_misaligned && !x_cbo_ill &&
-                           !tlb_o.resp_hit;
+                           !x_is_pf && !tlb_o.resp_hit;
 
   // Precedence as in the privileged specification: misalignment, then page fault, then access
   // fault (the physical-attribute check of the translated address).
   always_comb begin
     x_exc = '0;
-    if (!x_is_result && !x_data_only) begin
+    if (!x_is_result && !x_data_only && !x_is_pf) begin
       if (x_cbo_ill) begin
         x_exc.valid = 1'b1;
         x_exc.cause = EXC_ILLEGAL_INSTR;
@@ -343,11 +355,12 @@ module wh_lsu_pipe
 
   // No address trigger matches a cache-block operation (the debug specification leaves
   // them unspecified; the reference model makes the same choice).
-  assign x_exc_trig = (x_trig.valid && !x_is_cbo) ? x_trig : x_exc;
+  assign x_exc_trig = (x_trig.valid && !x_is_cbo && !x_is_pf) ? x_trig : x_exc;
 
   // A replay whose refill failed does not ask the cache again: it faults in R.
   assign dc_o.req_valid = x_live && x_is_load && (x_op_q.op != OP_LR) && tlb_o.resp_hit &&
-                          !x_exc.valid && tlb_o.resp_cacheable && !x_err_q;
+                          !x_exc.valid && tlb_o.resp_cacheable && !x_err_q &&
+                          (!x_is_pf || x_pf_go);
   // The page offset (which holds the cache's set index and bank) comes straight from the
   // adder, so the tag-array address does not wait for the DTLB; only the page number does.
   assign dc_o.req_paddr = {
@@ -485,7 +498,10 @@ module wh_lsu_pipe
       r_cause = (r_op_q.op == OP_LR || r_op_q.op == OP_LOAD) ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS;
     end else begin
       r_lq_upd_o.valid = r_live;
-      if (r_exc_q.valid) begin
+      if (r_op_q.op == OP_PREFETCH) begin
+        // A hint is done in R whatever the cache said; a miss goes on filling its line
+        r_value = 1'b1;
+      end else if (r_exc_q.valid) begin
         r_fault = 1'b1;
         r_cause = r_exc_q.cause;
       end else if (r_err_q) begin
@@ -525,7 +541,8 @@ module wh_lsu_pipe
       end else begin
         r_lq_upd_o.state = LQ_RETRY;
       end
-      r_lq_upd_o.data = r_value;
+      // A hint obtained no value an ordering check could find stale
+      r_lq_upd_o.data = r_value && (r_op_q.op != OP_PREFETCH);
     end
   end
 
@@ -558,7 +575,7 @@ module wh_lsu_pipe
   end
   assign wakeup_o.tag = r_op_q.rd_preg;
   // Loads completed, device loads and LR (head results) included
-  assign ev_load_o      = r_live && (r_value || r_fault) &&
+  assign ev_load_o      = r_live && (r_value || r_fault) && (r_op_q.op != OP_PREFETCH) &&
                           ((r_op_q.kind != LK_RESULT) || (r_op_q.op == OP_LOAD) ||
                            (r_op_q.op == OP_LR));
 

@@ -16,6 +16,9 @@ package wh_lsu_pkg;
   localparam int unsigned EnvcfgCbze = 7;
   localparam logic [1:0] CbieIllegal = 2'b00;
   localparam logic [1:0] CbieFlush = 2'b01;
+  // satp.MODE (bits 63:60); Bare: no translation
+  localparam int unsigned SatpModeLsb = 60;
+  localparam logic [3:0] SatpModeBare = 4'd0;
   localparam int unsigned LsuMshrBits = (DcacheMshrs > 1) ? $clog2(DcacheMshrs) : 1;
 
   typedef logic [LsuMshrBits-1:0] lsu_mshr_t;

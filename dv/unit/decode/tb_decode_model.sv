@@ -50,6 +50,9 @@ class tb_decode_model;
     add(32'h0000707f, 32'h00002013, FU_ALU, OP_SLT, "I");
     add(32'h0000707f, 32'h00003013, FU_ALU, OP_SLTU, "I");
     add(32'h0000707f, 32'h00004013, FU_ALU, OP_XOR, "I");
+    // Zicbop: ORI to x0 with imm[4:0] 1 or 3 is prefetch.r / prefetch.w (a load-class hint)
+    add(32'h01f07fff, 32'h00106013, FU_LD, OP_PREFETCH, "PF");
+    add(32'h01f07fff, 32'h00306013, FU_LD, OP_PREFETCH, "PF");
     add(32'h0000707f, 32'h00006013, FU_ALU, OP_OR, "I");
     add(32'h0000707f, 32'h00007013, FU_ALU, OP_AND, "I");
     add(32'hfc00707f, 32'h00001013, FU_ALU, OP_SLL, "SH");
@@ -89,6 +92,11 @@ class tb_decode_model;
     add(32'hfe00707f, 32'h0200703b, FU_DIV, OP_REMU, "RW");
     add(32'h0000707f, 32'h0000000f, FU_SYS, OP_FENCE, "NONE");
     add(32'h0000707f, 32'h0000100f, FU_SYS, OP_FENCE_I, "NONE");
+    // Zicbom, Zicboz: MISC-MEM funct3 010, rd 0, the operation in imm[11:0]
+    add(32'hfff07fff, 32'h0000200f, FU_ST, OP_CBO_INVAL, "CBO");
+    add(32'hfff07fff, 32'h0010200f, FU_ST, OP_CBO_CLEAN, "CBO");
+    add(32'hfff07fff, 32'h0020200f, FU_ST, OP_CBO_FLUSH, "CBO");
+    add(32'hfff07fff, 32'h0040200f, FU_ST, OP_CBO_ZERO, "CBO");
     add(32'hffffffff, 32'h00000073, FU_SYS, OP_ECALL, "NONE");
     add(32'hffffffff, 32'h00100073, FU_SYS, OP_EBREAK, "NONE");
     add(32'hffffffff, 32'h30200073, FU_SYS, OP_MRET, "NONE");
@@ -226,6 +234,15 @@ class tb_decode_model;
         u.src2_imm  = (pats[hit].fmt == "CSRI");
         u.imm       = {20'b0, w[31:20]};
         u.serialize = 1;
+      end
+      "CBO": begin
+        u.rs1_valid = 1;
+        u.mem_size  = MEM_D;
+      end
+      "PF": begin
+        u.rs1_valid = 1;
+        u.src2_imm  = 1;
+        u.imm       = {{20{w[31]}}, w[31:25], 5'b0};
       end
       "SFENCE": begin
         u.rs1_valid = 1;

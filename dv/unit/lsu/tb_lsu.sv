@@ -18,7 +18,9 @@
 // (cbo.clean/flush/inval/zero) run among them, with the privilege and the envcfg registers
 // changed at traps: their illegal-instruction cases, faults, drained operation (cbo.inval as
 // flush where CBIE says), order and privilege are checked from the CMO specification's rules,
-// and younger loads of a zeroed line must read zeros. One PASS or FAIL line.
+// and younger loads of a zeroed line must read zeros. Prefetch hints (prefetch.r/w) must
+// complete without an exception or a register write wherever they point. One PASS or FAIL
+// line.
 module tb;
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -115,6 +117,7 @@ module tb;
     K_LR,
     K_SC,
     K_CBO,
+    K_PF,
     K_BRANCH
   } kind_e;
 
@@ -199,6 +202,7 @@ module tb;
   int unsigned n_cbo[4];  // cache-block operations drained: clean, flush, inval, zero
   int unsigned n_cbo_ill;  // ... that raised an illegal-instruction exception
   int unsigned n_cbo_inv_fl;  // cbo.inval performed as a flush
+  int unsigned n_pf;  // prefetch hints committed
   // Speculative broadcasts of the last two cycles, per pipe ([1] the older)
   logic [1:0][1:0] spec_hist_v;
   preg_t [1:0][1:0] spec_hist_tag;
@@ -376,6 +380,19 @@ module tb;
       i.addr     = ((w == 0) ? TbFaultBase : (w == 1) ? TbDevErrBase : (w == 2) ? TbDevBase :
                     TbMemBase) + longint'($urandom_range(95));
     end
+    // A prefetch hint (no destination, an offset with imm[4:0] = 0) on any of the bench's
+    // regions: it never faults
+    if (!sc_now && (i.kind == K_LOAD) && ($urandom_range(99) < 5)) begin
+      int w = $urandom_range(9);
+      i.kind = K_PF;
+      i.op = OP_PREFETCH;
+      i.size = MEM_B;
+      i.sgn = 1'b0;
+      i.imm = i.imm & ~32'h1f;
+      i.rd_valid = 1'b0;
+      i.addr     = ((w == 0) ? TbFaultBase : (w == 1) ? TbErrBase : (w == 2) ? TbDevBase :
+                    TbMemBase) + longint'($urandom_range(95));
+    end
     // The privilege and envcfg change only while nothing is in flight: those of now are the
     // instruction's
     i.priv    = (cur_priv != PRIV_U);
@@ -398,7 +415,7 @@ module tb;
   endfunction
 
   function automatic bit uses_lq(kind_e k);
-    return (k == K_LOAD) || (k == K_LR);
+    return (k == K_LOAD) || (k == K_LR) || (k == K_PF);
   endfunction
 
   function automatic bit uses_sq(kind_e k);
@@ -691,7 +708,7 @@ module tb;
         end else if ((e.kind == K_CBO) && (e.addr < TbMemBase)) begin
           // No block of a non-cacheable region can be operated on
           exp_cause = EXC_STORE_ACCESS;
-        end else if (e.kind == K_CBO) begin
+        end else if ((e.kind == K_CBO) || (e.kind == K_PF)) begin
           exp_exc = 1'b0;
         end else if (is_misaligned(e.size, e.addr)) begin
           exp_cause = uses_sq(e.kind) ? EXC_STORE_MISALIGNED : EXC_LOAD_MISALIGNED;
@@ -724,7 +741,7 @@ module tb;
       end
       if (is_mem(
               e.kind
-          ) && (e.kind != K_CBO) && !is_misaligned(
+          ) && (e.kind != K_CBO) && (e.kind != K_PF) && !is_misaligned(
               e.size, e.addr
           ) && (is_fault(
               e.addr
@@ -800,6 +817,12 @@ module tb;
           end
           if (resv_valid && (resv_line == (e.addr >> 6))) resv_valid = 1'b0;
           n_commit_amo++;
+        end
+        K_PF: begin
+          if (e.has_value) begin
+            $fatal(1, "FAIL lsu: rob %0d prefetch %h wrote a register", r.idx, e.addr);
+          end
+          n_pf++;
         end
         K_CBO: begin
           drain_t d;
@@ -1048,6 +1071,7 @@ module tb;
     n_cbo         = '{0, 0, 0, 0};
     n_cbo_ill     = 0;
     n_cbo_inv_fl  = 0;
+    n_pf          = 0;
     spec_hist_v   = '0;
     n_fence       = 0;
     min_lat       = 1000;
@@ -1101,12 +1125,14 @@ module tb;
     $display("lsu: store address or data parts issued alone %0d", n_split_parts);
     $display("lsu: cache-block operations clean %0d flush %0d (inval as flush %0d) inval %0d",
              n_cbo[0], n_cbo[1], n_cbo_inv_fl, n_cbo[2]);
-    $display("lsu: cbo.zero %0d, cache-block operations illegal %0d", n_cbo[3], n_cbo_ill);
+    $display("lsu: cbo.zero %0d, cache-block operations illegal %0d, prefetch hints %0d", n_cbo[3],
+             n_cbo_ill, n_pf);
     if ((n_stlf == 0) || (n_sc_ok == 0) || (n_commit_dev == 0) || (n_traps == 0) ||
         (n_kills == 0) || (n_commit_amo == 0) || (tlb_misses == 0) || (n_fence == 0) ||
         (n_spec_hit == 0) || (n_spec_cancel == 0) || (n_refetch == 0) || (n_ss_wait == 0) ||
         (n_refill_err == 0) || (n_split_parts == 0) || (n_cbo[0] == 0) || (n_cbo[1] == 0) ||
-        (n_cbo[2] == 0) || (n_cbo[3] == 0) || (n_cbo_ill == 0) || (n_cbo_inv_fl == 0)) begin
+        (n_cbo[2] == 0) || (n_cbo[3] == 0) || (n_cbo_ill == 0) || (n_cbo_inv_fl == 0) ||
+        (n_pf == 0)) begin
       $fatal(1, "FAIL lsu: a feature was not exercised (counts above)");
     end
     if (n_viol_ev != n_refetch) begin
