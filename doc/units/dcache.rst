@@ -386,7 +386,9 @@ once performed, and holds the port until then; the block is the 64-byte line of
     invalidate; this is what ``cbo.inval`` does in M mode and with CBIE = 11).
   - ``cbo.zero``: the 8 words are written with zeros, one bank a cycle (8 cycles; the banks
     have one write port), and the line is marked dirty; the reservation on the line is
-    cleared as by a store.
+    cleared as by a store. With ``req_uncached`` (the operation came through a page of
+    Svpbmt type NC or IO, whose loads read memory) the engine then looks the line up again
+    and flushes it, so the zeros are in memory at the answer.
 
 * Line absent, an MSHR holds it (a refill in flight, a prefetch, store bytes waiting):
 
@@ -403,7 +405,8 @@ once performed, and holds the port until then; the block is the 64-byte line of
   install allocates the line (a dirty victim is written back as usual). Without a free MSHR
   it waits for one, as a parked store does.
 
-* Answer: ``cbo.zero`` once its last word is written (in the banks or in the MSHR);
+* Answer: ``cbo.zero`` once its last word is written (in the banks or in the MSHR; through an
+  NC or IO page after the flush that follows);
   ``cbo.clean``, ``cbo.flush`` and ``cbo.inval`` once, in addition, no write-back buffer entry
   waits for its B response (the engine waits for ``wbb_busy`` low), so that when the
   load-store unit frees the entry the cleaned data has reached memory and no older write-back
@@ -418,6 +421,11 @@ the invalidate makes visible. The install engine runs between the steps of an op
 (refills go first); the operation holds the arrays (``arr_busy``) only in its lookup and
 while it writes banks or merges. The store pipeline accepts nothing while an operation is in
 service.
+
+Prefetch hints (Zicbop ``prefetch.r``, ``prefetch.w``) arrive on the load ports as loads
+whose answer nobody waits for (the load-store unit completes them at once): a hit does
+nothing, a miss allocates an MSHR, fetches the line and trains the stream prefetcher like any
+demand miss (``EV_DCACHE_MISS`` counts it).
 
 Performance events
 ------------------
@@ -475,8 +483,10 @@ Cache-block operations are 8% of the random store-port requests (any byte of a l
 the refill-error window): after a clean or a flush every word of the line must be in the bus
 memory; an invalidate or a zero is recorded when it is accepted, so a load from then to the
 answer may return the old value or the new one (the line's bus-memory value, or zeros), and
-only the new one after the answer. The run requires each of the four operations, one that
-found its line present and a management operation that found it in an MSHR. Store-port
+only the new one after the answer. A quarter of them come with ``req_uncached`` (an NC or
+IO page): after such a ``cbo.zero`` the bus memory must hold the zeros. The run requires each
+of the four operations, one that found its line present, a management operation that found
+it in an MSHR and a zero through an NC page. Store-port
 requests carry a random privilege; a device read or write must carry it on AxPROT[0], a
 write-back must be privileged. A directed sequence follows the store stream, checked against
 the values it wrote: ``cbo.clean`` of a dirty line puts its data in memory and leaves the
@@ -537,11 +547,14 @@ Not built yet
   are untranslated.
 * No prefetch for ownership: a store's line is fetched only when the committed store misses
   (the store queue sends no request when the address is known before commit).
+* A prefetch hint (Zicbop) reaches the cache as a demand lookup only while loads and stores
+  are untranslated (see the load-store unit).
 * Device accesses, AMO, LR/SC and walker updates are served one at a time.
 * Cache-block operations are served one at a time by the serial engine; ``cbo.zero`` writes
   one word a cycle (8 cycles a line).
 * Svpbmt NC pages go to the bus as device transfers (AxCACHE 0000, single beats), not as
   normal non-cacheable bufferable transfers (AxCACHE 0011): the translation reports only
   whether an access is cacheable.
-* ``wh_dcache_store`` (about 710 lines) and ``wh_dcache`` (about 830 lines) are past the house
-  size for one module; the store pipeline is not yet a module of its own.
+* ``wh_dcache_store`` (about 800 lines with the cache-block operations) and ``wh_dcache``
+  (about 890 lines) are past the house size for one module; the store pipeline and the
+  cache-block engine are not yet modules of their own.

@@ -363,15 +363,17 @@ and as a load for the other three (read permission, A only; a page that permits 
 permits them, since W without R is reserved). Every fault is reported as a store fault: a
 page fault as ``EXC_STORE_PAGE_FAULT``, a PMP or physical-region fault as
 ``EXC_STORE_ACCESS``, with tval the value of rs1 (not rounded to the block; Spike reports the
-block's base). An operation whose access is not cacheable (``resp_cacheable`` low: a device
-region by the physical memory attributes, or a page of Svpbmt type NC or IO) takes
-``EXC_STORE_ACCESS`` too: Spike does so for the management operations outside main memory,
-and ``cbo.zero`` is performed only by allocating a line. Software operates on a block
-through a mapping of type PMA (the translation does not tell the unit whether an NC or IO
-page lies in main memory). No load or store address trigger matches a cache-block operation
-(the debug specification leaves it open). The store-queue entry is written with the physical
-address, mask 8'hFF, its data known (there is no data part) and the completion follows the
-ordering check like a store's; the commit trace shows no store for it (``store_info_o``).
+block's base). A physical address outside main memory (the device region of the physical
+memory attributes: no block there can be cached) takes ``EXC_STORE_ACCESS`` too, as Spike
+does for the management operations. Through a page of Svpbmt type NC or IO in main memory
+the operation works on the physical block (a line of it may be cached through a PMA
+mapping); its store-queue entry is marked uncached, which tells the cache to make
+``cbo.zero``'s zeros reach memory (it flushes the zeroed line). No load or store address
+trigger matches a cache-block operation (the debug specification leaves it open). The
+store-queue entry is written with the physical address, mask 8'hFF, its data known (there is
+no data part) and the completion follows the ordering check like a store's; it is never a
+head operation, whatever its memory type, and the commit trace shows no store for it
+(``store_info_o``).
 
 Ordering within the unit: a CBO entry matches every access to its 64-byte line, not only its
 8-byte word:
@@ -387,7 +389,8 @@ Ordering within the unit: a CBO entry matches every access to its 64-byte line, 
   ``cbo.zero`` or ``cbo.inval`` writes over the result.
 
 Drain: a committed CBO at the store-queue head is presented to the store port with its
-operation (``req_op`` = ``OP_CBO_*``, ``req_uncached`` 0, the line's physical address). The
+operation (``req_op`` = ``OP_CBO_*``, ``req_uncached`` set through an NC or IO page, the
+line's physical address). The
 cache answers it once performed (``resp_valid``, several cycles later, see the data-cache
 section): the entry is freed then, and the next committed store is presented only after the
 answer. A bus error on the write-back of a clean or flush cannot be precise and goes to the

@@ -15,8 +15,9 @@
 // B is in. OP_CBO_*: clean/flush/inval probe the MSHRs, wait for a refill of their line, have
 // the install engine write back and/or invalidate a present way (cbo_*), answer once no
 // write-back awaits its B; zero writes 8 zero words into the line or its MSHR (allocated with
-// the read held). hz_*_o: lines of answered stores not yet written (loads refuse them).
-// lk_priv_o / dev_priv_o: AxPROT[0] of the request (req_priv; walker updates 1).
+// the read held), through an NC or IO page (req_uncached) then flushes the line. hz_*_o:
+// lines of answered stores not yet written (loads refuse them). lk_priv_o / dev_priv_o:
+// AxPROT[0] of the request (req_priv; walker updates 1).
 module wh_dcache_store
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -155,6 +156,7 @@ module wh_dcache_store
   logic                           priv_q;  // the request in service is privileged
   dc_bank_t                       zero_word_q;  // cbo.zero: word written this cycle
   logic                           zero_hit_q;  // ... into the present line, else its MSHR
+  logic                           nc_q;  // a cache-block operation through an NC or IO page
   // Store pipeline: L (lookup) and W (write) stages
   logic                           l_valid_q;
   logic                           l_reread_q;  // L must read its tag again before the lookup
@@ -433,7 +435,7 @@ module wh_dcache_store
       tag_re_o  = 1'b1;
       tag_set_o = st_i.req_paddr[DcOffsetBits+:DcIndexBits];
     end else if (accept_serial) begin
-      tag_re_o = !req_uncached && (req_op != OP_FENCE_I);
+      tag_re_o = (!req_uncached || op_is_cbo(req_op)) && (req_op != OP_FENCE_I);
     end else if (l_stall || (l_valid_q && l_reread_q && (state_q == ST_IDLE) && !ins_block_i)) begin
       tag_re_o  = 1'b1;
       tag_set_o = l_paddr_q[DcOffsetBits+:DcIndexBits];
@@ -470,7 +472,7 @@ module wh_dcache_store
         end else if (accept_serial) begin
           if (req_op == OP_FENCE_I) begin
             state_d = ST_CLEAN;
-          end else if (!req_uncached) begin
+          end else if (!req_uncached || op_is_cbo(req_op)) begin
             state_d = ST_LOOKUP;
           end else if (req_op == OP_LOAD) begin
             state_d = ST_DEV_AR;
@@ -544,7 +546,8 @@ module wh_dcache_store
       ST_CLEAN:     state_d = clean_done_i ? ST_IDLE : ST_CLEAN;
       ST_CBO_LINE:  state_d = cbo_done_i ? ST_CBO_DRAIN : ST_CBO_LINE;
       ST_CBO_DRAIN: state_d = wbb_busy_i ? ST_CBO_DRAIN : ST_IDLE;
-      ST_CBO_ZERO:  state_d = zero_last ? ST_IDLE : ST_CBO_ZERO;
+      // Through an NC or IO page the zeros must reach memory: the line is flushed next
+      ST_CBO_ZERO:  state_d = zero_last ? (nc_q ? ST_REREAD : ST_IDLE) : ST_CBO_ZERO;
       default:      state_d = ST_IDLE;
     endcase
   end
@@ -568,7 +571,7 @@ module wh_dcache_store
         resp_valid = !wbb_busy_i;
       end
       ST_CBO_ZERO: begin
-        resp_valid = zero_last;
+        resp_valid = zero_last && !nc_q;
       end
       ST_AMO_WR: begin
         resp_valid = 1'b1;
@@ -726,6 +729,7 @@ module wh_dcache_store
       quiet_q      <= 1'b0;
       upd_defer_q  <= '0;
       zero_word_q  <= '0;
+      nc_q         <= 1'b0;
     end else begin
       state_q <= state_d;
       if (l_park) begin
@@ -757,6 +761,11 @@ module wh_dcache_store
       end else begin
         zero_word_q <= '0;
       end
+      if (accept_serial) begin
+        nc_q <= !upd_first && st_i.req_uncached && op_is_cbo(st_i.req_op);
+      end else if ((state_q == ST_CBO_ZERO) && zero_last) begin
+        nc_q <= 1'b0;
+      end
     end
   end
 
@@ -769,6 +778,8 @@ module wh_dcache_store
       size_q  <= MEM_D;
       wdata_q <= l_wdata_q;
       mask_q  <= l_mask_q;
+    end else if ((state_q == ST_CBO_ZERO) && zero_last && nc_q) begin
+      op_q <= OP_CBO_FLUSH;
     end else if (accept_serial) begin
       expect_q <= upd_i.req_expect;
       priv_q  <= upd_first || st_i.req_priv;

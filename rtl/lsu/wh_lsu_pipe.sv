@@ -246,7 +246,8 @@ module wh_lsu_pipe
   logic x_is_cbo;  // a cache-block operation: rs1 is the address, never misaligned
   logic x_cbo_mgmt;  // clean, flush or inval: translated as a load, faults as a store
   logic x_cbo_ill;  // not allowed at this privilege by menvcfg / senvcfg
-  logic x_cbo_fault;  // not cacheable: the block cannot be operated on
+  logic x_cbo_fault;  // outside cacheable main memory: no block to operate on
+  logic x_in_mem;  // the physical address lies in main memory (cacheable by its attributes)
   lsu_op_t x_op_eff;  // the operation as performed (cbo.inval as a flush where envcfg says)
   logic x_is_pf;  // a prefetch hint: no exception, no wait, no walk
   logic x_pf_go;  // ... its address is translated without a walk and may be accessed
@@ -288,7 +289,11 @@ module wh_lsu_pipe
     // no translation) and may carry cbo.inval already turned into a flush.
     x_cbo_ill = x_cbo_ill && x_is_cbo && (x_op_q.kind == LK_STORE);
   end
-  assign x_cbo_fault = x_is_cbo && !tlb_o.resp_cacheable;
+  // A page of Svpbmt type NC or IO in main memory is operated on by physical address (its
+  // line may be cached through another mapping); the entry is marked uncached so that the
+  // cache also makes cbo.zero's zeros reach memory.
+  assign x_in_mem = (tlb_o.resp_paddr >= MemBase) && ((tlb_o.resp_paddr - MemBase) < MemSize);
+  assign x_cbo_fault = x_is_cbo && !x_in_mem;
 
   always_comb begin
     x_op_eff = x_op_q;
@@ -376,7 +381,7 @@ module wh_lsu_pipe
   assign x_tlb_wait_o = x_tlb_miss;
   assign x_tlb_ready_o = tlb_o.refill;
   assign x_exc_o = x_exc_trig.valid;
-  assign x_uncached_o = !tlb_o.resp_cacheable && !x_is_cbo;
+  assign x_uncached_o = !tlb_o.resp_cacheable;
   assign x_raw_o = x_data_q;
   assign x_mask_o = x_is_cbo ? 8'hFF : byte_mask(x_op_q.size, x_vaddr[2:0]);
   assign ev_tlb_miss_o = x_live && x_tlb_miss;
@@ -419,7 +424,7 @@ module wh_lsu_pipe
   always_comb begin
     st_complete_o = '0;
     st_complete_o.valid = w_live && w_is_store &&
-        ((((w_op_q.op == OP_STORE) || op_is_cbo(w_op_q.op)) && !w_uncached_q) || w_exc_q.valid);
+        (((w_op_q.op == OP_STORE) && !w_uncached_q) || op_is_cbo(w_op_q.op) || w_exc_q.valid);
     st_complete_o.rob_id = w_op_q.rob_id;
     st_complete_o.exc_valid = w_exc_q.valid;
     st_complete_o.exc_cause = w_exc_q.cause;

@@ -300,12 +300,14 @@ module wh_lsu_sq
   assign drain_priv_o = ent_q[head_q].priv;
   assign drained_o = (head_q == cmt_q) && !(valid_q[head_q] && committed_q[head_q]);
 
+  // A cache-block operation always drains after commit, also through an NC or IO page
+  logic hd_cbo;
+  assign hd_cbo = op_is_cbo(ent_q[cmt_q].op.op);
   assign hd_valid_o    = drained_o && valid_q[cmt_q] && addr_valid_q[cmt_q] &&
                          data_valid_q[cmt_q] && !exc_q[cmt_q] &&
-                         (((ent_q[cmt_q].op.op != OP_STORE) && !op_is_cbo(
-      ent_q[cmt_q].op.op
-  )) || ent_q[cmt_q].uncached) && !performed_q[cmt_q] && head_valid_i &&
-      (ent_q[cmt_q].rob_id == head_id_i) && !kill[cmt_q];
+                         ((ent_q[cmt_q].op.op != OP_STORE) || ent_q[cmt_q].uncached) && !hd_cbo &&
+                         !performed_q[cmt_q] &&
+                         head_valid_i && (ent_q[cmt_q].rob_id == head_id_i) && !kill[cmt_q];
   assign hd_op_o = ent_q[cmt_q].op;
   assign hd_vaddr_o = ent_q[cmt_q].vaddr;
   assign hd_paddr_o = ent_q[cmt_q].paddr;

@@ -193,6 +193,7 @@ module tb;
   int unsigned n_cbo[4];  // cache-block operations answered, by kind
   int unsigned n_cbo_hit = 0;  // ... that found their line in the arrays
   int unsigned n_cbo_mshr = 0;  // ... that found it in an MSHR
+  int unsigned n_cbo_nc_zero;  // cbo.zero through an NC page
   longint unsigned dq_last_rdata;  // value of the last store-port load
   logic sd_lr_pending;  // an SC to the LR's address follows
   longint unsigned sd_lr_addr;
@@ -287,9 +288,12 @@ module tb;
     end else if (cbo) begin
       // A cache-block operation at any byte of a line outside the refill-error window
       op_e cbo_ops[4] = '{OP_CBO_CLEAN, OP_CBO_FLUSH, OP_CBO_INVAL, OP_CBO_ZERO};
-      sd_op   = cbo_ops[$urandom_range(3)];
-      a       = cache_addr($urandom_range(4, 99));
-      sd_size = MEM_D;
+      sd_op       = cbo_ops[$urandom_range(3)];
+      a           = cache_addr($urandom_range(4, 99));
+      sd_size     = MEM_D;
+      // Through a page of Svpbmt type NC or IO (req_uncached): the same operation, and the
+      // zeros of cbo.zero in memory
+      sd_uncached = ($urandom_range(3) == 0);
     end else if (kind < 55) begin
       sd_op   = OP_STORE;
       a       = cache_addr($urandom_range(99));
@@ -393,7 +397,7 @@ module tb;
       // An SC without a reservation fails without any access
       err_expected = 1'b0;
     end
-    if (sd_uncached && (sd_op != OP_LOAD) && (sd_op != OP_STORE)) begin
+    if (sd_uncached && (sd_op != OP_LOAD) && (sd_op != OP_STORE) && !op_is_cbo(sd_op)) begin
       err_expected = 1'b1;
     end
     if ((sd_op == OP_STORE) && !sd_uncached) begin
@@ -437,6 +441,13 @@ module tb;
           longint unsigned wk = line * 8 + longint'(k);
           write_done(wk, r, (sd_op == OP_CBO_ZERO) ? 64'd0 : bus_word(wk));
           touched.push_back(wk);
+          if ((sd_op == OP_CBO_ZERO) && sd_uncached && (bus_word(wk) != 0)) begin
+            $fatal(1, "FAIL dcache: cbo.zero %h through an NC page left %h in memory at %h",
+                   sd_addr, bus_word(wk), wk * 8);
+          end
+        end
+        if ((sd_op == OP_CBO_ZERO) && sd_uncached) begin
+          n_cbo_nc_zero++;
         end
         if (resv_valid && (resv_line == line)) begin
           resv_valid = 1'b0;
@@ -531,6 +542,7 @@ module tb;
       n_st_err_store <= 0;
       n_clean        <= 0;
       n_cbo          <= '{0, 0, 0, 0};
+      n_cbo_nc_zero  <= 0;
       n_fast         <= 0;
       n_err_stores   <= 0;
       burst_left     <= 0;
@@ -909,7 +921,8 @@ module tb;
            merges[0] + merges[1] + merges[2], nacks[0] + nacks[1] + nacks[2]);
     $write(" fence.i %0d; cbo clean %0d flush %0d inval %0d zero %0d", n_clean, n_cbo[0], n_cbo[1],
            n_cbo[2], n_cbo[3]);
-    $write(" (line present %0d, in an MSHR %0d);", n_cbo_hit, n_cbo_mshr);
+    $write(" (line present %0d, in an MSHR %0d, zero through NC %0d);", n_cbo_hit, n_cbo_mshr,
+           n_cbo_nc_zero);
     $write(" err %0d; stores %0d amo %0d sc %0d/%0d dev %0d err %0d;", errs[0] + errs[1] + errs[2],
            n_store, n_amo, n_sc_ok, n_sc_fail, n_dev, n_st_err);
     $display(" writebacks %0d conflicts %0d mshr-full cycles %0d; swept %0d words", ev_wb,
@@ -931,7 +944,7 @@ module tb;
         (n_sc_fail == 0) || (n_amo == 0) || (n_dev == 0) || (n_st_err == 0) || (n_clean == 0) ||
         ((errs[0] + errs[1]) == 0) || ((merges[0] + merges[1]) == 0) || (hits[2] == 0) ||
         (errs[2] == 0) || (n_cbo[0] == 0) || (n_cbo[1] == 0) || (n_cbo[2] == 0) ||
-        (n_cbo[3] == 0) || (n_cbo_hit == 0) || (n_cbo_mshr == 0)) begin
+        (n_cbo[3] == 0) || (n_cbo_hit == 0) || (n_cbo_mshr == 0) || (n_cbo_nc_zero == 0)) begin
       $fatal(1, "FAIL dcache: a feature was not exercised (counts above)");
     end
     $display("dcache streaming misses, 100-cycle memory: %0d lines in %0d cycles, %0d.%02d B/cycle",
