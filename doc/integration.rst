@@ -169,10 +169,17 @@ performed in the L1 data cache and are atomic only with respect to this hart (no
 atomic transactions on AXI). AxPROT[0] marks privileged accesses (M or S mode, page-table
 walks, write-backs): a load or a line refill takes the effective privilege of the access that
 caused it, a store (also one that drains from the store queue after a return to U mode) the
-privilege it executed with, an instruction fetch the privilege of the fetch; AxPROT[1] is the bus interface unit's ``ProtNonSecure`` parameter (0 by
-default: every access secure), AxPROT[2] marks instruction fetches. AxCACHE is ``4'b1111``
-(write-back, allocate) for cacheable line transfers and ``4'b0000`` (device non-bufferable)
-for device accesses. Every AXI output leaves from a register in the ``sys_clk_i`` domain.
+privilege it executed with, an instruction fetch the privilege of the fetch; AxPROT[1] is
+the bus interface unit's ``ProtNonSecure`` parameter (0 by default: every access secure),
+AxPROT[2] marks instruction fetches. AxCACHE is ``4'b1111`` (write-back, allocate) for
+cacheable line transfers and ``4'b0000`` (device non-bufferable) for device accesses. The
+memory type decides which: main memory through a PMA page (or untranslated) is cacheable;
+the device region, and pages of Svpbmt type NC or IO, are accessed as device transfers (NC is
+not yet given the normal non-cacheable bufferable encoding ``4'b0011``). Cache-block
+operations (Zicbom, Zicboz) cause only line transfers: a refill, or the write-back of a
+dirty line by ``cbo.clean`` or ``cbo.flush``, whose B response the core waits for before the
+operation retires from the store queue, so a device write that software orders after it
+with a FENCE (a DMA start) reaches the bus after the data. Every AXI output leaves from a register in the ``sys_clk_i`` domain.
 Responses on different IDs may return in any order. SLVERR and DECERR become access faults on
 the instruction that caused the access (a load, an AMO, LR or SC, a device access, a fetch, or
 the access whose page walk failed); a refill that fails is not installed.

@@ -288,8 +288,9 @@ Head operations and the store port
 
 ``wh_lsu_head`` owns ``dc_st_o``:
 
-* Drain: the oldest committed cacheable store is sent (address, aligned data, mask); its
-  response frees the store-queue head. One store is in service at a
+* Drain: the oldest committed cacheable store or cache-block operation is sent (address,
+  aligned data, mask, operation, the privilege the store executed with); its response frees
+  the store-queue head. One store is in service at a
   time, so the drain rate follows the cache's store port (one per two cycles). A bus error on
   a committed store cannot be reported precisely: the data cache reports it to the
   bus-error record (``wh_bus_err_if``) and the store's answer frees the entry as usual.
