@@ -41,11 +41,14 @@ Interfaces
    * - ``dc_ld0_o``, ``dc_ld1_o``
      - data-cache load ports, request in S+2 (T), response in S+4 (T+2)
    * - ``dc_st_o``
-     - the cache's in-order port: committed stores, head operations
+     - the cache's in-order port: committed stores and cache-block operations, head
+       operations; ``req_priv`` the privilege of the access
    * - ``store_info_o``
      - the oldest uncommitted store (address, data in the low bytes, size) for the trace
    * - ``ctrl_i``
-     - not used yet (translation controls are the MMU's)
+     - ``priv``, ``menvcfg``, ``senvcfg`` for the cache-block operations' illegal-instruction
+       check; ``ld_st_priv``, recorded with each store for AxPROT[0] (translation controls
+       are the MMU's)
    * - ``perf_o``
      - ``EV_LOAD`` (loads completed), ``EV_STORE`` (stores executed), ``EV_STLF`` (loads
        forwarded from the store queue), ``EV_DTLB_MISS``, ``EV_ORDER_VIOLATION`` (violation
@@ -327,8 +330,9 @@ Head operations and the store port
 
 ``wh_lsu_head`` owns ``dc_st_o``:
 
-* Drain: the oldest committed cacheable store is sent (address, aligned data, mask); its
-  response frees the store-queue head. One store is in service at a
+* Drain: the oldest committed cacheable store or cache-block operation is sent (address,
+  aligned data, mask, operation, the privilege the store executed with); its response frees
+  the store-queue head. One store is in service at a
   time, so the drain rate follows the cache's store port (one per two cycles). A bus error on
   a committed store cannot be reported precisely: the data cache reports it to the
   bus-error record (``wh_bus_err_if``) and the store's answer frees the entry as usual.
@@ -351,6 +355,89 @@ Head operations and the store port
 
 Faults: misaligned accesses raise ``EXC_LOAD_MISALIGNED`` or ``EXC_STORE_MISALIGNED`` (AMO,
 SC) with the address in ``tval``, as Spike does; nothing misaligned reaches the cache.
+
+Cache-block operations
+----------------------
+
+The cache-block operations of Zicbom (``cbo.clean``, ``cbo.flush``, ``cbo.inval``) and Zicboz
+(``cbo.zero``) work on the 64-byte block of the data cache that holds the address in rs1 (the
+cache-block size the platform reports is 64; the bench runs Spike with its default CMO block
+size, 64). They are store-class operations: rename gives them a store-queue entry, MEM0 and
+pipe 0 execute their address part, the store queue carries them in program order with the
+stores, and the drain performs them after they commit, in order with the committed stores
+before and after them (the RISC-V CMO specification orders them like stores for FENCE).
+
+Decode (``wh_instr_decode``): MISC-MEM with funct3 010 and rd = 0; imm[11:0] 0 is
+``cbo.inval`` (``OP_CBO_INVAL``), 1 ``cbo.clean`` (``OP_CBO_CLEAN``), 2 ``cbo.flush``
+(``OP_CBO_FLUSH``), 4 ``cbo.zero`` (``OP_CBO_ZERO``); any other immediate or rd is an illegal
+instruction. Unit FU_ST, rs1 the only operand, immediate 0, size MEM_D.
+
+Prefetch hints (Zicbop): ORI with rd = 0 and imm[4:0] = 1 (``prefetch.r``) or 3
+(``prefetch.w``) decode as ``OP_PREFETCH``, a load-class operation (a load-queue entry, MEM0
+or MEM1) without a destination, at rs1 + {imm[11:5], 00000}. In its X stage it asks the DTLB
+only while loads and stores are untranslated (effective privilege M, or satp.MODE Bare): the
+CMO specification forbids a prefetch to check or set A and D, and a DTLB miss would start a
+walk that may set A. Where the access is permitted (no page or access fault) and cacheable,
+the data-cache request is a load's: a hit does nothing, a miss allocates an MSHR (the line is
+fetched) and trains the stream prefetcher like a demand miss. Whatever the outcome (hit,
+miss, nack, fault, store-queue verdict, no request at all) the hint completes in its R stage
+without an exception and without waiting; the load-queue entry is marked as having obtained
+no value, so no ordering check reports it. No trigger matches it. ``prefetch.i`` (imm[4:0] =
+0) stays the ORI to x0 it encodes: the instruction cache has its own next-line prefetch.
+Translated code (S and U mode with paging) gets no prefetch from the hints.
+
+Illegal instruction (X stage, from ``ctrl_i.priv`` and the envcfg registers on ``ctrl_i``; a
+write of menvcfg or senvcfg holds the instructions after it at rename until it retires, and
+the privilege changes only at a trap or xRET, so both are those of the instruction): below M,
+``cbo.clean`` and ``cbo.flush`` need ``menvcfg.CBCFE``, ``cbo.zero`` ``menvcfg.CBZE``, and
+``cbo.inval`` a ``menvcfg.CBIE`` other than 00; in U mode the same bits of ``senvcfg`` are
+needed too. The operation then completes with ``EXC_ILLEGAL_INSTR`` (the ROB puts the encoding
+in tval) and does nothing else: no translation, no fault of higher number. Without H there is
+no virtual-instruction case.
+
+Effective ``cbo.inval``: in M mode an invalidate; below M, with CBIE = 01 (flush) in menvcfg,
+or in U mode in either menvcfg or senvcfg, it is performed as ``cbo.flush``; otherwise (11)
+as an invalidate. The X stage rewrites the operation to ``OP_CBO_FLUSH`` in that case, so the
+store queue and the cache see the operation to perform.
+
+Address stage (X): the address is rs1 (no offset), never misaligned. Translation is requested
+as a store for ``cbo.zero`` (write permission; D is set or its absence faults, as for a store)
+and as a load for the other three (read permission, A only; a page that permits any access
+permits them, since W without R is reserved). Every fault is reported as a store fault: a
+page fault as ``EXC_STORE_PAGE_FAULT``, a PMP or physical-region fault as
+``EXC_STORE_ACCESS``, with tval the value of rs1 (not rounded to the block; Spike reports the
+block's base). A physical address outside main memory (the device region of the physical
+memory attributes: no block there can be cached) takes ``EXC_STORE_ACCESS`` too, as Spike
+does for the management operations. Through a page of Svpbmt type NC or IO in main memory
+the operation works on the physical block (a line of it may be cached through a PMA
+mapping); its store-queue entry is marked uncached, which tells the cache to make
+``cbo.zero``'s zeros reach memory (it flushes the zeroed line). No load or store address
+trigger matches a cache-block operation (the debug specification leaves it open). The
+store-queue entry is written with the physical address, mask 8'hFF, its data known (there is
+no data part) and the completion follows the ordering check like a store's; it is never a
+head operation, whatever its memory type, and the commit trace shows no store for it
+(``store_info_o``).
+
+Ordering within the unit: a CBO entry matches every access to its 64-byte line, not only its
+8-byte word:
+
+* store-queue search: a load younger than a CBO entry to its line treats it as a partial
+  overlap (``SQV_DRAIN``): the load waits until the CBO has been performed and left the
+  queue, then replays and reads the cache (after ``cbo.zero`` zeros, after ``cbo.inval`` the
+  memory value, as the CMO specification's preserved program order requires for
+  invalidate, clean and flush followed by an overlapping load);
+* ordering check: when a CBO's address is written, every younger load of its line that
+  already obtained its data is a violation (reported from the load, as for a store);
+* younger stores to the line are drained after it (the queue is in order), so a store after
+  ``cbo.zero`` or ``cbo.inval`` writes over the result.
+
+Drain: a committed CBO at the store-queue head is presented to the store port with its
+operation (``req_op`` = ``OP_CBO_*``, ``req_uncached`` set through an NC or IO page, the
+line's physical address). The
+cache answers it once performed (``resp_valid``, several cycles later, see the data-cache
+section): the entry is freed then, and the next committed store is presented only after the
+answer. A bus error on the write-back of a clean or flush cannot be precise and goes to the
+bus-error record, like any write-back error.
 
 Kills
 -----
@@ -380,6 +467,13 @@ Hazards and limits
   cache holds walker reads while the store port has work, which covers committed stores
   (see the data-cache section), but a walk that starts before a page-table store commits
   reads the old entry, as the privileged specification allows before SFENCE.VMA.
+* Zicbop: ``prefetch.r`` and ``prefetch.w`` prefetch only while translation is off; with
+  paging they are dropped (a DTLB lookup that cannot start a walk is not built).
+  ``prefetch.i`` is a no-op.
+* Privilege of committed stores on AXI: the store-queue entry records the effective
+  privilege of the store when it executes (``ctrl_i.ld_st_priv`` M or S) and the drain sends
+  it as ``req_priv`` on ``dc_st_o``, so a store that drains after a return to U mode keeps
+  AxPROT[0] of the mode it executed in.
 
 
 Verification
@@ -404,7 +498,17 @@ violations occur; the bench takes each refetch report as the ROB does (a flush f
 at the head, the load not retired), and a missed violation shows as a wrong value at commit.
 Instruction addresses come from small pools, so store sets form and hold loads; the run
 requires violations (reported as often as ``EV_ORDER_VIOLATION`` counts), store-set waits and
-failed refills to occur. Seeds are fixed (``-GSeed`` selects another).
+failed refills to occur. Cache-block operations are about 4% of the memory instructions (any
+byte of the bench's lines, a few in a page that faults and in device regions), and at each
+trap the bench may change the privilege (M, S, U) and the CBIE, CBCFE and CBZE fields of
+menvcfg and senvcfg: it expects, from the CMO specification's rules, the illegal-instruction
+exception, the store page fault, the store access fault of a non-cacheable address, or no
+exception; for each one that commits, the operation the cache receives in order with the
+stores (``cbo.inval`` as ``OP_CBO_FLUSH`` where CBIE = 01 applies), and the privilege of every
+drained store and operation. A ``cbo.zero`` zeroes the architectural memory at commit, so a
+younger load of its line that read the old value is a failure at commit. The run requires
+each operation, an illegal one and an invalidate performed as a flush. Seeds are fixed
+(``-GSeed`` selects another).
 
 ``make test-lsu-order`` (both configurations) is a directed bench of the ordering machinery
 with the cache model in hit-only mode and a clear period of 2^13 cycles: for an exact, a
