@@ -94,7 +94,6 @@ module wh_lsu_lq
 
   lq_state_e [       N-1:0]        state_q;
   lq_state_e [       N-1:0]        state_d;
-  lq_entry_t [       N-1:0]        ent_q;
   logic      [       N-1:0]        data_q;  // value obtained (speculatively)
   logic      [       N-1:0]        fwd_q;  // ... forwarded from an uncommitted store
   logic      [       N-1:0]        err_q;  // refill failed: the replay faults
@@ -121,6 +120,9 @@ module wh_lsu_lq
     end
     return lq_idx_t'(s);
   endfunction
+
+  // Entry payload, unpacked: a simulator keeps one element per entry, not one wide vector.
+  lq_entry_t ent_q[N];
 
   always_comb begin
     for (int i = 0; i < N; i++) begin

@@ -109,31 +109,30 @@ module wh_lsu_sq
     logic [7:0]  mask;
   } sq_entry_t;
 
-  logic      [       N-1:0] valid_q;
-  logic      [       N-1:0] addr_valid_q;  // address known (or the store faulted)
-  logic      [       N-1:0] data_valid_q;  // data known
-  logic      [       N-1:0] exc_q;
-  logic      [       N-1:0] committed_q;
-  logic      [       N-1:0] performed_q;
-  logic      [       N-1:0] nowrite_q;  // performed SC that failed
-  logic      [       N-1:0] tlb_wait_q;
-  logic      [       N-1:0] tlb_ready_q;
-  sq_entry_t [       N-1:0] ent_q;
-  sq_idx_t                  head_q;
-  sq_idx_t                  head_d;
-  sq_idx_t                  cmt_q;
-  sq_idx_t                  cmt_d;
-  sq_idx_t                  tail_q;
-  sq_idx_t                  tail_d;
-  logic      [SqIdxWidth:0] count_q;
-  logic      [SqIdxWidth:0] count_d;
-  logic      [       N-1:0] kill;
-  logic      [       N-1:0] alloc_hit;
-  rob_id_t   [       N-1:0] alloc_rob;
-  logic      [       N-1:0] commit_set;
-  logic      [       N-1:0] keep;
-  logic                     head_free;
-  logic      [       N-1:0] rp_ready;
+  logic    [       N-1:0] valid_q;
+  logic    [       N-1:0] addr_valid_q;  // address known (or the store faulted)
+  logic    [       N-1:0] data_valid_q;  // data known
+  logic    [       N-1:0] exc_q;
+  logic    [       N-1:0] committed_q;
+  logic    [       N-1:0] performed_q;
+  logic    [       N-1:0] nowrite_q;  // performed SC that failed
+  logic    [       N-1:0] tlb_wait_q;
+  logic    [       N-1:0] tlb_ready_q;
+  sq_idx_t                head_q;
+  sq_idx_t                head_d;
+  sq_idx_t                cmt_q;
+  sq_idx_t                cmt_d;
+  sq_idx_t                tail_q;
+  sq_idx_t                tail_d;
+  logic    [SqIdxWidth:0] count_q;
+  logic    [SqIdxWidth:0] count_d;
+  logic    [       N-1:0] kill;
+  logic    [       N-1:0] alloc_hit;
+  rob_id_t [       N-1:0] alloc_rob;
+  logic    [       N-1:0] commit_set;
+  logic    [       N-1:0] keep;
+  logic                   head_free;
+  logic    [       N-1:0] rp_ready;
 
   // Store data in its byte lanes of the 8-byte word.
   function automatic logic [63:0] lanes(logic [63:0] data, logic [2:0] offset);
@@ -148,6 +147,9 @@ module wh_lsu_sq
     end
     return sq_idx_t'(s);
   endfunction
+
+  // Entry payload, unpacked: a simulator keeps one element per entry, not one wide vector.
+  sq_entry_t ent_q[N];
 
   always_comb begin
     for (int i = 0; i < N; i++) begin

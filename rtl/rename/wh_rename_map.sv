@@ -34,14 +34,16 @@ module wh_rename_map
     input  preg_t [CommitWidth-1:0]                commit_preg_i
 );
 
-  preg_t [           31:0]                spec_q;
-  preg_t [           31:0]                spec_d;
-  preg_t [           31:0]                committed_q;
-  preg_t [           31:0]                committed_d;
-  preg_t [BranchCkpts-1:0][         31:0] ckpt_map_q;
-  logic  [BranchCkpts-1:0][HeadWidth-1:0] ckpt_head_q;
+  preg_t [           31:0]       spec_q;
+  preg_t [           31:0]       spec_d;
+  preg_t [           31:0]       committed_q;
+  preg_t [           31:0]       committed_d;
   // Map after each slot's own write, for the checkpoint of that slot.
-  preg_t [DecodeWidth-1:0][         31:0] slot_map;
+  preg_t [DecodeWidth-1:0][31:0] slot_map;
+
+  // Checkpoints, unpacked: a simulator keeps one element per checkpoint, not one wide vector.
+  preg_t [           31:0]       ckpt_map_q  [BranchCkpts];
+  logic  [  HeadWidth-1:0]       ckpt_head_q [BranchCkpts];
 
   assign spec_map_o     = spec_q;
   assign restore_head_o = ckpt_head_q[restore_ckpt_i];

@@ -229,7 +229,7 @@ module wh_sched
     preg_t acc;
     acc = '0;
     for (int unsigned i = 0; i < IqEntries; i++) begin
-      acc = acc | ({PregWidth{sel[i]}} & tags[i]);
+      if (sel[i]) acc = acc | tags[i];
     end
     return acc;
   endfunction
@@ -238,7 +238,7 @@ module wh_sched
     rob_id_t acc;
     acc = '0;
     for (int unsigned i = 0; i < IqEntries; i++) begin
-      acc = acc | ({$bits(rob_id_t) {sel[i]}} & ids[i]);
+      if (sel[i]) acc = acc | ids[i];
     end
     return acc;
   endfunction

@@ -71,11 +71,12 @@ module wh_sched_iq
   // Entry fields (written at dispatch; ready bits also on wakeup)
   logic [IqEntries-1:0][IqSources-1:0] src_rdy_q;
   logic [IqEntries-1:0][IqSources-1:0] src_rdy_d;
-  preg_t [IqEntries-1:0][IqSources-1:0] src_tag_q;
+  // Tag arrays unpacked: a simulator keeps one element per entry, not one wide vector.
+  preg_t [IqSources-1:0] src_tag_q[IqEntries];
   port_class_e [IqEntries-1:0] pclass_q;
   bcast_e [IqEntries-1:0] bcast_q;
-  preg_t [IqEntries-1:0] dst_tag_q;
-  rob_id_t [IqEntries-1:0] rob_id_q;
+  preg_t dst_tag_q[IqEntries];
+  rob_id_t rob_id_q[IqEntries];
   iq_vec_t is_pair_q;
   iq_vec_t st_pair_q;
   iq_vec_t is_div_q;
@@ -317,31 +318,40 @@ module wh_sched_iq
   // ---------------------------------------------------------------------------------------
   // Entry fields written at dispatch.
   // ---------------------------------------------------------------------------------------
-  for (genvar i = 0; i < IqEntries; i++) begin : gen_entry
-    iq_dispatch_t entry_wr;
-    logic         split_wr;  // a plain store: its parts issue apart
+  // Per dispatch slot: the entry's select and broadcast fields and flags.
+  port_class_e [DecodeWidth-1:0] disp_pclass;
+  bcast_e      [DecodeWidth-1:0] disp_bcast;
+  logic        [DecodeWidth-1:0] disp_st_pair;
+  logic        [DecodeWidth-1:0] disp_div;
+  logic        [DecodeWidth-1:0] disp_split;  // a plain store: its parts issue apart
 
-    assign split_wr = ~entry_wr.is_pair & (entry_wr.head.fu == FU_ST) &
-        (entry_wr.head.op == OP_STORE);
-
-    always_comb begin
-      entry_wr = '0;
-      for (int unsigned w = 0; w < DecodeWidth; w++) begin
-        entry_wr = entry_wr | ({$bits(iq_dispatch_t) {wsel[i][w]}} & disp_entry_i[w]);
-      end
+  always_comb begin
+    for (int unsigned w = 0; w < DecodeWidth; w++) begin
+      disp_pclass[w] = port_class_of(disp_entry_i[w].is_pair, disp_entry_i[w].head.fu);
+      disp_bcast[w] =
+          bcast_of(disp_entry_i[w].dst_valid, disp_entry_i[w].is_pair, disp_entry_i[w].head.fu);
+      disp_st_pair[w] = disp_entry_i[w].is_pair & (disp_entry_i[w].tail.fu == FU_ST);
+      disp_div[w] = ~disp_entry_i[w].is_pair & (disp_entry_i[w].head.fu == FU_DIV);
+      disp_split[w]   = ~disp_entry_i[w].is_pair & (disp_entry_i[w].head.fu == FU_ST) &
+          (disp_entry_i[w].head.op == OP_STORE);
     end
+  end
 
-    always_ff @(posedge clk_i) begin
-      if (we[i]) begin
-        src_tag_q[i] <= entry_wr.src_tag;
-        pclass_q[i]  <= port_class_of(entry_wr.is_pair, entry_wr.head.fu);
-        bcast_q[i]   <= bcast_of(entry_wr.dst_valid, entry_wr.is_pair, entry_wr.head.fu);
-        dst_tag_q[i] <= entry_wr.dst_tag;
-        rob_id_q[i]  <= entry_wr.head.rob_id;
-        is_pair_q[i] <= entry_wr.is_pair;
-        st_pair_q[i] <= entry_wr.is_pair & (entry_wr.tail.fu == FU_ST);
-        is_div_q[i]  <= ~entry_wr.is_pair & (entry_wr.head.fu == FU_DIV);
-        split_q[i]   <= split_wr;
+  // Each entry takes the fields of the slot that writes it (wsel[i] is one-hot or zero).
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < IqEntries; i++) begin
+      for (int unsigned w = 0; w < DecodeWidth; w++) begin
+        if (wsel[i][w]) begin
+          src_tag_q[i] <= disp_entry_i[w].src_tag;
+          pclass_q[i]  <= disp_pclass[w];
+          bcast_q[i]   <= disp_bcast[w];
+          dst_tag_q[i] <= disp_entry_i[w].dst_tag;
+          rob_id_q[i]  <= disp_entry_i[w].head.rob_id;
+          is_pair_q[i] <= disp_entry_i[w].is_pair;
+          st_pair_q[i] <= disp_st_pair[w];
+          is_div_q[i]  <= disp_div[w];
+          split_q[i]   <= disp_split[w];
+        end
       end
     end
   end
@@ -367,14 +377,20 @@ module wh_sched_iq
       localparam int unsigned K = pair_idx(a, b);
       assign older_o[b][a] = older_pair_q[K];
       assign older_o[a][b] = ~older_pair_q[K];
-      always_comb begin
-        older_pair_d[K] = older_pair_q[K];
-        if (we[a] && we[b]) begin
-          older_pair_d[K] = slot_before(wsel[a], wsel[b]);
-        end else if (we[a]) begin
-          older_pair_d[K] = 1'b0;
-        end else if (we[b]) begin
-          older_pair_d[K] = 1'b1;
+    end
+  end
+
+  // Only the pairs of a written entry change: a pair of two written entries takes their slot
+  // order; otherwise the written entry is the younger.
+  always_comb begin
+    older_pair_d = older_pair_q;
+    for (int unsigned a = 0; a < IqEntries; a++) begin
+      if (we[a]) begin
+        for (int unsigned b = 0; b < a; b++) begin
+          older_pair_d[pair_idx(b, a)] = we[b] ? slot_before(wsel[b], wsel[a]) : 1'b1;
+        end
+        for (int unsigned b = a + 1; b < IqEntries; b++) begin
+          older_pair_d[pair_idx(a, b)] = we[b] ? slot_before(wsel[a], wsel[b]) : 1'b0;
         end
       end
     end
@@ -389,8 +405,11 @@ module wh_sched_iq
   assign st_pair_o    = st_pair_q;
   assign is_pair_o    = is_pair_q;
   assign is_div_o     = is_div_q;
-  assign dst_tag_o    = dst_tag_q;
   assign bcast_o      = bcast_q;
-  assign rob_id_o     = rob_id_q;
+
+  for (genvar i = 0; i < IqEntries; i++) begin : gen_tag_out
+    assign dst_tag_o[i] = dst_tag_q[i];
+    assign rob_id_o[i]  = rob_id_q[i];
+  end
 
 endmodule

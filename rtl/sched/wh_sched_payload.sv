@@ -23,50 +23,34 @@ module wh_sched_payload
     output exec_uop_t    [   AluLanes-1:0]                  tail_o
 );
 
-  localparam int unsigned UopBits = $bits(exec_uop_t);
+  // Unpacked, so that a simulator keeps one element per entry rather than one wide vector.
+  exec_uop_t head_q[IqEntries];
+  exec_uop_t tail_q[IqEntries];
 
-  exec_uop_t [IqEntries-1:0] head_q;
-  exec_uop_t [IqEntries-1:0] tail_q;
-
-  for (genvar i = 0; i < IqEntries; i++) begin : gen_entry
-    logic      we;
-    exec_uop_t head_wr;
-    exec_uop_t tail_wr;
-
-    assign we = |write_slot_i[i];
-
-    always_comb begin
-      head_wr = '0;
-      tail_wr = '0;
-      for (int unsigned w = 0; w < DecodeWidth; w++) begin
-        head_wr = head_wr | ({UopBits{write_slot_i[i][w]}} & disp_entry_i[w].head);
-        tail_wr = tail_wr | ({UopBits{write_slot_i[i][w]}} & disp_entry_i[w].tail);
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (we) begin
-        head_q[i] <= head_wr;
-        tail_q[i] <= tail_wr;
-      end
-    end
-  end
-
-  function automatic exec_uop_t read_onehot(iq_vec_t sel, exec_uop_t [IqEntries-1:0] data);
-    logic [UopBits-1:0] acc;
-    acc = '0;
+  // Each entry takes the slot that writes it (write_slot_i[i] is one-hot or zero).
+  always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < IqEntries; i++) begin
-      acc = acc | ({UopBits{sel[i]}} & data[i]);
+      for (int unsigned w = 0; w < DecodeWidth; w++) begin
+        if (write_slot_i[i][w]) begin
+          head_q[i] <= disp_entry_i[w].head;
+          tail_q[i] <= disp_entry_i[w].tail;
+        end
+      end
     end
-    return exec_uop_t'(acc);
-  endfunction
-
-  for (genvar p = 0; p < IssuePorts; p++) begin : gen_head_read
-    assign head_o[p] = read_onehot(rd_sel_i[p], head_q);
   end
 
-  for (genvar k = 0; k < AluLanes; k++) begin : gen_tail_read
-    assign tail_o[k] = read_onehot(rd_sel_i[k], tail_q);
+  // AND-OR read multiplexers, written as a conditional OR (the same logic).
+  always_comb begin
+    head_o = '0;
+    tail_o = '0;
+    for (int unsigned i = 0; i < IqEntries; i++) begin
+      for (int unsigned p = 0; p < IssuePorts; p++) begin
+        if (rd_sel_i[p][i]) head_o[p] = head_o[p] | head_q[i];
+      end
+      for (int unsigned k = 0; k < AluLanes; k++) begin
+        if (rd_sel_i[k][i]) tail_o[k] = tail_o[k] | tail_q[i];
+      end
+    end
   end
 
 endmodule

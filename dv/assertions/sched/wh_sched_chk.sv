@@ -35,7 +35,7 @@ module wh_sched_chk
     input rob_id_t                        br_rob_id_i,
     input iq_vec_t                        is_pair_i,
     input rob_id_t      [  IqEntries-1:0] head_rob_id_i,
-    input exec_uop_t    [  IqEntries-1:0] tail_i
+    input exec_uop_t                      tail_i       [IqEntries]
 );
 
   iq_vec_t [IssuePorts-1:0] port_req;
