@@ -30,6 +30,10 @@ SPIKE_TIMEOUT ?= 120
 DV_VFLAGS  := --binary --timing --assert -Wno-fatal --build-jobs 2 -Idv/model -Idv/env \
               -Idv/coverage
 TB_VFLAGS  := --x-assign unique --x-initial unique
+# Simulation speed: a loop of more than 8 iterations stays a loop in the C++ model (unrolling
+# the 48-entry loops made the per-cycle code larger than the processor's caches: about 20 % slower
+# on CRC at vision-host, `make run`).
+TB_VFLAGS  += --unroll-count 8
 
 # Debug tests (debug_<name>.S): linked like every program; each runs beside the debugger
 # sequence of the bench (+debug_test=<name>, debug_mode: +debug_test=mode) on the JTAG pins,

@@ -74,6 +74,25 @@ class wh_axi_slave;
   protected int cur_b = -1;
   // Write bursts accepted and not yet answered, per 64-byte line.
   protected int writes_open[bit [63:0]];
+  // The outputs of the next cycle, put on the pins by drive() at the falling clock edge: the
+  // core samples them at the next rising edge, as it would a register's output (a class's
+  // nonblocking assignment to an interface costs the simulator a process each time).
+  protected bit ar_ready_d;
+  protected bit aw_ready_d;
+  protected bit w_ready_d;
+  protected bit r_valid_d;
+  protected bit [2:0] r_id_d;
+  protected bit [127:0] r_data_d;
+  protected bit [1:0] r_resp_d;
+  protected bit r_last_d;
+  protected bit b_valid_d;
+  protected bit [2:0] b_id_d;
+  protected bit [1:0] b_resp_d;
+  // Address payloads of the last cycle and whether they waited for ready (stability check).
+  protected bit [55:0] ar_prev;
+  protected bit [55:0] aw_prev;
+  protected bit ar_wait = 1'b0;
+  protected bit aw_wait = 1'b0;
 
   function new(virtual wh_tb_axi_if vif, wh_sparse_mem mem);
     this.vif = vif;
@@ -232,11 +251,11 @@ class wh_axi_slave;
     bit [63:0] a = beat_addr(b, b.beat) & ~64'(BeatBytes - 1);
     bit [127:0] data;
     for (int i = 0; i < BeatBytes; i++) data[8*i+:8] = mem.read_byte(a + 64'(i));
-    vif.r_valid <= 1'b1;
-    vif.r_id <= b.id;
-    vif.r_data <= (b.resp == RespOkay) ? data : '0;
-    vif.r_resp <= b.resp;
-    vif.r_last <= (b.beat == b.len);
+    r_valid_d = 1'b1;
+    r_id_d = b.id;
+    r_data_d = (b.resp == RespOkay) ? data : '0;
+    r_resp_d = b.resp;
+    r_last_d = (b.beat == b.len);
   endfunction
 
   // A reset of the core's AXI port: every transaction in flight is forgotten.
@@ -250,101 +269,114 @@ class wh_axi_slave;
     writes_open.delete();
     cur_read = -1;
     cur_b = -1;
-    vif.r_valid <= 1'b0;
-    vif.b_valid <= 1'b0;
+    r_valid_d = 1'b0;
+    b_valid_d = 1'b0;
   endfunction
 
   function bit busy();
     return reads.size() > 0 || writes.size() > 0 || bresps.size() > 0;
   endfunction
 
-  task run();
-    bit [55:0] ar_prev;
-    bit [55:0] aw_prev;
-    bit ar_wait = 1'b0;
-    bit aw_wait = 1'b0;
-    vif.ar_ready <= 1'b0;
-    vif.aw_ready <= 1'b0;
-    vif.w_ready <= 1'b0;
-    vif.r_valid <= 1'b0;
-    vif.b_valid <= 1'b0;
-    vif.r_id <= '0;
-    vif.r_data <= '0;
-    vif.r_resp <= '0;
-    vif.r_last <= 1'b0;
-    vif.b_id <= '0;
-    vif.b_resp <= '0;
-    forever begin
-      @(posedge vif.clk);
-      // Stable payload while valid and not ready.
-      if (ar_wait && vif.ar_valid && {vif.ar_id, vif.ar_addr, vif.ar_len} != ar_prev) begin
-        error("AR payload changed while waiting for ready");
-      end
-      if (aw_wait && vif.aw_valid && {vif.aw_id, vif.aw_addr, vif.aw_len} != aw_prev) begin
-        error("AW payload changed while waiting for ready");
-      end
-      ar_wait = vif.ar_valid && !vif.ar_ready;
-      aw_wait = vif.aw_valid && !vif.aw_ready;
-      ar_prev = {vif.ar_id, vif.ar_addr, vif.ar_len};
-      aw_prev = {vif.aw_id, vif.aw_addr, vif.aw_len};
-      // Handshakes of the cycle that ended.
-      if (vif.ar_valid && vif.ar_ready) begin
-        burst_t b = take_addr(
-            vif.ar_id, vif.ar_addr, vif.ar_len, vif.ar_size, vif.ar_burst, read_latency
-        );
-        if (b.resp == RespOkay && read_error(b.addr)) b.resp = RespSlverr;
-        check_read_order(b);
-        reads.push_back(b);
-      end
-      if (vif.aw_valid && vif.aw_ready) begin
-        burst_t b = take_addr(vif.aw_id, vif.aw_addr, vif.aw_len, vif.aw_size, vif.aw_burst, 0);
-        if (b.resp == RespOkay && write_error(b.addr)) b.resp = RespSlverr;
-        open_write(b, 1);
-        writes.push_back(b);
-        while (early_w_data.size() > 0 && writes.size() > 0) begin
-          write_beat(early_w_data.pop_front(), early_w_strb.pop_front(), early_w_last.pop_front());
-        end
-      end
-      if (vif.w_valid && vif.w_ready) begin
-        if (writes.size() == 0) begin
-          early_w_data.push_back(vif.w_data);
-          early_w_strb.push_back(vif.w_strb);
-          early_w_last.push_back(vif.w_last);
-        end else begin
-          write_beat(vif.w_data, vif.w_strb, vif.w_last);
-        end
-      end
-      if (vif.r_valid && vif.r_ready) begin
-        read_beats++;
-        reads[cur_read].beat++;
-        if (reads[cur_read].beat > reads[cur_read].len) reads.delete(cur_read);
-        cur_read = -1;
-      end
-      if (vif.b_valid && vif.b_ready) begin
-        complete_write(bresps[cur_b]);
-        bresps.delete(cur_b);
-        cur_b = -1;
-      end
-      // Drive the next cycle.
-      vif.ar_ready <= !stall();
-      vif.aw_ready <= !stall();
-      vif.w_ready  <= !stall();
-      if (!(vif.r_valid && !vif.r_ready)) begin
-        vif.r_valid <= 1'b0;
-        // A burst in progress continues unless beats may interleave.
-        if (cur_read < 0 || interleave) cur_read = pick_read_beat();
-        if (cur_read >= 0 && !stall()) drive_read_beat();
-      end
-      if (!(vif.b_valid && !vif.b_ready)) begin
-        vif.b_valid <= 1'b0;
-        cur_b = pick_ready(bresps);
-        if (cur_b >= 0 && !stall()) begin
-          vif.b_valid <= 1'b1;
-          vif.b_id <= bresps[cur_b].id;
-          vif.b_resp <= bresps[cur_b].resp;
-        end
+  function void start();
+    ar_ready_d = 1'b0;
+    aw_ready_d = 1'b0;
+    w_ready_d = 1'b0;
+    r_valid_d = 1'b0;
+    b_valid_d = 1'b0;
+    r_id_d = '0;
+    r_data_d = '0;
+    r_resp_d = '0;
+    r_last_d = 1'b0;
+    b_id_d = '0;
+    b_resp_d = '0;
+    drive();
+  endfunction
+
+  // Called by the bench at each falling edge of the AXI clock.
+  function void drive();
+    vif.ar_ready = ar_ready_d;
+    vif.aw_ready = aw_ready_d;
+    vif.w_ready  = w_ready_d;
+    vif.r_valid  = r_valid_d;
+    vif.r_id     = r_id_d;
+    vif.r_data   = r_data_d;
+    vif.r_resp   = r_resp_d;
+    vif.r_last   = r_last_d;
+    vif.b_valid  = b_valid_d;
+    vif.b_id     = b_id_d;
+    vif.b_resp   = b_resp_d;
+  endfunction
+
+  // One AXI clock cycle, called by the bench at each rising edge of the AXI clock.
+  function void tick();
+    // Stable payload while valid and not ready.
+    if (ar_wait && vif.ar_valid && {vif.ar_id, vif.ar_addr, vif.ar_len} != ar_prev) begin
+      error("AR payload changed while waiting for ready");
+    end
+    if (aw_wait && vif.aw_valid && {vif.aw_id, vif.aw_addr, vif.aw_len} != aw_prev) begin
+      error("AW payload changed while waiting for ready");
+    end
+    ar_wait = vif.ar_valid && !vif.ar_ready;
+    aw_wait = vif.aw_valid && !vif.aw_ready;
+    ar_prev = {vif.ar_id, vif.ar_addr, vif.ar_len};
+    aw_prev = {vif.aw_id, vif.aw_addr, vif.aw_len};
+    // Handshakes of the cycle that ended.
+    if (vif.ar_valid && vif.ar_ready) begin
+      burst_t b = take_addr(
+          vif.ar_id, vif.ar_addr, vif.ar_len, vif.ar_size, vif.ar_burst, read_latency
+      );
+      if (b.resp == RespOkay && read_error(b.addr)) b.resp = RespSlverr;
+      check_read_order(b);
+      reads.push_back(b);
+    end
+    if (vif.aw_valid && vif.aw_ready) begin
+      burst_t b = take_addr(vif.aw_id, vif.aw_addr, vif.aw_len, vif.aw_size, vif.aw_burst, 0);
+      if (b.resp == RespOkay && write_error(b.addr)) b.resp = RespSlverr;
+      open_write(b, 1);
+      writes.push_back(b);
+      while (early_w_data.size() > 0 && writes.size() > 0) begin
+        write_beat(early_w_data.pop_front(), early_w_strb.pop_front(), early_w_last.pop_front());
       end
     end
-  endtask
+    if (vif.w_valid && vif.w_ready) begin
+      if (writes.size() == 0) begin
+        early_w_data.push_back(vif.w_data);
+        early_w_strb.push_back(vif.w_strb);
+        early_w_last.push_back(vif.w_last);
+      end else begin
+        write_beat(vif.w_data, vif.w_strb, vif.w_last);
+      end
+    end
+    if (vif.r_valid && vif.r_ready) begin
+      read_beats++;
+      reads[cur_read].beat++;
+      if (reads[cur_read].beat > reads[cur_read].len) reads.delete(cur_read);
+      cur_read = -1;
+    end
+    if (vif.b_valid && vif.b_ready) begin
+      complete_write(bresps[cur_b]);
+      bresps.delete(cur_b);
+      cur_b = -1;
+    end
+    // Drive the next cycle.
+    ar_ready_d = !stall();
+    aw_ready_d = !stall();
+    w_ready_d  = !stall();
+    if (!(vif.r_valid && !vif.r_ready)) begin
+      r_valid_d = 1'b0;
+      // A burst in progress continues unless beats may interleave.
+      if (cur_read < 0 || interleave) cur_read = pick_read_beat();
+      if (cur_read >= 0 && !stall()) drive_read_beat();
+    end
+    if (!(vif.b_valid && !vif.b_ready)) begin
+      b_valid_d = 1'b0;
+      cur_b = pick_ready(bresps);
+      if (cur_b >= 0 && !stall()) begin
+        b_valid_d = 1'b1;
+        b_id_d = bresps[cur_b].id;
+        b_resp_d = bresps[cur_b].resp;
+      end
+    end
+  endfunction
 
 endclass

@@ -73,12 +73,11 @@ class wh_commit_monitor;
     end
   endfunction
 
-  task run();
-    forever begin
-      @(posedge vif.clk);
-      cycles++;
-      if (vif.rst !== 1'b1 && vif.valid === 1'b1) sample ();
-    end
-  endtask
+  // One core cycle, called by the bench at each rising clock edge (a static process: no class
+  // process wakes per cycle).
+  function void tick();
+    cycles++;
+    if (vif.rst !== 1'b1 && vif.valid === 1'b1) sample ();
+  endfunction
 
 endclass

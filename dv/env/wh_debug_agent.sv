@@ -160,24 +160,22 @@ class wh_debug_agent;
   endfunction
 
   // halted_o against the entries and DRETs the scoreboard reports.
-  task monitor();
-    forever begin
-      @(posedge vif.clk);
-      cycle++;
-      if (vif.ndmreset === 1'b1 || vif.rst !== 1'b0) begin
-        rise_due = -1;
-        fall_due = -1;
-      end
-      if (rise_due >= 0) begin
-        if (vif.halted === 1'b1) rise_due = -1;
-        else if (rise_due-- == 0) error("halted_o did not rise after a debug-mode entry");
-      end
-      if (fall_due >= 0) begin
-        if (vif.halted === 1'b0) fall_due = -1;
-        else if (fall_due-- == 0) error("halted_o did not fall after DRET");
-      end
+  // One core cycle, called by the bench at each rising clock edge.
+  function void monitor_tick();
+    cycle++;
+    if (vif.ndmreset === 1'b1 || vif.rst !== 1'b0) begin
+      rise_due = -1;
+      fall_due = -1;
     end
-  endtask
+    if (rise_due >= 0) begin
+      if (vif.halted === 1'b1) rise_due = -1;
+      else if (rise_due-- == 0) error("halted_o did not rise after a debug-mode entry");
+    end
+    if (fall_due >= 0) begin
+      if (vif.halted === 1'b0) fall_due = -1;
+      else if (fall_due-- == 0) error("halted_o did not fall after DRET");
+    end
+  endfunction
 
   task automatic wait_cycles(int unsigned n);
     repeat (n) @(posedge vif.clk);

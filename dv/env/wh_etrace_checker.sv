@@ -394,12 +394,10 @@ class wh_etrace_checker;
     acc_interrupt += vif.ev_interrupt;
   endfunction
 
-  task run();
-    forever begin
-      @(negedge vif.clk);
-      if (vif.rst !== 1'b1) sample ();
-    end
-  endtask
+  // One core cycle, called by the bench at each falling clock edge.
+  function void tick();
+    if (vif.rst !== 1'b1) sample ();
+  endfunction
 
   // The core was reset: flow, counts and queued records start again.
   function void restart();

@@ -40,20 +40,40 @@ class wh_irq_agent;
     return v & wh_irq_device::LineMask;
   endfunction
 
-  task run();
-    vif.mtime <= '0;
-    forever begin
-      @(posedge vif.clk);
-      cycle++;
-      dev.tick(cycle);
-      vif.m_ext   <= level(11);
-      vif.m_timer <= level(7);
-      vif.m_soft  <= level(3);
-      vif.s_ext   <= level(9);
-      vif.s_timer <= 1'b0;
-      vif.s_soft  <= 1'b0;
-      if (cycle % time_div == 0) vif.mtime <= vif.mtime + 1;
-    end
-  endtask
+  // The levels of the next cycle, put on the pins by drive() at the falling clock edge: the
+  // core samples them at the next rising edge, as it would a register's output (a class's
+  // nonblocking assignment to an interface costs the simulator a process each time).
+  protected bit m_ext_d;
+  protected bit m_timer_d;
+  protected bit m_soft_d;
+  protected bit s_ext_d;
+  protected bit [63:0] mtime_d;
+
+  function void start();
+    mtime_d = '0;
+    drive();
+  endfunction
+
+  // One core cycle, called by the bench at each rising clock edge.
+  function void tick();
+    cycle++;
+    dev.tick(cycle);
+    m_ext_d   = level(11);
+    m_timer_d = level(7);
+    m_soft_d  = level(3);
+    s_ext_d   = level(9);
+    if (cycle % time_div == 0) mtime_d = mtime_d + 1;
+  endfunction
+
+  // Called by the bench at each falling clock edge.
+  function void drive();
+    vif.m_ext   = m_ext_d;
+    vif.m_timer = m_timer_d;
+    vif.m_soft  = m_soft_d;
+    vif.s_ext   = s_ext_d;
+    vif.s_timer = 1'b0;
+    vif.s_soft  = 1'b0;
+    vif.mtime   = mtime_d;
+  endfunction
 
 endclass

@@ -222,15 +222,16 @@ class wh_scoreboard;
     log.restart();
   endfunction
 
-  task run();
+  // Checks every record the monitor has queued; called by the bench after the monitor's cycle.
+  function void drain();
     wh_retire_t d;
-    forever begin
-      in.get(d);
+    while (in.num() > 0) begin
+      void'(in.try_get(d));
       if (done) continue;
       checked++;
       if (d.trap) check_trap(d);
       else check_retire(d);
     end
-  endtask
+  endfunction
 
 endclass

@@ -39,6 +39,11 @@ class wh_test;
   wh_debug_seq seq;
   wh_rbb_agent rbb;
   int ndmresets;
+  protected bit ndm_seen_reset;  // the power-on reset was seen
+  protected bit ndm_armed;  // ... and released: ndmreset_o is watched
+  protected int ndm_wait;  // cycles left to the restart after a rise of ndmreset_o
+  protected bit ndm_hold;  // restarted, ndmreset_o still high
+  bit started;  // the bench's static processes call the tick functions
   wh_commit_monitor mon;
   wh_etrace_checker etrace;
   wh_scoreboard sb;
@@ -178,17 +183,14 @@ class wh_test;
     return 1'b1;
   endfunction
 
-  task run();
-    fork
-      axi.run();
-      irq.run();
-      dbg.monitor();
-      watch_ndmreset();
-      mon.run();
-      etrace.run();
-      sb.run();
-      wd.run();
-    join_none
+  // The per-cycle work of the agents, the monitor, the scoreboard and the watchdog runs in the
+  // bench's static processes, which call the tick functions at the clock edges once `started`
+  // is set: a class process that wakes every cycle costs the simulator far more than a
+  // function call. start() starts the sequences that do wait on time.
+  task start();
+    axi.start();
+    irq.start();
+    started = 1'b1;
     jtag_power_on();
     if (seq != null) begin
       wh_debug_ndmreset_test nt;
@@ -202,9 +204,41 @@ class wh_test;
         rbb.run();
       join_none
     end
-    wait (sb.done || wd.fired || axi.errors > 0 || mon.errors > 0 || dbg.errors > 0 ||
-          (rbb != null && rbb.quit) || sb.errors > 0 || (seq != null && seq.done && seq.errors > 0) ||
-          etrace.errors > 0);
+  endtask
+
+  // Rising core clock edge: the trace of the cycle that ended, then the agents, then the
+  // checks of the records it produced. Returns 1 once the run has reached its end.
+  function bit tick_core();
+    mon.tick();
+    wd.tick();
+    dbg.monitor_tick();
+    irq.tick();
+    tick_ndmreset();
+    sb.drain();
+    return sb.done || wd.fired || axi.errors > 0 || mon.errors > 0 || dbg.errors > 0 ||
+        (rbb != null && rbb.quit) || sb.errors > 0 || (seq != null && seq.done && seq.errors > 0) ||
+        etrace.errors > 0;
+  endfunction
+
+  // Falling core clock edge: the instruction-trace port, and the interrupt levels of the next
+  // cycle onto the pins.
+  function void tick_core_fall();
+    etrace.tick();
+    irq.drive();
+  endfunction
+
+  // Rising AXI clock edge.
+  function void tick_sys();
+    axi.tick();
+  endfunction
+
+  // Falling AXI clock edge: the slave's outputs of the next cycle onto the pins.
+  function void tick_sys_fall();
+    axi.drive();
+  endfunction
+
+  // Ends the run once tick_core has returned 1 (the bench waits for that).
+  task finish();
     // The program may end while the debug test finishes its last operation (the resume that
     // released it): it gets a bounded time to do so.
     for (
@@ -262,25 +296,30 @@ class wh_test;
     jtag_vif.trst_n = 1'b1;
   endtask
 
-  // ndmreset_o: the rest of the SoC is reset with the hart; the test restarts the program.
-  task watch_ndmreset();
-    // From random initial state ndmreset_o holds a random value until the core's reset has
-    // reached the debug module: watch it only from the end of the power-on reset.
-    wait (jtag_vif.rst === 1'b1);
-    wait (jtag_vif.rst === 1'b0);
-    forever begin
-      @(posedge trace_vif.clk);
-      if (jtag_vif.rst !== 1'b0) continue;
-      if (jtag_vif.ndmreset === 1'b1) begin
-        ndmresets++;
-        if (axi.busy()) core_cover["DebugNdmresetAxiBusy"]++;
-        $display("NDMRESET %0t asserted, AXI busy %0d", $time, axi.busy());
-        repeat (2) @(posedge trace_vif.clk);
-        restart();
-        while (jtag_vif.ndmreset === 1'b1) @(posedge trace_vif.clk);
-      end
+  // ndmreset_o: the rest of the SoC is reset with the hart; the test restarts the program two
+  // cycles after it rose, and watches for the next rise once it has fallen. From random
+  // initial state ndmreset_o holds a random value until the core's reset has reached the
+  // debug module: it is watched only from the end of the power-on reset.
+  function void tick_ndmreset();
+    if (!ndm_armed) begin
+      if (jtag_vif.rst === 1'b1) ndm_seen_reset = 1'b1;
+      if (!ndm_seen_reset || jtag_vif.rst !== 1'b0) return;
+      ndm_armed = 1'b1;
     end
-  endtask
+    if (ndm_wait > 0) begin
+      ndm_wait--;
+      if (ndm_wait > 0) return;
+      restart();
+      ndm_hold = (jtag_vif.ndmreset === 1'b1);
+    end else if (ndm_hold) begin
+      ndm_hold = (jtag_vif.ndmreset === 1'b1);
+    end else if (jtag_vif.rst === 1'b0 && jtag_vif.ndmreset === 1'b1) begin
+      ndmresets++;
+      if (axi.busy()) core_cover["DebugNdmresetAxiBusy"]++;
+      $display("NDMRESET %0t asserted, AXI busy %0d", $time, axi.busy());
+      ndm_wait = 2;
+    end
+  endfunction
 
   // Waits until the AXI slave has a transaction in flight (at most `limit` cycles).
   task wait_axi_busy(int limit);

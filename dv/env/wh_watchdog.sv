@@ -12,24 +12,20 @@ class wh_watchdog;
     this.mon = mon;
   endfunction
 
-  task run();
-    forever begin
-      @(posedge mon.vif.clk);
-      if (mon.cycles - mon.last_retire_cycle > hang_cycles) begin
-        fired = 1'b1;
-        reason = $sformatf(
-            "watchdog: no retirement for %0d cycles (last at cycle %0d)",
-            hang_cycles,
-            mon.last_retire_cycle
-        );
-        break;
-      end
-      if (mon.cycles > max_cycles) begin
-        fired  = 1'b1;
-        reason = $sformatf("watchdog: run exceeded %0d cycles", max_cycles);
-        break;
-      end
+  // One core cycle, called by the bench after the commit monitor's.
+  function void tick();
+    if (fired) return;
+    if (mon.cycles - mon.last_retire_cycle > hang_cycles) begin
+      fired = 1'b1;
+      reason = $sformatf(
+          "watchdog: no retirement for %0d cycles (last at cycle %0d)",
+          hang_cycles,
+          mon.last_retire_cycle
+      );
+    end else if (mon.cycles > max_cycles) begin
+      fired  = 1'b1;
+      reason = $sformatf("watchdog: run exceeded %0d cycles", max_cycles);
     end
-  endtask
+  endfunction
 
 endclass

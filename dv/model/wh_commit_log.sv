@@ -24,27 +24,24 @@ class wh_commit_log;
     fd = 0;
   endfunction
 
+  // One line per record, written field by field (no string is built per retirement).
   function void write(wh_retire_t r);
-    string line;
     if (fd == 0 || r.trap) return;
-    if (r.rvc) line = $sformatf("core   0: %0d 0x%h (0x%h)", r.priv, r.pc, r.instr[15:0]);
-    else line = $sformatf("core   0: %0d 0x%h (0x%h)", r.priv, r.pc, r.instr);
-    if (r.rd_valid) begin
-      // Spike pads the register number to two characters.
-      string pad = " ";
-      if (r.rd < 10) pad = "  ";
-      line = {line, $sformatf(" x%0d%s0x%h", r.rd, pad, r.rd_data)};
-    end
-    if (r.ld_valid) line = {line, $sformatf(" mem 0x%h", r.ld_addr)};
+    if (r.rvc) $fwrite(fd, "core   0: %0d 0x%h (0x%h)", r.priv, r.pc, r.instr[15:0]);
+    else $fwrite(fd, "core   0: %0d 0x%h (0x%h)", r.priv, r.pc, r.instr);
+    // Spike pads the register number to two characters.
+    if (r.rd_valid && r.rd < 10) $fwrite(fd, " x%0d  0x%h", r.rd, r.rd_data);
+    else if (r.rd_valid) $fwrite(fd, " x%0d 0x%h", r.rd, r.rd_data);
+    if (r.ld_valid) $fwrite(fd, " mem 0x%h", r.ld_addr);
     if (r.st_valid) begin
       unique case (r.st_size)
-        2'b00:   line = {line, $sformatf(" mem 0x%h 0x%h", r.st_addr, r.st_data[7:0])};
-        2'b01:   line = {line, $sformatf(" mem 0x%h 0x%h", r.st_addr, r.st_data[15:0])};
-        2'b10:   line = {line, $sformatf(" mem 0x%h 0x%h", r.st_addr, r.st_data[31:0])};
-        default: line = {line, $sformatf(" mem 0x%h 0x%h", r.st_addr, r.st_data)};
+        2'b00:   $fwrite(fd, " mem 0x%h 0x%h", r.st_addr, r.st_data[7:0]);
+        2'b01:   $fwrite(fd, " mem 0x%h 0x%h", r.st_addr, r.st_data[15:0]);
+        2'b10:   $fwrite(fd, " mem 0x%h 0x%h", r.st_addr, r.st_data[31:0]);
+        default: $fwrite(fd, " mem 0x%h 0x%h", r.st_addr, r.st_data);
       endcase
     end
-    $fdisplay(fd, "%s", line);
+    $fwrite(fd, "\n");
   endfunction
 
 endclass

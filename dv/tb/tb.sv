@@ -181,10 +181,31 @@ module tb;
              minstret, ipc, longint'(speed), test.reason);
   endtask
 
+  // The test's per-cycle work runs in these static processes (function calls at the clock
+  // edges), which cost the simulator far less than class processes waking every cycle.
+  wh_test test;
+  bit run_ended = 1'b0;
+
+  always @(posedge clk) begin
+    if (test != null && test.started && test.tick_core()) run_ended = 1'b1;
+  end
+
+  always @(negedge clk) begin
+    if (test != null && test.started) test.tick_core_fall();
+  end
+
+  always @(posedge sys_clk) begin
+    if (test != null && test.started) test.tick_sys();
+  end
+
+  always @(negedge sys_clk) begin
+    if (test != null && test.started) test.tick_sys_fall();
+  end
+
   initial begin : main
-    static wh_test test = new(axi, irq, trace, jtag);
     static string config_name = "vision-host";
-    static real t_start = wh_wall_seconds();
+    static real   t_start = wh_wall_seconds();
+    test = new(axi, irq, trace, jtag);
     test.etrace_vif = etrace;
     void'($value$plusargs("config=%s", config_name));
     if (!test.configure()) begin
@@ -213,7 +234,9 @@ module tb;
         end
       end
     join_none
-    test.run();
+    test.start();
+    wait (run_ended);
+    test.finish();
     finish_run(test, config_name, t_start);
     if (!test.pass) $fatal(1);
     $finish;
