@@ -31,9 +31,11 @@ DV_VFLAGS  := --binary --timing --assert -Wno-fatal --build-jobs 2 -Idv/model -I
               -Idv/coverage
 TB_VFLAGS  := --x-assign unique --x-initial unique
 # Simulation speed: a loop of more than 8 iterations stays a loop in the C++ model (unrolling
-# the 48-entry loops made the per-cycle code larger than the processor's caches: about 20 % slower
-# on CRC at vision-host, `make run`).
-TB_VFLAGS  += --unroll-count 8
+# the 48-entry loops made the per-cycle code larger than the processor's caches: about 20 %
+# slower), and the per-cycle C++ is compiled at -O2 instead of Verilator's -Os (about 20 %
+# faster with the smaller code; -O3 was no faster and builds longer; --threads 2 was 3 to 6
+# times slower on the shared machine). Measured with `make run` on CRC at vision-host.
+TB_VFLAGS  += --unroll-count 8 -MAKEFLAGS OPT_FAST=-O2
 
 # Debug tests (debug_<name>.S): linked like every program; each runs beside the debugger
 # sequence of the bench (+debug_test=<name>, debug_mode: +debug_test=mode) on the JTAG pins,
