@@ -360,16 +360,19 @@ module wh_sched_iq
   // Age order. A written entry is younger than every entry not written with it; of two entries
   // written in one cycle the lower dispatch slot is older.
   // ---------------------------------------------------------------------------------------
-  function automatic logic slot_before(logic [DecodeWidth-1:0] a, logic [DecodeWidth-1:0] b);
-    logic earlier;
-    earlier = 1'b0;
-    for (int unsigned w = 0; w < DecodeWidth; w++) begin
-      for (int unsigned v = w + 1; v < DecodeWidth; v++) begin
-        earlier = earlier | (a[w] & b[v]);
+  localparam int unsigned SlotWidth = (DecodeWidth > 1) ? $clog2(DecodeWidth) : 1;
+
+  // Dispatch slot of each written entry (wsel[i] is one-hot when we[i] is set).
+  logic [IqEntries-1:0][SlotWidth-1:0] wslot;
+
+  always_comb begin
+    for (int unsigned i = 0; i < IqEntries; i++) begin
+      wslot[i] = '0;
+      for (int unsigned w = 0; w < DecodeWidth; w++) begin
+        if (wsel[i][w]) wslot[i] = SlotWidth'(w);
       end
     end
-    return earlier;
-  endfunction
+  end
 
   for (genvar a = 0; a < IqEntries; a++) begin : gen_age_row
     assign older_o[a][a] = 1'b0;
@@ -381,16 +384,16 @@ module wh_sched_iq
   end
 
   // Only the pairs of a written entry change: a pair of two written entries takes their slot
-  // order; otherwise the written entry is the younger.
+  // order; otherwise the written entry is the younger. Pair (lo, hi) holds "lo is older".
   always_comb begin
     older_pair_d = older_pair_q;
     for (int unsigned a = 0; a < IqEntries; a++) begin
       if (we[a]) begin
         for (int unsigned b = 0; b < a; b++) begin
-          older_pair_d[pair_idx(b, a)] = we[b] ? slot_before(wsel[b], wsel[a]) : 1'b1;
+          older_pair_d[pair_idx(b, a)] = ~we[b] | (wslot[b] < wslot[a]);
         end
         for (int unsigned b = a + 1; b < IqEntries; b++) begin
-          older_pair_d[pair_idx(a, b)] = we[b] ? slot_before(wsel[a], wsel[b]) : 1'b0;
+          older_pair_d[pair_idx(a, b)] = we[b] & (wslot[a] < wslot[b]);
         end
       end
     end
