@@ -117,12 +117,10 @@ class wh_counter_check;
     return sum;
   endfunction
 
-  task run();
-    forever begin
-      @(negedge vif.clk);
-      if (vif.rst !== 1'b1) sample ();
-    end
-  endtask
+  // Called by the bench at each falling core clock edge.
+  function void tick();
+    if (vif.rst !== 1'b1) sample ();
+  endfunction
 
   function void restart();
     retired = 0;

@@ -73,26 +73,45 @@ class wh_irq_agent;
     return hist_time[slot(cycle-w)];
   endfunction
 
-  task run();
-    bit [63:0] now_time = '0;
-    vif.mtime <= '0;
-    forever begin
-      bit [63:0] v;
-      @(posedge vif.clk);
-      cycle++;
-      dev.tick(cycle);
-      v = lines();
-      vif.m_ext   <= v[11];
-      vif.m_timer <= v[7];
-      vif.m_soft  <= v[3];
-      vif.s_ext   <= v[9];
-      vif.s_timer <= 1'b0;
-      vif.s_soft  <= 1'b0;
-      if (cycle % time_div == 0) now_time++;
-      vif.mtime <= now_time;
-      hist_lines[slot(cycle)] = v;
-      hist_time[slot(cycle)]  = now_time;
-    end
-  endtask
+  // The levels of the next cycle, put on the pins by drive() at the falling clock edge: the
+  // core samples them at the next rising edge, as it would a register's output (a class's
+  // nonblocking assignment to an interface costs the simulator a process each time).
+  protected bit m_ext_d;
+  protected bit m_timer_d;
+  protected bit m_soft_d;
+  protected bit s_ext_d;
+  protected bit [63:0] mtime_d;
+
+  function void start();
+    mtime_d = '0;
+    drive();
+  endfunction
+
+  // One core cycle, called by the bench at each rising clock edge; the history records what
+  // this cycle puts on the pins.
+  function void tick();
+    bit [63:0] v;
+    cycle++;
+    dev.tick(cycle);
+    v         = lines();
+    m_ext_d   = v[11];
+    m_timer_d = v[7];
+    m_soft_d  = v[3];
+    s_ext_d   = v[9];
+    if (cycle % time_div == 0) mtime_d = mtime_d + 1;
+    hist_lines[slot(cycle)] = v;
+    hist_time[slot(cycle)]  = mtime_d;
+  endfunction
+
+  // Called by the bench at each falling clock edge.
+  function void drive();
+    vif.m_ext   = m_ext_d;
+    vif.m_timer = m_timer_d;
+    vif.m_soft  = m_soft_d;
+    vif.s_ext   = s_ext_d;
+    vif.s_timer = 1'b0;
+    vif.s_soft  = 1'b0;
+    vif.mtime   = mtime_d;
+  endfunction
 
 endclass

@@ -243,16 +243,17 @@ class wh_scoreboard;
     log.restart();
   endfunction
 
-  task run();
+  // Checks every record the monitor has queued; called by the bench after the monitor's cycle.
+  function void drain();
     wh_retire_t d;
-    forever begin
-      in.get(d);
+    while (in.num() > 0) begin
+      void'(in.try_get(d));
       if (done) continue;
       checked++;
       if (ctr != null) ctr.count(d);
       if (d.trap) check_trap(d);
       else check_retire(d);
     end
-  endtask
+  endfunction
 
 endclass

@@ -131,7 +131,6 @@ module wh_lsu_sq
   logic                     head_store_q;  // the oldest uncommitted entry was the ROB head
   sq_idx_t                  head_store_idx_q;
   trig_vec_t [       N-1:0] trig_q;
-  sq_entry_t [       N-1:0] ent_q;
   sq_idx_t                  head_q;
   sq_idx_t                  head_d;
   sq_idx_t                  cmt_q;
@@ -161,6 +160,9 @@ module wh_lsu_sq
     end
     return sq_idx_t'(s);
   endfunction
+
+  // Entry payload, unpacked: a simulator keeps one element per entry, not one wide vector.
+  sq_entry_t ent_q[N];
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
