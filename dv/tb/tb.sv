@@ -214,7 +214,7 @@ module tb;
     static real   t_start = wh_wall_seconds();
     test = new(axi, irq, trace, jtag);
     test.etrace_vif = etrace;
-    test.perf_vif   = perf;
+    test.perf_vif = perf;
     void'($value$plusargs("config=%s", config_name));
     if (!test.configure()) begin
       $display("RESULT fail %s config=%s grouping=%s cycles=0 instret=0 ipc=0.000 sim_speed=0 %s",
