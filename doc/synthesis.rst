@@ -469,10 +469,35 @@ prefetcher, the store queue, the multiplier and the scheduler's wakeup outputs (
 the worst path that does not start in the ROB runs from rename to the issue queue's source
 tags (-86.2 ps).
 
+Third run, on the RTL with the commit paths cut
+-----------------------------------------------
+
+The RTL changes for the worst paths above (ROB, CSR file, performance monitor):
+
+* The flush and the commit redirect are broadcast from flops one cycle after the commit
+  decision (``doc/units/rob.rst``, "Pipeline and timing", for how the gap is closed); the
+  ROB empties itself in the decision cycle.
+* The head slots come straight from the RAM outputs: the commit-slot bypass register and its
+  multiplexer are gone (an entry written in the cycle it was read is marked not valid for one
+  cycle and read again).
+* The performance monitor registers each counter's increment and adds it in the next cycle;
+  reads return the register plus the pending increment.
+* The interrupt registers take a CSR write one cycle after its commit, from flops, and
+  present the interrupt to take (valid, cause, WFI wake-up) from flops; the interrupt's trap
+  vector, adder included, is computed from those flops beside the decision.
+
+A quick check with Yosys alone (``synth -flatten``, ABC with a generic gate set, ``ltp -noff``
+on the ROB of bringup-min, not a timing figure) gave a longest path of 106 gates (from the
+bypass register to the redirect output) before and 76 after (from the privilege to the
+registered redirect target).
+
+``make synth CONFIG=bringup-min SYN_CORES=1`` on this RTL: see below.
+
 Changes proposed in the RTL
 ===========================
 
-From the bringup-min run above; none of them is made here (each belongs to its unit).
+From the bringup-min run above; the commit, counter and interrupt items are made in the third
+run's RTL; the RAM wrapper item is not made (it belongs to the common cells).
 
 * Interrupt inputs (ROB and trap, ``irq_*`` ports): register them at the core boundary before
   the interrupt check. Today ``irq_m_soft_i`` reaches every unit through the trap decision and

@@ -22,7 +22,14 @@ Function and timing
 
 Each cycle ``mcycle`` adds 1, ``minstret`` adds ``instret``, and counter N adds the increment
 of the event ``mhpmeventN`` names, each unless its ``mcountinhibit`` bit is set. A write takes
-the place of that cycle's increment. A selector written with a value that names no event is
+the place of that cycle's increment. The increment of cycle C (the selected event's value,
+already filtered by ``mcountinhibit``, the selector's privilege bits and a write of the
+counter in C) is registered and added in C+1, so that neither the commit decision nor any
+event source reaches a 64-bit adder in its own cycle; a read returns the counter register
+plus its pending increment (the same adder), which is the value the counter would have had
+with the events added in their own cycle, so reads and writes behave as before. A counter
+that wraps sets its OF bit, and raises the overflow interrupt, one cycle after the events
+that wrapped it. A selector written with a value that names no event is
 stored as 0 (counts nothing). The monitor answers for the machine counters (0xB00..0xB1F), the
 user aliases (0xC00..0xC1F except ``time``, which the CSR file answers from the platform) and
 the selectors (0x323..0x33F); counters and selectors 11..31 read zero and ignore writes. The
@@ -76,7 +83,7 @@ otherwise front-end bound when rename holds nothing or takes the last slots of i
 otherwise (rename holds instructions it did not take) memory bound when the head waits on a
 load or store or rename waits on the LQ or SQ, core bound if not. The five counts (and their
 sum ``EV_TD_DISP_RECOVERY``) are registered before they reach the counters: the slots of cycle
-C are counted in C+1. Exactly one category takes the empty slots, so the five add up to W each
+C reach the monitor in C+1 and its counters in C+2. Exactly one category takes the empty slots, so the five add up to W each
 cycle; the bound checker (``dv/assertions/perf/``) asserts that every cycle, that rename
 dispatches nothing in a kill or flush cycle, and covers each category.
 

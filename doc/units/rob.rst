@@ -72,14 +72,35 @@ Pipeline and timing
   exceptions.
 * Completion reported in cycle C sets done at the end of C; the entry can retire in C+1.
 * The banks are read every cycle at the CommitWidth entries from the next head, so the head
-  slots come from RAM outputs registered at the start of the cycle; a write to an entry read
-  in the same cycle is forwarded through a bypass register.
-* Retirement and the trap decision of a cycle are combinational from the head slots; traps,
-  returns, refetches and serialising instructions with side effects raise ``flush_all`` and
-  ``redirect_o`` in that cycle, and the CSR updates take effect at its end.
+  slots come from RAM outputs registered at the start of the cycle. An entry written in the
+  cycle it was read is not forwarded: its slot is marked not valid for that one cycle and read
+  again, so no multiplexer sits between the RAM outputs and the commit decision. Only entries
+  done at allocation (system instructions, fetch and decode exceptions) can be held by this,
+  by one cycle, when the ROB was empty.
+* Retirement and the trap decision of cycle C are combinational from the head slots. A trap,
+  return, refetch or serialising instruction with side effects empties the ROB and updates
+  the CSRs at the end of C (the interrupt registers one cycle later, below); the units see
+  ``flush_all`` and ``redirect_o`` from flops in C+1 (the broadcast cycle), so the commit
+  decision does not reach the flush logic of every unit in the same cycle. The gap is safe:
+  in C+1 the ROB is empty, so nothing retires and no trap is decided; the ROB ignores the
+  reports, allocations and branch kills of C+1, which belong to instructions already
+  discarded, and the CSR file the accesses; a head operation of the load-store unit (device
+  access, AMO, SC, LR) cannot start for an instruction the decision flushes before it
+  executes, because ``commit_o.head_valid`` is held low while slot 0 carries a trigger mark,
+  an icount fire or the end of a step (the three cases in which a memory access at the head
+  is flushed without retiring; interrupts and halt requests wait for it). Exceptions,
+  interrupts, refetches and serialising instructions restart one cycle later than a
+  same-cycle broadcast would; a branch mispredict is redirected from execute and does not
+  pass through this path.
+* The performance monitor registers the increments of cycle C and adds them in C+1; a read
+  returns the register plus the pending increment, so software sees the same values. The
+  interrupt registers (``mip``, ``mie``, ``mideleg``, ``stimecmp``) take a CSR write one cycle
+  after its commit, from flops; every such write restarts fetch, so no instruction reads or
+  is decided in between. An overflow sets OF and LCOFIP one cycle after the events.
 * ``ctrl_o.sfence_vma`` pulses in the cycle after the SFENCE.VMA requests the TLB update,
   and the SFENCE.VMA retires with its flush a cycle later (below); ``ctrl_o.fence_i`` pulses
-  in the cycle after the FENCE.I requests its clean and again in the cycle after its flush.
+  in the cycle after the FENCE.I requests its clean and again in the broadcast cycle of its
+  flush.
 * ``trace_o`` is registered: it shows in C+1 what retired or trapped in C.
 
 Commit rules
@@ -240,8 +261,10 @@ Flush behaviour
 
 ``br_kill`` (from execute): the tail moves to ``br_rob_id + 1`` in that cycle; completions of
 younger entries in that cycle are ignored; allocation is ignored. ``flush_all`` (from this
-unit): the buffer is emptied after this cycle's retirements; completions are ignored; the
-pending CSR access is dropped.
+unit, decided in cycle C): the buffer is emptied after the retirements of C; completions of C
+set done bits of entries that are then free (overwritten at their next allocation); in C+1
+(broadcast) completions, allocations and branch kills are ignored and the pending CSR
+access is dropped in both cycles.
 
 The register file holds every retiring value by the time the entry is done (the completion is
 reported no earlier than the register write), which the trace relies on.
@@ -309,7 +332,9 @@ Not built yet and known limits
   The debug program lives in main memory and is fetched and cached like any code.
 * A halt request waits behind a memory access at the head like an interrupt; a load that
   never completes delays the halt.
-* The commit decision and the redirect are combinational from the head slots in one cycle.
+* The commit decision is combinational from the head slots in one cycle; it still reaches
+  rename (commit map, free list), the store queue and the trace in that cycle through
+  ``commit_o``, and the CSR file's trap state. The flush and redirect are registered.
 * FENCE.I costs two cleans: the second (from the retirement pulse, which the instruction
   cache needs) finds few dirty lines but still walks every set on the store port, and a
   FENCE.I soon after waits for it.

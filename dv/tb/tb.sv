@@ -1,7 +1,8 @@
 // Top-level bench: wh_core as `dut` with its flat ports, the 400 MHz core clock and the
 // 250 MHz AXI clock, both resets held for ResetCycles core cycles, and the test class.
-// At the end it reads the core's counters by hierarchical name (dut.u_hpm.mcycle_q and
-// dut.u_hpm.minstret_q; with minstret and three event increments for the E-Trace checker,
+// At the end it reads the core's counters by hierarchical name (dut.u_hpm.mcycle and
+// dut.u_hpm.minstret, register plus pending increment; with minstret and three event
+// increments for the E-Trace checker,
 // the only hierarchical references of the bench) and prints the one RESULT line. Plusargs:
 // those of wh_test, plus +config=<name> for the RESULT line. With
 // +reset_at=<cycle> both resets are asserted again once, in the middle of AXI traffic, and
@@ -65,7 +66,7 @@ module tb;
   // The E-Trace checker's counter values: minstret and three event increments, by
   // hierarchical name like the end-of-run counter reads.
   assign etrace.rst = trace.rst;
-  assign etrace.minstret = dut.u_hpm.minstret_q;
+  assign etrace.minstret = dut.u_hpm.minstret;
   assign etrace.ev_instret = dut.perf_merged.inc[wh_pkg::EV_INSTRET];
   assign etrace.ev_exception = dut.perf_merged.inc[wh_pkg::EV_EXCEPTION];
   assign etrace.ev_interrupt = dut.perf_merged.inc[wh_pkg::EV_INTERRUPT];
@@ -167,8 +168,8 @@ module tb;
   );
 
   task automatic finish_run(wh_test test, string config_name, real t_start);
-    longint unsigned mcycle = dut.u_hpm.mcycle_q;
-    longint unsigned minstret = dut.u_hpm.minstret_q;
+    longint unsigned mcycle = dut.u_hpm.mcycle;
+    longint unsigned minstret = dut.u_hpm.minstret;
     real wall = wh_wall_seconds() - t_start;
     real ipc = (mcycle == 0) ? 0.0 : real'(minstret) / real'(mcycle);
     real speed = (wall <= 0.0) ? 0.0 : real'(test.mon.cycles) / wall;

@@ -4,7 +4,8 @@
 //              restores checkpoint br_ckpt. Driven by the execute unit.
 //   flush_all: commit discards everything in flight (trap, interrupt, serialising
 //              instruction, ordering violation); rename restores the committed map. Driven by
-//              the ROB. When both are high, flush_all wins.
+//              the ROB from a flop, the cycle after its decision (the ROB is already empty
+//              and has taken that cycle's retirements). When both are high, flush_all wins.
 interface wh_flush_if;
   import wh_pkg::*;
 

@@ -7,7 +7,9 @@
 // write with its legality until the instruction commits (csr_commit_i) or a flush drops it.
 // Counters and event selectors are read from and written to the performance monitor through
 // hpm_o. Trap entry (trap_i), MRET/SRET and CSR writes update the state at the end of the
-// commit cycle; FENCE.I and SFENCE.VMA raise their ctrl_o pulses in the following cycle.
+// commit cycle, but for the interrupt registers (wh_csr_irq), written one cycle later from
+// flops (every write to them restarts fetch, so no instruction sees the gap); FENCE.I and
+// SFENCE.VMA raise their ctrl_o pulses in the following cycle.
 // Debug mode: a halt request (halt_req_i, latched until the entry), an EBREAK with
 // dcsr.ebreakX, a trigger or the end of a single step enters it (debug_entry_i) at the end of
 // the commit cycle; DRET leaves it. dcsr, dpc, dscratch0 and dscratch1 are accessible only in
@@ -268,12 +270,31 @@ module wh_csr_file
   // Interrupts, PMP, bus-error record
   // ------------------------------------------------------------------------------------
   // No interrupt is taken in debug mode, nor during a single step with dcsr.stepie clear.
-  logic stepping;
-  logic icount_one;  // the icount trigger counts: retire one instruction at most
-  logic irq_masked;
-  logic buserr_pending;
+  logic      stepping;
+  logic      icount_one;  // the icount trigger counts: retire one instruction at most
+  logic      irq_wr_q;  // the commit's write to the interrupt registers, one cycle later
+  csr_addr_t irq_waddr_q;
+  xlen_t     irq_wdata_q;
+  logic      irq_masked;
+  logic      buserr_pending;
   assign stepping   = dcsr_q[DcsrStep] && !debug_mode_q;
   assign irq_masked = debug_mode_q || (stepping && !dcsr_q[DcsrStepie]);
+
+  // The commit decision reaches the interrupt state only through these flops.
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      irq_wr_q <= 1'b0;
+    end else begin
+      irq_wr_q <= wr_en;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wr_en) begin
+      irq_waddr_q <= pend_addr_q;
+      irq_wdata_q <= pend_value_q;
+    end
+  end
 
   wh_csr_irq i_irq (
       .clk_i        (clk_i),
@@ -295,9 +316,9 @@ module wh_csr_file
       .rd_data_o    (irq_rdata),
       .rmw_data_o   (irq_rmw),
       .rd_hit_o     (irq_hit),
-      .wr_valid_i   (wr_en),
-      .wr_addr_i    (pend_addr_q),
-      .wr_data_i    (pend_value_q),
+      .wr_valid_i   (irq_wr_q),
+      .wr_addr_i    (irq_waddr_q),
+      .wr_data_i    (irq_wdata_q),
       .irq_valid_o  (irq_valid_o),
       .irq_cause_o  (irq_cause_o),
       .wfi_wake_o   (wfi_wake_o),
@@ -402,16 +423,23 @@ module wh_csr_file
   // ------------------------------------------------------------------------------------
   // Trap target
   // ------------------------------------------------------------------------------------
+  // The interrupt's target depends on registers only (the interrupt to take, its delegation,
+  // the vector base), so it is computed beside the commit decision, adder included; the
+  // exception's needs the decision's cause but no add. trap_interrupt_i selects at the end.
   logic  trap_to_s;
-  xlen_t tvec;
+  logic  irq_to_s;
+  logic  exc_to_s;
+  xlen_t irq_tvec;
+  xlen_t exc_tvec;
+  xlen_t irq_vector;
 
-  assign trap_to_s = (priv_q != PRIV_M) &&
-                     (trap_interrupt_i ? mideleg[trap_cause_i] :
-                                         medeleg_q[trap_cause_i[3:0]]) &&
-                     (trap_cause_i[4] == 1'b0);
-  assign tvec = trap_to_s ? stvec_q : mtvec_q;
-  assign trap_vector_o = (tvec & ~64'd3) +
-                         ((tvec[0] && trap_interrupt_i) ? {57'd0, trap_cause_i, 2'b00} : '0);
+  assign irq_to_s = (priv_q != PRIV_M) && mideleg[irq_cause_o] && (irq_cause_o[4] == 1'b0);
+  assign exc_to_s = (priv_q != PRIV_M) && medeleg_q[trap_cause_i[3:0]] && (trap_cause_i[4] == 1'b0);
+  assign trap_to_s = trap_interrupt_i ? irq_to_s : exc_to_s;
+  assign irq_tvec = irq_to_s ? stvec_q : mtvec_q;
+  assign exc_tvec = exc_to_s ? stvec_q : mtvec_q;
+  assign irq_vector = (irq_tvec & ~64'd3) + (irq_tvec[0] ? {57'd0, irq_cause_o, 2'b00} : '0);
+  assign trap_vector_o = trap_interrupt_i ? irq_vector : (exc_tvec & ~64'd3);
 
   assign mepc_o = mepc_q;
   assign sepc_o = sepc_q;

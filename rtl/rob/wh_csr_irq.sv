@@ -5,9 +5,13 @@
 // (time >= stimecmp) is registered, so STIP follows time or a stimecmp write one cycle later.
 // Read: rd_addr_i is answered combinationally; rmw_data_o is the value a CSRRS/CSRRC
 // modifies (for mip the software-writable SEIP bit alone, not its OR with the line).
-// Write: wr_*_i at the end of the commit cycle. A counter overflow (lcofi_set_i) sets LCOFIP;
+// Write: wr_*_i at the end of its cycle (the CSR file registers the commit's write once, so
+// it lands one cycle after the commit). A counter overflow (lcofi_set_i) sets LCOFIP;
 // one signalled after the CSR instruction read mip or sip is kept by that instruction's write.
-// Decision: irq_valid_o/irq_cause_o combinationally from registers only.
+// Decision: irq_valid_o, irq_cause_o and wfi_wake_o are registered, one cycle after the state
+// that raises them (lines, enables, privilege, masks). Every change of an enable, the
+// privilege or the mask comes with a pipeline flush, so the ROB holds nothing in that cycle
+// and the next, and no decision sees the old value.
 module wh_csr_irq
   import wh_pkg::*;
   import wh_csr_pkg::*;
@@ -202,17 +206,31 @@ module wh_csr_irq
   logic     m_ie;
   logic     s_ie;
 
-  assign pending    = mip & mie_q;
-  assign m_ie       = (priv_i != PRIV_M) || mstatus_mie_i;
-  assign s_ie       = (priv_i == PRIV_U) || ((priv_i == PRIV_S) && mstatus_sie_i);
-  assign m_enabled  = pending & ~mideleg_q & {IrqBits{m_ie}};
-  assign s_enabled  = pending & mideleg_q & {IrqBits{s_ie}};
-  assign wfi_wake_o = (pending != '0);
-  assign mideleg_o  = mideleg_q;
+  assign pending   = mip & mie_q;
+  assign m_ie      = (priv_i != PRIV_M) || mstatus_mie_i;
+  assign s_ie      = (priv_i == PRIV_U) || ((priv_i == PRIV_S) && mstatus_sie_i);
+  assign m_enabled = pending & ~mideleg_q & {IrqBits{m_ie}};
+  assign s_enabled = pending & mideleg_q & {IrqBits{s_ie}};
+  assign mideleg_o = mideleg_q;
 
-  always_comb begin
-    irq_valid_o = !masked_i && ((m_enabled != '0) || (s_enabled != '0));
-    irq_cause_o = (m_enabled != '0) ? irq_pick(m_enabled) : irq_pick(s_enabled);
+  logic       irq_valid_q;
+  logic [4:0] irq_cause_q;
+  logic       wfi_wake_q;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      irq_valid_q <= 1'b0;
+      irq_cause_q <= '0;
+      wfi_wake_q  <= 1'b0;
+    end else begin
+      irq_valid_q <= !masked_i && ((m_enabled != '0) || (s_enabled != '0));
+      irq_cause_q <= (m_enabled != '0) ? irq_pick(m_enabled) : irq_pick(s_enabled);
+      wfi_wake_q  <= (pending != '0);
+    end
   end
+
+  assign irq_valid_o = irq_valid_q;
+  assign irq_cause_o = irq_cause_q;
+  assign wfi_wake_o  = wfi_wake_q;
 
 endmodule

@@ -4,7 +4,8 @@
 // Latency: an entry completed in cycle C can retire in C+1; allocation to retirement is at
 // least two cycles (the head slots are read from RAM banks one cycle ahead). Traps,
 // returns, refetches and serialising instructions with side effects are decided at the
-// head and raise flush_o.flush_all and redirect_o in the same cycle; FENCE.I first waits at
+// head in cycle C, which empties the ROB and updates the CSRs at the end of C; the units see
+// flush_o.flush_all and redirect_o from flops in C+1. FENCE.I first waits at
 // the head for the data cache's clean (clean_i.done), SFENCE.VMA for the TLB update (two
 // cycles). A branch kill moves the tail to br_rob_id + 1 in the cycle it arrives, and the
 // branch unit's redirect of that cycle gives the branch's direction to the trace. Debug mode
@@ -66,6 +67,8 @@ module wh_rob
   logic       [            2:0] commit_count;  // width of a performance-event increment
   logic       [CommitWidth-1:0] retire;
   logic                         flush;
+  logic                         flush_bcast_q;  // the flush of the last cycle, to the units
+  logic                         occupied;
 
   assign reports = {lsu_complete_i.port, exec_complete_i.port};
 
@@ -93,6 +96,8 @@ module wh_rob
       .br_valid_i       (br_redirect_i.valid),
       .br_taken_i       (br_redirect_i.taken),
       .flush_i          (flush),
+      .flush_gap_i      (flush_bcast_q),
+      .occupied_o       (occupied),
       .head_valid_o     (head_valid),
       .head_id_o        (head_id),
       .head_entry_o     (head_entry),
@@ -161,6 +166,7 @@ module wh_rob
   logic             icount_fire;
   logic             icount_debug;
   logic             icount_taken;
+  logic             head_hold;
 
   wh_trap i_trap (
       .head_valid_i       (head_valid),
@@ -291,7 +297,7 @@ module wh_rob
       .irq_i({sys_i.irq_m_ext, sys_i.irq_m_timer, sys_i.irq_m_soft, sys_i.irq_s_ext}),
       .time_i(sys_i.time_value),
       .hart_id_i(sys_i.hart_id),
-      .flush_i(flush),
+      .flush_i(flush || flush_bcast_q),
       .trap_i(trap),
       .trap_interrupt_i(trap_interrupt),
       .trap_cause_i(trap_cause),
@@ -361,13 +367,42 @@ module wh_rob
     end
     prf_o.addr[1] = (head_entry[0].fu == FU_SYS) ? head_entry[0].old_preg : head_entry[1].rd_preg;
     commit_o.head_id = head_id[0];
-    commit_o.head_valid = head_valid[0];
+    commit_o.head_valid = occupied && !head_hold;
   end
 
-  assign flush_o.flush_all  = flush;
-  assign redirect_o.valid   = flush;
-  assign redirect_o.pc      = redirect_pc;
-  assign redirect_o.ftq_idx = head_entry[0].ftq_idx;
+  // A head instruction that the decision flushes before it executes (a trigger mark, an
+  // icount fire, the end of a step) is hidden from the load-store unit, which would otherwise
+  // start it as a head operation before the registered flush reaches it. The three signals
+  // come from flops.
+  assign head_hold = head_trig[0] || icount_fire || step_done;
+
+  // Flush and redirect broadcast: the decision of cycle C reaches the units from flops in
+  // C+1. In C the ROB has already dropped the entries in flight, so nothing retires, and no
+  // head operation starts (head_hold above, or the head waits for its memory access before a
+  // flush), while the units keep working on the discarded path; in C+1 the ROB ignores their
+  // reports, allocations and branch kills (wh_rob_core), and the CSR file their accesses.
+  xlen_t    redirect_pc_q;
+  ftq_idx_t redirect_ftq_q;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      flush_bcast_q <= 1'b0;
+    end else begin
+      flush_bcast_q <= flush;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (flush) begin
+      redirect_pc_q  <= redirect_pc;
+      redirect_ftq_q <= head_entry[0].ftq_idx;
+    end
+  end
+
+  assign flush_o.flush_all  = flush_bcast_q;
+  assign redirect_o.valid   = flush_bcast_q;
+  assign redirect_o.pc      = redirect_pc_q;
+  assign redirect_o.ftq_idx = redirect_ftq_q;
   assign redirect_o.taken   = 1'b0;
   assign redirect_o.kind    = BR_NONE;
 

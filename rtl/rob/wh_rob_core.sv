@@ -4,12 +4,16 @@
 // (a refetch request after the load's completion) is taken like the first one. The direction
 // bit is the prediction, replaced by the branch unit's direction when the branch is killed
 // for a mispredict. The execute-trigger result of each entry (fire, action) is written at
-// allocation into flops beside the done bits. Allocation writes up to DecodeWidth consecutive entries a
+// allocation into flops beside the done bits. Allocation writes up to DecodeWidth entries a
 // cycle (one per bank); the banks are read every cycle at the CommitWidth entries from the
-// next head, so the head slots are valid one cycle after the read (a write to an entry read in
-// the same cycle is forwarded). Completion sets done the cycle after the report.
+// next head, so the head slots are valid one cycle after the read. An entry written in the
+// cycle it was read is not forwarded: its slot is not valid for that one cycle (the bank is
+// read again), which keeps the RAM data off a multiplexer in front of the commit decision.
+// Completion sets done the cycle after the report.
 // Kills: br_kill moves the tail to br_rob_id + 1 and drops reports of younger entries;
-// flush_i (commit trap) empties the buffer after this cycle's retirements.
+// flush_i (the commit decision's flush) empties the buffer after this cycle's retirements;
+// in the next cycle (flush_gap_i, when the units see the registered flush) branch kills,
+// allocations and reports are ignored, as they belong to instructions already discarded.
 module wh_rob_core
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -33,8 +37,10 @@ module wh_rob_core
     input  logic                         br_valid_i,         // the kill's redirect is valid
     input  logic                         br_taken_i,         // ... and the branch was taken
     input  logic                         flush_i,
+    input  logic                         flush_gap_i,        // the cycle after flush_i
     // Head slots and retirement
-    output logic       [CommitWidth-1:0] head_valid_o,
+    output logic                         occupied_o,         // the ROB holds an instruction
+    output logic       [CommitWidth-1:0] head_valid_o,       // ... in the slot, readable
     output rob_id_t    [CommitWidth-1:0] head_id_o,
     output rob_alloc_t [CommitWidth-1:0] head_entry_o,
     output logic       [CommitWidth-1:0] head_done_o,
@@ -100,8 +106,13 @@ module wh_rob_core
   logic    [             CntWidth-1:0] count_d;
   logic    [$clog2(DecodeWidth+1)-1:0] alloc_count;
   logic                                alloc_en;
+  logic                                kill;
 
-  assign alloc_en      = !br_kill_i && !flush_i;
+  assign kill          = br_kill_i && !flush_gap_i;
+  // Entries written in the cycle of flush_i lie beyond the new tail and are overwritten by
+  // their next allocation (RAM, done, direction and trigger bits alike), so the commit
+  // decision need not reach the write enables.
+  assign alloc_en      = !kill && !flush_gap_i;
   assign alloc_ready_o = (count_q <= CntWidth'(RobEntries - DecodeWidth));
   assign tail_id_o     = tail_q;
 
@@ -117,7 +128,7 @@ module wh_rob_core
     if (flush_i) begin
       tail_d  = head_d;
       count_d = '0;
-    end else if (br_kill_i) begin
+    end else if (kill) begin
       tail_d  = id_add(br_rob_id_i, 1);
       count_d = id_dist(head_d, tail_d);
     end else begin
@@ -142,6 +153,7 @@ module wh_rob_core
   // Entry banks
   // ------------------------------------------------------------------------------------
   rob_alloc_t [Banks-1:0] bank_rdata;
+  logic       [Banks-1:0] fresh_q;
 
   for (genvar b = 0; b < Banks; b++) begin : gen_bank
     logic                       we;
@@ -150,9 +162,7 @@ module wh_rob_core
     logic       [ RowWidth-1:0] raddr;
 
     logic       [EntryBits-1:0] ram_rdata;
-    logic                       byp_d;
-    logic                       byp_q;
-    rob_alloc_t                 byp_data_q;
+    logic                       fresh_d;
 
     // The slot that lands in this bank: slot j goes to bank (tail + j) mod Banks.
     always_comb begin
@@ -180,7 +190,7 @@ module wh_rob_core
           raddr = idx[RobIdxWidth-1:BankBits];
         end
       end
-      byp_d = we && (waddr == raddr);
+      fresh_d = we && (waddr == raddr);
     end
 
     wh_ram_2p #(
@@ -196,21 +206,16 @@ module wh_rob_core
         .wdata_i(wdata)
     );
 
+    // The read data of this bank is the entry's old contents (written in the read cycle).
     always_ff @(posedge clk_i) begin
       if (rst_i) begin
-        byp_q <= 1'b0;
+        fresh_q[b] <= 1'b0;
       end else begin
-        byp_q <= byp_d;
+        fresh_q[b] <= fresh_d;
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (byp_d) begin
-        byp_data_q <= wdata;
-      end
-    end
-
-    assign bank_rdata[b] = byp_q ? byp_data_q : rob_alloc_t'(ram_rdata);
+    assign bank_rdata[b] = rob_alloc_t'(ram_rdata);
   end
 
   // ------------------------------------------------------------------------------------
@@ -220,15 +225,17 @@ module wh_rob_core
   logic [ RobEntries-1:0] done_d;
   logic [NumComplete-1:0] report_ok;
 
-  // A report counts unless a flush or a kill of the same cycle removes its instruction, or
-  // it names no entry in flight (a late report of a killed instruction; the checker flags it).
+  // A report counts unless a kill of the same cycle removes its instruction, it comes in the
+  // cycle after a flush, or it names no entry in flight (a late report of a killed
+  // instruction; the checker flags it). A report in the cycle of flush_i sets the done bit
+  // of an entry that is then free, which its next allocation overwrites.
   logic [NumComplete-1:0] report_in_window;
   always_comb begin
     for (int p = 0; p < NumComplete; p++) begin
       report_in_window[p] = !rob_younger(head_q, complete_i[p].rob_id) &&
           rob_younger(tail_q, complete_i[p].rob_id);
-      report_ok[p] = complete_i[p].valid && !flush_i && report_in_window[p] &&
-                     !(br_kill_i && rob_younger(complete_i[p].rob_id, br_rob_id_i));
+      report_ok[p] = complete_i[p].valid && !flush_gap_i && report_in_window[p] &&
+                     !(kill && rob_younger(complete_i[p].rob_id, br_rob_id_i));
     end
   end
 
@@ -267,7 +274,7 @@ module wh_rob_core
         taken_d[idx_add(tail_q.idx, j)] = alloc_entry_i[j].br_taken;
       end
     end
-    if (br_kill_i && br_valid_i) begin
+    if (kill && br_valid_i) begin
       taken_d[br_rob_id_i.idx] = br_taken_i;
     end
   end
@@ -321,7 +328,7 @@ module wh_rob_core
   // Keep the oldest request: the recorded one unless killed or retired (a report in the cycle
   // its entry retired), replaced by an older report.
   always_comb begin
-    rec_valid_d = rec_valid_q && !(br_kill_i && rob_younger(rec_id_q, br_rob_id_i)) &&
+    rec_valid_d = rec_valid_q && !(kill && rob_younger(rec_id_q, br_rob_id_i)) &&
         !rob_younger(head_q, rec_id_q);
     rec_id_d = rec_id_q;
     rec_cause_d = rec_cause_q;
@@ -374,7 +381,7 @@ module wh_rob_core
       id                = id_add(head_q, j);
       rec_hit           = rec_valid_q && (rec_id_q == id);
       head_id_o[j]      = id;
-      head_valid_o[j]   = (CntWidth'(j) < count_q);
+      head_valid_o[j]   = (CntWidth'(j) < count_q) && !fresh_q[id.idx[BankBits-1:0]];
       head_entry_o[j]   = bank_rdata[id.idx[BankBits-1:0]];
       head_done_o[j]    = done_q[id.idx];
       head_exc_o[j]     = head_entry_o[j].exc_valid || (rec_hit && !rec_refetch_q);
@@ -384,5 +391,7 @@ module wh_rob_core
     end
     head_trig_debug_o = trig_debug_q[head_q.idx];
   end
+
+  assign occupied_o = (count_q != '0);
 
 endmodule

@@ -11,6 +11,7 @@ module wh_rob_bind;
       .flush(flush),
       .trap(trap),
       .redirect_valid(redirect_o.valid),
+      .flush_bcast(flush_bcast_q),
       .alloc_valid(alloc_i.valid),
       .alloc_ready(alloc_i.ready),
       .report_valid({

@@ -1,5 +1,6 @@
 // Checker for wh_rob, bound to the module type: retirement contiguous from slot 0, only done
-// and present entries retire, at most one store a cycle, a flush always carries a redirect,
+// and present entries retire, at most one store a cycle, a flush is broadcast with its
+// redirect in the next cycle,
 // allocation only while ready, a trap retires nothing (but a WFI that an interrupt wakes: the
 // interrupt is taken on the instruction after it) and always flushes, completion
 // reports name only instructions in flight; debug mode: an entry retires nothing, flushes and
@@ -20,6 +21,7 @@ module wh_rob_chk
     input logic                         flush,
     input logic                         trap,
     input logic                         redirect_valid,
+    input logic                         flush_bcast,
     input logic       [DecodeWidth-1:0] alloc_valid,
     input logic                         alloc_ready,
     input logic       [            6:0] report_valid,
@@ -59,7 +61,12 @@ module wh_rob_chk
   RobOneStore_A :
   assert property (@(posedge clk_i) disable iff (rst_i) stores(retire, head_entry) <= 1);
   RobFlushRedirect_A :
-  assert property (@(posedge clk_i) disable iff (rst_i) flush |-> redirect_valid);
+  assert property (@(posedge clk_i) disable iff (rst_i) flush |=> (redirect_valid && flush_bcast));
+  RobBcastAfterFlush_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) flush_bcast |-> $past(flush));
+  // In the broadcast cycle the ROB is empty and nothing retires.
+  RobNothingAfterFlush_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) flush_bcast |-> (head_valid == '0));
   RobAllocWhenReady_A :
   assert property (@(posedge clk_i) disable iff (rst_i) (alloc_valid != '0) |-> alloc_ready);
   RobTrapRetiresNothing_A :
@@ -76,9 +83,11 @@ module wh_rob_chk
   ));
   RobTrapFlushes_A :
   assert property (@(posedge clk_i) disable iff (rst_i) trap |-> flush);
-  // Execution units drop the reports of killed instructions after the kill cycle.
+  // Execution units drop the reports of killed instructions after the kill cycle (for a
+  // flush, the broadcast cycle, in which the ROB is already empty).
   RobReportInFlight_A :
-  assert property (@(posedge clk_i) disable iff (rst_i) (report_valid & ~report_in_window) == '0);
+  assert property (@(posedge clk_i) disable iff (rst_i)
+                   !flush_bcast |-> ((report_valid & ~report_in_window) == '0));
 
   RobDebugEntryFlushes_A :
   assert property (@(posedge clk_i) disable iff (rst_i)

@@ -360,7 +360,8 @@ module tb_rob;
     for (int g = 0; g < e.size(); g += DW) begin
       int unsigned w;
       w = 0;
-      while (!al.ready) begin
+      // Like rename, nothing is allocated in the cycle of a flush broadcast.
+      while (!al.ready || fl.flush_all) begin
         next_cycle();
         if (++w > Watchdog) begin
           fail("ROB never ready");
@@ -400,9 +401,10 @@ module tb_rob;
     flushed = 1'b0;
     pc      = '0;
     for (w = 0; w < Watchdog; w++) begin
-      if (flush_pc.size() != nflush) begin
+      // The flush is broadcast the cycle after the decision, when the ROB is already empty.
+      if (flush_pc.size() != nflush || fl.flush_all) begin
         flushed = 1'b1;
-        pc      = flush_pc[$];
+        pc      = fl.flush_all ? rdr.pc : flush_pc[$];
         next_cycle();
         return;
       end
