@@ -99,8 +99,9 @@ Pipeline and timing
   is decided in between. An overflow sets OF and LCOFIP one cycle after the events.
 * ``ctrl_o.sfence_vma`` pulses in the cycle after the SFENCE.VMA requests the TLB update,
   and the SFENCE.VMA retires with its flush a cycle later (below); ``ctrl_o.fence_i`` pulses
-  in the cycle after the FENCE.I requests its clean and again in the broadcast cycle of its
-  flush.
+  two cycles after the FENCE.I requests its clean and again two cycles after its retirement,
+  the cycle after its flush broadcast (as before the broadcast was registered, the
+  invalidation of the instruction cache and the MOP table follows the flush by one cycle).
 * ``trace_o`` is registered: it shows in C+1 what retired or trapped in C.
 
 Commit rules

@@ -453,8 +453,12 @@ module wh_icache
     assign nx_way_hit[w] = valid_q[nx_set][w] && (tag_rdata[w] == nx_tag);
   end
   assign nx_held = |nx_way_hit;
+  // The probe does not see a line whose refill is in flight (its way is not valid yet), so a
+  // next-line refill of the line the last refill fetched is not started: it would be written
+  // into a second way.
   assign nx_start = nx_req_q && !dm_busy && !look_miss && !inst_now && !inst_pend_q &&
-                    !((pf_valid || pf_busy) && (pf_line == nx_line_q));
+                    !((pf_valid || pf_busy) && (pf_line == nx_line_q)) &&
+                    ({dm_tag_q, dm_set_q} != nx_line_q);
 
   always_ff @(posedge clk_i) begin
     if (rst_i || ctrl_i.fence_i) begin

@@ -1,6 +1,6 @@
 // Machine state from the CSR file to the units: privilege and translation controls, the
-// macro-op grouping switch, and one-cycle invalidation pulses raised the cycle after FENCE.I or
-// SFENCE.VMA commits (with the flush broadcast that accompanies a FENCE.I). The PMP entries and
+// macro-op grouping switch, and one-cycle invalidation pulses: the cycle after SFENCE.VMA
+// requests its update, two cycles after FENCE.I commits (after its flush broadcast). The PMP entries and
 // the environment-configuration registers are the raw CSR values (the WARL fields already
 // legalised); each consumer decodes the fields it needs.
 interface wh_ctrl_if;

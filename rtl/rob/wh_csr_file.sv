@@ -8,8 +8,8 @@
 // Counters and event selectors are read from and written to the performance monitor through
 // hpm_o. Trap entry (trap_i), MRET/SRET and CSR writes update the state at the end of the
 // commit cycle, but for the interrupt registers (wh_csr_irq), written one cycle later from
-// flops (every write to them restarts fetch, so no instruction sees the gap); FENCE.I and
-// SFENCE.VMA raise their ctrl_o pulses in the following cycle.
+// flops (every write to them restarts fetch, so no instruction sees the gap); SFENCE.VMA
+// raises its ctrl_o pulse in the following cycle, FENCE.I two cycles later.
 // Debug mode: a halt request (halt_req_i, latched until the entry), an EBREAK with
 // dcsr.ebreakX, a trigger or the end of a single step enters it (debug_entry_i) at the end of
 // the commit cycle; DRET leaves it. dcsr, dpc, dscratch0 and dscratch1 are accessible only in
@@ -598,6 +598,7 @@ module wh_csr_file
   // Outputs to the units
   // ------------------------------------------------------------------------------------
   logic         fence_i_q;
+  logic         fence_i_q2;
   logic         sfence_q;
   logic         sfence_use_vaddr_q;
   xlen_t        sfence_vaddr_q;
@@ -606,11 +607,13 @@ module wh_csr_file
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
-      fence_i_q <= 1'b0;
-      sfence_q  <= 1'b0;
+      fence_i_q  <= 1'b0;
+      fence_i_q2 <= 1'b0;
+      sfence_q   <= 1'b0;
     end else begin
-      fence_i_q <= fence_i_i;
-      sfence_q  <= sfence_i;
+      fence_i_q  <= fence_i_i;
+      fence_i_q2 <= fence_i_q;
+      sfence_q   <= sfence_i;
     end
   end
 
@@ -631,7 +634,10 @@ module wh_csr_file
   assign ctrl_o.sum = mstatus_q[MstatusSum];
   assign ctrl_o.mxr = mstatus_q[MstatusMxr];
   assign ctrl_o.grouping_off = mwhctl_q[MwhctlGroupingOff];
-  assign ctrl_o.fence_i = fence_i_q;
+  // FENCE.I pulses two cycles after its commit, the cycle after the flush broadcast, so that
+  // the instruction cache and the MOP table are invalidated once fetch has stopped (a refill
+  // started in the broadcast cycle would otherwise escape the invalidation).
+  assign ctrl_o.fence_i = fence_i_q2;
   assign ctrl_o.sfence_vma = sfence_q;
   assign ctrl_o.sfence_use_vaddr = sfence_use_vaddr_q;
   assign ctrl_o.sfence_vaddr = sfence_vaddr_q;
