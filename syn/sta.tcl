@@ -8,8 +8,16 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_2_yosys.v 1_2_yosys.sdc
 
 # Before placement the reset ports drive thousands of flops through one unbuffered net, so
-# only data pins are timed here; reset paths are timed after placement, in layout.
-set_false_path -from [get_ports {rst_i sys_rst_i}]
+# only data pins are timed here; reset paths are timed after placement, in layout. The JTAG
+# reset (jtag_trst_ni, asynchronous, into the debug transport's reset synchronizers) exists
+# only where the debug transport is built.
+set wh_reset_ports {}
+foreach port [all_inputs -no_clocks] {
+  if {[lsearch -exact {rst_i sys_rst_i jtag_trst_ni} [get_name $port]] >= 0} {
+    lappend wh_reset_ports $port
+  }
+}
+set_false_path -from $wh_reset_ports
 
 set rpt_file $::env(REPORTS_DIR)/wh_sta.rpt
 set rpt [open $rpt_file w]
