@@ -491,13 +491,95 @@ on the ROB of bringup-min, not a timing figure) gave a longest path of 106 gates
 bypass register to the redirect output) before and 76 after (from the privilege to the
 registered redirect target).
 
-``make synth CONFIG=bringup-min SYN_CORES=1`` on this RTL: see below.
+``make synth CONFIG=bringup-min SYN_CORES=1`` on this RTL (before two small later changes:
+the FENCE.I pulse one cycle later and the instruction cache's next-line guard, neither on a
+reported path) ran in 44 min wall clock on the shared machine (39 min of CPU time); the
+report check passed. Slow corner: core_clk setup WNS -1,046.4 ps (was -2,030.2), TNS
+-3,026,044 ps (was -10,016,574) over 131,970 endpoints; hold +67.2 ps; sys_clk +2,820.5 ps;
+jtag_tck +5,892.6 ps; the clock crossings +1,125.3 ps (core to system) and +1,314.5 ps
+(system to core) over 1,266 endpoints under the max delay. Fast corner: core_clk setup
++781.7 ps, hold +30.8 ps. The ``path_delay`` group showed -1,558.5 ps on two endpoints: the
+JTAG reset port ``jtag_trst_ni`` into the asynchronous set of the debug transport's reset
+synchronizer, a reset path that ``syn/sta.tcl`` now leaves untimed before placement like the
+other two reset ports. Area 127,664 um2, 957,710 cells, 133,535 flops, no macros (the ROB
+6,162 um2, 7,146 flops).
+
+No failing path starts in the ROB any more. Worst path of each pair of units at the slow
+corner (failing endpoints of the pair):
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Slack (ps)
+     - Cells
+     - Failing
+     - End point
+   * - u_fetch (``u_ifu/bq_head_q``)
+     - u_decode
+     - -1,046.4
+     - 83
+     - 666
+     - MOP table read data
+   * - u_exec (``i_branch_arb/kill_sel_q``, the branch kill)
+     - u_hpm
+     - -998.9
+     - 76
+     - 16
+     - a counter's registered increment
+   * - u_exec (branch kill)
+     - u_dcache
+     - -902.0
+     - 73
+     - 3,934
+     - prefetcher state
+   * - u_exec (branch kill)
+     - u_lsu
+     - -137.7
+     - 56
+     - 14
+     - store-queue exception bit
+   * - u_exec (branch kill)
+     - u_mmu
+     - -86.2
+     - 54
+     - 89
+     - walker result
+   * - u_rob (``flush_o.flush_all``, now a flop)
+     - u_icache
+     - -76.3
+     - 57
+     - 147
+     - request address
+   * - u_rob (``flush_o.flush_all``)
+     - u_fetch
+     - -76.2
+     - 56
+     - 546
+     - FTQ fetch pointer
+   * - u_exec (branch kill)
+     - u_exec
+     - -17.0
+     - 52
+     - 4
+     - multiplier stage 2
+
+The remaining work is in the front end (the fetch block queue to the MOP table lookup in
+one cycle), in the branch kill's fan-out (the killed-range compare of every unit, and the
+event counts that depend on it, in the cycle of the kill) and in the flush consumers of
+fetch and the instruction cache, which still spend about 56 levels after the registered
+flush.
 
 Changes proposed in the RTL
 ===========================
 
-From the bringup-min run above; the commit, counter and interrupt items are made in the third
-run's RTL; the RAM wrapper item is not made (it belongs to the common cells).
+From the first bringup-min run above. The interrupt inputs are synchronized since the second
+run; the commit and counter items are made in the third run's RTL (the counters register the
+selected increment per counter, and reads add the pending increment, so no lag is visible);
+the RAM wrapper item is not made (it belongs to the common cells). Left from the third run:
+the front end's block queue to the MOP table lookup, the branch kill's fan-out and the flush
+consumers in fetch and the instruction cache (table above).
 
 * Interrupt inputs (ROB and trap, ``irq_*`` ports): register them at the core boundary before
   the interrupt check. Today ``irq_m_soft_i`` reaches every unit through the trap decision and
