@@ -1,9 +1,10 @@
 // Top-level bench: wh_core as `dut` with its flat ports, the 400 MHz core clock and the
 // 250 MHz AXI clock, both resets held for ResetCycles core cycles, and the test class.
-// At the end it reads the core's counters by hierarchical name (dut.u_hpm.mcycle_q and
-// dut.u_hpm.minstret_q; with minstret and three event increments for the E-Trace checker and
-// the merged event vector for the counter check,
-// the only hierarchical references of the bench) and prints the one RESULT line. Plusargs:
+// At the end it reads the core's counters by hierarchical name (dut.u_hpm.mcycle and
+// dut.u_hpm.minstret, register plus pending increment; with minstret and three event
+// increments for the E-Trace checker, the merged event vector for the counter check and the
+// destination values of the bound wh_rd_value_mon: the bench's only hierarchical references)
+// and prints the one RESULT line. Plusargs:
 // those of wh_test, plus +config=<name> for the RESULT line. With
 // +reset_at=<cycle> both resets are asserted again once, in the middle of AXI traffic, and
 // the test restarts the program. The JTAG pins are driven by the test's debug agent or, with
@@ -70,7 +71,7 @@ module tb;
   // Destination values of the retiring instructions: the core's trace carries none; the
   // monitor bound into the core (wh_rd_value_mon) reads its copy of the register file.
   assign trace.slot_rd_data = dut.u_rd_value_mon.rd_data_q;
-  assign etrace.minstret = dut.u_hpm.minstret_q;
+  assign etrace.minstret = dut.u_hpm.minstret;
   assign etrace.ev_instret = dut.perf_merged.inc[wh_pkg::EV_INSTRET];
   assign etrace.ev_exception = dut.perf_merged.inc[wh_pkg::EV_EXCEPTION];
   assign etrace.ev_interrupt = dut.perf_merged.inc[wh_pkg::EV_INTERRUPT];
@@ -174,8 +175,8 @@ module tb;
   );
 
   task automatic finish_run(wh_test test, string config_name, real t_start);
-    longint unsigned mcycle = dut.u_hpm.mcycle_q;
-    longint unsigned minstret = dut.u_hpm.minstret_q;
+    longint unsigned mcycle = dut.u_hpm.mcycle;
+    longint unsigned minstret = dut.u_hpm.minstret;
     real wall = wh_wall_seconds() - t_start;
     real ipc = (mcycle == 0) ? 0.0 : real'(minstret) / real'(mcycle);
     real speed = (wall <= 0.0) ? 0.0 : real'(test.mon.cycles) / wall;
