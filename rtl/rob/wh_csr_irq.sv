@@ -11,7 +11,8 @@
 // Decision: irq_valid_o, irq_cause_o and wfi_wake_o are registered, one cycle after the state
 // that raises them (lines, enables, privilege, masks). Every change of an enable, the
 // privilege or the mask comes with a pipeline flush, so the ROB holds nothing in that cycle
-// and the next, and no decision sees the old value.
+// and the next, and no decision sees the old value. A pending bit can fall without a flush
+// (a line released by its device): irq_valid_o also needs the chosen cause still pending.
 module wh_csr_irq
   import wh_pkg::*;
   import wh_csr_pkg::*;
@@ -229,7 +230,7 @@ module wh_csr_irq
     end
   end
 
-  assign irq_valid_o = irq_valid_q;
+  assign irq_valid_o = irq_valid_q && pending[irq_cause_q];
   assign irq_cause_o = irq_cause_q;
   assign wfi_wake_o  = wfi_wake_q;
 

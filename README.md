@@ -89,12 +89,16 @@ console line. `make opensbi-model` runs the model alone on it. These checks are 
 - Decode: RVC expansion, full RV64IMAC/Zicsr/Zifencei decode with illegal-instruction
   detection, decode redirects for predictions decode can correct, MOP pointer table (one
   entry per fetch block, one pointer per parcel) with a detector off the critical path that
-  refuses dependence cycles and last-arriving operands; FENCE.I invalidates it.
+  refuses dependence cycles and last-arriving operands (a second block finished in a cycle
+  waits in a one-entry write buffer); after a redirect from execute or commit the lookup
+  waits at the block fetch restarts at, so the first group gets its pointers; FENCE.I
+  invalidates the table.
 - Rename: 128 physical registers, free list, 16 checkpoints with one-cycle restore (a JAL
   whose predicted target is not pc + imm takes one too), a pair renamed into one issue-queue
   entry with one broadcast tag (consumers of the head wait on the pair's tag and read the
-  head's register); only CSR writes with side effects hold what follows them, and a FENCE
-  holds only the accesses its successor set names.
+  head's register); only CSR writes with side effects drain the ROB before and after them,
+  other CSR accesses enter a non-empty ROB and issue at its head, and a FENCE holds only the
+  accesses its successor set names.
 - Scheduler: 48-entry issue queue (a pair is one entry), wakeup and select in two stages,
   age-matrix select over 6 ports (2 ALU lanes, branch, multiply/divide/CSR, 2 memory pipes;
   the branch port also takes single ALU operations when no branch is ready),
@@ -102,7 +106,7 @@ console line. `make opensbi-model` runs the model alone on it. These checks are 
   address part and data part issued apart, each when its operand is ready, speculative wakeup
   of load consumers assuming a hit with squash and replay of the woken entries (a pair
   included) on a miss, bank conflict or TLB miss.
-- Execute: register file with bypass at register read and execute, two ALU lanes each with a
+- Execute: register file (11 reads, 6 writes a cycle) with bypass at register read and execute, two ALU lanes each with a
   waiting station for a pair's tail (ALU, branch or store tail), branch unit with oldest-first
   mispredict arbitration, 3-cycle pipelined multiplier, iterative divider with early out that
   no longer blocks multiplies on its port.
@@ -111,36 +115,45 @@ console line. `make opensbi-model` runs the model alone on it. These checks are 
   store whose address came first, loads ahead of older stores of unknown address with
   ordering-violation detection (a refetch from the offending load) and a store-set predictor
   (1024-entry SSIT, 32-entry LFST, periodic clear), stores written after commit, device
-  accesses and AMO/LR/SC performed when oldest.
+  accesses and AMO/LR/SC performed when oldest; cache-block operations (Zicbom cbo.clean,
+  cbo.flush, cbo.inval, Zicboz cbo.zero on the 64-byte block, with the menvcfg/senvcfg CBIE,
+  CBCFE and CBZE rules) queued and drained in order with the stores, Zicbop prefetch hints;
+  a store to a page whose D bit is clear waits for the ROB head, so only a store that commits
+  sets D, and the instructions after it are refetched; a store keeps the privilege it
+  executed with for AxPROT.
 - L1 data cache: 32 KiB, 8-way, write-back, banked for two load ports, 8 MSHRs with
   secondary-miss merging, write-back buffer with refill hazard checks; committed stores
   drain one a cycle (pipelined tag check and read-modify-write, the previous store's word
   forwarded), a store miss merges its bytes into an MSHR and later stores go on past it, a
   store-allocated line is not read when the stores write it whole (write validate); a stream
   prefetcher with four streams (two interleaved streams both train), moved by loads and
-  stores; FENCE.I writes back every dirty line before fetch restarts.
+  stores; FENCE.I writes back every dirty line before fetch restarts; clean, flush,
+  invalidate and zero of one block for the cache-block operations (cbo.zero allocates the
+  line without reading memory).
 - MMU: Sv39 with 32-entry I/D TLBs with ASIDs, a shared L2 TLB holding 4 KiB, 2 MiB and
   1 GiB pages, a page-walk cache of non-leaf PTEs, concurrent page walks through the data
   cache with hardware A/D update (a compare-and-swap on the PTE's line in the data cache, the
-  walk retried when the PTE changed) or Svade faults
-  (menvcfg.ADUE), Svpbmt memory types, PMP (16 / 8 entries, 4 KiB granularity, TOR, NAPOT,
+  walk retried when the PTE changed; D set only for a store at the ROB head; the TLB entries
+  refreshed with the new bits) or Svade faults (menvcfg.ADUE), Svpbmt memory types, PMP (16 / 8 entries, 4 KiB granularity, TOR, NAPOT,
   lock) on fetch, loads, stores, AMOs and page-walk accesses, permission checks at the
   privilege of each cycle, and sfence.vma clearing exactly the entries it names.
 - ROB, commit and traps: 128 entries, 4 retirements a cycle, each half of a pair retired on
-  its own; M/S/U CSRs, delegation, interrupts (between a pair's halves too), WFI (an interrupt
+  its own; the commit decision is registered and its flush and redirect broadcast the next
+  cycle; M/S/U CSRs, delegation, interrupts (between a pair's halves too), WFI (an interrupt
   that wakes it is taken after it retires), SFENCE.VMA restarting fetch after the TLBs are
   updated, tval = pc + 2 for a fetch fault on the second half of an instruction, debug mode
   (halt request from the debug module, halt on reset, EBREAK, single step, DRET; dcsr with
-  stopcount and stoptime, dscratch0/1), Sdtrig triggers (four mcontrol6 address triggers on
-  execute, load and store with chains, breakpoint or debug-mode action, and an icount
-  trigger); Sstc (stimecmp), menvcfg/senvcfg, PMP registers
+  stopcount and stoptime, dscratch0/1), Sdtrig triggers (four mcontrol6 triggers matching
+  the address on execute, load and store or the value loaded or stored, with sizes, match
+  types 0 to 5, chains, breakpoint or debug-mode action, and an icount trigger); Sstc (stimecmp), menvcfg/senvcfg, PMP registers
   (16 entries, 8 in bringup-min, 4 KiB grain), the bus-error record mbuserr with its
   interrupt; interrupt lines synchronized, platform time and both resets crossed through the
   common cells.
 - Bus interface: AXI4 master, 8 read and 8 write IDs allocated per request, out-of-order
   completion, SLVERR/DECERR reported as access faults (a failed refill is not installed),
   imprecise errors and slave protocol errors to a bus-error interface, one asynchronous FIFO
-  per channel to the 250 MHz clock, AXI outputs from registers; a read and a write of one
+  per channel to the 250 MHz clock, AXI outputs from registers; AxPROT's privileged bit from
+  the access's privilege and its instruction bit on fetches; a read and a write of one
   line are never in flight together (the later waits for the B or the last R beat).
 - Debug (RISC-V External Debug Support 0.13.2): JTAG debug transport module (IDCODE, dtmcs,
   dmi, BYPASS; TCK crossed through the common cells) or flat DMI ports; debug module with
@@ -159,7 +172,7 @@ console line. `make opensbi-model` runs the model alone on it. These checks are 
   front-end bound, memory bound, core bound: events 54 to 59, adding up to DecodeWidth x
   cycles exactly over a window opened and closed by one mcountinhibit write each), measured by
   the `sw/` driver and printed per kernel by `make perf`; a commit trace port with PC,
-  instruction, retire count, trap cause and destination writes; the instruction trace ingress
+  instruction, retire count, trap cause and destination register numbers; the instruction trace ingress
   port of "Efficient Trace for RISC-V" (`etrace_*`: CommitWidth blocks a cycle, 4-bit itype
   with the jump classification, iretire, ilastsize, iaddr, cause, tval, priv with debug mode,
   the ASID as context; doc/integration.rst); a Kanata pipeline view of any run
