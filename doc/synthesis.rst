@@ -429,7 +429,8 @@ for vision-host yet. What did finish is the flow's front end and canonicalizatio
 
 Not on macros at vision-host: the instruction-cache tags (4 x 128 x 27 = 3,456 bits each) and
 the direction counters (8 banks of 512 x 2 = 1,024 bits) are behind the wrappers but at most
-4,096 bits; the register file (128 x 64, 15 reads and 6 writes a cycle), the scheduler's
+4,096 bits; the register file (128 x 64; 15 reads and 6 writes a cycle in the RTL
+synthesized here, 11 reads since the trace and SFENCE.VMA ports were freed), the scheduler's
 payload (22,464 bits, 4 writes and 8 reads) and the L2 TLB's valid and global bits (cleared
 all at once by sfence.vma) are flop arrays in their units, because no macro of the platform
 has their ports or a flash clear.

@@ -196,96 +196,73 @@ All figures below come from the core's own counters (mcycle, minstret, hpmcounte
 the programs around their measured region), at vision-host with the bench's 100-cycle AXI
 memory, measured by `make perf` (the targets are the requirements' figures; `make perf`
 prints MET or MISSED beside each and exits non-zero when any is missed). The table is one `make perf` run
-of the present tree (13 targets met, 3 missed: the four-chain rows and the older
-load-to-use measure), in 12 minutes on a machine shared with other builds. The last run, on
-the tree with the pipelined store drain and the multi-stream prefetcher, reported 12 met and
-4 missed (four interleaved chains, the histogram, and the load-to-use measure with the loop
-overhead included).
+of the merged tree before the commit-path cut and the interrupt fix (12 targets met, 4
+missed: the four-chain rows, the older load-to-use measure and the dense stream), in about
+12 minutes on a machine shared with other builds; the branch with the commit-path cut alone
+gave the same figures within 0.01 on its own `make perf` run.
 
 | Target | Measured | Program |
 |---|---|---|
-| dependent single-cycle adds, grouping on: >= 0.9 IPC per chain (requirements) | 1.008 (one chain): MET; 0.502 per chain with four interleaved chains: MISSED | perf_chain1, perf_chains4 |
-| same, grouping off: 0.5 (requirements, reference) | 0.515 (one chain), 0.506 (four chains) | perf_chain1, perf_chains4 |
-| four interleaved add chains, grouping on: >= 0.7 IPC per chain (specification) | 0.502: MISSED (the branch port also takes single ALU operations now, but no pair forms: each pair's tail is in the next rename group, so the two-cycle loop bounds each chain at 0.5) | perf_chains4 |
-| histogram `bins[x[i]]++` over L1-resident data: <= 5 cycles an element (specification) | 2.642: MET (stores issue their address and data parts apart; 10.010 before the split, when every bin load waited for the store its store set names) | perf_histogram |
-| L1-hit load to use: 3 cycles (requirements) | 3.000 cycles per dependent load with the loop overhead removed (difference of an 8-load and a 16-load pointer-chase loop, both warmed): MET; the older measure with the loop overhead included reads 3.045 | perf_ldchain_delta, perf_ldchain |
-| streaming L1-miss loads: >= 4 bytes per cycle from AXI (requirements) | 4.103: MET (one load per line) | perf_stream |
-| same, every doubleword loaded: >= 4 B/cycle (specification) | 4.009: MET | perf_stream_dense |
-| same, two interleaved streams: >= 4 B/cycle (specification) | 4.058: MET | perf_stream2 |
+| dependent single-cycle adds, grouping on: >= 0.9 IPC per chain (requirements) | 1.018 (one chain): MET; 0.504 per chain with four interleaved chains: MISSED | perf_chain1, perf_chains4 |
+| same, grouping off: 0.5 (requirements, reference) | 0.516 (one chain), 0.508 (four chains) | perf_chain1, perf_chains4 |
+| four interleaved add chains, grouping on: >= 0.7 IPC per chain (specification) | 0.504: MISSED (no pair forms: each pair's tail is in the next rename group, so the two-cycle loop bounds each chain at 0.5) | perf_chains4 |
+| histogram `bins[x[i]]++` over L1-resident data: <= 5 cycles an element (specification) | 2.644: MET | perf_histogram |
+| L1-hit load to use: 3 cycles (requirements) | 3.000 cycles per dependent load with the loop overhead removed (difference of an 8-load and a 16-load pointer-chase loop, both warmed): MET; the older measure with the loop overhead included reads 3.035 | perf_ldchain_delta, perf_ldchain |
+| streaming L1-miss loads: >= 4 bytes per cycle from AXI (requirements) | 4.096: MET (one load per line) | perf_stream |
+| same, every doubleword loaded: >= 4 B/cycle (specification) | 3.998: MISSED (4.009 before CSR reads stopped draining the ROB) | perf_stream_dense |
+| same, two interleaved streams: >= 4 B/cycle (specification) | 4.063: MET | perf_stream2 |
 | memset-like store stream, 256 KiB not in the L1: >= 4 B/cycle (specification) | 4.925: MET | perf_memset |
 | memcpy of 64 KiB not in the L1: >= 3 B/cycle each way (specification) | 3.118: MET | perf_memcpy |
-| stores that hit: one a cycle (specification) | 512 back-to-back stores in 513 cycles (`make test-dcache`): MET | data-cache unit bench |
-| mispredict: <= 14 cycles from resolution to correct-path issue (requirements) | 6.002 cycles on average, exact (EV_MISP_RECOVERY / EV_BR_MISPREDICT; the longest single interval is not measured): MET; the older estimate from extra cycles per mispredict reads 12.959 | perf_recovery, perf_mispred |
-| kernel suite geometric-mean IPC >= 1.5 (requirements) | 1.516: MET (sort 1.323, CRC 1.104, list walk 1.312, matrix multiply 2.752) | sort, crc, list, matmul |
+| stores that hit: one a cycle (specification) | 512 back-to-back stores in 513 cycles (`make test-dcache`, an earlier tree): MET | data-cache unit bench |
+| mispredict: <= 14 cycles from resolution to correct-path issue (requirements) | 5.988 cycles on average, exact (EV_MISP_RECOVERY / EV_BR_MISPREDICT; the longest single interval is not measured): MET; the older estimate from extra cycles per mispredict reads 12.889 | perf_recovery, perf_mispred |
+| kernel suite geometric-mean IPC >= 1.5 (requirements) | 1.514: MET (sort 1.330, CRC 1.088, list walk 1.315, matrix multiply 2.757) | sort, crc, list, matmul |
 
 Other measurements:
 
-- The kernel suite both ways (`make perf` INFO lines): geometric mean 1.516 with grouping on,
-  1.413 off; the second, differently written versions (heapsort and merge sort, a bitwise and
-  a table-driven CRC, an index-linked list, a tiled matrix multiply) 1.568 on and 1.437 off.
-  Per kernel, IPC on / off: sort 1.323 / 1.278, CRC 1.104 / 0.857, list 1.312 / 1.312, matmul
-  2.752 / 2.776, sort2 1.470 / 1.428, crc2 1.353 / 1.139, list2 1.395 / 1.205, matmul2 2.181 /
-  2.176. Before the pipelined store drain the suite read 1.539 (sort 1.408); the drop of sort
-  was not analysed (loads of a line a drained store has not yet written are refused, and the
-  prefetcher now trains on more streams). Engineers' runs of `make perf` on branches with part
-  of these changes gave kernel figures far apart (sort from 0.85 to 1.19 on near-identical
-  RTL); the cause was not found, so how stable the 1.516 figure is has not been shown.
-- Memory-system counters (`make perf` INFO): perf_memset 20,468 store-drain stall cycles, no
-  store refused for want of an MSHR, 3,584 lines written back (the lines read were not counted); perf_memcpy
-  6,881 stall cycles, 48 load and 84 store misses refused; perf_stream_dense 4,039
-  prefetches, 4,030 used; perf_stream2 4,043 and 4,026.
+- The kernel suite both ways (`make perf` INFO lines): geometric mean 1.514 with grouping on,
+  1.415 off; the second, differently written versions (heapsort and merge sort, a bitwise and
+  a table-driven CRC, an index-linked list, a tiled matrix multiply) 1.564 on and 1.439 off.
+  Per kernel, IPC on / off: sort 1.330 / 1.279, CRC 1.088 / 0.857, list 1.315 / 1.316, matmul
+  2.757 / 2.779, sort2 1.474 / 1.429, crc2 1.328 / 1.140, list2 1.400 / 1.206, matmul2 2.182 /
+  2.181. Earlier runs of `make perf` on branches with part of the memory-path changes gave
+  kernel figures far apart (sort from 0.85 to 1.19 on near-identical RTL); the cause was not
+  found, so how stable the figure is has not been shown.
+- Memory-system counters (`make perf` INFO): perf_memset 20,475 store-drain stall cycles, no
+  store refused for want of an MSHR, 3,584 lines written back; perf_memcpy 7,030 stall
+  cycles, 96 load and 163 store misses refused; perf_stream_dense 4,039 prefetches, 4,030
+  used; perf_stream2 4,045 and 4,028.
 - Top-down breakdown of the kernels' measured regions (`make perf` TOPDOWN lines, grouping
-  on, in percent of the window's 4 x cycles slots; in that run the five categories of all 16
-  kernel runs added up to 4 x cycles exactly, and the kernel suite's geometric mean read
-  1.537):
+  on, in percent of the window's 4 x cycles slots; the five categories of all 16 kernel runs
+  added up to 4 x cycles exactly):
 
   | Kernel | retiring | bad speculation | front-end | memory bound | core bound |
   |---|---|---|---|---|---|
-  | sort | 35.0 | 41.3 | 22.5 | 0.3 | 0.9 |
-  | crc | 27.6 | 0.1 | 1.9 | 8.7 | 61.7 |
-  | list | 32.6 | 2.3 | 2.6 | 32.8 | 29.7 |
-  | matmul | 68.5 | 14.9 | 12.6 | 2.3 | 1.7 |
-  | sort2 | 36.9 | 36.1 | 26.4 | 0.3 | 0.3 |
-  | crc2 | 33.7 | 0.3 | 4.6 | 1.0 | 60.4 |
-  | list2 | 35.0 | 1.3 | 1.9 | 28.0 | 33.7 |
-  | matmul2 | 54.2 | 14.4 | 30.7 | 0.2 | 0.4 |
+  | sort | 33.2 | 39.4 | 21.4 | 2.2 | 3.8 |
+  | crc | 27.2 | 0.1 | 1.9 | 8.5 | 62.3 |
+  | list | 32.7 | 2.9 | 2.7 | 32.3 | 29.4 |
+  | matmul | 68.8 | 14.9 | 12.7 | 1.9 | 1.7 |
+  | sort2 | 36.8 | 36.8 | 26.3 | 0.0 | 0.1 |
+  | crc2 | 33.1 | 0.3 | 4.5 | 0.9 | 61.2 |
+  | list2 | 34.9 | 1.3 | 2.0 | 27.8 | 34.0 |
+  | matmul2 | 54.3 | 14.4 | 31.0 | 0.0 | 0.2 |
 
   The window includes the region's counter reads and its own opening refetch (a few tens of
   slots). `make topdown.vision-host` (the `sw/` driver's program, a mispredicting, dividing
-  loop) read retiring 10.7 %, bad speculation 10.9 %, front-end 3.4 %, memory 5.3 %, core
-  69.6 %; `make topdown.bringup-min` retiring 9.6 %, bad speculation 4.5 %, front-end 2.2 %,
-  memory 49.1 %, core 34.6 % (2 x cycles slots).
-- Branch prediction (mispredicts per resolved branch in the measured region, from
-  mhpmcounter5/6, `make perf` INFO): sort 12.2 %, CRC 0.14 %, list walk 1.05 %, matrix
-  multiply 4.3 %; sort2 12.1 %, crc2 0.25 %, list2 1.05 %, matmul2 7.3 %.
-- Bus interface streaming in its unit bench: 4.45 bytes per core cycle (`make test-biu`).
-- Simulation speed of `make run` at vision-host with the whole environment (model,
-  scoreboard, agents, checkers, coverage): 5,500 to 8,500 core cycles per second in the
-  `make perf` run above (the `sim_speed` field; 6,147 for CRC), on a machine shared with other
-  builds.
+  loop) and `make topdown.bringup-min` print the same breakdown on the bench console.
+- Branch prediction (mispredicts per resolved branch in the measured region, `make perf`
+  INFO): sort 12.3 %, CRC 0.12 %, list walk 1.18 %, matrix multiply 4.3 %; sort2 11.8 %,
+  crc2 0.23 %, list2 1.07 %, matmul2 7.2 %.
+- Bus interface streaming in its unit bench: 4.45 bytes per core cycle (`make test-biu`, an
+  earlier tree).
 - Simulation speed against the specification's target of 30,000 core cycles a second:
-  `make run ELF=build/programs/crc.elf CONFIG=vision-host` (75,706 core cycles, every
-  retirement checked by the model) gave `sim_speed` 4,829 to 6,526 core cycles a second in
-  eight runs on an 8-core machine (`nproc` 8) loaded by other builds (load average 6 to 14);
-  the bench process used 12.7 to 15.7 s of CPU time for the run (`perf stat -e task-clock`
-  and `time`), 4,800 to 6,000 core cycles per CPU second: MISSED. Tried on the same run,
-  alternated with the default build: the model's C++ at -O2 instead of Verilator's -Os took
-  15.1 and 16.3 s of CPU time against 14.8 and 15.7 s (no gain, not adopted); `--threads 2`
-  took 30 to 31 s of CPU time and 20.3 s of wall time against 12.9 s, and 20.7 s against
-  14.5 s on two cores (`taskset`): slower, not adopted.
-- `make test` runs 314 checks: lint and elab of both configurations and the format check,
-  the unit benches and the model against Spike, every program of dv/tests/cases on each
-  configuration with grouping on and again with grouping off from random initial state, 8
-  random seeds and 4 random load/store seeds on each configuration, the debug tests (9 on
-  each configuration), the OpenOCD check on both and the GDB check on bringup-min, the
-  top-down checks, a reset under AXI traffic on each configuration and the pipeline-view
-  check. The last `.ci/run` from a fresh clone (8 cores, empty HOME) gave 307 passed, 0 failed
-  and the 7 listed known failures, in 31 minutes 9 seconds (on the tree before two later
-  refactorings of the bus interface and the debug unit, which were checked by lint, elab,
-  `make test-biu` and the bus-interface and debug programs only). (The run before it, with a
-  vision-host synthesis sharing the machine, had failed four random checks from random initial
-  state on the JTAG transport's FIFO checker at the first tck edge; the bench's assertions now
-  start at the release of the power-on reset.)
+  `make run ELF=build/programs/crc.elf CONFIG=vision-host` (68,630 core cycles, every
+  retirement checked by the model) gave `sim_speed` 10,356 to 14,116 core cycles a second in
+  three runs on an 8-core machine (`nproc` 8) shared with other builds (load average 4); the
+  bench process used 4.8 to 5.3 s of CPU time (`perf stat -e task-clock`), 12,900 to 14,450
+  core cycles per CPU second, against 8.8 to 9.7 s before this work's speed-up: MISSED.
+  `--threads 2` took 20 to 42 s of wall time against 6 to 8 s (not adopted); -O3 was no
+  faster than -O2. In the `make perf` run above `sim_speed` read 7,800 to 17,900.
+@CI@
 
 ## Synthesis and timing (make synth)
 
@@ -294,129 +271,131 @@ ASAP7 (`FLOW_HOME` set to the flow; `syn/config.mk`, `syn/wh_core.sdc`), then Op
 slow and fast corners on the netlist, and checks the report (`build/syn/reports/asap7/
 wh_core_<config>/base/wh_sta.rpt`). Details and all figures: doc/synthesis.rst.
 
-Measured by `make synth CONFIG=bringup-min` (before placement, reset ports not timed) on the
-RTL with the memory-ordering, privilege, MMU, front-end and counter changes, before the
-debug unit, the trace port, the top-down counters, split store issue and the store-path
-changes landed:
+Measured by `make synth CONFIG=bringup-min` (before placement, reset ports not timed), on two
+trees: the RTL at the start of this work (with the debug unit, the trace port, split store
+issue and the store path), and the same RTL with the commit paths cut (the commit decision
+registered before its flush and redirect broadcast, no commit-slot bypass, the counters'
+increments and the CSR file's interrupt state registered). Neither includes the data
+triggers, the cache-block operations, the D-bit rule or the CSR and register-file changes,
+which were merged afterwards.
 
-| bringup-min | slow corner (SS) | fast corner (FF) |
+| bringup-min, slow corner (SS) | before the cut | with the cut |
 |---|---|---|
-| core_clk 400 MHz setup WNS / TNS | -2,030.2 ps / -10,016,574 ps (127,989 endpoints): MISSED | +307.8 ps / 0 |
-| core_clk hold WNS | +67.2 ps | +30.8 ps |
-| sys_clk 250 MHz setup / hold WNS | +2,820.5 / +67.2 ps | +3,016.4 / +30.8 ps |
-| clock crossings (max delay 2,500 ps) | 1,748 endpoints timed, +660.7 ps | +1,632.6 ps |
+| core_clk 400 MHz setup WNS | -2,126.3 ps: MISSED | -1,046.4 ps: MISSED |
+| core_clk setup TNS (endpoints) | -10,273,416 ps (132,077) | -3,026,044 ps (131,970) |
+| core_clk hold WNS (fast corner) | +30.8 ps | +30.8 ps |
+| sys_clk 250 MHz setup WNS | +2,820.5 ps | +2,820.5 ps |
+| clock crossings (max delay) | worst +744.6 ps | worst +1,125.3 ps |
+| JTAG reset to the transport's reset synchronizer | -1,558.5 ps (an asynchronous reset, timed by mistake) | not timed since (syn/sta.tcl, like rst_i and sys_rst_i) |
+| area / cells / flops / macros | 127,787 um2 / 960,191 / 133,641 / 0 | 127,663 um2 / 957,710 / 133,535 / 0 |
+| run time (shared machine) | 103 min | 44 min |
 
-Area 123,034 um2, 930,288 cells, 129,461 flops, no macros (every RAM-wrapper array of
-bringup-min is at most 4,096 bits; the caches' data banks alone are 16 x 4,160 to 4,224
-flops); register file 9,933 um2, scheduler payload 3,358 um2. The worst paths (85 to 91
-logic levels) start at the ROB's commit-slot bypass register and head pointer and end in the
-interrupt-pending and counter-overflow state of the CSR file, the hpm counters, the MOP
-table, the data cache's prefetcher, the FTQ, the I-cache and the walkers: commit's retire and
-trap decision reaches every unit's flush and the counters in one cycle. The interrupt inputs
-no longer appear among them. The run took 95 min on a machine shared with eight builds.
-`make synth CONFIG=vision-host` (the same RTL; the flow's memory limit raised for the FTQ's
-64-entry multi-read flop arrays, with its reason in syn/config.mk) finished in 203 min on the
-shared machine (3 h of it in synthesis):
-
-| vision-host | slow corner (SS) | fast corner (FF) |
-|---|---|---|
-| core_clk 400 MHz setup WNS / TNS | -2,717.4 ps / -30,508,099 ps (158,127 endpoints): MISSED | +51.4 ps / 0 |
-| core_clk hold WNS | +67.2 ps | +7.4 ps |
-| sys_clk 250 MHz setup WNS | +2,820.5 ps | +3,016.4 ps |
-| clock crossings (max delay 2,500 ps) | 1,748 endpoints timed, +762.3 ps | +1,677.9 ps |
-
-Area 251,175 um2, 1,677,572 cells, 152,534 flops, 115 macros (the caches' data and tag
-arrays, the LSU's queues' payload, the MOP table, the ROB's banks and the TLB arrays); the
-register file (128 x 64, 15 reads and 6 writes) is 28,849 um2 and 273,432 cells in flops, the
-scheduler's payload 28,373 um2. The worst paths are the same commit paths as bringup-min's,
-100 levels from the ROB head pointer to the CSR file's interrupt state and the counters, then
-into the walkers, the MOP table, the FTQ and the I-cache; the worst path not from the ROB is
-rename to the issue queue's source tags (-86.2 ps).
+Before the cut the worst paths (78 to 95 logic levels) started at the ROB's head pointer and
+commit-slot bypass and ended in the CSR file's interrupt state, the hpm counters, the data
+cache's prefetcher, the MOP table, the FTQ, the I-cache and the walkers. With the cut no
+failing path starts in the ROB: fetch's block queue to the MOP table read (-1,046.4 ps, 83
+levels), the branch kill into the counters (-998.9 ps) and the prefetcher (-902.0 ps), the
+store queue (-137.7 ps), the walkers (-86.2 ps), the registered flush into the I-cache and
+the FTQ (-76 ps). Every RAM-wrapper array of bringup-min is at most 4,096 bits and stays in
+flops. @VHSYN@
 
 ## Known issues
 
 Each line is a missed target, a feature not built yet, or a weakness found by a test, a
 review or reasoning. Failing checks that `make test` runs but does not count as failures are
-listed in `dv/known_failures.txt`; each is one of the first six lines below.
+listed in `dv/known_failures.txt`; the list is empty.
 
-- `opensbi.vision-host` (not part of `make test`) fails. It first failed after 5,639,899
-  retirements of the OpenSBI boot (in libfdt, pc 0x8001_4E86): a `lw` from a stack word
-  returned the value of a store to that word 190 instructions older (0xFFFF_FFF5) instead of
-  the youngest older store's (8, 24 instructions before the load, with a function return
-  between). Cause: the older store had committed and still waited in the store queue, the
-  load forwarded from it, the younger store's address came later, and the ordering check
-  took the committed store, whose ROB identifier lay more than one ROB size back, for the
-  younger one, so no violation was reported. Fixed in the load-store unit and reproduced by
-  `lsu_stale_stack.S` (it failed the same way before the fix, at both the earlier and the
-  present store drain). On the present tree the check now stops earlier, after 1,593,730
-  retirements, at a read of `tinfo` (pc 0x8000_3490): the core returns 0x0100_8040 (version
-  1, types 6 and 15), the reference model 0x40; not diagnosed here. With the model's `tinfo`
-  set to the core's value in an uncommitted local copy, the boot (bench run as in
-  `opensbi-run`) reached the payload's PASS: 6,607,021 instructions checked by the model,
-  2,876,707 cycles, and Spike's log matched (6,606,670 instructions, 26 divergences of the
-  2 listed causes).
-- `corner_ordv_walk` fails. At vision-host a load of a PTE returns it without D where the
-  model has D set: the load is younger than the store whose walk sets D, but executes before
-  that walk (the store's address comes late), and nothing orders a hardware A/D update with
-  younger loads of the PTE, which the privileged specification requires for D. The fix needs
-  the update done for the store at the ROB head and the loads after it refetched, both in the
-  load-store unit's and the ROB's interfaces (doc/units/mmu.rst, not built). At bringup-min
-  (24-entry ROB) the data match; the check failed there on its cover point
-  (`CovOrderViolationWalk` not hit) before the load-store fix for forwarding from committed stores and passed in the last
-  `.ci/run` (grouping on and off), and stays listed until it has passed more than once.
-- `ras_leaf` on bringup-min fails (grouping on and off): its exact bound of zero mispredicted
-  returns is not met. Not diagnosed; bringup-min's BTB (64 entries, 2-way) and 8-entry return
-  stack are the suspects. vision-host meets the bound.
-- `debug_step` on bringup-min fails on its cover point `CovDebugStepPairSplit` (every other
-  check passes; vision-host hits it): no step ends between a pair's head and tail there.
-  Each debugger command runs the debug ROM's FENCE.I, which drops the MOP pointers, so the
-  test steps 24 times with resume requests alone to let them be trained again; on
-  bringup-min (64 steps tried too) no pair forms. Not diagnosed.
-- `ordv_storeset` with grouping off from random initial state at vision-host
-  (`progalt.vision-host.ordv_storeset`) fails its check 3: an ordering violation is counted
-  in the 16 runs after the predictor was trained. Not diagnosed (the same program passes with
-  grouping on and on bringup-min).
-- `pipeview.vision-host` fails on `perf_mispred`: the Kanata log counts 10,862 retirements by
-  the final cycle, the core's minstret 10,861. Not diagnosed (the same check passes on
-  `perf_chain1`).
-- Timing at 400 MHz is not closed. `make synth CONFIG=bringup-min` on the RTL from before
-  the debug unit measured -2,030.2 ps of setup slack at the slow corner (worst paths: the ROB's
-  commit-slot bypass and head pointer through the retire and trap decision into the CSR
-  file's interrupt state, the counters and every unit's flush, in one cycle; 85 to 91
-  levels); `make synth CONFIG=vision-host` on the same RTL measured -2,717.4 ps (100 levels,
-  the same paths). The RTL of this landing (debug unit, trace port, split stores, store
-  drain) has not been synthesized. Every RAM-wrapper array of bringup-min is at most 4,096 bits and stays
-  in flops (930,288 cells). `make pnr` does not exist.
+- The OpenSBI boot checks (`opensbi.<config>`) are not in `make test`: the boot takes about
+  6.6 million instructions. `make opensbi.vision-host` passed on the merged tree before the
+  commit-path cut and the interrupt fix: 6,607,021 instructions checked by the model in
+  2,861,568 cycles (IPC 2.31, 12,793 cycles a second), Spike's log matched (6,606,670
+  instructions, 26 divergences of the 2 listed causes); it had failed at a `tinfo` read while
+  the core and the model disagreed on that register (both now give the specification's
+  value). `make opensbi.bringup-min` passed on an earlier tree (6,599,551 instructions in
+  6,395,516 cycles). They run on a 20-cycle memory. Their Spike comparison accepts, and
+  lists, the divergences where OpenSBI branches on a value that legally differs from Spike's
+  (writable hpm counters and event selectors, medeleg and mideleg masks, mseccfg and the
+  trigger registers that Spike has and the core does not); after a divergence the heap
+  addresses can differ, and stores through such pointers are compared by count only.
+- Timing at 400 MHz is not closed. `make synth CONFIG=bringup-min` on the RTL with the commit
+  paths cut (the commit decision registered before its flush and redirect broadcast, no
+  commit-slot bypass, the counters' increments and the interrupt state registered) measured
+  -1,046.4 ps of setup slack at the slow corner (TNS -3,026,044 ps over 131,970 endpoints),
+  against -2,126.3 ps on the RTL before the cut: fetch's block queue to the MOP table read
+  (83 levels), the branch kill into the counters (-998.9 ps), the data cache's prefetcher
+  (-902.0 ps), the store queue (-137.7 ps) and the walkers (-86.2 ps), and the registered
+  flush into the instruction cache and the FTQ (-76 ps, 56 levels); no failing path starts in
+  the ROB. That run was of the cut alone, before the data triggers, the cache-block
+  operations, the D-bit rule and the CSR and register-file changes were merged; the merged
+  RTL has not been synthesized. @VH@ Every RAM-wrapper array of bringup-min stays in flops
+  (957,710 cells). `make pnr` does not exist. Rename to the issue queue, the scheduler's
+  select and kill and the branch kill's fan-out are not cut yet.
+- Commit redirects (exceptions, interrupts, refetches, serialising instructions) restart one
+  cycle after the commit decision and reach the FTQ with the ROB empty, so fetch restarts
+  after the FTQ head entry and restores prediction state from it, not from the trapping
+  instruction's entry (cost not measured); the commit decision itself still drives rename's
+  commit map, the store queue and the trace in its own cycle.
 - Four interleaved add chains miss their target after two attempts (best figure 0.502 per
   chain, `make perf`): a pair whose tail lies in the next rename group is refused, so the
   chains run on single operations at the loop's two-cycle bound of 0.5 each. Forming pairs
   across rename groups (a design is in the rename section) is not built; with it, a pair
   still holds its lane for two cycles, which bounds the four chains at 0.75 each with the
   branch port's single operations.
+- `make perf` misses streaming L1-miss loads with every doubleword loaded
+  (`perf_stream_dense`) after two attempts: best figure 3.998 bytes a cycle on the merged
+  tree (4.009 before CSR reads stopped draining the ROB). Counter reads no longer hold the
+  measured code back, and the figure moves by about 1 % with the stream's start timing.
 - Memory system not built yet: the prefetch for ownership of a store whose address is known
-  before it commits (the store queue sends no early request to the data cache), cache-block
-  operations (Zicbom, Zicboz, Zicbop), a D update only for a store that will commit (the walk
-  of a wrong-path store can set D: the translation request does not say whether the access is
-  at the ROB head), same-ID transactions in flight on AXI. The store port (wh_dcache_store, about 710 lines) and the data-cache top (about 830)
-  are past the house size for one module and not yet split.
+  before it commits, same-ID transactions in flight on AXI. Svpbmt NC pages are accessed as
+  device transfers (AxCACHE 0000, single beats), not as normal non-cacheable bufferable
+  memory (0011): the translation reports only whether an access is cacheable. Prefetch hints
+  (Zicbop) fetch a line only while loads and stores are untranslated (M mode or satp Bare);
+  with paging they are dropped (a DTLB lookup that starts no walk is not built); prefetch.i
+  is a no-op. Cache-block operations are served one at a time by the store port; cbo.zero
+  takes 8 cycles a line, and cbo.clean/flush/inval wait for every write-back in the buffer,
+  not only their line's. Their faults report rs1 in tval, as the CMO specification says;
+  Spike reports the block's base, so logs differ past such a fault (`cbo.S` checks those
+  cases after the Spike comparison ends). The store port (wh_dcache_store, about 800 lines),
+  the data-cache top (about 890), the load-store pipe (about 620) and the load-store top
+  (about 650) are past the house size for one module and not yet split.
+- A store to a page whose D bit is clear waits until it is the ROB head, walks again and
+  refetches every younger instruction (once per clean page; the cost is not measured); a
+  failing SC to such a page sets D.
 - Store sets: the SSIT is indexed by PC bits without hashing, training is dropped while a
-  previous training or a table clear is in progress, and a load waits only for the last store
-  fetched in its set.
-- A committed store that drains after a return to U mode is marked unprivileged on AXI.
-- MMU: an L2 TLB entry that lacked A or D is not refreshed after the update (each L1 miss on
-  that page walks again); a second sfence.vma during an ASID scan clears the whole L2 TLB; the
-  PMP check of untranslated accesses is in the request cycle (not timed).
-- A CSR access (a read too) is renamed only into an empty ROB; a FENCE that orders reads holds
-  the loads after it at rename until it retires.
+  previous training or a table clear is in progress (the clear also runs for 1,024 cycles
+  after reset), and a load waits only for the last store fetched in its set.
+- MMU: a third sfence.vma during an L2 TLB scan, with one already held, clears the whole L2
+  TLB; a fetch-side walk that read a PTE before a data-side A/D update can refill the L2 TLB
+  without the new bits (the page then waits for the ROB head once more); the PMP check of
+  untranslated accesses is in the request cycle (not timed).
+- A FENCE that orders reads holds the loads after it at rename until it retires, not only
+  until the older accesses its predecessor set names are done: the load-store unit reports no
+  completion state to rename. A CSR access at the ROB head stops retirement for about four
+  cycles.
+- The commit trace carries no register values (the top-level port trace_slot_rd_data_o is
+  removed); the bench takes them from a monitor bound into the RTL of wh_core
+  (wh_rd_value_mon), so a netlist run of the bench would have none to compare. No assertion
+  checks that the multiply/divide port is idle while commit reads SFENCE.VMA's operands on its
+  register-file read ports.
 - Front end: the fall-through guess is dropped when the first prediction stage predicts taken;
-  MOP training drops the second block finished in a cycle, and the first decode group after a
-  flush gets no MOP pointers; the last-arriving-operand filter is static only; the 64-entry
-  FTQ is flops with 64-to-1 reads (not timed); BTB replacement is round-robin; commit
+  the last-arriving-operand filter is static only; the 64-entry FTQ is flops with 64-to-1
+  reads (not timed); BTB replacement is round-robin, and a fetch block holds at most one
+  branch per BTB way (bringup-min's two ways lose the third branch of a block); commit
   redirects cost one more cycle than before (their first fetch waits for the new privilege).
+  The MOP detector's write buffer holds one entry: a third block finished in one cycle, or a
+  second while the buffer is full, is not written.
+- A single step has not been shown to end between the head and tail of one pair instance:
+  `CovDebugStepPairSplit` is hit by a step at the tail of a pair formed in a later iteration
+  (`debug_step.S` steps a divide loop whose run-ahead trains the pair); an instrumented run
+  on the RTL before decode looked up MOP pointers for the first group after a redirect
+  showed the retired head unpaired in 4 of 4 splits at bringup-min and 13 of 13 at
+  vision-host (the stepped instruction is the first group after DRET's redirect). Not
+  measured since that change. The ROB's split handling is checked by `make test-rob`.
 - Counters: squashes by reason (events 42 to 44) are not built, as the speculative-wakeup
-  cancel carries no reason; the mode filters use the
-  privilege at commit, so a speculative event near a mode switch can be counted in the wrong
-  mode.
+  cancel carries no reason; the mode filters use the privilege at commit, so a speculative
+  event near a mode switch can be counted in the wrong mode. The counter cross-check
+  compares exceptions and interrupts exactly, and retirements, branches, loads and stores as
+  lower bounds (the events also count wrong-path and replayed work).
 - Top-down accounting: the slots rename leaves after it splits a group at a serialising
   instruction are counted front-end bound; a stall with a load or store at the ROB head is
   memory bound whatever resource stopped rename; the mode filters see the slots one cycle
@@ -429,64 +408,51 @@ listed in `dv/known_failures.txt`; each is one of the first six lines below.
   provided. The program-flow checker takes an instruction's size from the commit record where
   the bench memory does not hold it at the virtual address (paged code, the debug program),
   and checks the targets of register jumps, xRETs and traps only through the next PC.
-- Triggers differ from Spike in what the register reference documents: `mcontrol6.hit0` reads
-  0 (Spike sets it), `tinfo` lists only each trigger's own type, match types 4 and 5 and data
-  match (`select` = 1) are not built, only tselect 4 is an icount trigger (Spike makes any
-  trigger any type and needs `--triggers=5` to have a tselect 4), and icount counts an xRET
-  with the privilege before it (Spike with the one after it).
+- Triggers differ from Spike in what the register reference documents: `mcontrol6.hit0` and
+  `hit1` read 0 (Spike sets hit0); the negated match types 8, 9, 12 and 13 are not built;
+  data match (select 1) does not compare AMOs or instruction opcodes (execute is cleared with
+  select 1); only tselect 4 is an icount trigger (Spike makes any trigger any type and needs
+  `--triggers=5` to have a tselect 4); icount counts an xRET with the privilege before it
+  (Spike with the one after it). While a load data trigger is enabled, every load completes
+  one cycle later (measured by no test). The data-trigger compare paths (wh_lsu_trig,
+  wh_lsu_ldtrig, the store queue's per-entry chains) have not been synthesized.
+- The debug memory region works only at DebugBase = 0 (wh_dm checks it at elaboration): the
+  debug ROM and the abstract-command program use x0-relative 12-bit addresses, and
+  hartinfo.dataaddr is relative to 0.
 - Platform: the interrupt lines pass a 2-cycle synchronizer; the platform-time crossing
   assumes both resets are asserted together.
-- Not built yet: a random generator that reaches S and U modes.
-- The OpenSBI boot checks (`opensbi.<config>`) are not in `make test`: the boot takes about
-  6.6 million instructions. `make opensbi.bringup-min` passed: 6,599,551 instructions in
-  6,395,516 cycles (IPC 1.03), 8 minutes of simulation at 13,085 cycles per second, 14
-  minutes with Spike's run and the comparison (6,606,391 instructions matched, 56
-  divergences of 2 causes: the hpm counters and the trigger registers).
-  `make opensbi.vision-host` failed (known issue above) after 5,639,899 instructions, 2,265,723
-  cycles (IPC 2.49) and 6.7 minutes of simulation at 5,671 cycles per second; on the present
-  tree it fails after 1,593,730 instructions and 589,699 cycles (IPC 2.70, 4,953 cycles per
-  second). They run on a 20-cycle memory. Their Spike
-  comparison accepts, and lists, the divergences where OpenSBI branches on a value that
-  legally differs from Spike's (writable hpm counters and event selectors, medeleg and
-  mideleg masks, mseccfg and the trigger registers that Spike has and the core does not);
-  after a divergence the heap addresses can differ, and stores through such pointers are
-  compared by count only.
-- Also not built yet: a top-level program of the
-  store-set clear (its 2^20-cycle period is too long for a program run; the clear is checked
-  in `make test-lsu-ssp` with a short period); AxPROT[0] of
-  instruction fetches (the I-cache drives it as 0); freeing the 4 register-file read ports
-  that serve only trace and SFENCE.VMA; a program that moves every event (the counter
-  cross-check compares minstret and the retirement, exception and interrupt events only); the
-  bench speed-up itself (profiled, see the simulation-speed line); CSR reads without draining
-  the ROB; pairs across rename groups; the front end's timing changes (decode's first stage,
+- The random privileged programs (`random-su.<config>.<seed>`) do not hit
+  `CovFenceiStaleMop`, and do not generate WFI in U, MPRV, more than one PMP region, page
+  tables changed at run time, vectored trap vectors, or the counter-overflow and bus-error
+  interrupts. Verilator 5.052 evaluates equal expressions over `$urandom` in one block once
+  (e.g. `$urandom % 2` twice); the random program generators draw through functions, other
+  benches were not reviewed for the pattern.
+- Also not built yet: a top-level program of the store-set clear (its 2^20-cycle period is
+  too long for a program run; the clear is checked in `make test-lsu-ssp` with a short
+  period); pairs across rename groups; the front end's timing changes (decode's first stage,
   the predictor loop, the aligner's start detection) and `make perf`'s per-kernel
-  fetch-bubble breakdown; the RTL timing cuts of the synthesis notes.
-- `make synth CONFIG=bringup-min` took 95 min on a shared machine, over the "well under an
-  hour" aim; the caches', BTB's, predictor's, MOP table's and TLBs' arrays are not yet
-  organized onto the platform's macros.
+  fetch-bubble breakdown.
+- `make synth CONFIG=bringup-min` took 44 min on the branch with the commit cut and 103 min
+  on the RTL before it (a machine shared with eight builds; the "well under an hour" aim);
+  the caches', BTB's, predictor's, MOP table's and TLBs' arrays are not yet organized onto the
+  platform's macros.
 - `jal_far` passes on the RTL from before the JAL checkpoint fix as well: the top-level
   program does not reproduce that bug (the rename bench does).
-- The register file (128 x 64 bits, 15 reads and 6 writes a cycle) and the scheduler's payload
+- The register file (128 x 64 bits, 11 reads and 6 writes a cycle) and the scheduler's payload
   (about 22 kbit) are flop arrays, as no macro has those ports.
-- Simulation speed misses the specification's 30,000 core cycles a second: best figure 6,526
-  (`make run` on CRC at vision-host, 8 cores, loaded machine). Profile of that run
-  (`perf record` on the bench binary, shares of its samples): the RTL model 67 % (scheduler
-  about 20 %, load-store unit 11 %, MMU 4.6 %, decode, ROB and execute about 4 % each, fetch
-  3.7 %, rename and D-cache about 3 % each, debug module 2.2 %, the pipeline-view monitor 2.1 %
-  even without `+pipeview`), Verilator's timing and class machinery (coroutine resumption,
-  dynamic triggers of the class processes' clock waits, reference counting) 11 %, the
-  environment's classes 7 %, allocation and containers 4 %, string formatting 3 %, assertion
-  control 2 %, the reference model 1 %. The largest RTL cost found: flop arrays declared as
-  packed arrays of structs, which Verilator keeps as one wide vector, copied whole into a
-  shadow for the non-blocking writes every cycle and written by bit-field insertion: the
-  scheduler payload's `head_q` and `tail_q` (11,328 bits each), the load queue's and store
-  queue's `ent_q` (5,696 and 5,376 bits), the MSHRs' `data_q`, the rename checkpoints'
-  `ckpt_map_q` (3,584 bits) and the issue queue's tag arrays; unpacked arrays
-  (`exec_uop_t head_q[IqEntries]`) would keep them as arrays with per-element writes. Not
-  changed yet, so not measured.
-- `make test` takes about 20 minutes on 8 cores (the requirements aim at ten; the execute
-  unit bench alone builds for about 6 minutes per configuration); it has not been timed on 2
-  cores.
+- Simulation speed misses the specification's 30,000 core cycles a second after two attempts:
+  best figure 14,116 (`make run` on CRC at vision-host, every retirement checked by the model,
+  8 cores, machine shared with other builds, load average 4); the bench used 4.8 to 5.3 s of
+  CPU time for the 68,630-cycle run (`perf stat -e task-clock`), 12,900 to 14,450 core cycles
+  per CPU second, against 8.8 to 9.7 s before the flop arrays were unpacked, the per-cycle
+  class processes removed and the C++ built at -O2. Profile after: the RTL model 73 % of the
+  samples, Verilator's eval loop 6.5 %, allocation 5 %, environment classes 3 %, string
+  formatting 2.5 %, assertion control 2 % (Verilator checks it at each assertion under
+  `--assert`), reference model 2 %, coroutines 1.6 %. Causes found and not fixed: the event
+  merge loop in wh_core (60 iterations kept as a loop, 5 % of the run), a decode block that is
+  evaluated several times per cycle (2.7 %). `--threads 2` was 3 to 6 times slower on the
+  shared machine; the MSHR line array stays packed (unpacked, its byte writes were slower).
+@TESTTIME@
 - Not built yet: the coverage, formal and mutant CI targets of the requirements' later stage
   (a formal fragment proves the FIFO and the round-robin arbiter: `make formal`), the
   asynchronous-reset integration test from X in Icarus.
