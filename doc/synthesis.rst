@@ -565,6 +565,13 @@ corner (failing endpoints of the pair):
      - 4
      - multiplier stage 2
 
+``make synth CONFIG=bringup-min SYN_CORES=1`` once more on the RTL with those two changes and
+the reset fix in ``syn/sta.tcl`` (36 min wall clock, check passed): slow corner core_clk
+setup WNS -1,046.4 ps, TNS -3,026,041.8 ps over 131,971 endpoints, hold +67.2 ps; the
+``path_delay`` group now +1,125.3 ps (fast corner +1,847.7 ps), the JTAG reset no longer in
+it; fast corner core_clk +781.7 ps; 127,668.8 um2, 958,771 cells, 133,536 flops; the same
+worst paths by unit pair as in the table above (the instruction cache's -76.4 ps).
+
 The remaining work is in the front end (the fetch block queue to the MOP table lookup in
 one cycle), in the branch kill's fan-out (the killed-range compare of every unit, and the
 event counts that depend on it, in the cycle of the kill) and in the flush consumers of
