@@ -515,8 +515,14 @@ Value  Name                  Counts
                              EV_BR_MISPREDICT for the exact mean)
 40     EV_STALL_IQ           rename cycles held by a full issue queue
 41     EV_DTLB_WALK          page walks started for a data-side TLB miss
-42-44  (reserved)            count nothing: squashes by reason are not built (the
-                             speculative-wakeup cancel carries no reason)
+42     EV_REPLAY_MISS        loads whose speculative wakeup was withdrawn because the data
+                             cache missed (their dependents in flight are squashed and
+                             replayed: EV_SCHED_REPLAY)
+43     EV_REPLAY_CONFLICT    ... because the data cache did not answer (a bank conflict or a
+                             refused request)
+44     EV_REPLAY_TLB         ... because the data TLB missed (other withdrawals: a waiting
+                             store, a device load, a fault, a kill, counted by none of the
+                             three)
 45     EV_LQ_FULL            cycles the load queue has no free entry
 46     EV_SQ_FULL            cycles the store queue has no free entry
 47     EV_STORESET_WAIT      loads held by the store-set predictor (each time a load waits

@@ -816,11 +816,10 @@ Counter events                 ``hpm_events.S``: the eight hpm counters in eight
                                misses and walks, an ECALL, a bus error, an interrupt, 40 KiB
                                load and store sweeps, a 34 KiB code sweep); the deltas go to
                                ``wh_hpm_deltas`` and ``wh_counter_check`` requires each
-                               documented event to have moved and EV_NONE, 42 to 44 and 60
-                               to 63 (stored as 0) to stay 0; with grouping off pairs stay
-                               0, the three refusal reasons are not checked (the
-                               detector is not trained) and ``EV_MOP_REFUSED`` must still
-                               move (CSR_MWHCTL: every candidate refused as "disabled")
+                               documented event to have moved and EV_NONE and 60 to 63
+                               (stored as 0) to stay 0; with grouping off pairs and
+                               ``EV_MOP_REFUSED`` stay 0 and the three refusal reasons are
+                               not checked (the detector is not trained)
 =============================  ==============================================================
 
 Performance targets

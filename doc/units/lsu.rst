@@ -51,7 +51,9 @@ Interfaces
        are the MMU's)
    * - ``perf_o``
      - ``EV_LOAD`` (loads completed), ``EV_STORE`` (stores executed), ``EV_STLF`` (loads
-       forwarded from the store queue), ``EV_DTLB_MISS``, ``EV_ORDER_VIOLATION`` (violation
+       forwarded from the store queue), ``EV_DTLB_MISS``, ``EV_REPLAY_MISS`` /
+       ``EV_REPLAY_CONFLICT`` / ``EV_REPLAY_TLB`` (speculative wakeups withdrawn in R because
+       the cache missed, the cache did not answer, or the DTLB missed in X), ``EV_ORDER_VIOLATION`` (violation
        reports sent), ``EV_STORESET_WAIT`` (loads held for their predicted store's address,
        each time one waits), ``EV_LQ_FULL`` / ``EV_SQ_FULL`` (cycles with no free entry),
        ``EV_STORE_DRAIN_STALL`` (cycles a committed store is presented to the cache's store

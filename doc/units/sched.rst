@@ -302,8 +302,7 @@ Not built yet
   operands after register read); an entry dispatched in the broadcast cycle is not woken
   speculatively.
 * Splitting a pair killed between its head and its tail.
-* Squash events by reason (data-cache miss, bank conflict, DTLB miss; event numbers 42 to 44
-  are reserved for them): ``wh_spec_wakeup_if`` carries only the cancel, not why the load did
-  not produce its value, so the scheduler cannot tell the reasons apart. A reason field beside
-  each cancel, driven by the load pipe, would let the squash count above be split by reason.
+* The squash count (``EV_SCHED_REPLAY``) is not split by reason here: ``wh_spec_wakeup_if``
+  carries only the cancel. The load pipes count the withdrawn wakeups by reason instead
+  (events 42 to 44: data-cache miss, no cache answer, DTLB miss; see the load-store unit).
 * The payload is in flops, not in RAM wrappers (see Structures).

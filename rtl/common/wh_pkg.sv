@@ -500,7 +500,9 @@ package wh_pkg;
     EV_MISP_RECOVERY     = 7'd39,  // cycles from a mispredict's resolution to correct-path issue
     EV_STALL_IQ          = 7'd40,  // rename cycles held by a full issue queue
     EV_DTLB_WALK         = 7'd41,  // walks started for a data-side TLB miss
-    // 42..44 reserved (squashes by reason: the speculative-wakeup cancel carries no reason)
+    EV_REPLAY_MISS       = 7'd42,  // load wakeups withdrawn: the data cache missed
+    EV_REPLAY_CONFLICT   = 7'd43,  // ... the data cache did not answer (bank conflict, nack)
+    EV_REPLAY_TLB        = 7'd44,  // ... the data TLB missed
     // Memory system
     EV_LQ_FULL           = 7'd45,  // cycles the load queue has no free entry
     EV_SQ_FULL           = 7'd46,  // cycles the store queue has no free entry

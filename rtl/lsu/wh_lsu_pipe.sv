@@ -102,6 +102,10 @@ module wh_lsu_pipe
     output complete_t complete_o,
     // Events
     output logic ev_tlb_miss_o,
+    // A speculative wakeup withdrawn (spec_cancel_o), by reason
+    output logic ev_cancel_miss_o,
+    output logic ev_cancel_conflict_o,
+    output logic ev_cancel_tlb_o,
     output logic ev_stlf_o,
     output logic ev_ss_wait_o,  // a load waits for its predicted producer's address
     output logic ev_bus_err_o,  // an access completes with a bus error (access fault)
@@ -159,6 +163,10 @@ module wh_lsu_pipe
 
   logic               spec1_q;  // a speculative broadcast was made one cycle ago
   logic               spec2_q;  // ... two cycles ago: its load is in R now, or was dropped
+  logic               spec_tlb1_q;  // ... and its DTLB lookup missed in X
+  logic               r_nack;  // R: the cache did not answer (bank conflict or nack)
+  logic               r_miss;  // R: the cache missed
+  logic               spec_tlb2_q;
 
   logic               wb_valid_q;
   logic               wb_rd_q;
@@ -529,6 +537,8 @@ module wh_lsu_pipe
     r_cause               = EXC_LOAD_ACCESS;
     r_word                = dc_o.resp_data;
     ev_stlf_o             = 1'b0;
+    r_nack                = 1'b0;
+    r_miss                = 1'b0;
     if (r_op_q.kind == LK_RESULT) begin
       r_word = r_word_q;
       r_fault = r_err_q;
@@ -563,12 +573,14 @@ module wh_lsu_pipe
         ev_stlf_o      = r_live;
       end else if (!r_dc_q || !dc_o.resp_valid) begin
         r_lq_upd_o.state = LQ_RETRY;
+        r_nack           = 1'b1;
       end else if (dc_o.resp_err) begin
         r_fault   = 1'b1;
         r_bus_err = 1'b1;
       end else if (dc_o.resp_hit) begin
         r_value = 1'b1;
       end else if (dc_o.resp_miss) begin
+        r_miss = 1'b1;
         // A refill of the same MSHR in this cycle was the one the load waits for; when it
         // failed, the replay faults.
         if (dc_o.refill_valid && (dc_o.refill_mshr == dc_o.resp_mshr)) begin
@@ -610,13 +622,24 @@ module wh_lsu_pipe
   assign spec_wakeup_o.tag = x_op_q.rd_preg;
   assign spec_cancel_o = spec2_q && !(r_live && r_value);
 
+  // Reasons of a withdrawn broadcast: the cache missed, the cache did not answer (bank
+  // conflict or nack), or the DTLB missed in X (the load left the pipe). Other reasons (a
+  // waiting store, a device load, a fault, a kill) are counted by none of the three.
+  assign ev_cancel_miss_o = spec_cancel_o && r_live && r_miss;
+  assign ev_cancel_conflict_o = spec_cancel_o && r_live && r_nack;
+  assign ev_cancel_tlb_o = spec_cancel_o && spec_tlb2_q;
+
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
-      spec1_q <= 1'b0;
-      spec2_q <= 1'b0;
+      spec1_q     <= 1'b0;
+      spec2_q     <= 1'b0;
+      spec_tlb1_q <= 1'b0;
+      spec_tlb2_q <= 1'b0;
     end else begin
-      spec1_q <= spec_wakeup_o.valid;
-      spec2_q <= spec1_q;
+      spec1_q     <= spec_wakeup_o.valid;
+      spec2_q     <= spec1_q;
+      spec_tlb1_q <= spec_wakeup_o.valid && x_tlb_miss;
+      spec_tlb2_q <= spec_tlb1_q;
     end
   end
   assign wakeup_o.tag = r_op_q.rd_preg;

@@ -2,7 +2,7 @@
 # the event numbers 0..63 (doc/registers.rst, "Performance events"), cleared, and read after
 # one run of a workload that provokes every documented event; the 64 deltas go to
 # wh_hpm_deltas and the bench's counter check compares them with wh_hpm_expect: 0 the event
-# counts nothing (EV_NONE, the reserved 42..44, and 60..63, which mhpmevent stores as 0), 1
+# counts nothing (EV_NONE, and 60..63, which mhpmevent stores as 0), 1
 # the counter must have moved, 2 it must move with grouping on and stay 0 with grouping off
 # (pairs formed), 3 it must move with grouping on and is not checked with grouping off (the
 # refusal reasons of the detector, which grouping off does not train). EV_MOP_REFUSED is a 2:
@@ -387,7 +387,7 @@ wh_hpm_expect:
   .byte 1, 1, 1, 1, 1, 1, 1, 1     # 16..23
   .byte 1, 1, 1, 1, 1, 1, 1, 1     # 24..31
   .byte 1, 1, 1, 1, 1, 1, 1, 1     # 32..39
-  .byte 1, 1, 0, 0, 0, 1, 1, 1     # 40..47
+  .byte 1, 1, 1, 1, 1, 1, 1, 1     # 40..47
   .byte 1, 1, 1, 1, 1, 1, 1, 1     # 48..55
   .byte 1, 1, 1, 1, 0, 0, 0, 0     # 56..63
   .balign 64

@@ -24,7 +24,7 @@ SystemVerilog, targeting 400 MHz on ASAP7.
             |     payload RAM                  ^                    FIFOs            | 250 MHz
             |     |                            |                                     |
             | wh_exec: PRF, 2 ALU lanes with waiting stations, BRU, MUL, DIV, CSR    |  commit,
-            | wh_hpm: mcycle, minstret, 8 hpmcounters over 56 events, top-down slots |  E-Trace
+            | wh_hpm: mcycle, minstret, 8 hpmcounters over 59 events, top-down slots |  E-Trace
             | wh_etrace: Efficient Trace ingress port, CommitWidth blocks a cycle ---+------->
             +------------------------------------------------------------------------+
 ```
@@ -164,7 +164,7 @@ console line. `make opensbi-model` runs the model alone on it. These checks are 
   unit"); `make debug-sim` runs the bench with a remote_bitbang JTAG server for OpenOCD and
   GDB (configuration in doc/integration.rst).
 - Performance monitor: mcycle, minstret, 8 programmable hpmcounters with Sscofpmf (overflow
-  interrupt, privilege-mode filters, scountovf) and mcountinhibit, over 56 events, each
+  interrupt, privilege-mode filters, scountovf) and mcountinhibit, over 59 events, each
   counting all its sources a cycle (pairs formed and refused by reason, scheduler replays,
   mispredicts by kind and exact recovery cycles, MSHR-full cycles split by loads and stores,
   TLB walks, ordering violations, store-set waits, prefetches, bus errors, ...; the list is in
@@ -391,9 +391,11 @@ listed in `dv/known_failures.txt`; the list is empty.
   showed the retired head unpaired in 4 of 4 splits at bringup-min and 13 of 13 at
   vision-host (the stepped instruction is the first group after DRET's redirect). Not
   measured since that change. The ROB's split handling is checked by `make test-rob`.
-- Counters: squashes by reason (events 42 to 44) are not built, as the speculative-wakeup
-  cancel carries no reason; the mode filters use the privilege at commit, so a speculative
-  event near a mode switch can be counted in the wrong mode. The counter cross-check
+- Counters: the scheduler's squash count is not split by reason (the speculative-wakeup
+  cancel carries none); the load pipes count the withdrawn wakeups by reason instead (events
+  42 to 44: data-cache miss, no cache answer, DTLB miss; a waiting store, a device load, a
+  fault or a kill is counted by none of them). The mode filters use the privilege at commit,
+  so a speculative event near a mode switch can be counted in the wrong mode. The counter cross-check
   compares exceptions and interrupts exactly, and retirements, branches, loads and stores as
   lower bounds (the events also count wrong-path and replayed work).
 - Top-down accounting: the slots rename leaves after it splits a group at a serialising
