@@ -218,18 +218,12 @@ module tb;
   int unsigned n_ss_wait;
   int unsigned n_refill_err;
   int unsigned n_split_parts;  // store parts issued alone
-  // its address and data parts together or apart in either order. A store data trigger is
-  // armed (RISC-V External Debug Support, "Trigger Module": mcontrol6 select 1, match 4, action
-  // 0): a store or SC whose value has (v[31:0] & 0x1f) == 0x0a must trap with a breakpoint
-  // (tval its address) before it is performed, and before its own misalignment or page fault;
-  // AMOs are not compared by data. One PASS or FAIL line.
-  // its address and data parts together or apart in either order. Cache-block operations
-  // (cbo.clean/flush/inval/zero) run among them, with the privilege and the envcfg registers
-  // changed at traps: their illegal-instruction cases, faults, drained operation (cbo.inval as
-  // flush where CBIE says), order and privilege are checked from the CMO specification's rules,
-  // and younger loads of a zeroed line must read zeros. Prefetch hints (prefetch.r/w) must
-  // complete without an exception or a register write wherever they point. One PASS or FAIL
-  // line.
+  int unsigned n_trig;  // store data triggers taken
+  int unsigned n_trig_fault;  // ... on a store whose address is misaligned or faults
+  int unsigned n_cbo[4];  // cache-block operations drained: clean, flush, inval, zero
+  int unsigned n_cbo_ill;  // ... that raised an illegal-instruction exception
+  int unsigned n_cbo_inv_fl;  // cbo.inval performed as a flush
+  int unsigned n_pf;  // prefetch hints committed
   // Speculative broadcasts of the last two cycles, per pipe ([1] the older)
   logic [1:0][1:0] spec_hist_v;
   preg_t [1:0][1:0] spec_hist_tag;
