@@ -164,7 +164,7 @@ module wh_lsu_pipe
   logic               spec1_q;  // a speculative broadcast was made one cycle ago
   logic               spec2_q;  // ... two cycles ago: its load is in R now, or was dropped
   logic               spec_tlb1_q;  // ... and its DTLB lookup missed in X
-  logic               r_nack;  // R: the cache did not answer (bank conflict or nack)
+  logic               r_nack;  // R: the cache refused or did not answer (bank conflict)
   logic               r_miss;  // R: the cache missed
   logic               spec_tlb2_q;
 
@@ -590,7 +590,9 @@ module wh_lsu_pipe
           r_lq_upd_o.state = LQ_WAIT_FILL;
         end
       end else begin
+        // Refused by the cache (resp_nack: a bank conflict or a tag write)
         r_lq_upd_o.state = LQ_RETRY;
+        r_nack           = 1'b1;
       end
       // A hint obtained no value an ordering check could find stale
       r_lq_upd_o.data = r_value && (r_op_q.op != OP_PREFETCH);
