@@ -297,7 +297,14 @@ failing path starts in the ROB: fetch's block queue to the MOP table read (-1,04
 levels), the branch kill into the counters (-998.9 ps) and the prefetcher (-902.0 ps), the
 store queue (-137.7 ps), the walkers (-86.2 ps), the registered flush into the I-cache and
 the FTQ (-76 ps). Every RAM-wrapper array of bringup-min is at most 4,096 bits and stays in
-flops. @VHSYN@
+flops.
+
+`make synth CONFIG=vision-host` of the RTL before the cut (163 min on the shared machine)
+measured -2,636.4 ps (TNS -30,897,803 ps over 163,629 endpoints; 258,998 um2, 1,732,013
+cells, 157,979 flops, 115 macros), every unit pair's worst path from the ROB's head pointer
+(101 levels to the CSR file's interrupt state), then rename to the issue queue (-43.6 ps);
+vision-host has not been synthesized with the cut.
+
 
 ## Known issues
 
@@ -327,8 +334,10 @@ listed in `dv/known_failures.txt`; the list is empty.
   flush into the instruction cache and the FTQ (-76 ps, 56 levels); no failing path starts in
   the ROB. That run was of the cut alone, before the data triggers, the cache-block
   operations, the D-bit rule and the CSR and register-file changes were merged; the merged
-  RTL has not been synthesized. @VH@ Every RAM-wrapper array of bringup-min stays in flops
-  (957,710 cells). `make pnr` does not exist. Rename to the issue queue, the scheduler's
+  RTL has not been synthesized. `make synth CONFIG=vision-host` of the RTL before the cut
+  measured -2,636.4 ps (101 levels from the ROB's head pointer); vision-host has not been
+  synthesized with the cut. Every RAM-wrapper array of bringup-min stays in flops (957,710
+  cells). `make pnr` does not exist. Rename to the issue queue, the scheduler's
   select and kill and the branch kill's fan-out are not cut yet.
 - Commit redirects (exceptions, interrupts, refetches, serialising instructions) restart one
   cycle after the commit decision and reach the FTQ with the ROB empty, so fetch restarts
