@@ -115,6 +115,10 @@ class wh_rv_csr_file;
   bit [63:0] pmpaddr[PmpMaxRegions];
   bit [63:0] mhpmevent[32];
   bit [63:0] hpmcounter[32];  // model-only values: 0 cycle, 2 instret, 3..31 events
+  // Counters written by the instruction being stepped: a CSR write takes effect after the
+  // writing instruction has otherwise completed (privileged specification, "Machine
+  // Counter/Timer Registers"), so the written value replaces that instruction's increment.
+  bit [31:0] counter_written;
   bit [63:0] hart_id;
   // Debug mode and its registers.
   bit debug_mode;
@@ -169,6 +173,7 @@ class wh_rv_csr_file;
     trig.reset();
     foreach (mhpmevent[i]) mhpmevent[i] = '0;
     foreach (hpmcounter[i]) hpmcounter[i] = '0;
+    counter_written = '0;
   endfunction
 
   // mip as read: the software-writable bits OR the interrupt lines; with menvcfg.STCE, STIP is
@@ -351,7 +356,10 @@ class wh_rv_csr_file;
         if (wh_rv_triggers::is_trigger_csr(addr)) trig.write(addr, value, debug_mode);
         if (addr inside {[12'h3A0 : 12'h3AF]}) pmpcfg_write(int'(addr[3:1]), value);
         if (addr inside {[12'h3B0 : 12'h3EF]}) pmpaddr_write(int'(addr) - 'h3B0, value);
-        if (addr inside {[12'hB00 : 12'hB1F]}) hpmcounter[addr[4:0]] = value;
+        if (addr inside {[12'hB00 : 12'hB1F]}) begin
+          hpmcounter[addr[4:0]] = value;
+          counter_written[addr[4:0]] = 1'b1;
+        end
       end
     endcase
   endfunction

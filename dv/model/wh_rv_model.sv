@@ -280,9 +280,11 @@ class wh_rv_model;
     // icount counts outside debug mode only: a DRET, which leaves it, is not counted.
     csr.trig.retired(r.priv, debug_at_start);
     end_step();
-    if (csr.counters_stopped()) return;
-    if (!csr.mcountinhibit[0]) csr.hpmcounter[0]++;
-    if (!csr.mcountinhibit[2]) csr.hpmcounter[2]++;
+    if (!csr.counters_stopped()) begin
+      if (!csr.mcountinhibit[0] && !csr.counter_written[0]) csr.hpmcounter[0]++;
+      if (!csr.mcountinhibit[2] && !csr.counter_written[2]) csr.hpmcounter[2]++;
+    end
+    csr.counter_written = '0;
   endfunction
 
   // ---------------------------------------------------------------------------------------
@@ -295,6 +297,7 @@ class wh_rv_model;
     bit [63:0] tval;
     bit legal;
     bit stepping = step_active;
+    csr.counter_written = '0;
     // A halt request pending at the end of a step is reported as the halt (dcsr.cause 3).
     if (step_done)
       return debug_entry((auto_interrupts && halt_pending) ? DbgCauseHalt : DbgCauseStep);
