@@ -262,7 +262,17 @@ Other measurements:
   core cycles per CPU second, against 8.8 to 9.7 s before this work's speed-up: MISSED.
   `--threads 2` took 20 to 42 s of wall time against 6 to 8 s (not adopted); -O3 was no
   faster than -O2. In the `make perf` run above `sim_speed` read 7,800 to 17,900.
-@CI@
+- `make test` runs 348 checks: lint and elab of both configurations and the format check,
+  the unit benches and the model against Spike, every program of dv/tests/cases (64) on each
+  configuration with grouping on and again with grouping off from random initial state, 8
+  random seeds, 4 random load/store seeds and 6 random privileged seeds (S and U modes,
+  interrupts) on each configuration, the debug tests (10 on each configuration), the OpenOCD
+  check on both and the GDB check on bringup-min, the top-down checks, a reset under AXI
+  traffic on each configuration and the pipeline-view check. The last `.ci/run` from a
+  fresh clone (8 cores, empty HOME) gave 348 passed, 0 failed, with no listed known failure,
+  in 21 minutes 38 seconds; the run before it, one commit earlier, had failed `test-model` on
+  `csr_nodrain` (the model counted the increment of an instruction that writes minstret),
+  fixed in the model.
 
 ## Synthesis and timing (make synth)
 
@@ -318,8 +328,8 @@ listed in `dv/known_failures.txt`; the list is empty.
   2,861,568 cycles (IPC 2.31, 12,793 cycles a second), Spike's log matched (6,606,670
   instructions, 26 divergences of the 2 listed causes); it had failed at a `tinfo` read while
   the core and the model disagreed on that register (both now give the specification's
-  value). `make opensbi.bringup-min` passed on an earlier tree (6,599,551 instructions in
-  6,395,516 cycles). They run on a 20-cycle memory. Their Spike comparison accepts, and
+  value). `make opensbi.bringup-min` passed on the same tree (6,606,742 instructions checked in
+  6,278,472 cycles, Spike matched with 26 listed divergences). They run on a 20-cycle memory. Their Spike comparison accepts, and
   lists, the divergences where OpenSBI branches on a value that legally differs from Spike's
   (writable hpm counters and event selectors, medeleg and mideleg masks, mseccfg and the
   trigger registers that Spike has and the core does not); after a divergence the heap
@@ -463,7 +473,9 @@ listed in `dv/known_failures.txt`; the list is empty.
   merge loop in wh_core (60 iterations kept as a loop, 5 % of the run), a decode block that is
   evaluated several times per cycle (2.7 %). `--threads 2` was 3 to 6 times slower on the
   shared machine; the MSHR line array stays packed (unpacked, its byte writes were slower).
-@TESTTIME@
+- `make test` took 21 to 22 minutes in `.ci/run` on 8 cores (the requirements aim at ten; the
+  execute unit bench alone takes 4 to 5 minutes per configuration); it has not been timed on
+  2 cores.
 - Not built yet: the coverage, formal and mutant CI targets of the requirements' later stage
   (a formal fragment proves the FIFO and the round-robin arbiter: `make formal`), the
   asynchronous-reset integration test from X in Icarus.
