@@ -20,16 +20,16 @@ module wh_decode
   import wh_pkg::*;
   import wh_decode_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_i,
-    wh_fetch_if.decode fetch_i,  // group from fetch
-    wh_decode_if.decode decode_o,  // decoded group to rename
-    wh_redirect_if.source redirect_o,  // decode correction of a fetch prediction
-    wh_flush_if.sink flush_i,  // br_kill or flush_all: drop everything held
-    wh_redirect_if.sink br_restart_i,  // execute's redirect: where fetch restarts
-    wh_redirect_if.sink commit_restart_i,  // commit's redirect (wins over execute's)
-    wh_ctrl_if.sink ctrl_i,  // grouping_off, fence_i (invalidate the MOP table)
-    wh_perf_if.source perf_o  // redirect and MOP refusal events
+    input logic                 clk_i,
+    input logic                 rst_i,
+          wh_fetch_if.decode    fetch_i,            // group from fetch
+          wh_decode_if.decode   decode_o,           // decoded group to rename
+          wh_redirect_if.source redirect_o,         // decode correction of a fetch prediction
+          wh_flush_if.sink      flush_i,            // br_kill or flush_all: drop everything held
+          wh_redirect_if.sink   br_redirect_i,      // execute's redirect: where fetch restarts
+          wh_redirect_if.sink   commit_redirect_i,  // commit's redirect (wins over execute's)
+          wh_ctrl_if.sink       ctrl_i,             // grouping_off, fence_i (MOP table invalidate)
+          wh_perf_if.source     perf_o              // redirect and MOP refusal events
 );
 
   localparam int unsigned Slots = DecodeWidth;
@@ -262,9 +262,9 @@ module wh_decode
   logic restart;
   blk_t restart_blk;
 
-  assign restart = br_restart_i.valid || commit_restart_i.valid;
-  assign restart_blk = commit_restart_i.valid ? blk_t'(commit_restart_i.pc[BlkLsb+:BlkWidth]) :
-                                                blk_t'(br_restart_i.pc[BlkLsb+:BlkWidth]);
+  assign restart = br_redirect_i.valid || commit_redirect_i.valid;
+  assign restart_blk = commit_redirect_i.valid ? blk_t'(commit_redirect_i.pc[BlkLsb+:BlkWidth]) :
+                                                blk_t'(br_redirect_i.pc[BlkLsb+:BlkWidth]);
 
   always_comb begin
     if (restart) begin

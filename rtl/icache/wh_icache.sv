@@ -452,11 +452,11 @@ module wh_icache
   for (genvar w = 0; w < Ways; w++) begin : gen_nx_hit
     assign nx_way_hit[w] = valid_q[nx_set][w] && (tag_rdata[w] == nx_tag);
   end
-  // The probe reads a valid bit that a refill sets only with its last beat: a demand refill of
-  // the probed line in flight counts as holding it, and a next-line refill of the line the
-  // last refill fetched is not started (that refill may have begun while the probe's result
-  // was on its way). A second refill of the line would put it into a second way.
-  assign nx_held = (|nx_way_hit) || (dm_busy && ({dm_tag_q, dm_set_q} == nx_line_q));
+  // The probe reads a valid bit that a refill sets only with its last beat, so it misses a
+  // line whose refill is in flight (or starts while the probe's result is on its way): a
+  // next-line refill of the line the last refill fetched is not started, as it would put the
+  // line into a second way. A later demand refill clears the request (below).
+  assign nx_held = |nx_way_hit;
   assign nx_start = nx_req_q && !dm_busy && !look_miss && !inst_now && !inst_pend_q &&
                     !((pf_valid || pf_busy) && (pf_line == nx_line_q)) &&
                     ({dm_tag_q, dm_set_q} != nx_line_q);

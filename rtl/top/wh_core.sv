@@ -290,16 +290,16 @@ module wh_core
   );
 
   wh_decode u_decode (
-      .clk_i           (clk_i),
-      .rst_i           (hart_rst),
-      .fetch_i         (fetch_decode),
-      .decode_o        (decode_rename),
-      .redirect_o      (dec_redirect),
-      .flush_i         (flush),
-      .br_restart_i    (br_redirect),
-      .commit_restart_i(commit_redirect),
-      .ctrl_i          (ctrl),
-      .perf_o          (decode_perf)
+      .clk_i            (clk_i),
+      .rst_i            (hart_rst),
+      .fetch_i          (fetch_decode),
+      .decode_o         (decode_rename),
+      .redirect_o       (dec_redirect),
+      .flush_i          (flush),
+      .br_redirect_i    (br_redirect),
+      .commit_redirect_i(commit_redirect),
+      .ctrl_i           (ctrl),
+      .perf_o           (decode_perf)
   );
 
   // ---------------------------------------------------------------------------------------

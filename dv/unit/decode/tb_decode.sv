@@ -31,16 +31,16 @@ module tb;
   wh_perf_if perf_if ();
 
   wh_decode u_dut (
-      .clk_i           (clk),
-      .rst_i           (rst),
-      .fetch_i         (fetch_if),
-      .decode_o        (decode_if),
-      .redirect_o      (redirect_if),
-      .flush_i         (flush_if),
-      .br_restart_i    (br_restart_if),
-      .commit_restart_i(commit_restart_if),
-      .ctrl_i          (ctrl_if),
-      .perf_o          (perf_if)
+      .clk_i            (clk),
+      .rst_i            (rst),
+      .fetch_i          (fetch_if),
+      .decode_o         (decode_if),
+      .redirect_o       (redirect_if),
+      .flush_i          (flush_if),
+      .br_redirect_i    (br_restart_if),
+      .commit_redirect_i(commit_restart_if),
+      .ctrl_i           (ctrl_if),
+      .perf_o           (perf_if)
   );
 
   initial begin
