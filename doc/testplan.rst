@@ -728,6 +728,13 @@ Fetch fault tval               ``stval_straddle.S`` (32-bit instruction across i
                                unmapped page and into non-existent memory: tval = pc + 2)
 SFENCE.VMA and fetch           ``sfence_refetch.S`` (code remaps its own page, four forms)
 WFI wake-up                    ``wfi_epc.S`` (mepc, and sepc with Sstc, = WFI + 4)
+PMP                            ``pmp.S`` (4 KiB NAPOT entries: the lowest matching entry
+                               wins; S-mode load, store, AMO and fetch faults with their
+                               tval; page walks checked as S loads, faulting with the
+                               original access's type; M unchecked by an unlocked entry; a
+                               locked entry enforced in M, its pmpcfg and pmpaddr ignoring
+                               writes). NA4 is not selectable at the 4 KiB grain and is
+                               checked in the ROB bench only; TOR in ``os_kernel.S``
 JAL corrected in execute       ``jal_far.S`` (target across the 2 MiB boundary at
                                0x8020_0000, older branches waiting on divides)
 Return stack                   ``ras_leaf.S`` (16 two-deep leaf calls and coroutine
