@@ -1,7 +1,7 @@
 # Zicsr: CSRRW/RS/RC and their immediate forms, reads without writes (rs1 = x0), writes
 # without reads (rd = x0), WARL fields of mstatus/mtvec/mepc, the S-mode views of mstatus, mie
 # and mip, counters readable (values compared loosely), and the illegal accesses: a write to a
-# read-only CSR and an unknown CSR.
+# read-only CSR and an unknown CSR; mconfigptr reads 0.
 #include "test_macros.h"
 
   .section .text.init
@@ -110,6 +110,12 @@ _start:
   li    s2, 0
   csrrs a1, cycle, a0
   CHECK(25, s2, 2)
+  # mconfigptr is read-only; this core has no configuration structure, so it reads 0.
+  li    s2, 0
+  li    a1, 1
+  csrr  a1, mconfigptr
+  CHECK(26, s2, 0)
+  CHECK(27, a1, 0)
   PASS
 
   .balign 4
