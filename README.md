@@ -262,15 +262,15 @@ Other measurements:
   core cycles per CPU second, against 8.8 to 9.7 s before this work's speed-up: MISSED.
   `--threads 2` took 20 to 42 s of wall time against 6 to 8 s (not adopted); -O3 was no
   faster than -O2. In the `make perf` run above `sim_speed` read 7,800 to 17,900.
-- `make test` runs 348 checks: lint and elab of both configurations and the format check,
-  the unit benches and the model against Spike, every program of dv/tests/cases (64) on each
+- `make test` runs 352 checks: lint and elab of both configurations and the format check,
+  the unit benches and the model against Spike, every program of dv/tests/cases (65) on each
   configuration with grouping on and again with grouping off from random initial state, 8
   random seeds, 4 random load/store seeds and 6 random privileged seeds (S and U modes,
   interrupts) on each configuration, the debug tests (10 on each configuration), the OpenOCD
   check on both and the GDB check on bringup-min, the top-down checks, a reset under AXI
   traffic on each configuration and the pipeline-view check. The last `.ci/run` from a
-  fresh clone (8 cores, empty HOME) gave 348 passed, 0 failed, with no listed known failure,
-  in 21 minutes 38 seconds; the run before it, one commit earlier, had failed `test-model` on
+  fresh clone (8 cores, empty HOME) gave 352 passed, 0 failed, with no listed known failure,
+  in 22 minutes 18 seconds (with `pmp.S`); an earlier run had failed `test-model` on
   `csr_nodrain` (the model counted the increment of an instruction that writes minstret),
   fixed in the model.
 
@@ -410,6 +410,12 @@ listed in `dv/known_failures.txt`; the list is empty.
   showed the retired head unpaired in 4 of 4 splits at bringup-min and 13 of 13 at
   vision-host (the stepped instruction is the first group after DRET's redirect). Not
   measured since that change. The ROB's split handling is checked by `make test-rob`.
+- Sscofpmf and the counters' privilege-mode filters have no top-level test that checks them:
+  the ROB bench (`make test-rob`) checks OF, LCOFIP, scountovf and MINH/SINH/UINH (not the
+  delegation of interrupt 13), but the reference model and Spike do not count events, so a counter
+  overflow taken by the core alone cannot be compared at the top level; a bench-side check
+  like `hpm_events.S`'s is not written. The random privileged programs program a counter
+  with MINH set but do not check that it stops in M.
 - Counters: the scheduler's squash count is not split by reason (the speculative-wakeup
   cancel carries none); the load pipes count the withdrawn wakeups by reason instead (events
   42 to 44: data-cache miss, no cache answer, DTLB miss; a waiting store, a device load, a
@@ -473,7 +479,7 @@ listed in `dv/known_failures.txt`; the list is empty.
   merge loop in wh_core (60 iterations kept as a loop, 5 % of the run), a decode block that is
   evaluated several times per cycle (2.7 %). `--threads 2` was 3 to 6 times slower on the
   shared machine; the MSHR line array stays packed (unpacked, its byte writes were slower).
-- `make test` took 21 to 22 minutes in `.ci/run` on 8 cores (the requirements aim at ten; the
+- `make test` took 21 to 23 minutes in `.ci/run` on 8 cores (the requirements aim at ten; the
   execute unit bench alone takes 4 to 5 minutes per configuration); it has not been timed on
   2 cores.
 - Not built yet: the coverage, formal and mutant CI targets of the requirements' later stage
