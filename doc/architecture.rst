@@ -47,41 +47,54 @@ Pipeline (vision-host)
 
 The core clock is 400 MHz (2.5 ns). At the slow corner of ASAP7 a 32-bit add takes about
 1.1 ns, so a stage holds one add-class operation plus its muxing, or one synchronous RAM access
-plus a compare. The AXI port runs at 250 MHz.
+plus a compare. The AXI port runs at 250 MHz. This stage map is the specification every unit's
+pipeline is cut to; a unit's document gives its own stages within it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 30 62
+   :widths: 8 32 60
 
    * - Stage
      - Work
-     - Timing budget
+     - Timing budget and rule
    * - F0
      - next-PC select (redirect, prediction, sequential), BTB and direction-predictor read
        address, FTQ push
-     - a 4:1 PC mux and a 48-bit increment; RAM address set-up
+     - every redirect target arrives from a flop of its source (execute, decode, commit); a
+       4:1 PC mux and a 48-bit increment; RAM address set-up
    * - F1
-     - I-cache tag and data array read (synchronous RAMs), ITLB lookup
+     - I-cache tag and data array read (synchronous RAMs), ITLB lookup, MOP pointer table
+       read (``wh_mop_lookup_if`` request from the F1 block-address flop)
      - one RAM access
    * - F2
-     - tag compare, way select; BTB/predictor result forms the next fetch block
+     - tag compare, way select; BTB/predictor result forms the next fetch block; MOP pointers
+       of the block captured
      - 40-bit compare and a 4:1 way mux
    * - F3
-     - parcel alignment and RVC boundaries into the fetch buffer
+     - parcel alignment and RVC boundaries into the fetch buffer; each slot takes the pointer
+       of its parcel
      - an 8-parcel shifter
    * - D1
-     - RVC expansion, decode, MOP pointer check of the group, decode redirect
+     - RVC expansion, decode, MOP pointer check of the group (pointers registered with the
+       block), decode redirect
      - expansion then decode of 4 slots in parallel
-   * - RN
-     - map-table read with intra-group bypass, free-list allocation, checkpoint, pair
-       dependence conversion; ROB, IQ and LSQ writes at the end of the cycle
-     - a 4-deep priority bypass on 7-bit tags
+   * - RN1
+     - map-table read, intra-group dependences, comparison of the group's sources with the
+       destinations of the group in RN2
+     - a 32:1 map read and a 4-deep priority on 5-bit register numbers
+   * - RN2
+     - pair formation (a tail attached to a pending head of the previous group included),
+       free-list allocation, checkpoints and branch masks, dependence conversion; ROB, IQ
+       and LSQ writes at the end of the cycle
+     - a 4:1 mux of physical tags per source; counts of the group's resources
    * - W
      - wakeup: tags on the buses are compared with every entry's sources, ready bits set
      - 48 entries x 3 sources x 7 buses of 7-bit compares, an OR tree
    * - S
-     - select: oldest ready entry per port (age matrix), grant registered
-     - a 48-wide age-ordered priority per port
+     - select: oldest ready entry per port in one pass over precomputed request vectors and
+       age-matrix rows; grant registered
+     - one 48-wide age-ordered priority per port; the branch kill is a mask AND, not a ROB
+       compare
    * - RR
      - payload RAM read, register-file read, bypass from the write-back registers
      - a 48:1 payload mux then a 128:1 register mux
@@ -92,13 +105,80 @@ plus a compare. The AXI port runs at 250 MHz.
      - result register, register-file write, completion to the ROB
      -
    * - CM
-     - commit of up to 4 instructions, trap decision, frees
+     - commit decision for up to 4 instructions, trap decision
      - in-order scan of 4 entries
+   * - CM+1
+     - commit broadcast, flush and commit redirect, all from flops
+     - each consumer applies counts or masks in one or two levels
 
 A dependent single-cycle consumer issues two cycles after its producer (the wakeup/select loop
 is two stages); a macro-op pair issues as one entry and executes its two instructions on
 consecutive cycles, so a chain of pairs advances one instruction per cycle. Multiplies take 3
 EX cycles; divides are iterative; loads take AGU + two data-cache cycles.
+
+Timing rules that cross units
+-----------------------------
+
+Branch masks
+  Every checkpointed branch (conditional branches, JALR, and a JAL that takes a checkpoint)
+  owns a checkpoint number from its allocation in RN2 until it resolves. An operation's
+  ``br_mask`` (``wh_pkg::br_mask_t``, ``BranchCkpts`` bits) holds the bit of every checkpoint
+  owned by an older branch when the operation is renamed, the checkpoints of older slots of
+  its own group included. The scheme is that of the Berkeley Out-of-Order Machine:
+
+  1. Resolution. A checkpointed branch resolves once, in EX. In cycle C the execute unit
+     collects the resolutions of its ports that are not killed in C. In C+1 it drives, from
+     flops: ``br_kill`` with ``kill_mask``, the OR of the bits of the branches that
+     mispredicted in C, and ``br_rob_id``/``br_ckpt`` of the oldest of them (the one whose
+     mask holds the bit of no other mispredict of C); and ``resolve_mask``, the bits of the
+     branches resolved as predicted in C that no mispredict of C kills.
+  2. Application. Every flop that holds a ``br_mask`` (a queue entry, a pipeline register, a
+     request of an MSHR or a walker that belongs to an operation) stores in every cycle C
+     ``br_mask_resolve(mask, resolve_mask)`` and drops the operation when
+     ``br_mask_killed(mask, kill_mask)``, with the broadcast of C, whether the value comes
+     from its own entry or from another unit's output. Nothing written at the end of C holds
+     a bit resolved or killed in C.
+  3. Reuse. Rename frees a checkpoint at the end of the cycle whose ``resolve_mask`` or
+     ``kill_mask`` holds its bit (the mispredicted branch's own checkpoint included, its map
+     having been restored), together with the checkpoints of branches younger than
+     ``br_rob_id``, and allocates it again no earlier than the next cycle.
+  4. Without masks: the ROB (its tail returns to ``br_rob_id`` + 1), rename's map restore
+     (``br_ckpt``), and ``flush_all`` (everything in flight).
+  5. A unit spends at most one or two levels of logic on a kill: the AND of a mask with
+     ``kill_mask`` and an OR of ``BranchCkpts`` bits. No unit compares ROB identifiers to
+     decide a branch kill.
+
+  Every operation younger than a mispredicted branch B was renamed after B's checkpoint was
+  allocated and before B resolved, so it holds B's bit; no older operation does. The
+  mispredict path is unchanged by the masks: resolution in C, kill and redirect in C+1.
+
+Commit broadcast
+  The commit decision of cycle C is broadcast in C+1 from flops: ``wh_commit_if``
+  (retirements, frees, stores committed, FTQ release, the head), ``flush_all`` and the commit
+  redirect with its target. A consumer applies commit information as counts or masks in one
+  or two levels, not as ROB-identifier compares across its entries. The head that other
+  units see is one cycle old, which only delays an operation that waits to be oldest.
+
+Performance events
+  The performance monitor takes every event from flops: a unit registers its event outputs,
+  or the monitor registers them at its input before summing. Events that count killed or
+  retired operations, and the prefetcher's training on loads, are taken one cycle after the
+  kill or retirement. The data-cache prefetcher chooses its issue slot from registered state,
+  not from the same cycle's load requests.
+
+Arrays
+  The cache data and tag arrays, the BTB, the direction counters and the MOP pointer table of
+  both configurations are organized in shapes that the ASAP7 RAM wrappers
+  (``rtl/common/asap7/``) map onto the platform's macros (one-port fakeram for one-port
+  arrays, the 1R1W fakeregfile for two-port ones; ``doc/synthesis.rst`` lists each array,
+  its shape and its macro). The scheduler payload is banked so that each bank stays under
+  the flow's flop-array limit. The register file stays a flop array (no macro has its 11
+  read and 6 write ports).
+
+Mispredict to correct-path issue, with this stage map: resolution in EX (S+2); kill and
+redirect in S+3, when F0 selects the correct PC; F1 S+4, F2 S+5, F3 S+6, D1 S+7, RN1 S+8, RN2
+S+9; the first correct-path op with ready operands is selected in S+10: 8 cycles from
+resolution to issue (target at most 14).
 
 Unit boundaries and interfaces
 ==============================
@@ -114,6 +194,10 @@ Unit boundaries and interfaces
      - fetch -> decode
      - up to FetchWidth ``fetch_slot_t`` (pc, raw bits, RVC, fetch fault, prediction, FTQ
        index); group valid/ready; dropped on any redirect
+   * - ``wh_mop_lookup_if``
+     - fetch -> decode
+     - MOP pointer table read of a fetch block: request in F1 from a flop, pointers and hit
+       in F2; invalidation by FENCE.I makes a response in flight miss
    * - ``wh_decode_if``
      - decode -> rename
      - up to DecodeWidth ``uop_t`` with pair marks; group valid/ready; dropped on a kill
@@ -130,7 +214,9 @@ Unit boundaries and interfaces
      - ``rob_alloc_t`` per instruction; ROB gives ``tail_id`` and ``ready`` (room for a group)
    * - ``wh_dispatch_if``
      - rename -> scheduler
-     - ``iq_dispatch_t`` per entry (a pair is one); ``ready`` when a group's worth is free
+     - ``iq_dispatch_t`` per entry (a pair is one); ``ready`` when a group's worth is free;
+       attach of a pair's tail to an entry dispatched the cycle before with
+       ``tail_pending``
    * - ``wh_lsq_alloc_if``
      - rename -> LSU
      - load/store allocation in program order; next indices and free counts
@@ -152,10 +238,13 @@ Unit boundaries and interfaces
      - ``complete_t`` per write-back port: done, exception, refetch
    * - ``wh_flush_if``
      - execute, ROB -> all
-     - ``br_kill`` (younger than ``br_rob_id``, restore ``br_ckpt``) and ``flush_all``
+     - from flops: ``br_kill`` with ``kill_mask`` (operations whose ``br_mask`` shares a bit
+       die; the ROB uses ``br_rob_id``, rename restores ``br_ckpt``), ``resolve_mask``
+       (bits cleared from every mask) and ``flush_all``
    * - ``wh_commit_if``
      - ROB -> rename, LSU, fetch
-     - retiring instructions (frees, checkpoints, LSQ, FTQ) and the ROB head
+     - from flops, one cycle after the commit decision: retiring instructions (frees, LSQ,
+       FTQ) and the ROB head
    * - ``wh_csr_if``
      - execute -> CSR file
      - read in EX, write held until commit; ``illegal``
@@ -207,9 +296,10 @@ Unit boundaries and interfaces
      - D-cache -> ROB
      - end of the FENCE.I write-back of dirty lines
 
-Ages are compared through ``rob_id_t`` (ROB index with a wrap bit); an operation is killed by
-``br_kill`` when it is strictly younger than the mispredicted branch, and by ``flush_all``
-always. A kill takes effect in the cycle it is raised in every unit.
+Ages are compared through ``rob_id_t`` (ROB index with a wrap bit). An operation is killed by
+``br_kill`` when it is strictly younger than the mispredicted branch, which every unit that
+holds operations finds from their branch masks (see "Branch masks" above), and by
+``flush_all`` always. A kill takes effect in the cycle it is raised in every unit.
 
 Configurations
 ==============

@@ -34,6 +34,29 @@ package wh_pkg;
     return (a.wrap != b.wrap) ^ (a.idx > b.idx);
   endfunction
 
+  // Branch mask: one bit per branch checkpoint. The mask of an operation in flight has the
+  // bit of every checkpointed branch older than it that has not resolved yet; rename assigns
+  // it, and every unit that holds the operation (a queue entry or a pipeline register) keeps
+  // it current with the two registered broadcasts of wh_flush_if:
+  //   kill_mask:    the operation is removed when its mask shares a bit with it;
+  //   resolve_mask: those bits are cleared from its mask (branches resolved as predicted).
+  // Both apply in the cycle they are broadcast, to every entry held and to every entry
+  // written in that cycle. A checkpoint number is reused only after the broadcast that
+  // cleared or killed it (doc/architecture.rst, "Branch masks").
+  typedef logic [BranchCkpts-1:0] br_mask_t;
+
+  function automatic logic br_mask_killed(br_mask_t mask, br_mask_t kill_mask);
+    return |(mask & kill_mask);
+  endfunction
+
+  function automatic br_mask_t br_mask_resolve(br_mask_t mask, br_mask_t resolve_mask);
+    return mask & ~resolve_mask;
+  endfunction
+
+  function automatic br_mask_t br_mask_bit(ckpt_t ckpt);
+    return br_mask_t'(1) << ckpt;
+  endfunction
+
   // ---------------------------------------------------------------------------------------
   // Privilege levels
   // ---------------------------------------------------------------------------------------
@@ -309,7 +332,8 @@ package wh_pkg;
     ftq_idx_t ftq_idx;
     // Macro-op pairing, resolved by decode's formation check for this group.
     logic mop_head;  // this uop is the head of a pair; the tail follows it
-    logic [MopOffsetWidth-1:0] mop_offset;  // slots from head to tail within the group
+    logic [MopOffsetWidth-1:0] mop_offset;  // instructions from head to tail (the tail may be
+                                            // in the next decode group)
     logic mop_tail;  // this uop is the tail of a pair
   } uop_t;
 
@@ -357,7 +381,9 @@ package wh_pkg;
     rob_id_t     rob_id;
     lq_idx_t     lq_idx;         // loads: allocated load queue entry
     sq_idx_t     sq_idx;         // stores: allocated entry; loads: youngest older store + 1
+    logic        has_ckpt;       // branches: owns checkpoint ckpt (its bit in later masks)
     ckpt_t       ckpt;           // branches: checkpoint to restore on a mispredict
+    br_mask_t    br_mask;        // unresolved checkpointed branches older than this op
     br_kind_e    br_kind;
     logic        pred_taken;
     xlen_t       pred_target;
@@ -397,6 +423,8 @@ package wh_pkg;
     logic        pred_taken;   // fetch redirected after this instruction
     xlen_t       pred_target;
     ftq_idx_t    ftq_idx;      // fetch target queue entry of the instruction's fetch block
+    mop_ptr_t    mop_ptr;      // MOP pointer of the parcel the instruction starts at (fetch's
+                               // lookup of the MOP table; offset 0 when there is none)
   } fetch_slot_t;
 
   // ---------------------------------------------------------------------------------------
@@ -407,6 +435,10 @@ package wh_pkg;
 
   typedef struct packed {
     logic                  is_pair;
+    // Head of a pair whose tail is in the next rename group: the entry is not selectable in
+    // the cycle after its dispatch, when rename either attaches the tail (wh_dispatch_if's
+    // attach fields) or leaves it a single op. dst_tag is then the head's own register.
+    logic                  tail_pending;
     logic [IqSources-1:0]  src_valid;
     preg_t [IqSources-1:0] src_tag;
     logic [IqSources-1:0]  src_ready;  // already ready at dispatch

@@ -189,6 +189,7 @@ module wh_fetch_align
       cut_slot[i].exc_cause = EXC_INSTR_ACCESS;
       cut_slot[i].exc_upper = 1'b0;
       cut_slot[i].ftq_idx = bq_idx_i;
+      cut_slot[i].mop_ptr = '0;
       if ((e == last) && ra_pred_i.taken) begin
         cut_slot[i].pred_kind   = ra_pred_i.kind;
         cut_slot[i].pred_taken  = 1'b1;

@@ -19,6 +19,7 @@ rtl/interfaces/wh_icache_if.sv
 rtl/interfaces/wh_issue_if.sv
 rtl/interfaces/wh_lsq_alloc_if.sv
 rtl/interfaces/wh_mem_if.sv
+rtl/interfaces/wh_mop_lookup_if.sv
 rtl/interfaces/wh_perf_if.sv
 rtl/interfaces/wh_prf_read_if.sv
 rtl/interfaces/wh_pte_update_if.sv

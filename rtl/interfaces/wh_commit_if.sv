@@ -3,6 +3,11 @@
 // branch. The LSU retires loads and marks stores committed (written to the cache afterwards).
 // Fetch frees FTQ entries older than the retiring instruction's. `head_id` is the oldest
 // instruction in flight, for operations the LSU performs only when they are oldest.
+// Timing: every field is driven from flops of the ROB. `valid` and the per-slot fields carry
+// the retirements the ROB decided in the previous cycle, so they arrive in the same cycle as
+// a flush_all that follows them; `head_id`/`head_valid` name the oldest instruction at the
+// end of the previous cycle (a consumer sees a new head one cycle after it became the head,
+// which only delays, never advances, an operation that waits to be oldest).
 interface wh_commit_if;
   import wh_pkg::*;
   import wh_cfg_pkg::*;

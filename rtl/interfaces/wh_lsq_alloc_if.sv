@@ -2,7 +2,8 @@
 // The LSU presents the next free indices and how many entries are free; rename allocates
 // only what fits, in the same cycle it writes the ROB. A load records sq_tail (the store-queue
 // position after its youngest older store); a store records its own sq index. `pc` is each
-// slot's instruction address, which indexes the store-set predictor.
+// slot's instruction address, which indexes the store-set predictor; `br_mask` its branch
+// mask (wh_pkg::br_mask_t), which the queue entry keeps current with wh_flush_if.
 interface wh_lsq_alloc_if;
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -11,6 +12,7 @@ interface wh_lsq_alloc_if;
   logic    [DecodeWidth-1:0] store_valid;
   rob_id_t [DecodeWidth-1:0] rob_id;
   xlen_t   [DecodeWidth-1:0] pc;
+  br_mask_t [DecodeWidth-1:0] br_mask;
   lq_idx_t                   lq_tail;  // index the first allocated load receives
   sq_idx_t                   sq_tail;  // index the first allocated store receives
   logic    [   LqIdxWidth:0] lq_free;  // free entries
@@ -21,6 +23,7 @@ interface wh_lsq_alloc_if;
       output store_valid,
       output rob_id,
       output pc,
+      output br_mask,
       input lq_tail,
       input sq_tail,
       input lq_free,
@@ -31,6 +34,7 @@ interface wh_lsq_alloc_if;
       input store_valid,
       input rob_id,
       input pc,
+      input br_mask,
       output lq_tail,
       output sq_tail,
       output lq_free,

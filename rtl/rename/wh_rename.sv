@@ -450,6 +450,8 @@ module wh_rename
       eu[j].lq_idx        = lq_idx_add(lsq_o.lq_tail, int'(load_pos[j]));
       eu[j].sq_idx        = sq_idx_add(lsq_o.sq_tail, int'(store_pos[j]));
       eu[j].ckpt          = ckpt_idx[j];
+      eu[j].has_ckpt      = need_ckpt[j];
+      eu[j].br_mask       = '0;
       eu[j].br_kind       = s_uop[j].br_kind;
       eu[j].pred_taken    = s_uop[j].pred_taken;
       eu[j].pred_target   = s_uop[j].pred_target;

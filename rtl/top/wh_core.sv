@@ -174,6 +174,7 @@ module wh_core
   wh_redirect_if dec_redirect ();
   wh_redirect_if commit_redirect ();
   wh_bp_update_if bp_update ();
+  wh_mop_lookup_if mop_lookup ();
   // Rename and dispatch
   wh_rob_alloc_if rob_alloc ();
   wh_dispatch_if dispatch ();
@@ -213,6 +214,22 @@ module wh_core
   wh_mem_if dcache_mem ();
   wh_mem_if icache_biu ();  // instruction cache port after the debug-region router
   wh_mem_if dcache_biu ();  // data cache port after the debug-region router
+
+  // Signals of the shared definitions that their units do not drive yet, held at their
+  // inactive values: no MOP lookup (decode looks the table up itself), no pair attach, no
+  // branch masks (every unit kills by the ROB-identifier compare).
+  assign mop_lookup.req        = 1'b0;
+  assign mop_lookup.blk_pc     = '0;
+  assign mop_lookup.hit        = 1'b0;
+  assign mop_lookup.ptrs       = '0;
+  assign dispatch.attach_valid = '0;
+  assign dispatch.attach_tail  = '0;
+  assign dispatch.attach_src_valid = '0;
+  assign dispatch.attach_src_tag   = '0;
+  assign dispatch.attach_src_ready = '0;
+  assign lsq_alloc.br_mask     = '0;
+  assign flush.kill_mask       = '0;
+  assign flush.resolve_mask    = '0;
   wh_mem_if dbg_sba ();  // debug module system bus access
   wh_bus_err_if dcache_bus_err ();  // data cache to bus interface (merged there with its own)
   wh_bus_err_if bus_err ();  // bus interface to the CSR file (bus-error record)
