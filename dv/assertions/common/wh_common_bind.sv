@@ -50,8 +50,10 @@ module wh_common_bind;
   ) i_wh_age_matrix_chk (
       .clk_i   (clk_i),
       .rst_i   (rst_i),
+      .alloc_i (alloc_i),
       .req_i   (req_i),
-      .oldest_o(oldest_o)
+      .oldest_o(oldest_o),
+      .older   (older)
   );
 
 endmodule
