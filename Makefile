@@ -6,6 +6,8 @@
 #   make run [ELF=f] [CONFIG=vision-host|bringup-min] [GROUPING=on|off]
 #   make perf                 the requirement targets measured by the core's counters (vision-host)
 #   make formal               SymbiYosys proofs of the small control blocks
+#   make coverage             line and branch coverage of the RTL over the suite's runs
+#   make mutants              the planted RTL faults of dv/mutants/mutants.tsv against their tests
 #
 # Tests listed in dv/known_failures.txt are known issues (see README): they run, and a failure
 # is reported as "KNOWN-FAIL" and not counted as failed; everything else must pass.
@@ -35,12 +37,15 @@ VERIBLE_ARGS := --column_limit 100 --indentation_spaces 2
 RTL_SOURCES := $(shell find rtl -name '*.sv' | sort)
 DV_SOURCES  := $(shell find dv -name '*.sv' 2>/dev/null | sort)
 
-UNIT_TESTS =
-TOP_TESTS  =
-TOP_SERIAL =
+UNIT_TESTS   =
+TOP_TESTS    =
+TOP_SERIAL   =
+FINAL_CHECKS =
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/dv.mk
 -include dv/formal/formal.mk
+-include dv/coverage/coverage.mk
+-include dv/mutants/mutants.mk
 
 .PHONY: all deps lint elab test run perf help $(addprefix lint-,$(CONFIGS)) \
         $(addprefix elab-,$(CONFIGS)) lint-format
@@ -48,7 +53,7 @@ TOP_SERIAL =
 all: test
 
 help:
-	@sed -n '2,12p' Makefile
+	@sed -n '2,14p' Makefile
 
 # ------------------------------------------------------------------------------------------
 # deps: what the checks use beyond the EDA tools: the RISC-V bare-metal toolchain, dtc,
@@ -114,7 +119,7 @@ TEST_PARALLEL  ?= $(shell echo $$(( $(JOBS) > 2 ? $(JOBS) / 2 : 1 )))
 
 test:
 	@dv/scripts/run_checks.sh $(BUILD) $(TEST_PARALLEL) dv/known_failures.txt \
-	  -- $(SERIAL_CHECKS) -- $(PARALLEL_CHECKS)
+	  -- $(SERIAL_CHECKS) -- $(PARALLEL_CHECKS) -- $(FINAL_CHECKS)
 
 $(shell mkdir -p $(BUILD))
 

@@ -37,6 +37,8 @@ TB_VFLAGS  := --x-assign unique --x-initial unique
 # faster with the smaller code; -O3 was no faster and builds longer; --threads 2 was 3 to 6
 # times slower on the shared machine). Measured with `make run` on CRC at vision-host.
 TB_VFLAGS  += --unroll-count 8 -MAKEFLAGS OPT_FAST=-O2
+# Line and branch coverage of every run (make coverage merges them).
+TB_VFLAGS  += --coverage-line
 
 # Debug tests (debug_<name>.S): linked like every program; each runs beside the debugger
 # sequence of the bench (+debug_test=<name>, debug_mode: +debug_test=mode) on the JTAG pins,
