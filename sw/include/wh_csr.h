@@ -30,9 +30,15 @@
 #define WH_CSR_MCAUSE         0x342
 #define WH_CSR_MTVAL          0x343
 #define WH_CSR_MIP            0x344
+#define WH_CSR_TSELECT        0x7A0 /* trigger module (RISC-V External Debug Support 0.13.2) */
+#define WH_CSR_TDATA1         0x7A1
+#define WH_CSR_TDATA2         0x7A2
+#define WH_CSR_TDATA3         0x7A3
+#define WH_CSR_TINFO          0x7A4
 #define WH_CSR_DCSR           0x7B0
 #define WH_CSR_DPC            0x7B1
 #define WH_CSR_DSCRATCH0      0x7B2
+#define WH_CSR_DSCRATCH1      0x7B3
 #define WH_CSR_MWHCTL         0x7C0 /* custom core control */
 #define WH_CSR_MCYCLE         0xB00
 #define WH_CSR_MINSTRET       0xB02
@@ -78,7 +84,7 @@
 #define WH_IRQ_SEI            (1UL << 9)
 #define WH_IRQ_MEI            (1UL << 11)
 
-/* dcsr fields; dcsr, dpc and dscratch0 are accessible in debug mode only */
+/* dcsr fields; dcsr, dpc, dscratch0 and dscratch1 are accessible in debug mode only */
 #define WH_DCSR_PRV_MASK      (3UL << 0)
 #define WH_DCSR_STEP          (1UL << 2)
 #define WH_DCSR_CAUSE_SHIFT   6
@@ -90,13 +96,18 @@
 #define WH_DCSR_EBREAKS       (1UL << 13)
 #define WH_DCSR_EBREAKM       (1UL << 15)
 #define WH_DCSR_CAUSE_EBREAK  1
+#define WH_DCSR_CAUSE_TRIGGER 2
 #define WH_DCSR_CAUSE_HALTREQ 3
 #define WH_DCSR_CAUSE_STEP    4
+#define WH_DCSR_CAUSE_RESETHALTREQ 5
 
-/* Debug program: entered on a debug-mode entry and on EBREAK in debug mode; other
- * exceptions in debug mode go to the exception address. */
-#define WH_DEBUG_HALT_ADDR      0x8FFFE000UL
-#define WH_DEBUG_EXCEPTION_ADDR 0x8FFFE008UL
+/* Debug program in the debug module's region (DebugBase 0, 4 KiB): entered on a debug-mode
+ * entry and on EBREAK in debug mode; other exceptions in debug mode go to the exception
+ * address. */
+#define WH_DEBUG_BASE           0x0UL
+#define WH_DEBUG_SIZE           0x1000UL
+#define WH_DEBUG_HALT_ADDR      0x800UL
+#define WH_DEBUG_EXCEPTION_ADDR 0x808UL
 /* Commit trace: a debug-mode entry is an interrupt with cause 16 + dcsr.cause */
 #define WH_TRACE_DEBUG_CAUSE    16
 
@@ -108,6 +119,7 @@
 #define WH_SATP_MODE_BARE     (0UL << 60)
 #define WH_SATP_MODE_SV39     (8UL << 60)
 #define WH_SATP_ASID_SHIFT    44
+#define WH_SATP_ASID_MASK     (0xFFFFUL << 44) /* 16 ASID bits */
 #define WH_SATP_PPN_MASK      0x00000FFFFFFFFFFFUL
 
 /* mcountinhibit / mcounteren bits */
@@ -130,6 +142,7 @@
 #define WH_CSR_MCONFIGPTR     0xF15
 #define WH_ENVCFG_FIOM        (1UL << 0)
 #define WH_ENVCFG_CBIE_SHIFT  4
+#define WH_ENVCFG_CBIE_MASK   (3UL << 4) /* 0 illegal, 1 flush, 3 invalidate */
 #define WH_ENVCFG_CBCFE       (1UL << 6)
 #define WH_ENVCFG_CBZE        (1UL << 7)
 #define WH_MENVCFG_ADUE       (1UL << 61)
@@ -152,6 +165,10 @@
 #define WH_MBUSERR_KIND_SHIFT 60
 #define WH_MBUSERR_KIND_MASK  (3UL << 60)
 #define WH_MBUSERR_ADDR_MASK  0x000000FFFFFFFFFFUL
+#define WH_MBUSERR_KIND_STORE     0 /* write response error on a committed store */
+#define WH_MBUSERR_KIND_WRITEBACK 1 /* write response error on a dirty-line write-back */
+#define WH_MBUSERR_KIND_PROTOCOL  2 /* response with an ID not in flight or a wrong RLAST */
+#define WH_MBUSERR_KIND_OTHER     3
 
 /* Performance events: values of mhpmeventN */
 #define WH_EV_NONE            0
@@ -196,7 +213,9 @@
 #define WH_EV_MISP_RECOVERY   39
 #define WH_EV_STALL_IQ        40
 #define WH_EV_DTLB_WALK       41
-/* 42..44 reserved: count nothing */
+#define WH_EV_REPLAY_MISS     42 /* load wakeups withdrawn: the data cache missed */
+#define WH_EV_REPLAY_CONFLICT 43 /* ... the data cache did not answer (bank conflict, nack) */
+#define WH_EV_REPLAY_TLB      44 /* ... the data TLB missed */
 #define WH_EV_LQ_FULL         45
 #define WH_EV_SQ_FULL         46
 #define WH_EV_STORESET_WAIT   47
