@@ -114,8 +114,9 @@ int wh_topdown_end(struct wh_topdown *td)
   td->bad_spec = disp_rec - td->retiring;
   td->backend = td->memory + td->core;
   td->slots = disp_rec + td->frontend + td->backend;
-  /* RISC-V division by zero gives all ones and does not trap: no branch is needed. */
-  td->width = td->slots / td->cycles;
+  /* A zero cycle count divides by one instead (C leaves division by zero undefined); the
+   * divisor is formed without a branch, so the program's path never depends on a counter. */
+  td->width = td->slots / (td->cycles + (uint64_t)(td->cycles == 0));
   ok = (uint64_t)(td->width * td->cycles == td->slots);
   ok &= (uint64_t)(td->width - 1 < 8);
   ok &= (uint64_t)(disp_rec >= td->retiring);
@@ -125,6 +126,7 @@ int wh_topdown_end(struct wh_topdown *td)
 
 uint64_t wh_topdown_permille(const struct wh_topdown *td, uint64_t category_slots)
 {
-  /* Without slots the RISC-V division gives all ones (no trap, no branch). */
-  return (category_slots * 1000) / td->slots;
+  /* Without slots the result is 0: the divisor becomes 1 without a branch (C leaves division
+   * by zero undefined). */
+  return (category_slots * 1000) / (td->slots + (uint64_t)(td->slots == 0));
 }
