@@ -7,6 +7,9 @@
 // +reset_core / +reset_sys: once the traffic is done and the BIU idle, only the core (or only
 // the system) domain is reset; the asynchronous FIFOs must stay consistent (their checkers,
 // no spurious AXI request, the slave's checks), then a core reset runs the traffic again.
+// +same_line: one read and one write of a line may be in flight together, from either client,
+// on eight lines (tb_biu_pkg): reads behind writes and writes behind reads of one line, in
+// both orders; every read must see exactly the writes completed before it.
 // +stray: once idle, the slave sends R beats and B responses with IDs not in flight: each
 // must be dropped (no client sees it) and reported once as a protocol error.
 // +bad_last: some bursts to error lines lack RLAST on their last beat: the client must still
@@ -257,6 +260,7 @@ module tb_biu;
     if (!$value$plusargs("sys_ps=%d", sys_ps)) sys_ps = 4000;
     if (!$value$plusargs("txn=%d", num_txn)) num_txn = 3000;
     stream = $test$plusargs("stream");
+    same_line = $test$plusargs("same_line");
     if (stream && !$value$plusargs("txn=%d", num_txn)) num_txn = 400;
   end
 

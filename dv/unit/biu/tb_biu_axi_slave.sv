@@ -95,7 +95,7 @@ module tb_biu_axi_slave (
                                      logic [3:0] cache, logic [2:0] prot, logic [7:0] len,
                                      logic [2:0] size);
     logic [2:0] attr;
-    attr = line_attr[line_of(addr)];
+    attr = (ch == "AR") ? line_attr_rd[line_of(addr)] : line_attr_wr[line_of(addr)];
     if (burst != 2'b01) fail($sformatf("%s %h: burst %b", ch, addr, burst));
     if (lock != 1'b0) fail($sformatf("%s %h: lock set", ch, addr));
     if (cache != (attr[2] ? 4'b1111 : 4'b0000)) fail($sformatf("%s %h: cache %b", ch, addr, cache));

@@ -57,20 +57,47 @@ module tb_biu_client #(
 
   // Finds a free tag and a free pool line; returns 0 if none this cycle.
   function automatic bit pick(output int unsigned tag, output addr_t addr, input bit device,
-                              input int unsigned size);
+                              input int unsigned size, input bit is_write);
     int unsigned k;
     tag = NumTags;
     for (int unsigned i = 0; i < NumTags; i++) begin
       if (!tag_busy[i] && tag == NumTags) tag = i;
     end
     if (tag == NumTags) return 0;
-    k = $urandom_range(PoolLines - 1);
+    k = $urandom_range((same_line ? SameLinePool : PoolLines) - 1);
     addr = (device ? DeviceBase : MainBase) + addr_t'(64 * k);
-    if (line_busy.exists(addr) && line_busy[addr]) return 0;
+    if (same_line) begin
+      if (is_write && line_write.exists(addr) && line_write[addr]) return 0;
+      if (!is_write && line_reads.exists(addr) && line_reads[addr] != 0) return 0;
+    end else if (line_busy.exists(addr) && line_busy[addr]) begin
+      return 0;
+    end
     if (device) begin
       addr = addr + addr_t'(($urandom_range(63) >> size) << size);
     end
     return 1;
+  endfunction
+
+  // Line locks: taken when a request is issued, released when it completes or is dropped.
+  function automatic void lock_line(addr_t addr, bit is_write, logic [2:0] attr);
+    addr_t line;
+    line = line_of(addr);
+    line_busy[line] = 1'b1;
+    if (is_write) begin
+      line_write[line]   = 1'b1;
+      line_attr_wr[line] = attr;
+    end else begin
+      line_reads[line]   = (line_reads.exists(line) ? line_reads[line] : 0) + 1;
+      line_attr_rd[line] = attr;
+    end
+  endfunction
+
+  function automatic void unlock_line(addr_t addr, bit is_write);
+    addr_t line;
+    line = line_of(addr);
+    line_busy[line] = 1'b0;
+    if (is_write) line_write[line] = 1'b0;
+    else if (line_reads.exists(line) && line_reads[line] != 0) line_reads[line]--;
   endfunction
 
   initial begin
@@ -169,7 +196,7 @@ module tb_biu_client #(
         txn[tag].beats++;
         if (mem.r_last || txn[tag].beats > t.len) begin
           tag_busy[tag] = 1'b0;
-          line_busy[line_of(t.addr)] = 1'b0;
+          unlock_line(t.addr, 1'b0);
           outstanding--;
           reads_done++;
         end
@@ -205,7 +232,7 @@ module tb_biu_client #(
           end
         end
         tag_busy[tag] = 1'b0;
-        line_busy[line_of(t.addr)] = 1'b0;
+        unlock_line(t.addr, 1'b1);
         outstanding--;
         writes_done++;
       end
@@ -220,7 +247,7 @@ module tb_biu_client #(
       mem.aw_valid <= 1'b0;
       mem.w_valid  <= 1'b0;
       for (int unsigned i = 0; i < NumTags; i++) begin
-        if (tag_busy[i]) line_busy[line_of(txn[i].addr)] = 1'b0;
+        if (tag_busy[i]) unlock_line(txn[i].addr, txn[i].is_write);
         tag_busy[i] = 1'b0;
       end
       w_queue.delete();
@@ -256,7 +283,7 @@ module tb_biu_client #(
         is_write = !stream_i && ($urandom_range(99) < 40);
         device   = !stream_i && ($urandom_range(99) < 20);
         size     = device ? $urandom_range(4) : 4;
-        if (pick(tag, addr, device, size)) begin
+        if (pick(tag, addr, device, size, is_write)) begin
           txn_t t;
           t.is_write = is_write;
           t.addr = addr;
@@ -270,8 +297,7 @@ module tb_biu_client #(
           end
           txn[tag] = t;
           tag_busy[tag] = 1'b1;
-          line_busy[line_of(addr)] = 1'b1;
-          line_attr[line_of(addr)] = {!device, Instr && !is_write, 1'(tag[0])};
+          lock_line(addr, is_write, {!device, Instr && !is_write, 1'(tag[0])});
           outstanding++;
           issued++;
           if (is_write) begin

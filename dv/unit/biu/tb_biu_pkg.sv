@@ -1,7 +1,11 @@
 // Shared state of the BIU bench: the reference memory the clients check reads against, the
 // line locks that keep one request per 64-byte line in flight (so every expected value is
 // defined), the attributes each request must carry on AXI, and the error-injection rule that
-// both the slave model and the clients apply.
+// both the slave model and the clients apply. In the same-line run (same_line) the locks
+// allow one read and one write of a line in flight together, from either client, on a pool
+// of eight lines: the BIU must hold the later of the two until the earlier has completed, so
+// a read checked at its R beats against the memory of the writes completed so far is right
+// only if no write of its line overtook it or was overtaken.
 package tb_biu_pkg;
 
   typedef logic [39:0] addr_t;
@@ -14,8 +18,13 @@ package tb_biu_pkg;
   // value, a function of the address that the slave model's memory starts from too.
   logic [7:0] ref_mem[addr_t];
   bit line_busy[addr_t];
-  // Attributes of the request in flight on a line: {cacheable, instr, priv}.
-  logic [2:0] line_attr[addr_t];
+  bit same_line;  // the same-line run: line_reads and line_write lock the lines instead
+  int unsigned line_reads[addr_t];  // reads in flight on a line (at most one)
+  bit line_write[addr_t];  // a write in flight on a line
+  localparam int unsigned SameLinePool = 8;
+  // Attributes of the read and of the write in flight on a line: {cacheable, instr, priv}.
+  logic [2:0] line_attr_rd[addr_t];
+  logic [2:0] line_attr_wr[addr_t];
 
   function automatic logic [7:0] init_byte(addr_t addr);
     return addr[7:0] ^ addr[15:8] ^ 8'h5A;

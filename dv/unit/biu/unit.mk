@@ -10,7 +10,8 @@ BIU_RUNS := "+core_ps=2500 +sys_ps=4000" "+core_ps=2500 +sys_ps=2530" \
   "+core_ps=2500 +sys_ps=4000 +reset_mid" "+core_ps=2500 +sys_ps=7100 +reset_mid" \
   "+core_ps=2500 +sys_ps=4000 +stray" "+core_ps=2500 +sys_ps=4000 +reset_core" \
   "+core_ps=2500 +sys_ps=4000 +reset_sys" "+core_ps=2500 +sys_ps=9700 +reset_sys" \
-  "+core_ps=2500 +sys_ps=4000 +bad_last"
+  "+core_ps=2500 +sys_ps=4000 +bad_last" "+core_ps=2500 +sys_ps=4000 +same_line" \
+  "+core_ps=2500 +sys_ps=9700 +same_line" "+core_ps=2500 +sys_ps=1900 +same_line"
 
 .PHONY: test-biu
 UNIT_TESTS += test-biu
