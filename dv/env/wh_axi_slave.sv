@@ -12,7 +12,9 @@
 // Every ready and valid the agent drives is held low at random for `stall_pct` percent of the
 // cycles. The memory map of wh_platform decides SLVERR and DECERR; further address ranges can
 // be given either response (reads and writes), SLVERR for writes only (`wr_slverr_*`,
-// write-backs and device writes), or SLVERR for reads only (`rd_slverr_*`, refills).
+// write-backs and device writes), SLVERR for reads only (`rd_slverr_*`, refills), or SLVERR
+// on the single read beats whose 16-byte address lies in the range (`beat_slverr_*`: the
+// first, a middle or the last beat of a line burst, the others answer OKAY).
 // Memory checker: a read of a line whose write burst has been accepted (AW) but not yet
 // answered (B) is an error: until B the write need not be visible, so such a read may return
 // old data (here it does), and a master must wait for B before it fetches a line again.
@@ -55,6 +57,8 @@ class wh_axi_slave;
   bit [63:0] wr_slverr_hi[$];
   bit [63:0] rd_slverr_lo[$];
   bit [63:0] rd_slverr_hi[$];
+  bit [63:0] beat_slverr_lo[$];
+  bit [63:0] beat_slverr_hi[$];
   longint core_period_ps = 2500;
   bit [63:0] slverr_lo[$];
   bit [63:0] slverr_hi[$];
@@ -189,6 +193,13 @@ class wh_axi_slave;
     return 1'b0;
   endfunction
 
+  function bit beat_error(bit [63:0] beat_addr);
+    foreach (beat_slverr_lo[i]) begin
+      if (beat_addr >= beat_slverr_lo[i] && beat_addr <= beat_slverr_hi[i]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function bit read_error(bit [63:0] addr);
     foreach (rd_slverr_lo[i]) if (addr >= rd_slverr_lo[i] && addr <= rd_slverr_hi[i]) return 1'b1;
     return 1'b0;
@@ -253,8 +264,8 @@ class wh_axi_slave;
     for (int i = 0; i < BeatBytes; i++) data[8*i+:8] = mem.read_byte(a + 64'(i));
     r_valid_d = 1'b1;
     r_id_d = b.id;
-    r_data_d = (b.resp == RespOkay) ? data : '0;
-    r_resp_d = b.resp;
+    r_resp_d = (b.resp == RespOkay && beat_error(a)) ? RespSlverr : b.resp;
+    r_data_d = (r_resp_d == RespOkay) ? data : '0;
     r_last_d = (b.beat == b.len);
   endfunction
 

@@ -164,6 +164,11 @@ class wh_test;
       model.mmu.fault_lo.push_back(axi.decerr_lo[i]);
       model.mmu.fault_hi.push_back(axi.decerr_hi[i]);
     end
+    // A failing beat fails its line's refill: every access to that line faults.
+    foreach (axi.beat_slverr_lo[i]) begin
+      model.mmu.fault_lo.push_back(axi.beat_slverr_lo[i] & ~64'h3f);
+      model.mmu.fault_hi.push_back(axi.beat_slverr_hi[i] | 64'h3f);
+    end
     irq = new(irq_vif);
     irq.dev.mailbox_addr = prog.mailbox;
     for (int c = 1; c < 12; c++) begin

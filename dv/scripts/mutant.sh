@@ -34,6 +34,13 @@ NEW="$indent$new" LINE="$line" perl -i -pe 'if ($. == $ENV{LINE}) { $_ = "$ENV{N
   "$work/$file"
 cmp -s "$file" "$work/$file" && { echo "MUTANT $id: the change leaves the file as it was"; exit 2; }
 
+# Top-level checks take the suite's programs from the build folder, as make test builds them.
+case "$test" in
+  prog.*|progalt.*|random*|debug.*|reset.*|topdown*)
+    make -C "$work" --no-print-directory programs > "$work/programs.log" 2>&1 ||
+      { echo "MUTANT $id: the programs do not build: not a kill"; exit 2; };;
+esac
+
 start=$SECONDS
 timeout "$limit" make -C "$work" --no-print-directory "$test" JOBS=2 > "$work/test.log" 2>&1
 rc=$?
