@@ -1,39 +1,51 @@
-// Allocation of rename checkpoints. Keeps a busy bit and the owning branch's ROB identifier
-// per checkpoint. Offers the lowest DecodeWidth free checkpoints (alloc_idx_o[k] is the k-th,
-// valid when free_count_o > k); alloc_i[k] takes the k-th. A checkpoint is released when its
-// branch retires (release_i), when a branch kill removes its branch (owner younger than
-// kill_rob_id_i), or by flush_i (all). The killing branch keeps its own checkpoint until it
-// retires. Latency: outputs combinational from state; updates take effect next cycle.
+// Allocation of rename checkpoints and the branch mask of the live ones. Keeps a busy bit per
+// checkpoint and, per checkpoint, the branch mask of its owner (the checkpoints of the older
+// branches it was renamed behind). Offers the lowest DecodeWidth free checkpoints
+// (alloc_idx_o[k] is the k-th, valid when free_count_o > k); alloc_i[k] takes the k-th with
+// its owner's mask alloc_mask_i[k]. live_mask_o is the set of checkpoints owned by unresolved
+// branches, with this cycle's resolve_mask already cleared: every operation renamed in this
+// cycle is younger than all of them.
+// Release, at the end of the cycle of the broadcast: a checkpoint whose bit is in
+// resolve_mask_i; on kill_i one whose bit or whose owner's mask shares a bit with kill_mask_i
+// (the mispredicted branch itself and every younger branch; one AND-OR per checkpoint, no ROB
+// identifier compare); every checkpoint on flush_i. A released checkpoint is offered again
+// from the next cycle. Owner masks drop the bits of resolve_mask_i so that a reused number
+// never aliases an older owner. Latency: outputs combinational from state and the broadcast.
 module wh_ckpt_alloc
   import wh_pkg::*;
   import wh_cfg_pkg::*;
 (
-    input  logic                      clk_i,
-    input  logic                      rst_i,
+    input  logic                       clk_i,
+    input  logic                       rst_i,
     // Allocation
-    output ckpt_t   [DecodeWidth-1:0] alloc_idx_o,
-    output logic    [    CkptWidth:0] free_count_o,
-    input  logic    [DecodeWidth-1:0] alloc_i,
-    input  rob_id_t [DecodeWidth-1:0] alloc_rob_id_i,
+    output ckpt_t    [DecodeWidth-1:0] alloc_idx_o,
+    output logic     [    CkptWidth:0] free_count_o,
+    input  logic     [DecodeWidth-1:0] alloc_i,
+    input  br_mask_t [DecodeWidth-1:0] alloc_mask_i,
+    output br_mask_t                   live_mask_o,
     // Release
-    input  logic    [CommitWidth-1:0] release_i,
-    input  ckpt_t   [CommitWidth-1:0] release_idx_i,
-    input  logic                      kill_i,
-    input  rob_id_t                   kill_rob_id_i,
-    input  logic                      flush_i
+    input  br_mask_t                   resolve_mask_i,
+    input  logic                       kill_i,
+    input  br_mask_t                   kill_mask_i,
+    input  logic                       flush_i
 );
 
   if ((1 << CkptWidth) != BranchCkpts) begin : gen_ckpt_check
     $error("wh_ckpt_alloc: BranchCkpts must be a power of two");
   end
 
-  logic [BranchCkpts-1:0]    busy_q;
-  logic [BranchCkpts-1:0]    busy_d;
-  rob_id_t [BranchCkpts-1:0] owner_q;
+  br_mask_t busy_q;
+  br_mask_t busy_d;
+  br_mask_t killed;
+  // Owner masks are control state of the kill decision, kept per checkpoint (unpacked).
+  br_mask_t owner_mask_q[BranchCkpts];
+  br_mask_t owner_mask_d[BranchCkpts];
+
+  assign live_mask_o = br_mask_resolve(busy_q, resolve_mask_i);
 
   // Lowest free checkpoints, one after another.
   always_comb begin
-    logic [BranchCkpts-1:0] avail;
+    br_mask_t avail;
     avail = ~busy_q;
     for (int k = 0; k < DecodeWidth; k++) begin
       alloc_idx_o[k] = '0;
@@ -53,20 +65,15 @@ module wh_ckpt_alloc
     end
   end
 
+  // Checkpoints a kill frees: the killing branches' own and those of younger branches.
   always_comb begin
-    busy_d = busy_q;
-    for (int k = 0; k < CommitWidth; k++) begin
-      if (release_i[k]) begin
-        busy_d[release_idx_i[k]] = 1'b0;
-      end
+    for (int c = 0; c < BranchCkpts; c++) begin
+      killed[c] = kill_i && (kill_mask_i[c] || br_mask_killed(owner_mask_q[c], kill_mask_i));
     end
-    if (kill_i) begin
-      for (int c = 0; c < BranchCkpts; c++) begin
-        if (rob_younger(owner_q[c], kill_rob_id_i)) begin
-          busy_d[c] = 1'b0;
-        end
-      end
-    end
+  end
+
+  always_comb begin
+    busy_d = busy_q & ~resolve_mask_i & ~killed;
     for (int k = 0; k < DecodeWidth; k++) begin
       if (alloc_i[k]) begin
         busy_d[alloc_idx_o[k]] = 1'b1;
@@ -77,18 +84,27 @@ module wh_ckpt_alloc
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      busy_q <= '0;
-    end else begin
-      busy_q <= busy_d;
+  always_comb begin
+    for (int c = 0; c < BranchCkpts; c++) begin
+      owner_mask_d[c] = br_mask_resolve(owner_mask_q[c], resolve_mask_i);
+      for (int k = 0; k < DecodeWidth; k++) begin
+        if (alloc_i[k] && (alloc_idx_o[k] == ckpt_t'(c))) begin
+          owner_mask_d[c] = alloc_mask_i[k];
+        end
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int k = 0; k < DecodeWidth; k++) begin
-      if (alloc_i[k]) begin
-        owner_q[alloc_idx_o[k]] <= alloc_rob_id_i[k];
+    if (rst_i) begin
+      busy_q <= '0;
+      for (int c = 0; c < BranchCkpts; c++) begin
+        owner_mask_q[c] <= '0;
+      end
+    end else begin
+      busy_q <= busy_d;
+      for (int c = 0; c < BranchCkpts; c++) begin
+        owner_mask_q[c] <= owner_mask_d[c];
       end
     end
   end

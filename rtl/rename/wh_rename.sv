@@ -159,14 +159,12 @@ module wh_rename
 
   // Commit-side updates
   logic [CommitWidth-1:0] commit_rd;
-  logic [CommitWidth-1:0] commit_ckpt;
   logic [ CommitCntW-1:0] commit_alloc_count;
 
   always_comb begin
     commit_alloc_count = '0;
     for (int k = 0; k < CommitWidth; k++) begin
       commit_rd[k]       = commit_i.valid[k] && commit_i.rd_valid[k];
-      commit_ckpt[k]     = commit_i.valid[k] && commit_i.has_ckpt[k];
       commit_alloc_count = commit_alloc_count + CommitCntW'(commit_rd[k]);
     end
   end
@@ -323,17 +321,32 @@ module wh_rename
   // ------------------------------------------------------------------------------------
   // State updates
   // ------------------------------------------------------------------------------------
-  logic    [DecodeWidth-1:0]                 map_we;
-  logic    [DecodeWidth-1:0]                 ckpt_we;
-  ckpt_t   [DecodeWidth-1:0]                 ckpt_idx;
-  logic    [DecodeWidth-1:0][FlPtrWidth-1:0] ckpt_head;
-  logic    [DecodeWidth-1:0]                 ckpt_alloc;
-  rob_id_t [DecodeWidth-1:0]                 ckpt_rob_id;
-  areg_t   [DecodeWidth-1:0]                 slot_rd;
+  logic     [DecodeWidth-1:0]                 map_we;
+  logic     [DecodeWidth-1:0]                 ckpt_we;
+  ckpt_t    [DecodeWidth-1:0]                 ckpt_idx;
+  logic     [DecodeWidth-1:0][FlPtrWidth-1:0] ckpt_head;
+  logic     [DecodeWidth-1:0]                 ckpt_alloc;
+  br_mask_t [DecodeWidth-1:0]                 ckpt_alloc_mask;
+  areg_t    [DecodeWidth-1:0]                 slot_rd;
+  br_mask_t                                   live_mask;
+  br_mask_t [DecodeWidth-1:0]                 slot_mask;
+
+  // Branch mask of each slot: the checkpoints of unresolved older branches (this cycle's
+  // resolve_mask already cleared) and those the older slots of the run take now.
+  always_comb begin
+    br_mask_t m;
+    m = live_mask;
+    for (int j = 0; j < DecodeWidth; j++) begin
+      slot_mask[j] = m;
+      if (cand[j] && need_ckpt[j]) begin
+        m = m | br_mask_bit(ckpt_idx[j]);
+      end
+    end
+  end
 
   always_comb begin
-    ckpt_alloc  = '0;
-    ckpt_rob_id = '0;
+    ckpt_alloc      = '0;
+    ckpt_alloc_mask = '0;
     for (int j = 0; j < DecodeWidth; j++) begin
       slot_rob_id[j] = rob_id_add(rob_o.tail_id, j);
       slot_rd[j]     = s_uop[j].rd;
@@ -342,8 +355,8 @@ module wh_rename
       ckpt_idx[j]    = ckpt_free_idx[ckpt_pos[j][SlotWidth-1:0]];
       ckpt_head[j]   = fl_head + FlPtrWidth'(alloc_pos[j]) + FlPtrWidth'(alloc_rd[j]);
       if (ckpt_we[j]) begin
-        ckpt_alloc[ckpt_pos[j][SlotWidth-1:0]]  = 1'b1;
-        ckpt_rob_id[ckpt_pos[j][SlotWidth-1:0]] = slot_rob_id[j];
+        ckpt_alloc[ckpt_pos[j][SlotWidth-1:0]] = 1'b1;
+        ckpt_alloc_mask[ckpt_pos[j][SlotWidth-1:0]] = slot_mask[j];
       end
     end
   end
@@ -406,11 +419,11 @@ module wh_rename
       .alloc_idx_o   (ckpt_free_idx),
       .free_count_o  (ckpt_free_count),
       .alloc_i       (ckpt_alloc),
-      .alloc_rob_id_i(ckpt_rob_id),
-      .release_i     (commit_ckpt),
-      .release_idx_i (commit_i.ckpt),
+      .alloc_mask_i  (ckpt_alloc_mask),
+      .live_mask_o   (live_mask),
+      .resolve_mask_i(flush_i.resolve_mask),
       .kill_i        (kill),
-      .kill_rob_id_i (flush_i.br_rob_id),
+      .kill_mask_i   (flush_i.kill_mask),
       .flush_i       (flush)
   );
 
@@ -451,7 +464,7 @@ module wh_rename
       eu[j].sq_idx        = sq_idx_add(lsq_o.sq_tail, int'(store_pos[j]));
       eu[j].ckpt          = ckpt_idx[j];
       eu[j].has_ckpt      = need_ckpt[j];
-      eu[j].br_mask       = '0;
+      eu[j].br_mask       = slot_mask[j];
       eu[j].br_kind       = s_uop[j].br_kind;
       eu[j].pred_taken    = s_uop[j].pred_taken;
       eu[j].pred_target   = s_uop[j].pred_target;
@@ -526,6 +539,7 @@ module wh_rename
       lsq_o.store_valid[j] = take[j] && is_store[j];
       lsq_o.rob_id[j]      = slot_rob_id[j];
       lsq_o.pc[j]          = s_uop[j].pc;
+      lsq_o.br_mask[j]     = slot_mask[j];
     end
   end
 

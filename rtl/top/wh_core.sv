@@ -227,7 +227,6 @@ module wh_core
   assign dispatch.attach_src_valid = '0;
   assign dispatch.attach_src_tag   = '0;
   assign dispatch.attach_src_ready = '0;
-  assign lsq_alloc.br_mask     = '0;
   assign flush.kill_mask       = '0;
   assign flush.resolve_mask    = '0;
   wh_mem_if dbg_sba ();  // debug module system bus access

@@ -83,6 +83,7 @@ module tb_rename;
     logic    done;
     logic    serialize;
     logic    is_jal;
+    logic    resolved;  // checkpointed branch: resolved as predicted (its checkpoint freed)
   } mrob_t;
 
   typedef struct {
@@ -128,6 +129,13 @@ module tb_rename;
   int unsigned n_stalls;
   int unsigned n_resets;
   logic draining;
+  // Branch masks (architecture, "Branch masks"): the checkpoints owned by unresolved branches.
+  br_mask_t m_ck_busy;
+  int unsigned n_resolves;  // branches resolved as predicted
+  int unsigned n_res_same;  // ops renamed in the cycle one of their older branches resolved
+  int unsigned n_multi_kill;  // kills with more than one mispredicted branch in kill_mask
+  int unsigned n_reuse;  // checkpoints allocated the cycle after their release
+  br_mask_t m_released;  // checkpoints released at the end of the previous cycle
 
   // Current decode group and how many of its slots were already taken.
   uop_t grp[DW];
@@ -156,10 +164,7 @@ module tb_rename;
   endfunction
 
   function automatic int unsigned ckpts_busy();
-    int unsigned n;
-    n = 0;
-    foreach (rob_q[i]) n += int'(rob_q[i].has_ckpt);
-    return n;
+    return $countones(m_ck_busy);
   endfunction
 
   function automatic void fail(string msg);
@@ -306,6 +311,8 @@ module tb_rename;
   rob_id_t                   head_id_c;
   logic                      sq_empty_c;
   logic                      iq_ready_c;
+  br_mask_t                  kill_mask_c;
+  br_mask_t                  resolve_mask_c;
 
   function automatic logic woken_now(preg_t t);
     for (int w = 0; w < NumWake; w++) if (wake_c[w].valid && wake_c[w].tag == t) return 1'b1;
@@ -375,13 +382,14 @@ module tb_rename;
   // Check one taken run against the model and update the model.
   task automatic take_run(int unsigned n);
     uop_t        u;
-    logic        formed  [DW];
-    int          tail_of [DW];
-    preg_t       prs     [DW] [2];
-    preg_t       pair_tag[DW];
+    logic        formed   [DW];
+    int          tail_of  [DW];
+    preg_t       prs      [DW] [2];
+    preg_t       pair_tag [DW];
     int unsigned loads;
     int unsigned stores;
     int unsigned iq_slot;
+    br_mask_t    run_mask;
     // Pair formation from the specification.
     for (int j = 0; j < DW; j++) begin
       formed[j]  = 1'b0;
@@ -406,8 +414,12 @@ module tb_rename;
         end
       end
     end
-    loads  = 0;
+    loads = 0;
     stores = 0;
+    // Branch mask of the run: live checkpoints less this cycle's resolutions, then the
+    // checkpoints older slots of the run take.
+    run_mask = m_ck_busy & ~resolve_mask_c;
+    if ((m_ck_busy & resolve_mask_c) != 0) n_res_same++;
     for (int j = 0; j < int'(n); j++) begin
       rob_alloc_t e;
       exec_uop_t  x;
@@ -459,6 +471,11 @@ module tb_rename;
         if (u.rs1_valid && x.rs1_preg != prs[j][0]) fail("rs1_preg mismatch");
         if (u.rs2_valid && x.rs2_preg != prs[j][1]) fail("rs2_preg mismatch");
         if (x.rob_id != id_add(m_tail, j)) fail("exec rob_id mismatch");
+        if (x.has_ckpt != need_ckpt(u)) fail("exec has_ckpt mismatch");
+        if (x.br_mask != run_mask)
+          fail($sformatf("slot %0d br_mask %h expected %h", j, x.br_mask, run_mask));
+        if ((u.fu == FU_LD || u.fu == FU_ST) && lsq.br_mask[j] != run_mask)
+          fail($sformatf("slot %0d LSQ br_mask %h expected %h", j, lsq.br_mask[j], run_mask));
         if (u.fu == FU_CSR && u.src2_imm && x.imm[16:12] != u.rs1)
           fail("CSR uimm not in imm[16:12]");
         if (x.rd_valid != e.rd_valid || (e.rd_valid && x.rd_preg != e.rd_preg))
@@ -504,12 +521,16 @@ module tb_rename;
       rob_q.push_back('{id: id_add(m_tail, j), rd_valid: e.rd_valid, rd: u.rd,
                       rd_preg: e.rd_preg, old_preg: e.old_preg, has_ckpt: e.has_ckpt,
                       ckpt: e.ckpt, is_load: e.is_load, is_store: e.is_store, done: !need_iq(u),
-                      serialize: u.serialize, is_jal: u.fu == FU_BRU && u.op == OP_JAL});
+                      serialize: u.serialize, is_jal: u.fu == FU_BRU && u.op == OP_JAL,
+                      resolved: 1'b0});
       if (e.has_ckpt) begin
-        foreach (rob_q[i]) begin
-          if (i < rob_q.size() - 1 && rob_q[i].has_ckpt && rob_q[i].ckpt == e.ckpt)
-            fail($sformatf("checkpoint %0d allocated twice", e.ckpt));
-        end
+        // A checkpoint still owned, or resolved in this very cycle, is not free yet.
+        if (m_ck_busy[e.ckpt] || run_mask[e.ckpt])
+          fail($sformatf("checkpoint %0d allocated while in use", e.ckpt));
+        if (need_iq(u) && x.ckpt != e.ckpt) fail("exec ckpt differs from the ROB's");
+        if (m_released[e.ckpt]) n_reuse++;
+        run_mask[e.ckpt]  = 1'b1;
+        m_ck_busy[e.ckpt] = 1'b1;
       end
     end
     if (rob.valid[n] === 1'b1 && n < DW) fail("ROB written beyond the run");
@@ -704,7 +725,9 @@ module tb_rename;
     // Commits: oldest done entries, at most CW, none in the cycle of a flush decision later
     ncommit_c   = 0;
     if ($urandom_range(0, 3) != 0) begin
-      while (ncommit_c < CW && ncommit_c < rob_q.size() && rob_q[ncommit_c].done) ncommit_c++;
+      while (ncommit_c < CW && ncommit_c < rob_q.size() && rob_q[ncommit_c].done &&
+             (!rob_q[ncommit_c].has_ckpt || rob_q[ncommit_c].resolved))
+      ncommit_c++;
       ncommit_c = $urandom_range(0, ncommit_c);
     end
     cm.valid      = '0;
@@ -733,30 +756,50 @@ module tb_rename;
       cm.is_load[k]  = rob_q[k].is_load;
       cm.is_store[k] = rob_q[k].is_store;
     end
-    // Kill: a random uncommitted branch; flush: rare
-    kill_c     = 1'b0;
-    kill_jal_c = 1'b0;
-    flush_c    = ($urandom_range(0, 199) == 0);
-    ncand      = 0;
-    foreach (rob_q[i]) if (i >= int'(ncommit_c) && rob_q[i].has_ckpt) ncand++;
+    // Branch resolutions, as the execute unit broadcasts them (architecture, "Branch masks"):
+    // each unresolved checkpointed branch resolves once, as predicted (resolve_mask) or as a
+    // mispredict (br_kill with kill_mask, which may hold younger mispredicts of the same
+    // cycle). A resolution as predicted of a branch that the kill removes is not broadcast.
+    // Flush: rare.
+    kill_c         = 1'b0;
+    kill_jal_c     = 1'b0;
+    kill_mask_c    = '0;
+    resolve_mask_c = '0;
+    flush_c        = ($urandom_range(0, 199) == 0);
+    ncand          = 0;
+    foreach (rob_q[i]) if (rob_q[i].has_ckpt && !rob_q[i].resolved) ncand++;
     if (ncand != 0 && $urandom_range(0, 24) == 0) begin
       int pick;
       pick = $urandom_range(0, ncand - 1);
       foreach (rob_q[i]) begin
-        if (i >= int'(ncommit_c) && rob_q[i].has_ckpt) begin
+        if (rob_q[i].has_ckpt && !rob_q[i].resolved) begin
           if (pick == 0) begin
             kill_c      = 1'b1;
             kill_id_c   = rob_q[i].id;
             kill_ckpt_c = rob_q[i].ckpt;
             kill_jal_c  = rob_q[i].is_jal;
+            kill_mask_c = br_mask_bit(rob_q[i].ckpt);
+          end else if (pick < 0 && $urandom_range(0, 2) == 0) begin
+            kill_mask_c[rob_q[i].ckpt] = 1'b1;
           end
           pick--;
         end
       end
     end
+    foreach (rob_q[i]) begin
+      if (rob_q[i].has_ckpt && !rob_q[i].resolved && !kill_mask_c[rob_q[i].ckpt] &&
+          !(kill_c && rob_younger(
+              rob_q[i].id, kill_id_c
+          )) && $urandom_range(
+              0, 5
+          ) == 0)
+        resolve_mask_c[rob_q[i].ckpt] = 1'b1;
+    end
     fl.br_kill = kill_c;
     fl.br_rob_id = kill_c ? kill_id_c : '0;
     fl.br_ckpt = kill_c ? kill_ckpt_c : '0;
+    fl.kill_mask = kill_mask_c;
+    fl.resolve_mask = resolve_mask_c;
     fl.flush_all = flush_c;
     // Wakeups: due entries of the pending list
     wake_c = '0;
@@ -847,6 +890,9 @@ module tb_rename;
            count_free(),
            nrd
            ));
+    if (dut.i_ckpt.free_count_o != (CkptWidth + 1)'(BranchCkpts - ckpts_busy()))
+      fail($sformatf(
+           "%0d checkpoints free, model %0d", dut.i_ckpt.free_count_o, BranchCkpts - ckpts_busy()));
     if (dut.i_free_list.free_count_o != count_free())
       fail($sformatf(
            "free list holds %0d registers, model %0d", dut.i_free_list.free_count_o, count_free()));
@@ -909,6 +955,32 @@ module tb_rename;
         end
         pend_q.delete(i);
       end
+    end
+    // Checkpoints: allocated above; released at the end of the cycle of their resolution, or
+    // of a kill that removes their branch (the mispredicted branch's own included).
+    m_released = m_ck_busy & resolve_mask_c;
+    foreach (rob_q[i]) begin
+      if (rob_q[i].has_ckpt && resolve_mask_c[rob_q[i].ckpt] && !rob_q[i].resolved) begin
+        rob_q[i].resolved = 1'b1;
+        n_resolves++;
+      end
+    end
+    m_ck_busy = m_ck_busy & ~resolve_mask_c;
+    if (kill_c && !flush_c) begin
+      if ($countones(kill_mask_c) > 1) n_multi_kill++;
+      foreach (rob_q[i]) begin
+        if (rob_q[i].has_ckpt && !rob_q[i].resolved && (rob_q[i].id == kill_id_c || rob_younger(
+                rob_q[i].id, kill_id_c
+            ))) begin
+          m_ck_busy[rob_q[i].ckpt]  = 1'b0;
+          m_released[rob_q[i].ckpt] = 1'b1;
+          rob_q[i].resolved         = 1'b1;  // the mispredicted branch has resolved
+        end
+      end
+    end
+    if (flush_c) begin
+      m_released = m_ck_busy;
+      m_ck_busy  = '0;
     end
     // Commits
     for (int k = 0; k < int'(ncommit_c); k++) begin
@@ -1003,6 +1075,8 @@ module tb_rename;
     m_serial_wait = 1'b0;
     m_hold        = 1'b0;
     m_drain       = 1'b0;
+    m_ck_busy     = '0;
+    m_released    = '0;
     rob_q.delete();
     pend_q.delete();
     ck_map.delete();
@@ -1027,6 +1101,10 @@ module tb_rename;
     n_serial     = 0;
     n_stalls     = 0;
     n_resets     = 0;
+    n_resolves   = 0;
+    n_res_same   = 0;
+    n_multi_kill = 0;
+    n_reuse      = 0;
     cycle        = 0;
     draining     = 1'b0;
     model_reset();
@@ -1039,6 +1117,8 @@ module tb_rename;
     dec.valid = '0;
     cm.valid = '0;
     fl.br_kill = 1'b0;
+    fl.kill_mask = '0;
+    fl.resolve_mask = '0;
     fl.flush_all = 1'b0;
     repeat (3) @(posedge clk);
     rst <= 1'b0;
@@ -1079,8 +1159,12 @@ module tb_rename;
              n_held, n_csr_free, "with younger instructions in their run");
     $display("rename ordering: %0d CSR accesses taken with older instructions in flight",
              n_csr_behind);
+    $display("rename masks: %0d resolved, %0d runs beside a resolution, %0d multiple %s %0d",
+             n_resolves, n_res_same, n_multi_kill, "mispredicts, checkpoints reused at once",
+             n_reuse);
     if (errors == 0 && n_pairs > 500 && n_kills > 100 && n_jal_kills > 10 && n_flushes > 20 &&
         n_serial > 50 && n_held > 100 && n_csr_free > 20 && n_csr_behind > 20 &&
+        n_resolves > 1000 && n_res_same > 200 && n_multi_kill > 10 && n_reuse > 100 &&
         n_resets == 1) begin
       $display("PASS rename insts %0d pairs %0d kills %0d (JAL %0d) flushes %0d serial %0d %s %0d",
                n_insts, n_pairs, n_kills, n_jal_kills, n_flushes, n_serial, "stalls", n_stalls);
