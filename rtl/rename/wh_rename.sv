@@ -1,14 +1,15 @@
-// Rename and dispatch (stage D2): maps a decode group to physical registers, forms macro-op
-// pairs with dependence conversion, takes branch checkpoints and writes the ROB, the issue
-// queue and the load/store queues in the same cycle, all or nothing for the run it takes.
-// Latency: one cycle, decode group in, writes out in the same cycle (the receivers register
-// them). Handshake: decode_i.ready is high in the cycle the last slots of the group are
-// taken. Ordering (wh_rename_order): a run ends before a uop that drains before it (a CSR
-// write with side effects, a serialising system uop), which is taken only into an empty ROB;
-// after a uop that drains after it nothing is taken until the ROB is empty again; a load held
-// by a FENCE ends the run. Other CSR accesses are taken like any uop.
+// Rename and dispatch in two stages. RN1 (wh_rename_lookup): map-table read of the decode
+// group, its intra-group dependences and the compare of its sources with the destinations of
+// the group in RN2. RN2 (this module with wh_rename_group): pair formation, free-list
+// allocation, checkpoints and branch masks, dependence conversion, and the ROB, issue-queue
+// and load/store-queue writes at the end of the cycle, all or nothing for the run it takes.
+// Latency: a decode group is taken into RN2 at the end of its RN1 cycle and written out from
+// RN2 one cycle later at the earliest. Handshake: decode_i.ready is high when RN2 is empty or
+// takes its last slots in this cycle. Ordering (wh_rename_order): a run ends before a uop
+// that drains before it, which is taken only into an empty ROB; after a uop that drains after
+// it nothing is taken until the ROB is empty again; a load held by a FENCE ends the run.
 // Recovery: br_kill restores checkpoint br_ckpt, flush_all the committed map, both at the end
-// of the cycle; nothing is taken in either cycle.
+// of the cycle; both stages are emptied and nothing is taken in either cycle.
 module wh_rename
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -67,11 +68,17 @@ module wh_rename
     return (sum >= LqEntries) ? LqIdxWidth'(sum - LqEntries) : LqIdxWidth'(sum);
   endfunction
 
+  // Classification bits RN1 passes to RN2.
+  localparam int unsigned ClsIq = 0;  // needs an issue-queue entry
+  localparam int unsigned ClsRd = 1;  // allocates a register
+  localparam int unsigned ClsLd = 2;  // load queue entry
+  localparam int unsigned ClsSt = 3;  // store queue entry
+  localparam int unsigned ClsCk = 4;  // takes a checkpoint
+  localparam int unsigned ClsBits = 5;
+
   // ------------------------------------------------------------------------------------
-  // Group state: slots already taken from the present group, serialisation wait
+  // RN2 group state: slots not yet taken (wh_rename_hold), serialisation wait
   // ------------------------------------------------------------------------------------
-  logic [   CntWidth-1:0] start_q;
-  logic [   CntWidth-1:0] start_d;
   logic                   serial_wait_q;
   logic                   serial_wait_d;
 
@@ -85,21 +92,9 @@ module wh_rename
   logic [DecodeWidth-1:0] take;
   logic                   fire;
   logic                   group_done;
+  logic                   rn1_advance;
+  logic                   rn2_load;
   logic [   CntWidth-1:0] n_take;
-
-  // Slots of the group not yet taken, moved down to slot 0.
-  always_comb begin
-    for (int j = 0; j < DecodeWidth; j++) begin
-      s_valid[j] = 1'b0;
-      s_uop[j]   = '0;
-      for (int k = 0; k < DecodeWidth; k++) begin
-        if (k == j + int'(start_q)) begin
-          s_valid[j] = decode_i.valid[k];
-          s_uop[j]   = decode_i.uop[k];
-        end
-      end
-    end
-  end
 
   // The run: a prefix of valid slots, ending before a uop that drains before it unless it is
   // first, after a uop that drains after it, and before a held load.
@@ -172,42 +167,171 @@ module wh_rename
   // ------------------------------------------------------------------------------------
   // Rename of the run
   // ------------------------------------------------------------------------------------
-  logic  [DecodeWidth-1:0]                need_iq;
-  logic  [DecodeWidth-1:0]                alloc_rd;
-  logic  [DecodeWidth-1:0]                is_load;
-  logic  [DecodeWidth-1:0]                is_store;
-  logic  [DecodeWidth-1:0]                need_ckpt;
-  logic  [DecodeWidth-1:0][ CntWidth-1:0] alloc_pos;
-  preg_t [DecodeWidth-1:0]                rd_preg;
-  preg_t [DecodeWidth-1:0]                old_preg;
-  preg_t [DecodeWidth-1:0]                own_tag;
-  preg_t [DecodeWidth-1:0][          1:0] rs_preg;
-  logic  [DecodeWidth-1:0][          1:0] src_valid;
-  preg_t [DecodeWidth-1:0][          1:0] src_tag;
-  logic  [DecodeWidth-1:0][          1:0] src_ready;
-  logic  [DecodeWidth-1:0]                pair_head;
-  logic  [DecodeWidth-1:0][SlotWidth-1:0] pair_tail_idx;
-  logic  [DecodeWidth-1:0]                pair_tail;
-  logic  [DecodeWidth-1:0][          1:0] from_head;
-  logic  [DecodeWidth-1:0][IqSources-1:0] pair_src_valid;
-  preg_t [DecodeWidth-1:0][IqSources-1:0] pair_src_tag;
-  logic  [DecodeWidth-1:0][IqSources-1:0] pair_src_ready;
+  logic  [DecodeWidth-1:0]                               need_iq;
+  logic  [DecodeWidth-1:0]                               alloc_rd;
+  logic  [DecodeWidth-1:0]                               is_load;
+  logic  [DecodeWidth-1:0]                               is_store;
+  logic  [DecodeWidth-1:0]                               need_ckpt;
+  logic  [DecodeWidth-1:0][ CntWidth-1:0]                alloc_pos;
+  preg_t [DecodeWidth-1:0]                               rd_preg;
+  preg_t [DecodeWidth-1:0]                               old_preg;
+  preg_t [DecodeWidth-1:0]                               own_tag;
+  preg_t [DecodeWidth-1:0][          1:0]                rs_preg;
+  logic  [DecodeWidth-1:0][          1:0]                src_valid;
+  preg_t [DecodeWidth-1:0][          1:0]                src_tag;
+  logic  [DecodeWidth-1:0][          1:0]                src_ready;
+  logic  [DecodeWidth-1:0]                               pair_head;
+  logic  [DecodeWidth-1:0][SlotWidth-1:0]                pair_tail_idx;
+  logic  [DecodeWidth-1:0]                               pair_tail;
+  logic  [DecodeWidth-1:0][          1:0]                from_head;
+  logic  [DecodeWidth-1:0][IqSources-1:0]                pair_src_valid;
+  preg_t [DecodeWidth-1:0][IqSources-1:0]                pair_src_tag;
+  logic  [DecodeWidth-1:0][IqSources-1:0]                pair_src_ready;
 
-  wh_rename_group #(
+  logic  [DecodeWidth-1:0][  ClsBits-1:0]                rn2_class;
+  logic  [DecodeWidth-1:0][          1:0]                rn2_src_iq;
+  logic  [DecodeWidth-1:0][          1:0]                rn2_src_grp;
+  logic  [DecodeWidth-1:0][          1:0][SlotWidth-1:0] rn2_src_idx;
+  preg_t [DecodeWidth-1:0][          1:0]                rn2_ext_preg;
+  preg_t [DecodeWidth-1:0][          1:0]                rn2_ext_tag;
+  logic  [DecodeWidth-1:0][          1:0]                rn2_ext_ready;
+  logic  [DecodeWidth-1:0]                               rn2_old_grp;
+  logic  [DecodeWidth-1:0][SlotWidth-1:0]                rn2_old_idx;
+  preg_t [DecodeWidth-1:0]                               rn2_old_ext;
+
+  // ------------------------------------------------------------------------------------
+  // RN1: lookups of the decode group
+  // ------------------------------------------------------------------------------------
+  logic  [DecodeWidth-1:0][  ClsBits-1:0]                rn1_class;
+  logic  [DecodeWidth-1:0][          1:0]                rn1_src_iq;
+  logic  [DecodeWidth-1:0][          1:0]                rn1_src_grp;
+  logic  [DecodeWidth-1:0][          1:0]                rn1_src_prev;
+  logic  [DecodeWidth-1:0][          1:0][SlotWidth-1:0] rn1_src_idx;
+  preg_t [DecodeWidth-1:0][          1:0]                rn1_src_preg;
+  preg_t [DecodeWidth-1:0][          1:0]                rn1_src_tag;
+  logic  [DecodeWidth-1:0][          1:0]                rn1_src_ready;
+  logic  [DecodeWidth-1:0]                               rn1_old_grp;
+  logic  [DecodeWidth-1:0]                               rn1_old_prev;
+  logic  [DecodeWidth-1:0][SlotWidth-1:0]                rn1_old_idx;
+  preg_t [DecodeWidth-1:0]                               rn1_old_preg;
+  logic  [DecodeWidth-1:0]                               rn1_need_iq;
+  logic  [DecodeWidth-1:0]                               rn1_alloc_rd;
+  logic  [DecodeWidth-1:0]                               rn1_is_load;
+  logic  [DecodeWidth-1:0]                               rn1_is_store;
+  logic  [DecodeWidth-1:0]                               rn1_need_ckpt;
+  areg_t [DecodeWidth-1:0]                               rn2_rd;
+
+  for (genvar j = 0; j < DecodeWidth; j++) begin : gen_rn1_class
+    assign rn1_class[j][ClsIq] = rn1_need_iq[j];
+    assign rn1_class[j][ClsRd] = rn1_alloc_rd[j];
+    assign rn1_class[j][ClsLd] = rn1_is_load[j];
+    assign rn1_class[j][ClsSt] = rn1_is_store[j];
+    assign rn1_class[j][ClsCk] = rn1_need_ckpt[j];
+    assign rn2_rd[j]           = s_uop[j].rd;
+  end
+
+  wh_rename_lookup #(
       .NumWakeups(NumWakeups)
-  ) i_group (
+  ) i_lookup (
+      .valid_i       (decode_i.valid),
+      .uop_i         (decode_i.uop),
+      .spec_map_i    (spec_map),
+      .ready_i       (preg_ready),
+      .wake_tag_i    (wake_tag),
+      .wakeup_i      (wakeups),
+      .commit_valid_i(commit_rd),
+      .commit_preg_i (commit_i.rd_preg),
+      .rn2_valid_i   (s_valid),
+      .rn2_alloc_i   (alloc_rd),
+      .rn2_rd_i      (rn2_rd),
+      .need_iq_o     (rn1_need_iq),
+      .alloc_rd_o    (rn1_alloc_rd),
+      .is_load_o     (rn1_is_load),
+      .is_store_o    (rn1_is_store),
+      .need_ckpt_o   (rn1_need_ckpt),
+      .src_iq_o      (rn1_src_iq),
+      .src_grp_o     (rn1_src_grp),
+      .src_prev_o    (rn1_src_prev),
+      .src_idx_o     (rn1_src_idx),
+      .src_preg_o    (rn1_src_preg),
+      .src_tag_o     (rn1_src_tag),
+      .src_ready_o   (rn1_src_ready),
+      .old_grp_o     (rn1_old_grp),
+      .old_prev_o    (rn1_old_prev),
+      .old_idx_o     (rn1_old_idx),
+      .old_preg_o    (rn1_old_preg)
+  );
+
+  // ------------------------------------------------------------------------------------
+  // RN2 register
+  // ------------------------------------------------------------------------------------
+  wh_rename_hold #(
+      .NumWakeups(NumWakeups),
+      .ClassBits (ClsBits)
+  ) i_hold (
+      .clk_i         (clk_i),
+      .rst_i         (rst_i),
+      .load_i        (rn2_load),
+      .take_i        (fire),
+      .n_take_i      (n_take),
+      .drop_i        (flush || kill),
+      .in_valid_i    (decode_i.valid),
+      .in_uop_i      (decode_i.uop),
+      .in_class_i    (rn1_class),
+      .in_src_iq_i   (rn1_src_iq),
+      .in_src_grp_i  (rn1_src_grp),
+      .in_src_prev_i (rn1_src_prev),
+      .in_src_idx_i  (rn1_src_idx),
+      .in_src_preg_i (rn1_src_preg),
+      .in_src_tag_i  (rn1_src_tag),
+      .in_src_ready_i(rn1_src_ready),
+      .in_old_grp_i  (rn1_old_grp),
+      .in_old_prev_i (rn1_old_prev),
+      .in_old_idx_i  (rn1_old_idx),
+      .in_old_preg_i (rn1_old_preg),
+      .take_rd_preg_i(rd_preg),
+      .take_tag_i    (own_tag),
+      .wakeup_i      (wakeups),
+      .commit_valid_i(commit_rd),
+      .commit_preg_i (commit_i.rd_preg),
+      .valid_o       (s_valid),
+      .uop_o         (s_uop),
+      .class_o       (rn2_class),
+      .src_iq_o      (rn2_src_iq),
+      .src_grp_o     (rn2_src_grp),
+      .src_idx_o     (rn2_src_idx),
+      .ext_preg_o    (rn2_ext_preg),
+      .ext_tag_o     (rn2_ext_tag),
+      .ext_ready_o   (rn2_ext_ready),
+      .old_grp_o     (rn2_old_grp),
+      .old_idx_o     (rn2_old_idx),
+      .old_ext_o     (rn2_old_ext)
+  );
+
+  for (genvar j = 0; j < DecodeWidth; j++) begin : gen_class
+    assign need_iq[j]   = rn2_class[j][ClsIq];
+    assign alloc_rd[j]  = rn2_class[j][ClsRd];
+    assign is_load[j]   = rn2_class[j][ClsLd];
+    assign is_store[j]  = rn2_class[j][ClsSt];
+    assign need_ckpt[j] = rn2_class[j][ClsCk];
+  end
+
+  wh_rename_group i_group (
       .cand_i          (cand),
       .uop_i           (s_uop),
-      .spec_map_i      (spec_map),
-      .ready_i         (preg_ready),
-      .wake_tag_i      (wake_tag),
+      .need_iq_i       (need_iq),
+      .alloc_rd_i      (alloc_rd),
+      .need_ckpt_i     (need_ckpt),
+      .src_iq_i        (rn2_src_iq),
+      .src_grp_i       (rn2_src_grp),
+      .src_idx_i       (rn2_src_idx),
+      .ext_preg_i      (rn2_ext_preg),
+      .ext_tag_i       (rn2_ext_tag),
+      .ext_ready_i     (rn2_ext_ready),
+      .old_grp_i       (rn2_old_grp),
+      .old_idx_i       (rn2_old_idx),
+      .old_ext_i       (rn2_old_ext),
       .free_preg_i     (free_preg),
-      .wakeup_i        (wakeups),
-      .need_iq_o       (need_iq),
-      .alloc_rd_o      (alloc_rd),
-      .is_load_o       (is_load),
-      .is_store_o      (is_store),
-      .need_ckpt_o     (need_ckpt),
       .alloc_pos_o     (alloc_pos),
       .rd_preg_o       (rd_preg),
       .old_preg_o      (old_preg),
@@ -284,16 +408,10 @@ module wh_rename
   assign stall = s_valid[0] && !blocked && !fire;
 
   assign group_done = fire && (cand == s_valid);
-  assign decode_i.ready = group_done;
-
-  always_comb begin
-    start_d = start_q;
-    if (flush || kill || group_done) begin
-      start_d = '0;
-    end else if (fire) begin
-      start_d = start_q + n_take;
-    end
-  end
+  // RN1 passes its group on when RN2 is empty or takes its last slots now.
+  assign rn1_advance = (!s_valid[0] || group_done) && !flush && !kill;
+  assign decode_i.ready = rn1_advance;
+  assign rn2_load = rn1_advance && decode_i.valid[0];
 
   // Set when a uop that drains after it is taken (the ROB is empty in that cycle and holds it
   // in the next); cleared once the ROB has drained again.
@@ -310,10 +428,8 @@ module wh_rename
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
-      start_q       <= '0;
       serial_wait_q <= 1'b0;
     end else begin
-      start_q       <= start_d;
       serial_wait_q <= serial_wait_d;
     end
   end
@@ -515,8 +631,8 @@ module wh_rename
       // SFENCE.VMA has no rd: its rs1 and rs2 registers travel in these fields so that
       // commit can read the address and ASID filters.
       if ((s_uop[j].fu == FU_SYS) && (s_uop[j].op == OP_SFENCE_VMA)) begin
-        rob_o.entry[j].rd_preg  = spec_map[s_uop[j].instr[19:15]];
-        rob_o.entry[j].old_preg = spec_map[s_uop[j].instr[24:20]];
+        rob_o.entry[j].rd_preg  = rn2_ext_preg[j][0];
+        rob_o.entry[j].old_preg = rn2_ext_preg[j][1];
       end
       rob_o.entry[j].exc_valid = s_uop[j].exc_valid;
       rob_o.entry[j].exc_cause = s_uop[j].exc_cause;

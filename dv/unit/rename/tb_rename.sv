@@ -137,10 +137,15 @@ module tb_rename;
   int unsigned n_reuse;  // checkpoints allocated the cycle after their release
   br_mask_t m_released;  // checkpoints released at the end of the previous cycle
 
-  // Current decode group and how many of its slots were already taken.
+  // Group in RN2 (grp_valid) and how many of its slots were already taken; the group decode
+  // offers (dgrp), which RN2 takes when decode_i.ready is high.
   uop_t grp[DW];
   int unsigned grp_n;
   int unsigned grp_start;
+  logic grp_valid;
+  uop_t dgrp[DW];
+  int unsigned dgrp_n;
+  int unsigned n_moves;  // groups taken into RN2 in the cycle RN2 took its last slots
 
   function automatic rob_id_t id_add(rob_id_t id, int unsigned off);
     rob_id_t     r;
@@ -269,8 +274,7 @@ module tb_rename;
   endfunction
 
   task automatic new_group();
-    grp_n     = $urandom_range(1, DW);
-    grp_start = 0;
+    grp_n = $urandom_range(1, DW);
     for (int j = 0; j < DW; j++) grp[j] = rnd_uop(j);
     // Mark pairs: an ALU head with rd and a later tail of a legal kind that reads it.
     for (int h = 0; h < int'(grp_n) - 1; h++) begin
@@ -293,6 +297,28 @@ module tb_rename;
         end
       end
     end
+  endtask
+
+  // A new group offered by decode: drawn as above, then moved to dgrp.
+  task automatic new_decode_group();
+    uop_t        keep   [DW];
+    int unsigned keep_n;
+    keep   = grp;
+    keep_n = grp_n;
+    new_group();
+    dgrp   = grp;
+    dgrp_n = grp_n;
+    grp    = keep;
+    grp_n  = keep_n;
+  endtask
+
+  // RN2 takes decode's group; decode offers the next one.
+  task automatic rn2_take_group();
+    grp       = dgrp;
+    grp_n     = dgrp_n;
+    grp_start = 0;
+    grp_valid = 1'b1;
+    new_decode_group();
   endtask
 
   // ------------------------------------------------------------------------------------
@@ -326,8 +352,9 @@ module tb_rename;
   // Ordering rules of the rename specification. A system instruction marked serialising, and
   // a CSR write other than to the registers listed in plain_csr, is taken only into an empty
   // ROB, alone, and nothing follows it until the ROB is empty again. Every other CSR access is
-  // taken like an ordinary instruction, with older ones in flight and younger ones after it. A load, LR, SC or AMO
-  // after a FENCE whose successor set has R or I and whose predecessor set is not empty waits
+  // taken like an ordinary instruction, with older ones in flight and younger ones after it.
+  // A load, LR, SC or AMO after a FENCE whose successor set has R or I and whose predecessor
+  // set is not empty waits
   // until that FENCE has retired and, with W or O in the predecessor set, the store queue is
   // empty.
   function automatic logic plain_csr(logic [11:0] a);
@@ -709,8 +736,8 @@ module tb_rename;
     int unsigned ncand;
     // Decode group
     for (int j = 0; j < DW; j++) begin
-      dec.valid[j] = (j < int'(grp_n)) && !draining;
-      dec.uop[j]   = grp[j];
+      dec.valid[j] = (j < int'(dgrp_n)) && !draining;
+      dec.uop[j]   = dgrp[j];
     end
     // ROB, IQ, LSQ
     rob_ready_c = (rob_q.size() + DW <= RobEntries) && ($urandom_range(0, 9) != 0);
@@ -841,16 +868,18 @@ module tb_rename;
   task automatic model_cycle();
     int unsigned n;
     logic        exp_fire;
+    logic        exp_ready;
+    logic        exp_move;
     int unsigned nrd;
     int unsigned nld;
     int unsigned nst;
     int unsigned nck;
     logic        anyiq;
-    preg_t       map_pre  [      32];
-    preg_t       tag_pre  [      32];
-    logic        ready_pre[PhysRegs];
+    preg_t       map_pre   [      32];
+    preg_t       tag_pre   [      32];
+    logic        ready_pre [PhysRegs];
     // Expected take of the run
-    n     = draining ? 0 : expected_run();
+    n     = grp_valid ? expected_run() : 0;
     nrd   = 0;
     nld   = 0;
     nst   = 0;
@@ -870,7 +899,7 @@ module tb_rename;
                (nst <= SqEntries - sq_count) && (nrd <= count_free()) &&
                (nck <= BranchCkpts - ckpts_busy()) &&
                !(drains_before(grp[grp_start]) && rob_q.size() != 0);
-    if (!draining && n == 0 && ordered_load(grp[grp_start]) && m_hold) n_held++;
+    if (grp_valid && n == 0 && ordered_load(grp[grp_start]) && m_hold) n_held++;
     // The FENCE hold ends once the FENCE has retired (it is no longer in flight at the start of
     // the cycle) and, when it drains, the store queue is empty; a kill of the FENCE moves the
     // wait to the killing branch.
@@ -900,8 +929,14 @@ module tb_rename;
     map_pre   = m_map;
     tag_pre   = m_tag;
     ready_pre = m_ready;
+    // RN1 passes its group on when RN2 is empty or takes its last slots, never in a cycle
+    // with a kill or a flush.
+    exp_ready = (!grp_valid || (exp_fire && grp_start + n == grp_n)) && !kill_c && !flush_c;
+    if (dec.ready !== exp_ready)
+      fail($sformatf("decode ready %0d expected %0d", dec.ready, exp_ready));
+    exp_move = exp_ready && dec.valid[0];
+    if (exp_move && grp_valid) n_moves++;
     if (exp_fire && (rob.valid != '0)) begin
-      if (dec.ready != (grp_start + n == grp_n)) fail("decode ready mismatch");
       take_run(n);
       check_sources(n, map_pre, tag_pre, ready_pre);
       // Pending completions of the new issue-queue entries
@@ -939,11 +974,11 @@ module tb_rename;
       end
       m_tail    = id_add(m_tail, n);
       grp_start = grp_start + n;
-      if (grp_start == grp_n) new_group();
+      if (grp_start == grp_n) grp_valid = 1'b0;
     end else begin
-      if (dec.ready) fail("decode ready without dispatch");
       if (n != 0 && !kill_c && !flush_c && !m_serial_wait) n_stalls++;
     end
+    if (exp_move) rn2_take_group();
     // Wakeups
     for (int w = 0; w < NumWake; w++) if (wake_c[w].valid) m_ready[wake_c[w].tag] = 1'b1;
     for (int i = pend_q.size() - 1; i >= 0; i--) begin
@@ -1025,7 +1060,8 @@ module tb_rename;
       m_serial_wait = 1'b0;
       m_hold        = 1'b0;
       m_drain       = 1'b0;
-      new_group();
+      grp_valid     = 1'b0;
+      new_decode_group();
       n_flushes++;
     end else if (kill_c) begin
       int key;
@@ -1050,7 +1086,8 @@ module tb_rename;
         m_tag[r] = ck_tag[key][r];
       end
       m_tail = id_add(kill_id_c, 1);
-      new_group();
+      grp_valid = 1'b0;
+      new_decode_group();
       n_kills++;
       if (kill_jal_c) n_jal_kills++;
     end
@@ -1081,7 +1118,10 @@ module tb_rename;
     pend_q.delete();
     ck_map.delete();
     ck_tag.delete();
-    new_group();
+    grp_valid = 1'b0;
+    grp_n     = 0;
+    grp_start = 0;
+    new_decode_group();
   endtask
 
   initial begin
@@ -1105,6 +1145,7 @@ module tb_rename;
     n_res_same   = 0;
     n_multi_kill = 0;
     n_reuse      = 0;
+    n_moves      = 0;
     cycle        = 0;
     draining     = 1'b0;
     model_reset();
@@ -1162,9 +1203,11 @@ module tb_rename;
     $display("rename masks: %0d resolved, %0d runs beside a resolution, %0d multiple %s %0d",
              n_resolves, n_res_same, n_multi_kill, "mispredicts, checkpoints reused at once",
              n_reuse);
+    $display("rename stages: %0d groups moved to RN2 in the cycle it took its last slots", n_moves);
     if (errors == 0 && n_pairs > 500 && n_kills > 100 && n_jal_kills > 10 && n_flushes > 20 &&
         n_serial > 50 && n_held > 100 && n_csr_free > 20 && n_csr_behind > 20 &&
         n_resolves > 1000 && n_res_same > 200 && n_multi_kill > 10 && n_reuse > 100 &&
+        n_moves > 1000 &&
         n_resets == 1) begin
       $display("PASS rename insts %0d pairs %0d kills %0d (JAL %0d) flushes %0d serial %0d %s %0d",
                n_insts, n_pairs, n_kills, n_jal_kills, n_flushes, n_serial, "stalls", n_stalls);
