@@ -332,6 +332,8 @@ module wh_rename
       .old_idx_i       (rn2_old_idx),
       .old_ext_i       (rn2_old_ext),
       .free_preg_i     (free_preg),
+      .tail_here_i     (tail_here),
+      .tail_tag_i      (tail_tag),
       .alloc_pos_o     (alloc_pos),
       .rd_preg_o       (rd_preg),
       .old_preg_o      (old_preg),
@@ -348,6 +350,63 @@ module wh_rename
       .pair_src_tag_o  (pair_src_tag),
       .pair_src_ready_o(pair_src_ready)
   );
+
+  // ------------------------------------------------------------------------------------
+  // Pairs across rename groups
+  // ------------------------------------------------------------------------------------
+  logic      [DecodeWidth-1:0]      tail_pending;
+  logic      [DecodeWidth-1:0]      tail_here;
+  preg_t     [DecodeWidth-1:0]      tail_tag;
+  logic      [DecodeWidth-1:0][1:0] tail_from_head;
+  logic      [DecodeWidth-1:0]      attached;
+  logic      [            2:0]      n_attach;  // width of a performance-event increment
+  exec_uop_t [DecodeWidth-1:0]      eu;
+
+  wh_rename_attach i_attach (
+      .clk_i             (clk_i),
+      .rst_i             (rst_i),
+      .cand_i            (cand),
+      .uop_i             (s_uop),
+      .need_iq_i         (need_iq),
+      .alloc_rd_i        (alloc_rd),
+      .need_ckpt_i       (need_ckpt),
+      .pair_head_i       (pair_head),
+      .pair_tail_i       (pair_tail),
+      .n_take_i          (n_take),
+      .group_done_i      (group_done),
+      .rn2_load_i        (rn2_load),
+      .fire_i            (fire),
+      .rd_preg_i         (rd_preg),
+      .drop_i            (flush || kill),
+      .rn1_valid_i       (decode_i.valid),
+      .rn1_uop_i         (decode_i.uop),
+      .rn1_need_iq_i     (rn1_need_iq),
+      .rn1_need_ckpt_i   (rn1_need_ckpt),
+      .rn1_src_iq_i      (rn1_src_iq),
+      .rn1_src_prev_i    (rn1_src_prev),
+      .rn1_src_idx_i     (rn1_src_idx),
+      .tail_pending_o    (tail_pending),
+      .tail_here_o       (tail_here),
+      .tail_tag_o        (tail_tag),
+      .tail_from_head_o  (tail_from_head),
+      .attach_o          (attached),
+      .eu_i              (eu),
+      .src_valid_i       (src_valid),
+      .src_tag_i         (src_tag),
+      .src_ready_i       (src_ready),
+      .attach_valid_o    (iq_o.attach_valid),
+      .attach_tail_o     (iq_o.attach_tail),
+      .attach_src_valid_o(iq_o.attach_src_valid),
+      .attach_src_tag_o  (iq_o.attach_src_tag),
+      .attach_src_ready_o(iq_o.attach_src_ready)
+  );
+
+  always_comb begin
+    n_attach = '0;
+    for (int w = 0; w < DecodeWidth; w++) begin
+      n_attach = n_attach + 3'(iq_o.attach_valid[w]);
+    end
+  end
 
   // ------------------------------------------------------------------------------------
   // Resource check, all or nothing for the run
@@ -546,7 +605,6 @@ module wh_rename
   // ------------------------------------------------------------------------------------
   // Outputs
   // ------------------------------------------------------------------------------------
-  exec_uop_t [DecodeWidth-1:0] eu;
 
   always_comb begin
     for (int j = 0; j < DecodeWidth; j++) begin
@@ -571,8 +629,8 @@ module wh_rename
       eu[j].rs2_valid     = src_valid[j][1];
       eu[j].rs1_preg      = rs_preg[j][0];
       eu[j].rs2_preg      = rs_preg[j][1];
-      eu[j].rs1_from_head = from_head[j][0];
-      eu[j].rs2_from_head = from_head[j][1];
+      eu[j].rs1_from_head = from_head[j][0] || (tail_here[j] && tail_from_head[j][0]);
+      eu[j].rs2_from_head = from_head[j][1] || (tail_here[j] && tail_from_head[j][1]);
       eu[j].rd_valid      = alloc_rd[j];
       eu[j].rd_preg       = alloc_rd[j] ? rd_preg[j] : '0;
       eu[j].rob_id        = slot_rob_id[j];
@@ -591,13 +649,14 @@ module wh_rename
   // Issue queue: an entry per op that executes, in its own slot; a pair in its head's slot.
   always_comb begin
     for (int j = 0; j < DecodeWidth; j++) begin
-      iq_o.valid[j]           = take[j] && need_iq[j] && !pair_tail[j];
-      iq_o.entry[j].is_pair   = pair_head[j];
-      iq_o.entry[j].head      = eu[j];
-      iq_o.entry[j].tail      = eu[pair_tail_idx[j]];
-      iq_o.entry[j].src_valid = '0;
-      iq_o.entry[j].src_tag   = '0;
-      iq_o.entry[j].src_ready = '0;
+      iq_o.valid[j]              = take[j] && need_iq[j] && !pair_tail[j] && !attached[j];
+      iq_o.entry[j].is_pair      = pair_head[j];
+      iq_o.entry[j].tail_pending = tail_pending[j];
+      iq_o.entry[j].head         = eu[j];
+      iq_o.entry[j].tail         = eu[pair_tail_idx[j]];
+      iq_o.entry[j].src_valid    = '0;
+      iq_o.entry[j].src_tag      = '0;
+      iq_o.entry[j].src_ready    = '0;
       if (pair_head[j]) begin
         iq_o.entry[j].src_valid = pair_src_valid[j];
         iq_o.entry[j].src_tag   = pair_src_tag[j];
@@ -642,8 +701,9 @@ module wh_rename
       rob_o.entry[j].ftq_idx   = s_uop[j].ftq_idx;
       rob_o.entry[j].is_load   = is_load[j];
       rob_o.entry[j].is_store  = is_store[j];
-      rob_o.entry[j].mop_head  = pair_head[j];
-      rob_o.entry[j].mop_tail  = pair_tail[j];
+      // A head dispatched with tail_pending is recorded as a head, its tail only if attached.
+      rob_o.entry[j].mop_head  = pair_head[j] || tail_pending[j];
+      rob_o.entry[j].mop_tail  = pair_tail[j] || attached[j];
       rob_o.entry[j].br_taken  = s_uop[j].pred_taken;
       rob_o.entry[j].serialize = csr_serial[j];
     end
@@ -664,7 +724,7 @@ module wh_rename
   // ------------------------------------------------------------------------------------
   always_comb begin
     perf_o.inc                  = '0;
-    perf_o.inc[EV_MOP_PAIRED]   = fire ? n_pairs : 3'd0;
+    perf_o.inc[EV_MOP_PAIRED]   = (fire ? n_pairs : 3'd0) + n_attach;
     perf_o.inc[EV_RENAME_STALL] = 3'(stall);
     perf_o.inc[EV_ROB_FULL]     = 3'(stall && !rob_ok);
     perf_o.inc[EV_STALL_IQ]     = 3'(stall && !iq_ok);

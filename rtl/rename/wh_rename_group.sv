@@ -34,6 +34,9 @@ module wh_rename_group
     input  preg_t [DecodeWidth-1:0]                               old_ext_i,
     // Free registers at the free-list head
     input  preg_t [DecodeWidth-1:0]                               free_preg_i,
+    // Tails of pairs across groups (wh_rename_attach): their wake tag is the head's register
+    input  logic  [DecodeWidth-1:0]                               tail_here_i,
+    input  preg_t [DecodeWidth-1:0]                               tail_tag_i,
     // Registers
     output logic  [DecodeWidth-1:0][ CntWidth-1:0]                alloc_pos_o,
     output preg_t [DecodeWidth-1:0]                               rd_preg_o,
@@ -125,7 +128,8 @@ module wh_rename_group
         nsrc += int'(pcand_valid[h][c]);
       end
       pair_cand[h] = cand_i[h] && uop_i[h].mop_head && t_in_range && cand_i[t] &&
-                     uop_i[t].mop_tail && need_iq_i[h] && need_iq_i[t] && !branch_between &&
+                     uop_i[t].mop_tail && !tail_here_i[t] && need_iq_i[h] && need_iq_i[t] &&
+                     !branch_between &&
                      (nsrc <= IqSources);
     end
   end
@@ -149,8 +153,9 @@ module wh_rename_group
   end
 
   for (genvar h = 0; h < DecodeWidth; h++) begin : gen_pair_tag
-    assign pair_tag[h]  = alloc_rd_i[tail_idx[h]] ? rd_preg_o[tail_idx[h]] : rd_preg_o[h];
-    assign own_tag_o[h] = pair_cand[h] ? pair_tag[h] : rd_preg_o[h];
+    assign pair_tag[h] = alloc_rd_i[tail_idx[h]] ? rd_preg_o[tail_idx[h]] : rd_preg_o[h];
+    assign own_tag_o[h] = tail_here_i[h] ? tail_tag_i[h] :
+                          (pair_cand[h] ? pair_tag[h] : rd_preg_o[h]);
   end
 
   // ------------------------------------------------------------------------------------

@@ -222,11 +222,6 @@ module wh_core
   assign mop_lookup.blk_pc     = '0;
   assign mop_lookup.hit        = 1'b0;
   assign mop_lookup.ptrs       = '0;
-  assign dispatch.attach_valid = '0;
-  assign dispatch.attach_tail  = '0;
-  assign dispatch.attach_src_valid = '0;
-  assign dispatch.attach_src_tag   = '0;
-  assign dispatch.attach_src_ready = '0;
   assign flush.kill_mask       = '0;
   assign flush.resolve_mask    = '0;
   wh_mem_if dbg_sba ();  // debug module system bus access

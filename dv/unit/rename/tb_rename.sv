@@ -146,6 +146,24 @@ module tb_rename;
   uop_t dgrp[DW];
   int unsigned dgrp_n;
   int unsigned n_moves;  // groups taken into RN2 in the cycle RN2 took its last slots
+  // Pairs across groups (rename specification): heads dispatched with tail_pending in the
+  // previous cycle, and this cycle's tails.
+  typedef struct {
+    int      w;        // head's dispatch slot
+    int      t;        // tail's slot in the next group
+    preg_t   tag;      // head's register: the pair's tag
+    rob_id_t head_id;
+  } xpend_t;
+  xpend_t xpend_q[$];  // from the previous cycle
+  xpend_t xpend_n[$];  // made this cycle
+  logic m_formed[DW];  // slot heads a pair formed in its run
+  logic m_att[DW];  // slot is a tail attached this cycle
+  int m_att_w[DW];
+  preg_t m_att_tag[DW];
+  int unsigned n_attach;  // tails attached
+  int unsigned n_att_miss;  // heads dispatched with tail_pending whose tail was not attached
+  int unsigned n_xmarks;  // heads marked across groups
+  logic m_move;  // RN1's group moves to RN2 in this cycle
 
   function automatic rob_id_t id_add(rob_id_t id, int unsigned off);
     rob_id_t     r;
@@ -297,6 +315,20 @@ module tb_rename;
         end
       end
     end
+    // Heads whose tail lies past the group (marked in the next group by new_decode_group).
+    for (int h = 0; h < int'(grp_n); h++) begin
+      if (grp[h].fu == FU_ALU && !grp[h].exc_valid && grp[h].rd_valid && !grp[h].mop_tail &&
+          !grp[h].mop_head && $urandom_range(
+              0, 99
+          ) < 40) begin
+        int off;
+        off = int'(grp_n) - h + $urandom_range(0, DW - 1);
+        if (off < int'(MopScope)) begin
+          grp[h].mop_head   = 1'b1;
+          grp[h].mop_offset = MopOffsetWidth'(off);
+        end
+      end
+    end
   endtask
 
   // A new group offered by decode: drawn as above, then moved to dgrp.
@@ -306,6 +338,29 @@ module tb_rename;
     keep   = grp;
     keep_n = grp_n;
     new_group();
+    // Tails of the RN2 group's heads that reach past it: mostly dependent on the head.
+    if (grp_valid) begin
+      for (int h = 0; h < int'(keep_n); h++) begin
+        int t;
+        t = h + int'(keep[h].mop_offset) - int'(keep_n);
+        if (keep[h].mop_head && t >= 0 && t < int'(grp_n)) begin
+          if (tail_kind(grp[t]) && !grp[t].mop_tail && !grp[t].mop_head) begin
+            grp[t].mop_tail = 1'b1;
+            n_xmarks++;
+            if ($urandom_range(0, 5) != 0) begin
+              if ($urandom_range(0, 1) == 0) begin
+                grp[t].rs1       = keep[h].rd;
+                grp[t].rs1_valid = 1'b1;
+              end else begin
+                grp[t].rs2       = keep[h].rd;
+                grp[t].rs2_valid = 1'b1;
+                if (grp[t].fu == FU_ALU) grp[t].src2_imm = 1'b0;
+              end
+            end
+          end
+        end
+      end
+    end
     dgrp   = grp;
     dgrp_n = grp_n;
     grp    = keep;
@@ -417,6 +472,7 @@ module tb_rename;
     int unsigned stores;
     int unsigned iq_slot;
     br_mask_t    run_mask;
+    logic        exp_pend [DW];
     // Pair formation from the specification.
     for (int j = 0; j < DW; j++) begin
       formed[j]  = 1'b0;
@@ -440,6 +496,42 @@ module tb_rename;
           tail_of[h] = t;
         end
       end
+    end
+    for (int j = 0; j < DW; j++) m_formed[j] = formed[j];
+    // Heads whose tail is in the group RN1 passes on in this cycle (dispatched with
+    // tail_pending): the run ends the group, the tail is marked, needs the issue queue, is not a
+    // head, reads the head's result with no redefinition between, and no checkpointed branch
+    // lies between them.
+    for (int h = 0; h < DW; h++) begin
+      uop_t hu;
+      int   t;
+      logic ok;
+      exp_pend[h] = 1'b0;
+      if (h >= int'(n)) continue;
+      hu = grp[grp_start+h];
+      t = grp_start + h + int'(hu.mop_offset) - int'(grp_n);
+      ok = m_move && (grp_start + n == grp_n) && hu.mop_head && need_iq(hu) && hu.rd_valid &&
+          !formed[h] && t >= 0 && t < int'(dgrp_n);
+      if (ok) begin
+        uop_t tu;
+        logic reads;
+        tu = dgrp[t];
+        ok = tu.mop_tail && !tu.mop_head && need_iq(tu);
+        // Not the tail of a head of its own group.
+        for (int m = 0; m < t; m++) ok &= !(dgrp[m].mop_head && m + int'(dgrp[m].mop_offset) == t);
+        for (int m = grp_start + h + 1; m < int'(grp_n); m++) begin
+          ok &= !need_ckpt(grp[m]);
+          ok &= !(need_iq(grp[m]) && grp[m].rd_valid && grp[m].rd == hu.rd);
+        end
+        for (int m = 0; m < t; m++) begin
+          ok &= !need_ckpt(dgrp[m]);
+          ok &= !(need_iq(dgrp[m]) && dgrp[m].rd_valid && dgrp[m].rd == hu.rd);
+        end
+        reads = (tu.rs1_valid && tu.rs1 == hu.rd) || (tu.rs2_valid && tu.rs2 == hu.rd);
+        ok &= reads;
+        if (ok) xpend_n.push_back('{w: h, t: t, tag: '0, head_id: id_add(m_tail, h)});
+      end
+      exp_pend[h] = ok;
     end
     loads = 0;
     stores = 0;
@@ -484,16 +576,40 @@ module tb_rename;
           fail($sformatf("old_preg p%0d expected p%0d (x%0d)", e.old_preg, m_map[u.rd], u.rd));
         m_free[e.rd_preg] = 1'b0;
       end
-      if (e.mop_head != formed[j]) fail($sformatf("slot %0d mop_head expected %0d", j, formed[j]));
-      if (e.mop_tail != is_tail) fail($sformatf("slot %0d mop_tail expected %0d", j, is_tail));
+      if (e.mop_head != (formed[j] || exp_pend[j]))
+        fail($sformatf("slot %0d mop_head expected %0d", j, formed[j] || exp_pend[j]));
+      if (e.mop_tail != (is_tail || m_att[j]))
+        fail($sformatf("slot %0d mop_tail expected %0d", j, is_tail || m_att[j]));
+      if (exp_pend[j] && e.rd_valid) begin
+        foreach (xpend_n[i]) if (xpend_n[i].w == j) xpend_n[i].tag = e.rd_preg;
+      end
       // Issue-queue entry.
       if (need_iq(u)) begin
         x = is_tail ? iq.entry[head_of].tail : iq.entry[j].head;
-        if (is_tail) begin
+        if (m_att[j]) x = iq.attach_tail[m_att_w[j]];
+        if (is_tail || m_att[j]) begin
           if (iq.valid[j]) fail("pair tail has its own issue-queue entry");
         end else begin
           if (!iq.valid[j]) fail($sformatf("slot %0d has no issue-queue entry", j));
           if (iq.entry[j].is_pair != formed[j]) fail("is_pair mismatch");
+          if (iq.entry[j].tail_pending != exp_pend[j])
+            fail($sformatf(
+                 "slot %0d tail_pending %0d expected %0d", j, iq.entry[j].tail_pending, exp_pend[j]
+                 ));
+        end
+        if (m_att[j]) begin
+          logic fh1;
+          logic fh2;
+          fh1 = u.rs1_valid && prs[j][0] == m_att_tag[j];
+          fh2 = u.rs2_valid && prs[j][1] == m_att_tag[j];
+          if (x.rs1_from_head != fh1 || x.rs2_from_head != fh2)
+            fail($sformatf(
+                 "attached tail from_head %0d%0d expected %0d%0d",
+                 x.rs1_from_head,
+                 x.rs2_from_head,
+                 fh1,
+                 fh2
+                 ));
         end
         if (u.rs1_valid && x.rs1_preg != prs[j][0]) fail("rs1_preg mismatch");
         if (u.rs2_valid && x.rs2_preg != prs[j][1]) fail("rs2_preg mismatch");
@@ -534,7 +650,7 @@ module tb_rename;
       end
       if (e.rd_valid) begin
         m_map[u.rd]        = e.rd_preg;
-        m_tag[u.rd]        = formed[j] ? pair_tag[j] : e.rd_preg;
+        m_tag[u.rd]        = formed[j] ? pair_tag[j] : (m_att[j] ? m_att_tag[j] : e.rd_preg);
         m_ready[e.rd_preg] = 1'b0;
       end
       if (need_ckpt(u)) begin
@@ -668,9 +784,39 @@ module tb_rename;
           if (e.rd_valid && d.dst_tag != e.rd_preg) fail("dst_tag mismatch");
         end
       end
+      if (m_att[j]) begin
+        // The attached tail's source not read from the head goes to source 2 of the entry.
+        int    w;
+        logic  v_exp;
+        preg_t t_exp;
+        logic  r_exp;
+        w     = m_att_w[j];
+        v_exp = 1'b0;
+        t_exp = '0;
+        r_exp = 1'b1;
+        for (int s = 0; s < 2; s++) begin
+          logic  v;
+          areg_t a;
+          v = (s == 0) ? u.rs1_valid : u.rs2_valid;
+          a = (s == 0) ? u.rs1 : u.rs2;
+          if (v && mp[a] != m_att_tag[j]) begin
+            v_exp = 1'b1;
+            t_exp = mt[a];
+            r_exp = rdy[mt[a]] || rdy[mp[a]] || woken_now(mt[a]);
+            for (int m = 0; m < j; m++)
+            if (rob.entry[m].rd_valid && rob.entry[m].rd_preg == mp[a]) r_exp = 1'b0;
+          end
+        end
+        if (iq.attach_src_valid[w] != v_exp)
+          fail($sformatf("attach source valid %0d expected %0d", iq.attach_src_valid[w], v_exp));
+        else if (v_exp && iq.attach_src_ready[w] != r_exp)
+          fail($sformatf("attach source ready %0d expected %0d", iq.attach_src_ready[w], r_exp));
+        else if (v_exp && !r_exp && iq.attach_src_tag[w] != t_exp)
+          fail($sformatf("attach source tag p%0d expected p%0d", iq.attach_src_tag[w], t_exp));
+      end
       if (e.rd_valid) begin
         mp[u.rd]       = e.rd_preg;
-        mt[u.rd]       = e.mop_head ? pair_dst(j) : e.rd_preg;
+        mt[u.rd]       = m_formed[j] ? pair_dst(j) : (m_att[j] ? m_att_tag[j] : e.rd_preg);
         rdy[e.rd_preg] = 1'b0;
       end
     end
@@ -725,7 +871,7 @@ module tb_rename;
     p = mt[a];
     for (int m = h; m < h + off; m++)
     if (rob.entry[m].rd_valid && grp[grp_start+m].rd == a)
-      p = rob.entry[m].mop_head ? pair_dst(m) : rob.entry[m].rd_preg;
+      p = m_formed[m] ? pair_dst(m) : (m_att[m] ? m_att_tag[m] : rob.entry[m].rd_preg);
     return p;
   endfunction
 
@@ -935,7 +1081,34 @@ module tb_rename;
     if (dec.ready !== exp_ready)
       fail($sformatf("decode ready %0d expected %0d", dec.ready, exp_ready));
     exp_move = exp_ready && dec.valid[0];
+    m_move   = exp_move;
     if (exp_move && grp_valid) n_moves++;
+    // Tails of last cycle's pending heads are attached when this cycle's run takes them.
+    for (int j = 0; j < DW; j++) m_att[j] = 1'b0;
+    foreach (xpend_q[i]) begin
+      if (exp_fire && xpend_q[i].t < int'(n)) begin
+        m_att[xpend_q[i].t]     = 1'b1;
+        m_att_w[xpend_q[i].t]   = xpend_q[i].w;
+        m_att_tag[xpend_q[i].t] = xpend_q[i].tag;
+        n_attach++;
+        foreach (pend_q[k]) begin
+          if (pend_q[k].id == xpend_q[i].head_id) begin
+            pend_q[k].is_pair = 1'b1;
+            pend_q[k].tail_id = id_add(m_tail, xpend_q[i].t);
+          end
+        end
+      end else begin
+        n_att_miss++;
+      end
+    end
+    for (int w = 0; w < DW; w++) begin
+      logic want;
+      want = 1'b0;
+      foreach (xpend_q[i]) want |= m_att[xpend_q[i].t] && xpend_q[i].w == w;
+      if (iq.attach_valid[w] !== want)
+        fail($sformatf("attach_valid[%0d] %0d expected %0d", w, iq.attach_valid[w], want));
+    end
+    xpend_q.delete();
     if (exp_fire && (rob.valid != '0)) begin
       take_run(n);
       check_sources(n, map_pre, tag_pre, ready_pre);
@@ -943,7 +1116,8 @@ module tb_rename;
       for (int j = 0; j < int'(n); j++) begin
         if (iq.valid[j]) begin
           pend_t p;
-          p.due       = cycle + $urandom_range(1, 12);
+          // A head dispatched with tail_pending is not selectable in the next cycle.
+          p.due       = cycle + $urandom_range(iq.entry[j].tail_pending ? 2 : 1, 12);
           p.id        = iq.entry[j].head.rob_id;
           p.is_pair   = iq.entry[j].is_pair;
           p.tail_id   = iq.entry[j].tail.rob_id;
@@ -1091,6 +1265,10 @@ module tb_rename;
       n_kills++;
       if (kill_jal_c) n_jal_kills++;
     end
+    // Heads dispatched with tail_pending now wait for their tails in the next cycle; a kill or a
+    // flush drops them.
+    if (!kill_c && !flush_c) xpend_q = xpend_n;
+    xpend_n.delete();
   endtask
 
   // State after reset: identity maps, registers 32 and up free, everything ready.
@@ -1114,6 +1292,8 @@ module tb_rename;
     m_drain       = 1'b0;
     m_ck_busy     = '0;
     m_released    = '0;
+    xpend_q.delete();
+    xpend_n.delete();
     rob_q.delete();
     pend_q.delete();
     ck_map.delete();
@@ -1146,6 +1326,9 @@ module tb_rename;
     n_multi_kill = 0;
     n_reuse      = 0;
     n_moves      = 0;
+    n_attach     = 0;
+    n_att_miss   = 0;
+    n_xmarks     = 0;
     cycle        = 0;
     draining     = 1'b0;
     model_reset();
@@ -1204,10 +1387,12 @@ module tb_rename;
              n_resolves, n_res_same, n_multi_kill, "mispredicts, checkpoints reused at once",
              n_reuse);
     $display("rename stages: %0d groups moved to RN2 in the cycle it took its last slots", n_moves);
+    $display("rename pairs across groups: %0d tails marked, %0d attached, %0d %s", n_xmarks,
+             n_attach, n_att_miss, "pending heads left single");
     if (errors == 0 && n_pairs > 500 && n_kills > 100 && n_jal_kills > 10 && n_flushes > 20 &&
         n_serial > 50 && n_held > 100 && n_csr_free > 20 && n_csr_behind > 20 &&
         n_resolves > 1000 && n_res_same > 200 && n_multi_kill > 10 && n_reuse > 100 &&
-        n_moves > 1000 &&
+        n_moves > 1000 && n_attach > 500 && n_att_miss > 50 &&
         n_resets == 1) begin
       $display("PASS rename insts %0d pairs %0d kills %0d (JAL %0d) flushes %0d serial %0d %s %0d",
                n_insts, n_pairs, n_kills, n_jal_kills, n_flushes, n_serial, "stalls", n_stalls);
