@@ -304,7 +304,9 @@ module wh_alu_lane
     br_res_o.valid      = ex_live && ex_is_branch;
     br_res_o.mispredict = ex_mispredict;
     br_res_o.rob_id     = ex_uop_q.rob_id;
+    br_res_o.has_ckpt   = ex_uop_q.has_ckpt;
     br_res_o.ckpt       = ex_uop_q.ckpt;
+    br_res_o.br_mask    = ex_uop_q.br_mask;
     br_res_o.pc         = ex_uop_q.pc;
     br_res_o.ftq_idx    = ex_uop_q.ftq_idx;
     br_res_o.kind       = ex_kind;

@@ -1,9 +1,13 @@
-// Mispredict arbitration: picks the oldest mispredicted branch among the resolutions of one
-// cycle and the one resolution that trains the predictor.
-// Latency: resolutions in cycle C drive br_kill, the redirect and the predictor update in
-// C+1. Resolutions must already exclude branches killed in C. Every resolution is registered
-// as it comes, with the two one-hot selects; the selects pick among the registers in C+1, so
-// only the few select bits depend on the late mispredict decision of C.
+// Branch resolution broadcast: the kill and resolve masks of the branches resolved in one
+// cycle, the oldest mispredicted branch, the fetch redirect and the predictor update.
+// Latency: resolutions in cycle C drive, from flops, in C+1: br_kill, kill_mask (the bits of
+// the branches that mispredicted in C), br_rob_id/br_ckpt of the oldest of them, and
+// resolve_mask (the bits of the branches with a checkpoint that resolved as predicted in C
+// and that no mispredict of C kills); the redirect and the predictor update also in C+1.
+// Resolutions must already exclude branches killed in C. A mispredict is the oldest, and a
+// resolution is killed by a mispredict of the same cycle, by the ROB-identifier order of
+// the resolutions of C (three compares among the ports). The redirect and update fields
+// are registered per port with one-hot selects and picked in C+1.
 // Handshakes: none. A resolution cycle with flush_all_i is dropped, and the redirect and
 // update outputs are suppressed in a cycle with flush_all_i (commit's redirect wins).
 // The update carries the oldest mispredict when there is one, otherwise the first correctly
@@ -23,6 +27,9 @@ module wh_branch_arb
     output logic                  br_kill_o,
     output rob_id_t               br_rob_id_o,
     output ckpt_t                 br_ckpt_o,
+    output br_mask_t              kill_mask_o,
+    // Branches resolved as predicted
+    output br_mask_t              resolve_mask_o,
     // Fetch redirect
     output logic                  redirect_valid_o,
     output xlen_t                 redirect_pc_o,
@@ -46,12 +53,18 @@ module wh_branch_arb
     $error("wh_branch_arb: NumRes must be 1 to 3 (resolved_count_o is two bits)");
   end
 
-  logic [NumRes-1:0] mispredict;
-  logic [NumRes-1:0] oldest;
-  logic [NumRes-1:0] first_resolved;
-  logic              any_mispredict;
-  logic              any_resolved;
-  logic [       1:0] resolved_count;
+  logic     [NumRes-1:0] mispredict;
+  logic     [NumRes-1:0] killed_by_mispredict;
+  logic     [NumRes-1:0] oldest;
+  logic     [NumRes-1:0] resolved_as_predicted;
+  br_mask_t              kill_mask;
+  br_mask_t              resolve_mask;
+  rob_id_t               oldest_rob_id;
+  ckpt_t                 oldest_ckpt;
+  logic     [NumRes-1:0] first_resolved;
+  logic                  any_mispredict;
+  logic                  any_resolved;
+  logic     [       1:0] resolved_count;
 
   always_comb begin
     for (int unsigned i = 0; i < NumRes; i++) begin
@@ -59,15 +72,50 @@ module wh_branch_arb
     end
   end
 
-  // A mispredict is the oldest when no other mispredict of the cycle is older than it.
+  // A resolution is killed by a mispredict of the same cycle when it is younger than it; a
+  // mispredict is the oldest when no other mispredict of the cycle kills it.
   always_comb begin
     for (int unsigned i = 0; i < NumRes; i++) begin
-      oldest[i] = mispredict[i];
+      killed_by_mispredict[i] = 1'b0;
       for (int unsigned j = 0; j < NumRes; j++) begin
         if (j != i && mispredict[j] && rob_younger(res_i[i].rob_id, res_i[j].rob_id)) begin
-          oldest[i] = 1'b0;
+          killed_by_mispredict[i] = 1'b1;
         end
       end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumRes; i++) begin
+      oldest[i] = mispredict[i] && !killed_by_mispredict[i];
+      resolved_as_predicted[i] = res_i[i].valid && !res_i[i].mispredict &&
+                                 res_i[i].has_ckpt && !killed_by_mispredict[i];
+    end
+  end
+
+  // Every branch that can mispredict in execute owns a checkpoint, so each mispredict adds
+  // its bit to the kill mask; a younger mispredict's bit is redundant but harmless (every
+  // holder of it also holds the older one's).
+  always_comb begin
+    kill_mask    = '0;
+    resolve_mask = '0;
+    for (int unsigned i = 0; i < NumRes; i++) begin
+      if (mispredict[i]) begin
+        kill_mask = kill_mask | br_mask_bit(res_i[i].ckpt);
+      end
+      if (resolved_as_predicted[i]) begin
+        resolve_mask = resolve_mask | br_mask_bit(res_i[i].ckpt);
+      end
+    end
+  end
+
+  // ROB entry and checkpoint of the oldest mispredict: a one-hot AND-OR before the flops.
+  always_comb begin
+    oldest_rob_id = '0;
+    oldest_ckpt   = '0;
+    for (int unsigned i = 0; i < NumRes; i++) begin
+      oldest_rob_id = oldest_rob_id | ({$bits(rob_id_t) {oldest[i]}} & res_i[i].rob_id);
+      oldest_ckpt   = oldest_ckpt | ({$bits(ckpt_t) {oldest[i]}} & res_i[i].ckpt);
     end
   end
 
@@ -96,22 +144,37 @@ module wh_branch_arb
   // ---------------------------------------------------------------------------------------
   // Registers: each resolution, the selects and the valid bits
   // ---------------------------------------------------------------------------------------
-  br_res_t [NumRes-1:0] res_q;
-  logic    [NumRes-1:0] kill_sel_q;
-  logic    [NumRes-1:0] update_sel_q;
-  logic                 kill_valid_q;
-  logic                 update_valid_q;
-  logic    [       1:0] resolved_count_q;
+  br_res_t  [NumRes-1:0] res_q;
+  logic     [NumRes-1:0] kill_sel_q;
+  logic     [NumRes-1:0] update_sel_q;
+  logic                  kill_valid_q;
+  br_mask_t              kill_mask_q;
+  br_mask_t              resolve_mask_q;
+  rob_id_t               br_rob_id_q;
+  ckpt_t                 br_ckpt_q;
+  logic                  update_valid_q;
+  logic     [       1:0] resolved_count_q;
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
       kill_valid_q     <= 1'b0;
+      kill_mask_q      <= '0;
+      resolve_mask_q   <= '0;
       update_valid_q   <= 1'b0;
       resolved_count_q <= '0;
     end else begin
       kill_valid_q     <= any_mispredict && !flush_all_i;
+      kill_mask_q      <= flush_all_i ? '0 : kill_mask;
+      resolve_mask_q   <= flush_all_i ? '0 : resolve_mask;
       update_valid_q   <= any_resolved && !flush_all_i;
       resolved_count_q <= flush_all_i ? 2'd0 : resolved_count;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (any_mispredict) begin
+      br_rob_id_q <= oldest_rob_id;
+      br_ckpt_q   <= oldest_ckpt;
     end
   end
 
@@ -146,15 +209,19 @@ module wh_branch_arb
     end
   end
 
-  // The kill does not name the branch's PC or target; the update does not name its ROB
-  // entry, checkpoint or redirect PC.
+  // The redirect names neither the branch's PC, target, ROB entry nor masks (those of the
+  // kill come from their own flops); the update names no ROB entry, mask or redirect PC.
   assign unused_res_fields = ^{kill_res.valid, kill_res.mispredict, kill_res.pc, kill_res.target,
-                               update_res.valid, update_res.rob_id, update_res.ckpt,
+                               kill_res.rob_id, kill_res.has_ckpt, kill_res.ckpt,
+                               kill_res.br_mask, update_res.valid, update_res.rob_id,
+                               update_res.has_ckpt, update_res.ckpt, update_res.br_mask,
                                update_res.next_pc};
 
   assign br_kill_o = kill_valid_q;
-  assign br_rob_id_o = kill_res.rob_id;
-  assign br_ckpt_o = kill_res.ckpt;
+  assign br_rob_id_o = br_rob_id_q;
+  assign br_ckpt_o = br_ckpt_q;
+  assign kill_mask_o = kill_mask_q;
+  assign resolve_mask_o = resolve_mask_q;
 
   assign redirect_valid_o = kill_valid_q && !flush_all_i;
   assign redirect_pc_o = kill_res.next_pc;

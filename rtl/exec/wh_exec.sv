@@ -91,6 +91,8 @@ module wh_exec
   logic br_kill;
   rob_id_t br_rob_id;
   ckpt_t br_ckpt;
+  br_mask_t kill_mask;
+  br_mask_t resolve_mask;
 
   assign kill.br_kill   = br_kill;
   assign kill.br_rob_id = br_rob_id;
@@ -363,6 +365,8 @@ module wh_exec
       .br_kill_o          (br_kill),
       .br_rob_id_o        (br_rob_id),
       .br_ckpt_o          (br_ckpt),
+      .kill_mask_o        (kill_mask),
+      .resolve_mask_o     (resolve_mask),
       .redirect_valid_o   (redirect_o.valid),
       .redirect_pc_o      (redirect_o.pc),
       .redirect_ftq_idx_o (redirect_o.ftq_idx),
@@ -382,6 +386,8 @@ module wh_exec
   assign flush_o.br_kill   = br_kill;
   assign flush_o.br_rob_id = br_rob_id;
   assign flush_o.br_ckpt   = br_ckpt;
+  assign flush_o.kill_mask    = kill_mask;
+  assign flush_o.resolve_mask = resolve_mask;
 
   // ---------------------------------------------------------------------------------------
   // Performance events

@@ -27,7 +27,9 @@ package wh_exec_pkg;
     logic     valid;       // a live branch resolved this cycle
     logic     mispredict;  // direction or target differs from the prediction
     rob_id_t  rob_id;
+    logic     has_ckpt;    // the branch owns checkpoint ckpt (its bit in younger masks)
     ckpt_t    ckpt;
+    br_mask_t br_mask;     // checkpoints of the unresolved branches older than this one
     xlen_t    pc;
     ftq_idx_t ftq_idx;
     br_kind_e kind;

@@ -228,8 +228,6 @@ module wh_core
   assign dispatch.attach_src_tag   = '0;
   assign dispatch.attach_src_ready = '0;
   assign lsq_alloc.br_mask     = '0;
-  assign flush.kill_mask       = '0;
-  assign flush.resolve_mask    = '0;
   wh_mem_if dbg_sba ();  // debug module system bus access
   wh_bus_err_if dcache_bus_err ();  // data cache to bus interface (merged there with its own)
   wh_bus_err_if bus_err ();  // bus interface to the CSR file (bus-error record)

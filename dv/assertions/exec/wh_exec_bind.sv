@@ -8,6 +8,7 @@ module wh_exec_bind;
       .mem_live        (mem_live),
       .st_valid        (st_valid),
       .br_kill         (br_kill),
+      .kill_mask       (kill_mask),
       .redirect_valid  (redirect_o.valid),
       .agu_port_block  (agu_o.port_block),
       .issue_port_block(issue_i.port_block[5:4])

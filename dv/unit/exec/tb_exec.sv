@@ -140,6 +140,8 @@ module tb_exec;
   reg_check_t checks[$];
   exp_kill_t exp_kill[longint];
   exp_update_t exp_update[longint];
+  br_mask_t exp_kill_mask[longint];
+  br_mask_t exp_resolve_mask[longint];
   int exp_resolved[longint];
   logic flush_at[longint];
   reg_check_t trace_exp[longint][$];  // checked in the register file's contents
@@ -833,7 +835,28 @@ module tb_exec;
     exp_resolved[cycle+1] = flush_at[cycle] ? 0 : n;
     exp_kill[cycle+1] = '0;
     exp_update[cycle+1] = '0;
+    exp_kill_mask[cycle+1] = '0;
+    exp_resolve_mask[cycle+1] = '0;
     if (flush_at[cycle] || n == 0) return;
+    // Kill mask: every mispredict of the cycle; resolve mask: the checkpointed branches
+    // resolved as predicted that are not younger than a mispredict of the cycle.
+    for (int r = 0; r < 3; r++) begin
+      exec_uop_t ur;
+      bit        dead;
+      if (res[r] == null) continue;
+      ur = (res[r].kind == IkPair) ? res[r].tail : res[r].head;
+      if (res[r].mispredict) begin
+        exp_kill_mask[cycle+1] |= br_mask_t'(1) << ur.ckpt;
+        continue;
+      end
+      dead = 1'b0;
+      for (int q = 0; q < 3; q++) begin
+        if (res[q] != null && res[q].mispredict && rob_younger(ur.rob_id, res[q].last_id())) begin
+          dead = 1'b1;
+        end
+      end
+      if (ur.has_ckpt && !dead) exp_resolve_mask[cycle+1] |= br_mask_t'(1) << ur.ckpt;
+    end
     if (oldest != null) begin
       exec_uop_t u;
       u = (oldest.kind == IkPair) ? oldest.tail : oldest.head;
@@ -1020,6 +1043,10 @@ module tb_exec;
     exp_kill_t   k;
     exp_update_t u;
     logic        fl;
+    br_mask_t    km;
+    br_mask_t    rm;
+    km = exp_kill_mask.exists(cycle) ? exp_kill_mask[cycle] : '0;
+    rm = exp_resolve_mask.exists(cycle) ? exp_resolve_mask[cycle] : '0;
     k  = exp_kill.exists(cycle) ? exp_kill[cycle] : '0;
     u  = exp_update.exists(cycle) ? exp_update[cycle] : '0;
     fl = flush_at.exists(cycle) && flush_at[cycle];
@@ -1027,6 +1054,11 @@ module tb_exec;
         flush.br_ckpt !== k.ckpt))) begin
       $display("ERROR cycle %0d: br_kill %b rob %0h ckpt %0d, expected %b %0h %0d", cycle,
                flush.br_kill, flush.br_rob_id, flush.br_ckpt, k.valid, k.rob_id, k.ckpt);
+      errors++;
+    end
+    if (flush.kill_mask !== km || flush.resolve_mask !== rm) begin
+      $display("ERROR cycle %0d: kill_mask %h resolve_mask %h, expected %h %h", cycle,
+               flush.kill_mask, flush.resolve_mask, km, rm);
       errors++;
     end
     if (redirect.valid !== (k.valid && !fl) || (k.valid && !fl &&
@@ -1282,10 +1314,12 @@ module tb_exec;
     csr_pending = 1'b0;
     csr_wanted  = 1'b0;
     for (int c = 0; c < 2; c++) begin
-      flush_at[cycle]       = 1'b1;
-      exp_kill[cycle+1]     = '0;
-      exp_update[cycle+1]   = '0;
-      exp_resolved[cycle+1] = 0;
+      flush_at[cycle]           = 1'b1;
+      exp_kill[cycle+1]         = '0;
+      exp_update[cycle+1]       = '0;
+      exp_resolved[cycle+1]     = 0;
+      exp_kill_mask[cycle+1]    = '0;
+      exp_resolve_mask[cycle+1] = '0;
       @(negedge clk);
       drive_idle();
     end
