@@ -129,6 +129,14 @@ together with the map-table read, free-list allocation and checkpoints of the gr
 writes the ROB, the issue queue and the load/store queues in the same cycle, all-or-nothing for
 the group; the instructions between head and tail are part of that group.
 
+A pair whose tail lies in the next rename group is formed by attaching the tail to the head's
+entry one cycle after the head's dispatch, the reference's late tail inserted into a group
+already sent: the head is dispatched with ``tail_pending`` and its own register as the pair's
+tag, and the tail, when rename takes it in the next cycle, writes its payload and its other
+source into that entry, and its destination's readers wait on the head's register (the rename
+unit's page, "Pairs across rename groups"). This needs decode to pass such pointers, marking
+the tail in the next group.
+
 The pair's issue-queue entry
 ----------------------------
 

@@ -1,11 +1,13 @@
 Rename and macro-op formation
 =============================
 
-``wh_rename`` (``rtl/rename/``) is stage D2. It maps the architectural registers of one decode
-group to physical registers, forms the macro-op pairs that decode marked, converts their
-dependences so that a pair waits on and broadcasts one tag, takes branch checkpoints, and writes
-the reorder buffer, the issue queue and the load and store queues in the same cycle, all or
-nothing for the part of the group it takes. The scheme follows "Macro-op Scheduling and
+``wh_rename`` (``rtl/rename/``) is stages RN1 and RN2 of the stage map (architecture,
+"Pipeline (vision-host)"). It maps the architectural registers of one decode group to physical
+registers, forms the macro-op pairs that decode marked (within a group, and across two groups
+by attaching a tail to its head's entry), converts their dependences so that a pair waits on
+and broadcasts one tag, takes branch checkpoints, gives every operation its branch mask, and
+writes the reorder buffer, the issue queue and the load and store queues at the end of RN2,
+all or nothing for the part of the group it takes. The scheme follows "Macro-op Scheduling and
 Execution", chapter 6 (dependence conversion at rename, section 6.3).
 
 Interfaces
@@ -14,10 +16,13 @@ Interfaces
 ========================  ===========================================================
 ``decode_i``              ``wh_decode_if.rename``: the decode group, valid/ready
 ``rob_o``                 ``wh_rob_alloc_if.rename``: one ROB entry per instruction
-``iq_o``                  ``wh_dispatch_if.rename``: one issue-queue entry per op or pair
-``lsq_o``                 ``wh_lsq_alloc_if.rename``: load and store queue allocation
-``commit_i``              ``wh_commit_if.sink``: frees, committed map, checkpoint release
-``flush_i``               ``wh_flush_if.sink``: ``br_kill`` restore, ``flush_all`` recovery
+``iq_o``                  ``wh_dispatch_if.rename``: one issue-queue entry per op or pair;
+                          attach of a tail to an entry dispatched the cycle before
+``lsq_o``                 ``wh_lsq_alloc_if.rename``: load and store queue allocation, with
+                          each slot's branch mask
+``commit_i``              ``wh_commit_if.sink``: frees, committed map, ready bits
+``flush_i``               ``wh_flush_if.sink``: ``br_kill`` restore, ``kill_mask`` and
+                          ``resolve_mask`` (checkpoint release and masks), ``flush_all``
 ``sched_wakeup_i``        ``wh_wakeup_if.sink`` (N=4): ALU0, ALU1, BRU, MUL tags
 ``exec_wakeup_i``         ``wh_wakeup_if.sink`` (N=1): divider and CSR results
 ``lsu_wakeup_i``          ``wh_wakeup_if.sink`` (N=2): load pipes
@@ -27,8 +32,10 @@ Interfaces
 
 Submodules: ``wh_rename_map`` (speculative map, committed map, checkpoints),
 ``wh_free_list`` (free-register FIFO), ``wh_busy_table`` (ready bit and wake tag per physical
-register), ``wh_ckpt_alloc`` (checkpoint allocation and release), ``wh_rename_group`` (the
-combinational rename of one group: intra-group dependences, pairs, indices),
+register), ``wh_ckpt_alloc`` (checkpoint allocation, release and the mask of live
+checkpoints), ``wh_rename_lookup`` (RN1: classification, producers, map and wake-tag reads),
+``wh_rename_hold`` (the RN2 group register), ``wh_rename_group`` (RN2: registers, pairs and
+dependence conversion of the run), ``wh_rename_attach`` (pairs across groups),
 ``wh_rename_order`` (ordering classes of each uop and the hold of loads behind a FENCE).
 
 Structures and sizes
@@ -79,13 +86,53 @@ of its head: ``src_tag`` holds the external sources of head and tail (the head-t
 excluded and marked in the tail's ``rs1_from_head`` / ``rs2_from_head``), ``dst_tag`` the pair
 tag. Both halves get their own ROB entry and, when they write ``rd``, their own register.
 
+Pairs across rename groups
+--------------------------
+
+The design follows "Macro-op Scheduling and Execution", section 6.3 (a tail inserted into a
+group already sent).
+
+A head whose MOP pointer reaches past its group (``mop_offset`` beyond the group's last slot)
+is dispatched with ``tail_pending`` when, in the cycle RN2 takes the group's last slots and RN1
+passes the next group on, its tail in RN1's group is marked ``mop_tail``, needs the issue
+queue, is neither a head nor the target of a head of its own group, reads the head's result
+(RN1 found the head as the source's producer, so nothing between them redefines the head's
+register) and no checkpointed branch lies between them. Its entry's destination tag is the
+head's own register. In the next cycle that group is in RN2; when the run taken includes the
+tail, rename writes the tail into the head's entry (``attach_valid`` at the head's dispatch
+slot of the previous cycle, ``attach_tail`` its renamed uop with ``rs1_from_head`` or
+``rs2_from_head``, ``attach_src_*`` its other source, if any) and gives the tail no entry of its
+own; the wake tag of the tail's destination is the head's register, which the entry
+broadcasts. The tail's consumers then read the tail's register and wait on the pair's
+broadcast; the head's register is freed no earlier than the tail's retirement (nothing between
+them redefines it), so the tag stays allocated while readers wait on it. When the run does not
+take the tail in that cycle (a stall, a kill, a flush, a run cut before it), the head issues as
+a single operation and the tail is renamed alone later. Every head of a group may be pending at
+once (four interleaved chains pair all four). The ROB record of a pending head has
+``mop_head`` set, its tail's ``mop_tail`` only when attached.
+
 Group handling and timing
 -------------------------
 
-Rename is one cycle. The part of the group taken in a cycle is a run of slots from the first
-slot not yet taken, cut by the ordering rules below. ``decode_i.ready`` is high in the cycle
-the last slots of the group are taken. Outputs are compacted: output slot j carries the j-th
-taken instruction and ROB identifier ``rob_o.tail_id + j``.
+RN1 (``wh_rename_lookup``) works on decode's output register: it classifies each uop, finds
+each source's producer (the latest earlier slot of the group, else the latest slot of the
+group in RN2 still to be taken, whose register and tag RN2 writes at the end of the cycle and
+which RN2 bypasses in the next cycle), reads the map, the wake tag and the ready bits for the
+rest, and passes its group to RN2 only in a cycle where RN2 is empty or takes its last slots
+(``decode_i.ready``), never with a kill or a flush. RN2 holds the group (``wh_rename_hold``);
+the part taken in a cycle is a run of slots from slot 0, cut by the ordering rules below; after
+a partial take the rest of the group moves down to slot 0, and sources produced by the slots
+taken turn into bypassed sources. While a group waits in RN2 its sources' ready bits take every
+wakeup of their tag and retirement of their register. Outputs are compacted: output slot j
+carries the j-th taken instruction and ROB identifier ``rob_o.tail_id + j``. A group is written
+one cycle after decode's output register holds it at the earliest; the mispredict path is
+8 cycles from resolution to issue (architecture, "Pipeline (vision-host)").
+
+Branch masks (architecture, "Timing rules that cross units", "Branch masks"): each renamed
+operation, the halves of a pair and an attached tail included, and each load and store queue
+allocation carries ``br_mask``: the checkpoints that are live at the start of the cycle less
+that cycle's ``resolve_mask``, plus the checkpoints taken by older slots of the same run.
+``has_ckpt`` and ``ckpt`` name a branch's own checkpoint.
 
 Ordering rules (``wh_rename_order``), decided from the uop's op, CSR address, ``rs1`` field
 and FENCE bits; decode's ``serialize`` bit is used for the system instructions only (decode
@@ -147,21 +194,26 @@ branch unit's kill corrects it).
 Flush behaviour
 ---------------
 
-``br_kill``: no group is taken; the speculative map and the free-list head are restored from
-checkpoint ``br_ckpt`` at the end of the cycle; checkpoints of branches younger than
-``br_rob_id`` are released. ``flush_all`` (wins over ``br_kill``): the speculative map is
-replaced by the committed map including this cycle's commits, the free-list head returns to
-the committed head (every speculatively allocated register is free again), every checkpoint
-is released, the partial-group state and the serialisation wait are cleared.
+``br_kill``: no group is taken and both stages are emptied; the speculative map and the
+free-list head are restored from checkpoint ``br_ckpt`` at the end of the cycle. Checkpoint
+release: at the end of every cycle, the checkpoints whose bit is in ``resolve_mask``, and with
+``br_kill`` those whose bit is in ``kill_mask`` or whose owner's branch mask shares a bit with
+it (the mispredicted branch's own and every younger branch's; one AND-OR per checkpoint, no ROB
+identifier compare), are freed and can be taken again from the next cycle. ``flush_all``
+(wins over ``br_kill``): the speculative map is replaced by the committed map including this
+cycle's commits, the free-list head returns to the committed head (every speculatively
+allocated register is free again), every checkpoint is released, both stages, the pending
+heads and the serialisation wait are cleared.
 
 Commit: for each retiring instruction with ``rd_valid`` the committed map takes ``rd_preg``,
 ``old_preg`` is pushed at the free-list tail, the committed head advances, and the ready bit of
-``rd_preg`` is set. A retiring branch's checkpoint is released.
+``rd_preg`` is set. A retiring branch releases nothing (its checkpoint was freed when it
+resolved).
 
 Performance events
 ------------------
 
-EV_MOP_PAIRED (pairs dispatched), EV_RENAME_STALL (cycles with a valid group that takes
+EV_MOP_PAIRED (pairs dispatched and tails attached), EV_RENAME_STALL (cycles with a valid group that takes
 nothing because of a resource; serialisation waits are not counted), EV_ROB_FULL, EV_IQ_FULL,
 EV_LSQ_FULL (cycles stalled by that resource).
 
@@ -179,6 +231,22 @@ that a uop that drains before it is taken first into an empty ROB, one that drai
 alone, and that no held load is taken. CSR accesses without side effects taken with older
 instructions in flight are a cover point of the pass condition.
 
+The bench plays the execute unit's branch broadcasts as the architecture document defines them:
+every checkpointed branch resolves once, as predicted (``resolve_mask``) or as a mispredict
+(``br_kill`` with ``kill_mask``, now and then with younger mispredicts of the same cycle), and
+a branch retires only after it resolved. The model checks every operation's and every load and
+store allocation's ``br_mask``, that no checkpoint is taken while live or in the cycle it is
+released, and the free checkpoint count every cycle; resolutions in the cycle of a run,
+multiple mispredicts and checkpoints taken again the cycle after their release are cover points
+of the pass condition. It models the RN2 register (a group taken from decode only when RN2 is
+empty or takes its last slots, ``decode_i.ready`` checked every cycle; such moves are a cover
+point). It marks heads whose tail lies in the next group and marks that tail, mostly dependent
+on the head, and checks ``tail_pending`` on every entry, every ``attach_valid``, the attached
+tail's uop, its source 2 and the wake tag its destination's readers get; attached tails and
+pending heads left single are cover points of the pass condition.
+
+Run on the tree of this page: ``make test-rename`` passes at both configurations.
+
 Not built yet
 -------------
 
@@ -186,20 +254,8 @@ Speculative load wakeup with replay does not touch rename (ready bits are set by
 pipes' non-speculative wakeups). Decode is trusted to mark only legal pair kinds; rename
 checks sources, split and intervening branches only. Decode's pair formation does not know
 that a mispredictable JAL takes a checkpoint, so a pair it marks across such a JAL is
-dispatched as two single ops without a refusal event.
-
-Pairs across rename groups are refused (``EV_MOP_REF_SPLIT``): the head's entry is written in
-the cycle its group is renamed, before the tail is seen. Four interleaved dependent chains put
-each pair's tail exactly DecodeWidth instructions after its head, always in the next group,
-so they form no pair (the four-chain target is missed on this). A design that would form them:
-the head whose MOP pointer reaches past its group is dispatched with a tail-pending bit that
-blocks its select for one cycle and with its own register as the pair's tag; in the next cycle
-the tail, when it leads the next group and passes the same checks (no checkpointed branch
-between, at most IqSources external sources), writes its payload, its external source and the
-pair flags into that entry (the scheduler keeps the previous cycle's allocation per slot), and
-its destination's wake tag becomes the head's register; otherwise the entry issues as a single
-operation. It needs a second write path into the issue queue's sources and payload, the
-dispatch interface's attach fields and the wake-tag rule for the tail. Not built.
+dispatched as two single ops without a refusal event. A pending head whose tail is not attached
+counts no refusal in rename (decode counts ``EV_MOP_REF_SPLIT``).
 
 A FENCE holds the loads after it at rename until it retires, not only until the older
 accesses it names are done; with W or O in its predecessor set it also waits for stores
