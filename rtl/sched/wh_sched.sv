@@ -1,5 +1,6 @@
 // Scheduler: unified issue queue (a macro-op pair is one entry), two-stage wakeup/select,
-// age-based select over six issue ports, payload read in the register-read stage.
+// age-based select over six issue ports (one pass per port over steered requests), payload
+// read in the register-read stage, branch masks on every held operation.
 // Latency: a tag broadcast in cycle X readies consumers for select in X+1. An entry selected in
 // S is presented on issue_o in S+1 (register read). Its destination tag is broadcast on
 // wakeup_o[port] in S+1 (ALU, BRU, pairs) or on wakeup_o[3] in S+3 (multiply); divides, CSR
@@ -15,8 +16,10 @@
 // blocks MEM0 in S+2; a divide blocks divides in S+1, and issue_o.div_busy blocks them from
 // S+2 while the divider is occupied (multiplies and CSR ops still issue on MDU). A CSR op is
 // selected only while it is the ROB head (commit_i.head_id) and not two cycles after a
-// multiply (its write-back would meet the multiply's). br_kill removes entries and
-// register-read operations whose head is younger than br_rob_id; flush_all removes everything.
+// multiply (its write-back would meet the multiply's). An entry dispatched with tail_pending
+// is not selectable in the next cycle, when dispatch_i.attach_valid may make it a pair.
+// kill_mask removes every entry and register-read operation whose branch mask shares a bit
+// with it; flush_all removes everything; resolve_mask clears bits in every held mask.
 module wh_sched
   import wh_cfg_pkg::*;
   import wh_pkg::*;
@@ -31,7 +34,7 @@ module wh_sched
           wh_wakeup_if.sink      lsu_wakeup_i,   // N=2: load pipes
           wh_spec_wakeup_if.sink spec_wakeup_i,  // N=2: speculative load tags and cancels
           wh_commit_if.sink      commit_i,       // ROB head: CSR ops issue there only
-          wh_flush_if.sink       flush_i,        // br_kill, flush_all
+          wh_flush_if.sink       flush_i,        // kill and resolve masks, flush_all
           wh_perf_if.source      perf_o          // EV_ISSUED, EV_IQ_FULL, EV_SCHED_REPLAY,
                                                  // EV_MISP_RECOVERY
 );
@@ -69,6 +72,12 @@ module wh_sched
   iq_vec_t is_pair;
   iq_vec_t is_div;
   iq_vec_t is_csr;
+  iq_vec_t steer_p0;
+  iq_vec_t steer_p1;
+  iq_vec_t steer_bru;
+  br_mask_t [IqEntries-1:0] br_mask;
+  br_mask_t [IqEntries-1:0] tail_mask;
+  logic [IqEntries-1:0][DecodeWidth-1:0] attach_slot;
   iq_vec_t csr_at_head;  // a CSR op that is the ROB head
   logic csr_blocked;
   logic [1:0] mul_sel_q;  // [d]: a multiply selected on MDU d+1 cycles ago
@@ -91,6 +100,8 @@ module wh_sched
   logic [IssuePorts-1:0] rr_valid_q;
   iq_vec_t [IssuePorts-1:0] rr_sel_q;
   rob_id_t [IssuePorts-1:0] rr_rob_id_q;
+  br_mask_t [IssuePorts-1:0] rr_mask_q;  // head's branch mask, current
+  br_mask_t [AluLanes-1:0] rr_tail_mask_q;
   logic [AluLanes-1:0] rr_pair_q;
   logic rr_st_addr_q;  // MEM0 in register read: store parts carried
   logic rr_st_data_q;
@@ -105,7 +116,7 @@ module wh_sched
   preg_t [PortBru:PortAlu0] bc_tag_q;
   logic [MulLatency-1:0] mul_valid_q;  // [d]: multiply selected d+1 cycles ago
   preg_t [MulLatency-1:0] mul_tag_q;
-  rob_id_t mul2_rob_id_q;
+  br_mask_t mul2_mask_q;
   logic mul2_killed;
   // Occupancy blocks
   logic st_pair1_q;
@@ -119,8 +130,18 @@ module wh_sched
   logic recov_active;
   logic recov_end;
 
-  function automatic logic killed(rob_id_t id, logic br_kill, rob_id_t br_rob_id, logic flush_all);
-    return flush_all | (br_kill & rob_younger(id, br_rob_id));
+  // A held operation dies by its branch mask (one AND and an OR) or by flush_all.
+  function automatic logic killed(br_mask_t mask, br_mask_t kill_mask, logic flush_all);
+    return flush_all | br_mask_killed(mask, kill_mask);
+  endfunction
+
+  function automatic br_mask_t sel_mask(iq_vec_t sel, br_mask_t [IqEntries-1:0] masks);
+    br_mask_t acc;
+    acc = '0;
+    for (int unsigned i = 0; i < IqEntries; i++) begin
+      if (sel[i]) acc = acc | masks[i];
+    end
+    return acc;
   endfunction
 
   // ---------------------------------------------------------------------------------------
@@ -150,38 +171,50 @@ module wh_sched
   assign dispatch_i.ready = disp_ready;
 
   wh_sched_iq i_iq (
-      .clk_i        (clk_i),
-      .rst_i        (rst_i),
-      .disp_valid_i (dispatch_i.valid),
-      .disp_entry_i (dispatch_i.entry),
-      .disp_ready_i (disp_ready),
-      .alloc_i      (alloc),
-      .wakeup_i     (wakeup_all),
-      .spec_wakeup_i(spec_wakeup_i.bus),
-      .spec_cancel_i(spec_wakeup_i.cancel),
-      .br_kill_i    (flush_i.br_kill),
-      .br_rob_id_i  (flush_i.br_rob_id),
-      .flush_all_i  (flush_i.flush_all),
-      .grant_i      (grant_any),
-      .valid_o      (valid),
-      .write_slot_o (write_slot),
-      .older_o      (older),
-      .req_alu_o    (req_alu),
-      .req_bru_o    (req_bru),
-      .req_mdu_o    (req_mdu),
-      .req_ld_o     (req_ld),
-      .req_st_o     (req_st),
-      .st_pair_o    (st_pair),
-      .st_addr_o    (st_addr),
-      .st_data_o    (st_data),
-      .is_pair_o    (is_pair),
-      .is_div_o     (is_div),
-      .is_csr_o     (is_csr),
-      .dst_tag_o    (dst_tag),
-      .bcast_o      (bcast),
-      .rob_id_o     (rob_id),
-      .shadow_dep_o (shadow_dep),
-      .squash_o     (squash)
+      .clk_i             (clk_i),
+      .rst_i             (rst_i),
+      .disp_valid_i      (dispatch_i.valid),
+      .disp_entry_i      (dispatch_i.entry),
+      .disp_ready_i      (disp_ready),
+      .alloc_i           (alloc),
+      .wakeup_i          (wakeup_all),
+      .spec_wakeup_i     (spec_wakeup_i.bus),
+      .spec_cancel_i     (spec_wakeup_i.cancel),
+      .attach_valid_i    (dispatch_i.attach_valid),
+      .attach_tail_i     (dispatch_i.attach_tail),
+      .attach_src_valid_i(dispatch_i.attach_src_valid),
+      .attach_src_tag_i  (dispatch_i.attach_src_tag),
+      .attach_src_ready_i(dispatch_i.attach_src_ready),
+      .br_kill_i         (flush_i.br_kill),
+      .kill_mask_i       (flush_i.kill_mask),
+      .resolve_mask_i    (flush_i.resolve_mask),
+      .flush_all_i       (flush_i.flush_all),
+      .grant_i           (grant_any),
+      .valid_o           (valid),
+      .write_slot_o      (write_slot),
+      .attach_slot_o     (attach_slot),
+      .older_o           (older),
+      .req_alu_o         (req_alu),
+      .req_bru_o         (req_bru),
+      .req_mdu_o         (req_mdu),
+      .req_ld_o          (req_ld),
+      .req_st_o          (req_st),
+      .st_pair_o         (st_pair),
+      .st_addr_o         (st_addr),
+      .st_data_o         (st_data),
+      .is_pair_o         (is_pair),
+      .is_div_o          (is_div),
+      .is_csr_o          (is_csr),
+      .steer_p0_o        (steer_p0),
+      .steer_p1_o        (steer_p1),
+      .steer_bru_o       (steer_bru),
+      .br_mask_o         (br_mask),
+      .tail_mask_o       (tail_mask),
+      .dst_tag_o         (dst_tag),
+      .bcast_o           (bcast),
+      .rob_id_o          (rob_id),
+      .shadow_dep_o      (shadow_dep),
+      .squash_o          (squash)
   );
 
   // Port blocks of this cycle: the units' requests, lane occupancy by a pair selected in the
@@ -216,16 +249,17 @@ module wh_sched
       ~(is_csr & ~(csr_at_head & {IqEntries{~csr_blocked}})) & (is_csr | {IqEntries{~csr_wait_q}});
 
   wh_sched_select i_select (
-      .req_alu_i(req_alu),
-      .is_pair_i(is_pair),
-      .req_bru_i(req_bru),
-      .req_mdu_i(req_mdu_free),
-      .req_ld_i (req_ld),
-      .req_st_i (req_st),
-      .st_pair_i(st_pair),
-      .older_i  (older),
-      .block_i  (block),
-      .grant_o  (grant)
+      .req_alu_i  (req_alu),
+      .req_bru_i  (req_bru),
+      .req_mdu_i  (req_mdu_free),
+      .req_ld_i   (req_ld),
+      .req_st_i   (req_st),
+      .steer_p0_i (steer_p0),
+      .steer_p1_i (steer_p1),
+      .steer_bru_i(steer_bru),
+      .older_i    (older),
+      .block_i    (block),
+      .grant_o    (grant)
   );
 
   always_comb begin
@@ -237,12 +271,14 @@ module wh_sched
   end
 
   wh_sched_payload i_payload (
-      .clk_i       (clk_i),
-      .disp_entry_i(dispatch_i.entry),
-      .write_slot_i(write_slot),
-      .rd_sel_i    (rr_sel_q),
-      .head_o      (rd_head),
-      .tail_o      (rd_tail)
+      .clk_i        (clk_i),
+      .disp_entry_i (dispatch_i.entry),
+      .write_slot_i (write_slot),
+      .attach_tail_i(dispatch_i.attach_tail),
+      .attach_slot_i(attach_slot),
+      .rd_sel_i     (rr_sel_q),
+      .head_o       (rd_head),
+      .tail_o       (rd_tail)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -291,6 +327,15 @@ module wh_sched
       if (grant_valid[p]) begin
         rr_sel_q[p]    <= grant[p];
         rr_rob_id_q[p] <= sel_rob_id(grant[p], rob_id);
+        rr_mask_q[p]   <= br_mask_resolve(sel_mask(grant[p], br_mask), flush_i.resolve_mask);
+      end
+    end
+  end
+
+  for (genvar k = 0; k < AluLanes; k++) begin : gen_rr_tail
+    always_ff @(posedge clk_i) begin
+      if (grant_valid[k]) begin
+        rr_tail_mask_q[k] <= br_mask_resolve(sel_mask(grant[k], tail_mask), flush_i.resolve_mask);
       end
     end
   end
@@ -331,7 +376,7 @@ module wh_sched
   // ---------------------------------------------------------------------------------------
   always_comb begin
     for (int unsigned p = 0; p < IssuePorts; p++) begin
-      rr_killed[p] = killed(rr_rob_id_q[p], flush_i.br_kill, flush_i.br_rob_id, flush_i.flush_all);
+      rr_killed[p] = killed(rr_mask_q[p], flush_i.kill_mask, flush_i.flush_all);
       issue_o.valid[p] = rr_valid_q[p] & ~rr_killed[p] & ~rr_squash[p];
     end
     for (int unsigned k = 0; k < AluLanes; k++) begin
@@ -339,8 +384,19 @@ module wh_sched
     end
   end
 
-  assign issue_o.uop     = rd_head;
-  assign issue_o.tail    = rd_tail;
+  // The payload's masks were written at dispatch; the operations leave with their current
+  // masks (no bit resolved in this cycle or before).
+  always_comb begin
+    for (int unsigned p = 0; p < IssuePorts; p++) begin
+      issue_o.uop[p]         = rd_head[p];
+      issue_o.uop[p].br_mask = br_mask_resolve(rr_mask_q[p], flush_i.resolve_mask);
+    end
+    for (int unsigned k = 0; k < AluLanes; k++) begin
+      issue_o.tail[k]         = rd_tail[k];
+      issue_o.tail[k].br_mask = br_mask_resolve(rr_tail_mask_q[k], flush_i.resolve_mask);
+    end
+  end
+
   assign issue_o.st_addr = rr_st_addr_q;
   assign issue_o.st_data = rr_st_data_q;
 
@@ -363,7 +419,7 @@ module wh_sched
     end
   end
 
-  assign mul2_killed = killed(mul2_rob_id_q, flush_i.br_kill, flush_i.br_rob_id, flush_i.flush_all);
+  assign mul2_killed = killed(mul2_mask_q, flush_i.kill_mask, flush_i.flush_all);
 
   always_ff @(posedge clk_i) begin
     for (int unsigned p = PortAlu0; p <= PortBru; p++) begin
@@ -375,8 +431,8 @@ module wh_sched
       mul_tag_q[0] <= sel_tag(grant[PortMdu], dst_tag);
     end
     if (mul_valid_q[0]) begin
-      mul_tag_q[1]  <= mul_tag_q[0];
-      mul2_rob_id_q <= rr_rob_id_q[PortMdu];
+      mul_tag_q[1] <= mul_tag_q[0];
+      mul2_mask_q  <= br_mask_resolve(rr_mask_q[PortMdu], flush_i.resolve_mask);
     end
     if (mul_valid_q[1]) begin
       mul_tag_q[2] <= mul_tag_q[1];

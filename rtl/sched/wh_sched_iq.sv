@@ -1,5 +1,6 @@
 // Issue-queue entry state: valid bits, source tags with ready bits, per-entry select and
-// broadcast fields, the age order, wakeup compare, speculative load wakeup and kills.
+// broadcast fields, steering, branch masks, the age order, wakeup compare, speculative load
+// wakeup, pair attach and kills.
 // Latency: a tag on any wakeup bus in cycle X sets the matching ready bits at the end of X
 // (entries dispatched in X included); req_*_o in X+1 then reflect it. A speculative load tag
 // in X readies sources of non-store entries already held (shadow X+1, X+2); a cancel in X+2
@@ -10,8 +11,10 @@
 // requests when a part not issued yet has its source ready, st_addr_o/st_data_o name the parts
 // a grant issues, and the entry is freed with its last part.
 // Handshakes: slot w writes entry alloc_i[w] when disp_valid_i[w] and disp_ready_i are high and
-// the entry is not killed in that cycle. Kills (flush_all, br_kill of heads younger than
-// br_rob_id) clear entries in the kill cycle and drop them from req_*_o in that cycle.
+// the entry is not killed in that cycle. An entry written with tail_pending requests nothing
+// in the next cycle, when attach_valid_i[w] (w its dispatch slot) makes it a pair. Kills
+// (flush_all, or a branch mask sharing a bit with kill_mask) clear entries in the kill cycle
+// and drop them from req_*_o in that cycle; resolve_mask clears mask bits every cycle.
 module wh_sched_iq
   import wh_cfg_pkg::*;
   import wh_pkg::*;
@@ -29,15 +32,23 @@ module wh_sched_iq
     // Speculative load wakeup (bus in S+2 of the load) and its cancel (S+4), per load pipe
     input wakeup_t [LsuWakeups-1:0] spec_wakeup_i,
     input logic [LsuWakeups-1:0] spec_cancel_i,
-    // Kills
+    // Attach of a tail to the entry a slot wrote in the previous cycle
+    input logic [DecodeWidth-1:0] attach_valid_i,
+    input exec_uop_t [DecodeWidth-1:0] attach_tail_i,
+    input logic [DecodeWidth-1:0] attach_src_valid_i,
+    input preg_t [DecodeWidth-1:0] attach_src_tag_i,
+    input logic [DecodeWidth-1:0] attach_src_ready_i,
+    // Kills and branch resolution
     input logic br_kill_i,
-    input rob_id_t br_rob_id_i,
+    input br_mask_t kill_mask_i,
+    input br_mask_t resolve_mask_i,
     input logic flush_all_i,
     // Entries selected this cycle (OR over ports), freed at the end of the cycle
     input iq_vec_t grant_i,
     // Entry state
     output iq_vec_t valid_o,
     output logic [IqEntries-1:0][DecodeWidth-1:0] write_slot_o,  // slot writing each
+    output logic [IqEntries-1:0][DecodeWidth-1:0] attach_slot_o,  // slot attaching a tail
     output iq_mat_t older_o,  // [i][j]: j is older than i
     output iq_vec_t req_alu_o,
     output iq_vec_t req_bru_o,
@@ -50,6 +61,11 @@ module wh_sched_iq
     output iq_vec_t is_pair_o,
     output iq_vec_t is_div_o,
     output iq_vec_t is_csr_o,
+    output iq_vec_t steer_p0_o,  // ALU0 or MEM0
+    output iq_vec_t steer_p1_o,  // ALU1 or MEM1
+    output iq_vec_t steer_bru_o,  // BRU
+    output br_mask_t [IqEntries-1:0] br_mask_o,  // head's mask (the entry's), current
+    output br_mask_t [IqEntries-1:0] tail_mask_o,  // a pair's tail's mask, current
     output preg_t [IqEntries-1:0] dst_tag_o,
     output bcast_e [IqEntries-1:0] bcast_o,
     output rob_id_t [IqEntries-1:0] rob_id_o,
@@ -94,6 +110,22 @@ module wh_sched_iq
   iq_vec_t split_free;  // a split store's last part issues
   iq_vec_t held_q;
   iq_vec_t held_d;
+  // Head of a pair whose tail arrives in the next cycle: not selectable for one cycle
+  iq_vec_t pend_q;
+  // Per dispatch slot: the entry written with tail_pending in the previous cycle
+  logic [DecodeWidth-1:0] prev_pend_q;
+  iq_vec_t [DecodeWidth-1:0] prev_alloc_q;
+  logic [DecodeWidth-1:0] attach_we;
+  logic [IqEntries-1:0][DecodeWidth-1:0] asel;
+  // Steering and branch masks
+  steer_e [IqEntries-1:0] steer_q;
+  steer_e [IqEntries-1:0] steer_d;
+  br_mask_t [IqEntries-1:0] br_mask_q;
+  br_mask_t [IqEntries-1:0] br_mask_d;
+  br_mask_t [IqEntries-1:0] tail_mask_q;
+  br_mask_t [IqEntries-1:0] tail_mask_d;
+  logic [IqEntries-1:0][PortBru:PortAlu0] own_hit;  // own bus b readies a source
+  iq_vec_t lost;  // requested on its steered port and was not granted
   // Per source: readied by a speculative broadcast (spec), its load pipe, and whether this is
   // the second shadow cycle (the cancel cycle of that broadcast)
   logic [IqEntries-1:0][IqSources-1:0] spec_q;
@@ -138,8 +170,8 @@ module wh_sched_iq
   // ---------------------------------------------------------------------------------------
   always_comb begin
     for (int unsigned w = 0; w < DecodeWidth; w++) begin
-      disp_we[w] = disp_valid_i[w] & disp_ready_i & ~flush_all_i & ~(
-          br_kill_i & rob_younger(disp_entry_i[w].head.rob_id, br_rob_id_i));
+      disp_we[w] = disp_valid_i[w] &
+          disp_ready_i & ~flush_all_i & ~br_mask_killed(disp_entry_i[w].head.br_mask, kill_mask_i);
       for (int unsigned s = 0; s < IqSources; s++) begin
         disp_rdy[w][s] = ~disp_entry_i[w].src_valid[s] | disp_entry_i[w].src_ready[s] |
             tag_woken(disp_entry_i[w].src_tag[s], wakeup_i);
@@ -153,6 +185,47 @@ module wh_sched_iq
         wsel[i][w] = alloc_i[w][i] & disp_we[w];
       end
       we[i] = |wsel[i];
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Attach: slot w's entry of the previous cycle, written with tail_pending, takes the tail
+  // presented at index w. Not in a cycle with a kill or a flush (the tail is younger than any
+  // branch killed then, and rename drops it); the entry then stays a single operation.
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned w = 0; w < DecodeWidth; w++) begin
+      attach_we[w] = attach_valid_i[w] & prev_pend_q[w] & ~br_kill_i & ~flush_all_i;
+    end
+    for (int unsigned i = 0; i < IqEntries; i++) begin
+      for (int unsigned w = 0; w < DecodeWidth; w++) begin
+        asel[i][w] = prev_alloc_q[w][i] & attach_we[w];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      prev_pend_q <= '0;
+      pend_q      <= '0;
+    end else begin
+      for (int unsigned w = 0; w < DecodeWidth; w++) begin
+        prev_pend_q[w] <= disp_we[w] & disp_entry_i[w].tail_pending & ~disp_entry_i[w].is_pair;
+      end
+      for (int unsigned i = 0; i < IqEntries; i++) begin
+        pend_q[i] <= 1'b0;
+        for (int unsigned w = 0; w < DecodeWidth; w++) begin
+          if (wsel[i][w]) pend_q[i] <= disp_entry_i[w].tail_pending & ~disp_entry_i[w].is_pair;
+        end
+      end
+    end
+  end
+
+  for (genvar w = 0; w < DecodeWidth; w++) begin : gen_prev_alloc
+    always_ff @(posedge clk_i) begin
+      if (disp_we[w]) begin
+        prev_alloc_q[w] <= alloc_i[w];
+      end
     end
   end
 
@@ -172,8 +245,8 @@ module wh_sched_iq
 
   always_comb begin
     for (int unsigned i = 0; i < IqEntries; i++) begin
-      kill[i] = flush_all_i | (br_kill_i & rob_younger(rob_id_q[i], br_rob_id_i));
-      base_req[i] = valid_q[i] & ~held_q[i] & ~kill[i] &
+      kill[i] = flush_all_i | br_mask_killed(br_mask_q[i], kill_mask_i);
+      base_req[i] = valid_q[i] & ~held_q[i] & ~pend_q[i] & ~kill[i] &
           (split_q[i] ? part_req[i] : (&src_rdy_q[i]));
       req_alu_o[i] = base_req[i] & (pclass_q[i] == PC_ALU);
       req_bru_o[i] = base_req[i] & (pclass_q[i] == PC_BRU);
@@ -253,6 +326,17 @@ module wh_sched_iq
   // dispatched in the broadcast cycle does not take it either and waits for the load's
   // non-speculative broadcast.
   // ---------------------------------------------------------------------------------------
+  // An attached tail's source: unused, ready at rename, or broadcast in the attach cycle.
+  localparam int unsigned AttachSrc = 2;
+  logic [DecodeWidth-1:0] attach_rdy;
+
+  always_comb begin
+    for (int unsigned w = 0; w < DecodeWidth; w++) begin
+      attach_rdy[w] = ~attach_src_valid_i[w] | attach_src_ready_i[w] |
+          tag_woken(attach_src_tag_i[w], wakeup_i);
+    end
+  end
+
   function automatic logic [LsuWakeups-1:0] spec_hits(preg_t tag, wakeup_t [LsuWakeups-1:0] buses);
     logic [LsuWakeups-1:0] hit;
     for (int unsigned n = 0; n < LsuWakeups; n++) begin
@@ -295,6 +379,10 @@ module wh_sched_iq
         for (int unsigned w = 0; w < DecodeWidth; w++) begin
           if (wsel[i][w]) begin
             src_rdy_d[i][s] = disp_rdy[w][s];
+            spec_d[i][s]    = 1'b0;
+          end
+          if (asel[i][w] && s == AttachSrc) begin
+            src_rdy_d[i][s] = attach_rdy[w];
             spec_d[i][s]    = 1'b0;
           end
         end
@@ -357,7 +445,96 @@ module wh_sched_iq
           is_csr_q[i]  <= disp_csr[w];
           split_q[i]   <= disp_split[w];
         end
+        // An attach turns the single head into a pair; the broadcast class (a single-cycle
+        // head's, latency 1) and the destination stay.
+        if (asel[i][w]) begin
+          src_tag_q[i][AttachSrc] <= attach_src_tag_i[w];
+          pclass_q[i]             <= PC_ALU;
+          is_pair_q[i]            <= 1'b1;
+          st_pair_q[i]            <= (attach_tail_i[w].fu == FU_ST);
+        end
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Steering of ALU-class entries and loads (see wh_sched_pkg). Precedence: a dispatch or
+  // attach write, then a wakeup by an own bus (ALU0, ALU1, BRU) of a source not yet ready,
+  // then a loss (the entry requested and no port granted it). Reads the grants at the end of
+  // the select cycle, into the steering flops only.
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned i = 0; i < IqEntries; i++) begin
+      for (int unsigned b = PortAlu0; b <= PortBru; b++) begin
+        own_hit[i][b] = 1'b0;
+        for (int unsigned s = 0; s < IqSources; s++) begin
+          own_hit[i][b] = own_hit[i][b] | (~src_rdy_q[i][s] & wakeup_i[b].valid &
+              (wakeup_i[b].tag == src_tag_q[i][s]));
+        end
+      end
+      lost[i] = (req_alu_o[i] | req_ld_o[i]) & ~grant_i[i];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < IqEntries; i++) begin
+      steer_d[i] = steer_q[i];
+      if (lost[i]) begin
+        steer_d[i] = steer_after_loss(steer_q[i], is_pair_q[i], st_pair_q[i], pclass_q[i]);
+      end
+      if (pclass_q[i] == PC_ALU) begin
+        for (int b = PortBru; b >= int'(PortAlu0); b--) begin
+          if (own_hit[i][b]) begin
+            steer_d[i] = steer_at_wakeup(unsigned'(b), is_pair_q[i], st_pair_q[i]);
+          end
+        end
+      end
+      for (int unsigned w = 0; w < DecodeWidth; w++) begin
+        if (wsel[i][w]) begin
+          steer_d[i] = steer_at_write(w, disp_entry_i[w].is_pair, disp_st_pair[w], disp_pclass[w]);
+        end
+        if (asel[i][w]) begin
+          steer_d[i] = steer_at_write(w, 1'b1, attach_tail_i[w].fu == FU_ST, PC_ALU);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    steer_q <= steer_d;
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Branch masks: every cycle without the bits resolved in it, a written entry's included.
+  // The entry dies by its head's mask (the tail of a pair is never killed alone: see the unit
+  // document); the tail's own mask is kept for its issue.
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned i = 0; i < IqEntries; i++) begin
+      br_mask_d[i]   = br_mask_resolve(br_mask_q[i], resolve_mask_i);
+      tail_mask_d[i] = br_mask_resolve(tail_mask_q[i], resolve_mask_i);
+      for (int unsigned w = 0; w < DecodeWidth; w++) begin
+        if (wsel[i][w]) begin
+          br_mask_d[i]   = br_mask_resolve(disp_entry_i[w].head.br_mask, resolve_mask_i);
+          tail_mask_d[i] = br_mask_resolve(disp_entry_i[w].tail.br_mask, resolve_mask_i);
+        end
+        if (asel[i][w]) begin
+          tail_mask_d[i] = br_mask_resolve(attach_tail_i[w].br_mask, resolve_mask_i);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    br_mask_q   <= br_mask_d;
+    tail_mask_q <= tail_mask_d;
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < IqEntries; i++) begin
+      steer_p0_o[i]  = (steer_q[i] == SP_P0);
+      steer_p1_o[i]  = (steer_q[i] == SP_P1);
+      steer_bru_o[i] = (steer_q[i] == SP_BRU);
     end
   end
 
@@ -408,13 +585,16 @@ module wh_sched_iq
     older_pair_q <= older_pair_d;
   end
 
-  assign valid_o      = valid_q;
-  assign write_slot_o = wsel;
-  assign st_pair_o    = st_pair_q;
-  assign is_pair_o    = is_pair_q;
-  assign is_div_o     = is_div_q;
-  assign is_csr_o     = is_csr_q;
-  assign bcast_o      = bcast_q;
+  assign valid_o       = valid_q;
+  assign write_slot_o  = wsel;
+  assign attach_slot_o = asel;
+  assign br_mask_o     = br_mask_q;
+  assign tail_mask_o   = tail_mask_q;
+  assign st_pair_o     = st_pair_q;
+  assign is_pair_o     = is_pair_q;
+  assign is_div_o      = is_div_q;
+  assign is_csr_o      = is_csr_q;
+  assign bcast_o       = bcast_q;
 
   for (genvar i = 0; i < IqEntries; i++) begin : gen_tag_out
     assign dst_tag_o[i] = dst_tag_q[i];

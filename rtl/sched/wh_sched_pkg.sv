@@ -1,5 +1,6 @@
 // Scheduler definitions: issue-port numbers, port and broadcast classes of an issue-queue
-// entry, and the oldest-first selection functions over the age matrix.
+// entry, the steering rules of ALU-class and load entries, and the oldest-first selection
+// functions over the age matrix.
 package wh_sched_pkg;
 
   import wh_cfg_pkg::*;
@@ -75,6 +76,58 @@ package wh_sched_pkg;
     return bc;
   endfunction
 
+  // Port an ALU-class or load entry requests (its steering): ALU0 or MEM0, ALU1 or MEM1, BRU.
+  // A pair is never steered to BRU (no waiting station there), a pair with a store tail only
+  // to ALU0 (one store-tail pair a cycle), a load only to MEM0 or MEM1.
+  typedef enum logic [1:0] {
+    SP_P0  = 2'd0,  // ALU0 (ALU class) or MEM0 (load)
+    SP_P1  = 2'd1,  // ALU1 or MEM1
+    SP_BRU = 2'd2   // BRU (single ALU operations only)
+  } steer_e;
+
+  // Steering at dispatch from slot w (and at a tail's attach, with is_pair set): single ALU
+  // operations by w mod 3 (ALU0, ALU1, BRU), pairs and loads by w mod 2, store-tail pairs ALU0.
+  function automatic steer_e steer_at_write(int unsigned w, logic is_pair, logic st_pair,
+                                            port_class_e pc);
+    steer_e st;
+    if (pc == PC_ALU && !is_pair) begin
+      st = steer_e'(w % 3);
+    end else if ((pc == PC_ALU && !st_pair) || pc == PC_LD) begin
+      st = steer_e'(w % 2);
+    end else begin
+      st = SP_P0;
+    end
+    return st;
+  endfunction
+
+  // Steering of an ALU-class entry whose source is readied by the broadcast of issue port b
+  // (ALU0, ALU1 or BRU): the producer's port, except where the entry may not go there.
+  function automatic steer_e steer_at_wakeup(int unsigned b, logic is_pair, logic st_pair);
+    steer_e st;
+    if (st_pair || (is_pair && b == PortBru)) begin
+      st = SP_P0;
+    end else begin
+      st = steer_e'(b);
+    end
+    return st;
+  endfunction
+
+  // Steering after a cycle in which the entry requested and was not granted: the next port
+  // of its class (ALU0, ALU1, BRU for single ALU operations; ALU0, ALU1 for pairs; MEM0, MEM1
+  // for loads; a store-tail pair stays on ALU0).
+  function automatic steer_e steer_after_loss(steer_e cur, logic is_pair, logic st_pair,
+                                              port_class_e pc);
+    steer_e st;
+    if (pc == PC_ALU && st_pair) begin
+      st = SP_P0;
+    end else if (pc == PC_ALU && !is_pair) begin
+      st = (cur == SP_P0) ? SP_P1 : (cur == SP_P1) ? SP_BRU : SP_P0;
+    end else begin
+      st = (cur == SP_P0) ? SP_P1 : SP_P0;
+    end
+    return st;
+  endfunction
+
   // One-hot: the requesting entry with no older requesting entry.
   function automatic iq_vec_t oldest(iq_vec_t req, iq_mat_t older);
     iq_vec_t sel;
@@ -84,7 +137,8 @@ package wh_sched_pkg;
     return sel;
   endfunction
 
-  // One-hot: the oldest request once the oldest is removed (a second pass of the same trees).
+  // One-hot: the oldest request once the oldest is removed (a second pass of the same trees;
+  // used by allocation only, which reads registered state).
   function automatic iq_vec_t second_oldest(iq_vec_t req, iq_mat_t older);
     return oldest(req & ~oldest(req, older), older);
   endfunction

@@ -1,80 +1,50 @@
-// Age-based select over the six issue ports.
+// Age-based select over the six issue ports, one oldest-first pass per port.
 // Latency: combinational; the caller registers the grants (select stage of the loop).
 // Handshakes: block_i[p] high means no grant on port p this cycle. Each grant_o[p] is one-hot
-// or zero, and no entry is granted on two ports. ALU0/ALU1 take the two oldest ALU-class
-// requests (the oldest on ALU0 when both lanes are free, else on the free lane); of two pairs
-// with store tails only the older is granted in one cycle. MEM0 takes the oldest memory
-// request, load or store; MEM1 the oldest load that MEM0 did not take. BRU takes the oldest
-// branch, or, when no branch requests, the oldest single ALU operation (not a pair: the port
-// has no waiting station) that neither ALU lane was granted.
+// or zero, and no entry is granted on two ports. Every port's request vector is formed from
+// registered entry state (class, steering) and the port blocks before the age pass, so no
+// port's grant depends on another port's grant of the same cycle. ALU0 takes the oldest
+// ALU-class request steered to it, ALU1 likewise; a lane that is blocked hands its steered
+// requests to the other lane. BRU takes the oldest branch, or, when no branch requests, the
+// oldest single ALU operation steered to BRU. MEM0 takes the oldest store or load steered to
+// it, MEM1 the oldest load steered to it; a blocked memory port hands its loads to the other.
 module wh_sched_select
   import wh_cfg_pkg::*;
   import wh_sched_pkg::*;
 (
+    // Requests by class (valid, ready, not held, not killed)
     input  iq_vec_t                  req_alu_i,
-    input  iq_vec_t                  is_pair_i,  // entry holds a pair
     input  iq_vec_t                  req_bru_i,
     input  iq_vec_t                  req_mdu_i,
     input  iq_vec_t                  req_ld_i,
     input  iq_vec_t                  req_st_i,
-    input  iq_vec_t                  st_pair_i,  // pair with a store tail
-    input  iq_mat_t                  older_i,    // [i][j]: j is older than i
+    // Steering of ALU-class and load entries (registered), one-hot per entry
+    input  iq_vec_t                  steer_p0_i,   // ALU0 or MEM0
+    input  iq_vec_t                  steer_p1_i,   // ALU1 or MEM1
+    input  iq_vec_t                  steer_bru_i,  // BRU (single ALU operations)
+    // Age order and port blocks
+    input  iq_mat_t                  older_i,      // [i][j]: j is older than i
     input  logic    [IssuePorts-1:0] block_i,
     output iq_vec_t [IssuePorts-1:0] grant_o
 );
 
-  iq_vec_t alu_first;
-  iq_vec_t alu_second;
-  iq_vec_t ld_first;
-  iq_vec_t ld_second;
-  iq_vec_t mem_first;
-  iq_vec_t alu_single_left;
-  logic    bru_has_branch;
-  logic    lane0_free;
-  logic    lane1_free;
-  logic    both_st_pairs;
-  logic    mem0_takes_load;
+  iq_vec_t [IssuePorts-1:0] port_req;
 
-  assign alu_first  = oldest(req_alu_i, older_i);
-  assign alu_second = second_oldest(req_alu_i, older_i);
-  assign ld_first   = oldest(req_ld_i, older_i);
-  assign ld_second  = second_oldest(req_ld_i, older_i);
-  assign mem_first  = oldest(req_ld_i | req_st_i, older_i);
-
-  // ALU lanes. Both store-tail pairs would need agu slot 0 in the same cycle.
-  assign lane0_free    = ~block_i[PortAlu0];
-  assign lane1_free    = ~block_i[PortAlu1];
-  assign both_st_pairs = (|(alu_first & st_pair_i)) & (|(alu_second & st_pair_i));
-
+  // Request vectors: one AND-OR level on registered vectors and the blocks.
   always_comb begin
-    grant_o[PortAlu0] = '0;
-    grant_o[PortAlu1] = '0;
-    if (lane0_free) begin
-      grant_o[PortAlu0] = alu_first;
-      if (lane1_free && !both_st_pairs) begin
-        grant_o[PortAlu1] = alu_second;
-      end
-    end else if (lane1_free) begin
-      grant_o[PortAlu1] = alu_first;
-    end
+    port_req[PortAlu0] = req_alu_i & (steer_p0_i | (steer_p1_i & {IqEntries{block_i[PortAlu1]}}));
+    port_req[PortAlu1] = req_alu_i & (steer_p1_i | (steer_p0_i & {IqEntries{block_i[PortAlu0]}}));
+    port_req[PortBru] = (|req_bru_i) ? req_bru_i : (req_alu_i & steer_bru_i);
+    port_req[PortMdu] = req_mdu_i;
+    port_req[PortMem0] = req_st_i |
+        (req_ld_i & (steer_p0_i | (steer_p1_i & {IqEntries{block_i[PortMem1]}})));
+    port_req[PortMem1] = req_ld_i & (steer_p1_i | (steer_p0_i & {IqEntries{block_i[PortMem0]}}));
   end
 
-  // BRU port: branches first; otherwise a third ALU pass over the single operations the lanes
-  // left (the lane grants come from the two earlier passes and the registered blocks).
-  assign bru_has_branch  = |req_bru_i;
-  assign alu_single_left = req_alu_i & ~is_pair_i & ~(grant_o[PortAlu0] | grant_o[PortAlu1]);
-  always_comb begin
-    grant_o[PortBru] = '0;
-    if (!block_i[PortBru]) begin
-      grant_o[PortBru] = bru_has_branch ? oldest(req_bru_i, older_i) :
-          oldest(alu_single_left, older_i);
-    end
+  // One age pass per port. The branch test of BRU (a 48-input OR) runs beside the ALU
+  // requests' AND and selects the vector before the pass.
+  for (genvar p = 0; p < IssuePorts; p++) begin : gen_port
+    assign grant_o[p] = block_i[p] ? '0 : oldest(port_req[p], older_i);
   end
-  assign grant_o[PortMdu]  = block_i[PortMdu] ? '0 : oldest(req_mdu_i, older_i);
-
-  // Memory ports. When MEM0 takes a load it is the oldest load, so MEM1 takes the second.
-  assign mem0_takes_load   = ~block_i[PortMem0] & (|(mem_first & req_ld_i));
-  assign grant_o[PortMem0] = block_i[PortMem0] ? '0 : mem_first;
-  assign grant_o[PortMem1] = block_i[PortMem1] ? '0 : (mem0_takes_load ? ld_second : ld_first);
 
 endmodule

@@ -18,9 +18,12 @@ bind wh_sched wh_sched_chk i_sched_chk (
     .disp_ready_i (disp_ready),
     .disp_valid_i (dispatch_i.valid),
     .disp_entry_i (dispatch_i.entry),
-    .br_kill_i    (flush_i.br_kill),
-    .br_rob_id_i  (flush_i.br_rob_id),
+    .kill_mask_i  (flush_i.kill_mask),
     .is_pair_i    (is_pair),
-    .head_rob_id_i(rob_id),
-    .tail_i       (i_payload.tail_q)
+    .br_mask_i    (br_mask),
+    .tail_mask_i  (tail_mask),
+    .steer_p0_i   (steer_p0),
+    .steer_p1_i   (steer_p1),
+    .steer_bru_i  (steer_bru),
+    .pend_i       (i_iq.pend_q)
 );

@@ -1,6 +1,8 @@
 // Dispatch generator of the scheduler bench: plays rename. It draws random dependence graphs of
-// single ops and pairs (or one dependence chain), allocates tags and ROB identifiers, and sets
-// the source ready bits the way rename's busy table does.
+// single ops and pairs (or one dependence chain), allocates tags, ROB identifiers and branch
+// checkpoints, gives every op the mask of the older unresolved branches, sets the source ready
+// bits the way rename's busy table does, and dispatches heads whose tails it attaches (or not)
+// in the next cycle.
 class sched_gen;
   sched_model m;
   int mode;  // MODE_* below
@@ -14,6 +16,19 @@ class sched_gen;
   localparam int ModeChainPair = 2;
   localparam int ModeChainsAlu = 3;  // `chains` interleaved chains of single ALU ops
   int unsigned chains = 1;
+  // Pending heads written in the last cycle, per dispatch slot, and the producers older than
+  // each (sources its tail may take)
+  sched_op pend_prev[DecodeWidth];
+  preg_t pend_pool[DecodeWidth][$];
+  bit no_ckpt;  // ops built now take no checkpoint (between a head and its tail)
+  preg_t pool_before[$];
+  // This cycle's attach, per slot, as driven
+  bit att_valid[DecodeWidth];
+  exec_uop_t att_tail[DecodeWidth];
+  bit att_src_valid[DecodeWidth];
+  preg_t att_src_tag[DecodeWidth];
+  bit att_src_ready[DecodeWidth];
+  int unsigned pending_pct = 0;  // percent of single ALU ops dispatched as pending heads
 
   function new(sched_model m);
     this.m = m;
@@ -160,6 +175,23 @@ class sched_gen;
     end
     set_sources(op, nsrc);
     op.ent.dst_valid = dst;
+    // Branch mask: the checkpoints of older unresolved branches; a branch (or a pair whose
+    // tail is a branch) then takes a free checkpoint of its own.
+    op.ent.head.br_mask = m.owned_mask();
+    op.ent.tail.br_mask = op.ent.head.br_mask;
+    if (!no_ckpt && (fu == FU_BRU || (op.ent.is_pair && op.ent.tail.fu == FU_BRU)) && m.alloc_ckpt(
+            op
+        ) >= 0) begin
+      if (op.ent.is_pair) begin
+        op.ent.tail.has_ckpt = 1'b1;
+        op.ent.tail.ckpt = ckpt_t'(op.ckpt);
+      end else begin
+        op.ent.head.has_ckpt = 1'b1;
+        op.ent.head.ckpt = ckpt_t'(op.ckpt);
+      end
+      op.br_rob_id = op.last_rob_id;
+    end
+    pool_before = m.pool;
     if (dst) begin
       op.ent.dst_tag = m.alloc_tag();
       op.ent.head.rd_valid = 1'b1;
@@ -225,6 +257,7 @@ class sched_gen;
     if (m.window() + 3 * DecodeWidth + 2 >= RobEntries) return;
     if (($urandom % 100) >= disp_pct) return;
     n = (mode == ModeChainsAlu) ? DecodeWidth : 1 + $urandom % DecodeWidth;
+    no_ckpt = 0;
     for (int unsigned w = 0; w < n && remaining > 0; w++) begin
       sched_op op;
       int kind;
@@ -249,8 +282,13 @@ class sched_gen;
         // Pair with one instruction between head and tail, in the next slot.
         sched_op mid;
         rob_id_t head_rob = m.next_rob;
+        // The tail is younger than the op between: neither takes a checkpoint.
+        no_ckpt = 1;
         op = build(7, head_rob, 2);
         mid = build(0, rob_inc(head_rob, 1), 1);
+        no_ckpt = 0;
+        mid.slot = w + 1;
+        op.slot = w;
         gap_rob[rob_inc(head_rob, 1)] = 1'b1;
         slots[w] = op;
         w++;
@@ -261,24 +299,54 @@ class sched_gen;
       end else begin
         op = build(kind, m.next_rob, 1);
         m.next_rob = rob_inc(m.next_rob, op.ent.is_pair ? 2 : 1);
+        // A head whose tail comes with the next group: the ops after it in this group are
+        // older than the tail and take no checkpoint.
+        if (kind == 0 && op.ent.dst_valid && ($urandom % 100) < pending_pct) begin
+          op.ent.tail_pending = 1'b1;
+          op.tail_pending = 1'b1;
+          pend_pool[w] = pool_before;
+          no_ckpt = 1;
+        end
       end
+      op.slot = w;
       if (op.ent.dst_valid) m.pool_push(op.ent.dst_tag);
       slots[w] = op;
       remaining--;
     end
   endfunction
 
-  // A mispredicting branch for a kill: the last instruction of a random op in flight, never an
-  // instruction between a pair's head and tail.
-  function bit pick_branch(output rob_id_t br);
-    sched_op cand[$];
-    foreach (m.rob_q[i]) begin
-      if (!m.rob_q[i].killed && !gap_rob.exists(m.rob_q[i].ent.head.rob_id)) begin
-        cand.push_back(m.rob_q[i]);
+  // This cycle's attaches: for each head written with tail_pending in the last cycle, most of
+  // the time a tail (an ALU op or a store) with at most one source older than the head; it is
+  // presented whatever the cycle's kills, and taken only without one. Its ROB identifier comes
+  // first in this cycle's group.
+  function void make_attaches(bit br_kill, bit flush_all);
+    foreach (att_valid[w]) begin
+      att_valid[w] = 0;
+      att_tail[w] = rand_uop(FU_ALU, m.next_rob);
+      att_src_valid[w] = 1'($urandom);
+      att_src_tag[w] = preg_t'($urandom);
+      att_src_ready[w] = 1'($urandom);
+      if (pend_prev[w] == null) continue;
+      if (($urandom % 4) == 0) begin
+        if (!br_kill && !flush_all) m.pend_single++;
+        continue;
       end
+      att_valid[w] = 1;
+      att_tail[w]  = rand_uop((($urandom % 3) == 0) ? FU_ST : FU_ALU, m.next_rob);
+      if (att_tail[w].fu == FU_ST) att_tail[w].op = OP_STORE;
+      att_tail[w].rs1_from_head = 1'b1;
+      att_tail[w].br_mask = m.owned_mask();
+      att_src_valid[w] = ($urandom % 100) < 60;
+      att_src_tag[w] = preg_t'($urandom % ArchTags);
+      if (att_src_valid[w] && pend_pool[w].size() > 0) begin
+        preg_t t = pend_pool[w][$urandom%pend_pool[w].size()];
+        if (m.tag_used[t] && t != pend_prev[w].ent.dst_tag) att_src_tag[w] = t;
+      end
+      att_src_ready[w] = att_src_valid[w] ? m.tag_ready_at_dispatch(att_src_tag[w], 1'($urandom)) :
+          1'($urandom);
+      att_tail[w].rs2_valid = att_src_valid[w];
+      att_tail[w].rs2_preg = att_src_tag[w];
+      m.next_rob = rob_inc(m.next_rob, 1);
     end
-    if (cand.size() == 0) return 0;
-    br = cand[$urandom%cand.size()].last_rob_id;
-    return 1;
   endfunction
 endclass

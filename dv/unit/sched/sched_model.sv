@@ -16,6 +16,23 @@
 // MEM0 when its address part (source 0) or its data part (source 1) has not issued and has its
 // source ready; a select issues every such part (issue st_addr, st_data), and the entry is
 // freed with its last part. Every other MEM0 operation shows both flags set.
+//
+// Select, from the specification: each port takes the oldest request of its own vector in one
+// pass. ALU-class entries and loads carry a steering (ALU0/MEM0, ALU1/MEM1, BRU): set at
+// dispatch from the slot (single ALU ops slot mod 3, pairs and loads slot mod 2, store-tail
+// pairs ALU0), set to the producer's port when an own broadcast of ALU0, ALU1 or BRU readies a
+// source that was not ready (a pair woken by BRU and a store-tail pair: ALU0), and moved to the
+// next port of the class after a cycle in which the entry requested and was not granted. ALU0
+// takes the oldest ALU-class request steered to it, and those steered to ALU1 when ALU1 is
+// blocked; ALU1 likewise. BRU takes the oldest branch, or with none the oldest single ALU op
+// steered to BRU. MEM0 takes the oldest store or load steered to it (and MEM1's loads when MEM1
+// is blocked), MEM1 the oldest load steered to it (and MEM0's when MEM0 is blocked).
+//
+// Branch masks, from the architecture's branch-mask rules: every operation carries the bits of
+// the checkpoints of older unresolved branches; a kill removes every operation whose current
+// mask shares a bit with kill_mask; resolve_mask clears bits in every held mask, the issued
+// operation's included. A head dispatched with tail_pending is not selectable in the next
+// cycle, when an attach (not in a kill or flush cycle) makes it a pair with a third source.
 class sched_model;
   longint cycle;
   int unsigned errors;
@@ -106,6 +123,14 @@ class sched_model;
   int unsigned csr_held_mul;  // cycles a CSR op at the head was held back by a multiply
   int unsigned split_apart;  // plain stores whose two parts issued in different cycles
   int unsigned split_whole;  // ... in one select
+  // Checkpoints: the op owning each (null when free), own broadcasts of this cycle
+  sched_op ckpt_owner[BranchCkpts];
+  wakeup_t bus_now[OwnBuses];
+  int unsigned attached;  // tails attached
+  int unsigned attach_dropped;  // attach presented in a kill or flush cycle (not taken)
+  int unsigned pend_single;  // pending heads left single
+  int unsigned mask_kills_multi;  // kills with more than one bit in kill_mask
+  int unsigned resolved_bits;  // checkpoints resolved
   // Random blocking of the ports by the units (percent per cycle)
   int unsigned block_pct = 0;
   int unsigned miss_pct = 20;
@@ -153,6 +178,8 @@ class sched_model;
       if (t >= ArchTags) free_tags.push_back(preg_t'(t));
     end
     next_rob = '0;
+    foreach (ckpt_owner[k]) ckpt_owner[k] = null;
+    foreach (bus_now[b]) bus_now[b] = '0;
   endfunction
 
   function void error(string msg);
@@ -161,8 +188,145 @@ class sched_model;
     if (errors <= 10) $display("ERROR cycle %0d: %s", cycle, msg);
   endfunction
 
-  function bit kill_hits(rob_id_t id, bit br_kill, rob_id_t br_rob_id, bit flush_all);
-    return flush_all || (br_kill && rob_younger(id, br_rob_id));
+  function bit mask_hits(br_mask_t mask, br_mask_t kill_mask, bit flush_all);
+    return flush_all || ((mask & kill_mask) != '0);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Checkpoints (played as rename does): owned bits, allocation, kills and resolution.
+  // ---------------------------------------------------------------------------------------
+  function br_mask_t owned_mask();
+    br_mask_t mk = '0;
+    foreach (ckpt_owner[k]) if (ckpt_owner[k] != null) mk[k] = 1'b1;
+    return mk;
+  endfunction
+
+  function int alloc_ckpt(sched_op op);
+    int free[$];
+    foreach (ckpt_owner[k]) if (ckpt_owner[k] == null) free.push_back(k);
+    if (free.size() == 0) return -1;
+    op.ckpt = free[$urandom_range(0, free.size()-1)];
+    ckpt_owner[op.ckpt] = op;
+    return op.ckpt;
+  endfunction
+
+  function void release_ckpt(sched_op op);
+    if (op.ckpt >= 0 && ckpt_owner[op.ckpt] == op) ckpt_owner[op.ckpt] = null;
+  endfunction
+
+  // A mispredict: one or two unresolved owners in flight; br_rob_id is the older one's.
+  function bit pick_kill(output br_mask_t kill_mask, output rob_id_t br_rob_id);
+    sched_op cand[$];
+    sched_op a;
+    kill_mask = '0;
+    br_rob_id = '0;
+    foreach (ckpt_owner[k]) begin
+      if (ckpt_owner[k] != null && !ckpt_owner[k].killed && !ckpt_owner[k].resolved &&
+          ckpt_owner[k].disp_cycle >= 0) begin
+        cand.push_back(ckpt_owner[k]);
+      end
+    end
+    if (cand.size() == 0) return 0;
+    a = cand[$urandom_range(0, cand.size()-1)];
+    kill_mask[a.ckpt] = 1'b1;
+    br_rob_id = a.br_rob_id;
+    if (cand.size() > 1 && ($urandom % 4) == 0) begin
+      sched_op b = cand[$urandom_range(0, cand.size()-1)];
+      kill_mask[b.ckpt] = 1'b1;
+      if (rob_younger(br_rob_id, b.br_rob_id)) br_rob_id = b.br_rob_id;
+    end
+    return 1;
+  endfunction
+
+  // Branches resolved as predicted this cycle: owners selected before, not killed now.
+  function br_mask_t pick_resolves(br_mask_t kill_mask, bit flush_all);
+    br_mask_t mk = '0;
+    if (flush_all) return mk;
+    foreach (ckpt_owner[k]) begin
+      sched_op o = ckpt_owner[k];
+      if (o == null || o.killed || o.resolved || kill_mask[k]) continue;
+      if ((o.cur_mask & kill_mask) != '0) continue;
+      if (o.sel_cycle >= 0 && o.sel_cycle < cycle && ($urandom % 4) == 0) mk[k] = 1'b1;
+    end
+    return mk;
+  endfunction
+
+  // End of a cycle's masks: resolved bits leave every mask, their checkpoints become free.
+  function void apply_resolve(br_mask_t resolve_mask);
+    foreach (rob_q[i]) begin
+      rob_q[i].cur_mask &= ~resolve_mask;
+      rob_q[i].cur_tmask &= ~resolve_mask;
+    end
+    foreach (rr_next[p]) begin
+      if (rr_next[p] != null) begin
+        rr_next[p].cur_mask &= ~resolve_mask;
+        rr_next[p].cur_tmask &= ~resolve_mask;
+      end
+    end
+    foreach (ckpt_owner[k]) begin
+      if (resolve_mask[k] && ckpt_owner[k] != null) begin
+        ckpt_owner[k].resolved = 1;
+        ckpt_owner[k] = null;
+        resolved_bits++;
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Steering, from the specification (see the header).
+  // ---------------------------------------------------------------------------------------
+  function int steer_at_write(int slot, bit is_pair, bit st_pair, int pclass);
+    if (pclass == CLS_ALU && !is_pair) return slot % 3;
+    if ((pclass == CLS_ALU && !st_pair) || pclass == CLS_LD) return slot % 2;
+    return 0;
+  endfunction
+
+  function int steer_at_wakeup(int b, bit is_pair, bit st_pair);
+    if (st_pair || (is_pair && b == 2)) return 0;
+    return b;
+  endfunction
+
+  function int steer_after_loss(int cur, bit is_pair, bit st_pair, int pclass);
+    if (pclass == CLS_ALU && st_pair) return 0;
+    if (pclass == CLS_ALU && !is_pair) return (cur + 1) % 3;
+    return (cur == 0) ? 1 : 0;
+  endfunction
+
+  // An own broadcast of ALU0, ALU1 or BRU this cycle that readies a source not ready before.
+  function void wakeup_steer();
+    foreach (iq[i]) begin
+      sched_op op = iq[i];
+      if (op.pclass != CLS_ALU || op.disp_cycle >= cycle) continue;
+      for (int b = 2; b >= 0; b--) begin
+        if (!bus_now[b].valid) continue;
+        for (int s = 0; s < IqSources; s++) begin
+          if (op.ent.src_valid[s] && !op.ent.src_ready[s] && op.src_wr_cycle[s] < cycle &&
+              op.ent.src_tag[s] == bus_now[b].tag && tag_bcast[bus_now[b].tag] == cycle) begin
+            op.steer = steer_at_wakeup(b, op.ent.is_pair, op.st_pair);
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Attach in this cycle of a tail to a head dispatched with tail_pending in the last one.
+  function void attach(sched_op op, exec_uop_t tail, bit src_valid, preg_t src_tag, bit src_ready,
+                       int slot);
+    op.ent.is_pair = 1'b1;
+    op.ent.tail = tail;
+    op.ent.src_valid[2] = src_valid;
+    op.ent.src_tag[2] = src_tag;
+    op.ent.src_ready[2] = src_ready;
+    op.src_wr_cycle[2] = cycle;
+    if (src_valid) tag_refs[src_tag]++;
+    op.pclass = CLS_ALU;
+    op.st_pair = (tail.fu == FU_ST);
+    op.bcast = op.ent.dst_valid ? BC_L1 : BC_NONE;
+    op.steer = steer_at_write(slot, 1'b1, op.st_pair, CLS_ALU);
+    op.last_rob_id = tail.rob_id;
+    op.cur_tmask = tail.br_mask;
+    op.attach_cycle = cycle;
+    attached++;
   endfunction
 
   // ---------------------------------------------------------------------------------------
@@ -278,7 +442,7 @@ class sched_model;
     if (!op.ent.src_valid[s] || op.ent.src_ready[s]) return 0;
     if (b != Pending && b < c) return 0;
     if (op.pclass == CLS_ST) return 0;
-    return (sb > -1000) && (op.disp_cycle < sb) && (sb < c) && (c <= sb + 2);
+    return (sb > -1000) && (op.src_wr_cycle[s] < sb) && (sb < c) && (c <= sb + 2);
   endfunction
 
   // Port blocks requested by the units this cycle (random), and the divider's busy signal.
@@ -302,11 +466,12 @@ class sched_model;
   // ---------------------------------------------------------------------------------------
   // Checks of this cycle's outputs, before the kills of this cycle are applied to the model.
   // ---------------------------------------------------------------------------------------
-  function void check_outputs(
-      logic [NumPorts-1:0] iss_valid, exec_uop_t iss_uop[NumPorts], logic [1:0] iss_pair,
-      exec_uop_t iss_tail[2], logic iss_st_addr, logic iss_st_data, wakeup_t own_bus[OwnBuses],
-      bit br_kill, rob_id_t br_rob_id, bit flush_all, int unsigned ev_issued, int unsigned ev_full,
-      int unsigned ev_replay, int unsigned ev_recov, bit ready);
+  function void check_outputs(logic [NumPorts-1:0] iss_valid, exec_uop_t iss_uop[NumPorts],
+                              logic [1:0] iss_pair, exec_uop_t iss_tail[2], logic iss_st_addr,
+                              logic iss_st_data, wakeup_t own_bus[OwnBuses], bit br_kill,
+                              rob_id_t br_rob_id, br_mask_t kill_mask, br_mask_t resolve_mask,
+                              bit flush_all, int unsigned ev_issued, int unsigned ev_full,
+                              int unsigned ev_replay, int unsigned ev_recov, bit ready);
     int unsigned n_rr = 0;
     int unsigned n_sq = 0;
     bit recov_end = 0;
@@ -315,9 +480,17 @@ class sched_model;
     // Register-read stage: the ops selected last cycle, unless killed now.
     for (int p = 0; p < NumPorts; p++) begin
       sched_op op = rr_cur[p];
-      bit exp_valid = (op != null) && !rr_cur_sq[p] && !kill_hits(
-          op.ent.head.rob_id, br_kill, br_rob_id, flush_all
+      bit exp_valid = (op != null) && !rr_cur_sq[p] && !mask_hits(
+          op.cur_mask, kill_mask, flush_all
       );
+      exec_uop_t exp_head;
+      exec_uop_t exp_tail;
+      if (op != null) begin
+        exp_head = op.ent.head;
+        exp_head.br_mask = op.cur_mask & ~resolve_mask;
+        exp_tail = op.ent.tail;
+        exp_tail.br_mask = op.cur_tmask & ~resolve_mask;
+      end
       if (op != null) n_rr++;
       if (op != null && rr_cur_sq[p]) n_sq++;
       if (iss_valid[p] !== exp_valid) begin
@@ -329,7 +502,7 @@ class sched_model;
               (op != null) ? op.describe() : "none selected"
               ));
       end else if (exp_valid) begin
-        if (iss_uop[p] !== op.ent.head) begin
+        if (iss_uop[p] !== exp_head) begin
           error($sformatf(
                 "port %0d payload differs for %s (got rob %0d)",
                 p,
@@ -349,7 +522,7 @@ class sched_model;
         if (p < 2) begin
           if (iss_pair[p] !== op.ent.is_pair) begin
             error($sformatf("port %0d is_pair %0b for %s", p, iss_pair[p], op.describe()));
-          end else if (op.ent.is_pair && iss_tail[p] !== op.ent.tail) begin
+          end else if (op.ent.is_pair && iss_tail[p] !== exp_tail) begin
             error($sformatf("port %0d tail payload differs for %s", p, op.describe()));
           end
         end
@@ -393,6 +566,7 @@ class sched_model;
         own_bc.delete(i);
       end
     end
+    foreach (exp_bus[b]) bus_now[b] = exp_bus[b];
     for (int b = 0; b < OwnBuses; b++) begin
       if (own_bus[b].valid !== exp_bus[b].valid ||
           (exp_bus[b].valid && own_bus[b].tag !== exp_bus[b].tag)) begin
@@ -424,19 +598,30 @@ class sched_model;
       tag_live[op.ent.dst_tag] = 0;
     end
     if (op.is_div && op.uid == div_uid) div_busy_until = -1;
+    release_ckpt(op);
   endfunction
 
-  function void apply_kill(bit br_kill, rob_id_t br_rob_id, bit flush_all);
+  function void apply_kill(bit br_kill, rob_id_t br_rob_id, br_mask_t kill_mask, bit flush_all);
     if (!br_kill && !flush_all) return;
     if (flush_all) flushes++;
     else kills++;
+    if (!flush_all && $countones(kill_mask) > 1) mask_kills_multi++;
     foreach (rob_q[i]) begin
-      if (!rob_q[i].killed && kill_hits(
-              rob_q[i].ent.head.rob_id, br_kill, br_rob_id, flush_all
+      bit by_mask = mask_hits(rob_q[i].cur_mask, kill_mask, flush_all);
+      // The bench's own consistency: the masks name exactly the ops younger than the branch.
+      if (!flush_all && !rob_q[i].killed && by_mask != rob_younger(
+              rob_q[i].ent.head.rob_id, br_rob_id
           )) begin
+        error($sformatf("bench: mask kill %0b differs from age for %s", by_mask, rob_q[i].describe()
+              ));
+      end
+      if (!rob_q[i].killed && by_mask) begin
         kill_op(rob_q[i]);
       end
     end
+    // The mispredicted branches' own checkpoints are free again.
+    foreach (ckpt_owner[k]) if (kill_mask[k]) ckpt_owner[k] = null;
+    if (flush_all) foreach (ckpt_owner[k]) ckpt_owner[k] = null;
     for (int i = iq.size() - 1; i >= 0; i--) if (iq[i].killed) iq.delete(i);
     // Broadcasts after this cycle of killed ops do not happen.
     for (int i = own_bc.size() - 1; i >= 0; i--) begin
@@ -475,6 +660,7 @@ class sched_model;
 
   function bit op_ready(sched_op op);
     if (op.disp_cycle >= cycle) return 0;
+    if (op.tail_pending && cycle == op.disp_cycle + 1) return 0;  // waits for its attach
     if (op.sel_cycle >= 0 || op.held_until >= cycle) return 0;  // held in a load shadow
     if (op.split) return ready_parts(op) != 2'b00;
     for (int s = 0; s < IqSources; s++) begin
@@ -494,6 +680,11 @@ class sched_model;
     return (c.size() == 0) ? null : c[$urandom_range(0, c.size()-1)];
   endfunction
 
+  function bit selected_now(sched_op op);
+    foreach (rr_next[p]) if (rr_next[p] == op) return 1;
+    return 0;
+  endfunction
+
   // Oldest candidate of a class, excluding one op.
   function sched_op oldest_of(sched_op cand[$], sched_op exclude);
     sched_op best = null;
@@ -511,10 +702,8 @@ class sched_model;
     sched_op bru[$];
     sched_op mdu[$];
     sched_op ld[$];
-    sched_op mem[$];
-    sched_op a1;
-    sched_op a2;
-    sched_op m0;
+    sched_op st[$];
+    sched_op req[NumPorts][$];
     bit csr_head_req = 0;
     logic [NumPorts-1:0] blk = unit_block;
     blk[0] |= pair_prev[0];
@@ -541,39 +730,35 @@ class sched_model;
             mdu.push_back(iq[i]);
           end
         end
-        CLS_LD: begin
-          ld.push_back(iq[i]);
-          mem.push_back(iq[i]);
-        end
-        default: mem.push_back(iq[i]);
+        CLS_LD:  ld.push_back(iq[i]);
+        default: st.push_back(iq[i]);
       endcase
     end
-    a1 = oldest_of(alu, null);
-    a2 = (a1 != null) ? oldest_of(alu, a1) : null;
-    if (!blk[0]) begin
-      rr_next[0] = a1;
-      if (!blk[1] && !(a1 != null && a2 != null && a1.st_pair && a2.st_pair)) rr_next[1] = a2;
-    end else if (!blk[1]) begin
-      rr_next[1] = a1;
+    // Per-port request vectors from the steering and the blocks; one oldest pick per port.
+    foreach (alu[i]) begin
+      if (alu[i].steer == 0 || (alu[i].steer == 1 && blk[1])) req[0].push_back(alu[i]);
+      if (alu[i].steer == 1 || (alu[i].steer == 0 && blk[0])) req[1].push_back(alu[i]);
+      if (alu[i].steer == 2 && !alu[i].ent.is_pair) req[2].push_back(alu[i]);
     end
-    // BRU: the oldest branch; with none, the oldest single ALU op the lanes did not take.
-    if (!blk[2]) begin
-      if (bru.size() > 0) begin
-        rr_next[2] = oldest_of(bru, null);
-      end else begin
-        sched_op singles[$];
-        foreach (alu[i]) begin
-          if (!alu[i].ent.is_pair && alu[i] != rr_next[0] && alu[i] != rr_next[1]) begin
-            singles.push_back(alu[i]);
-          end
-        end
-        rr_next[2] = oldest_of(singles, null);
+    if (bru.size() > 0) req[2] = bru;
+    req[PortMdu]  = mdu;
+    req[PortMem0] = st;
+    foreach (ld[i]) begin
+      if (ld[i].steer == 0 || (ld[i].steer == 1 && blk[PortMem1])) req[PortMem0].push_back(ld[i]);
+      if (ld[i].steer == 1 || (ld[i].steer == 0 && blk[PortMem0])) req[PortMem1].push_back(ld[i]);
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      if (!blk[p]) rr_next[p] = oldest_of(req[p], null);
+    end
+    // Requesting ALU-class entries and loads that no port took move to the next port.
+    foreach (alu[i]) begin
+      if (!selected_now(alu[i])) begin
+        alu[i].steer = steer_after_loss(alu[i].steer, alu[i].ent.is_pair, alu[i].st_pair, CLS_ALU);
       end
     end
-    if (!blk[PortMdu]) rr_next[PortMdu] = oldest_of(mdu, null);
-    m0 = blk[PortMem0] ? null : oldest_of(mem, null);
-    rr_next[PortMem0] = m0;
-    if (!blk[PortMem1]) rr_next[PortMem1] = oldest_of(ld, m0);
+    foreach (ld[i]) begin
+      if (!selected_now(ld[i])) ld[i].steer = steer_after_loss(ld[i].steer, 0, 0, CLS_LD);
+    end
     // Record the selects and what they cause.
     st_pair_prev2 = st_pair_prev1;
     st_pair_prev1 = 0;
@@ -672,6 +857,7 @@ class sched_model;
   // ---------------------------------------------------------------------------------------
   function void dispatch(sched_op op, bit written);
     if (!written) begin
+      release_ckpt(op);
       if (op.ent.dst_valid) begin
         tag_done[op.ent.dst_tag] = 1;
         tag_live[op.ent.dst_tag] = 0;
@@ -681,6 +867,10 @@ class sched_model;
     end
     op.disp_cycle = cycle;
     dispatched++;
+    op.cur_mask = op.ent.head.br_mask;
+    op.cur_tmask = op.ent.tail.br_mask;
+    op.steer = steer_at_write(op.slot, op.ent.is_pair, op.st_pair, op.pclass);
+    foreach (op.src_wr_cycle[s]) op.src_wr_cycle[s] = cycle;
     for (int s = 0; s < IqSources; s++) begin
       if (op.ent.src_valid[s]) tag_refs[op.ent.src_tag[s]]++;
     end

@@ -1,7 +1,8 @@
 // Scheduler unit bench. Plays rename (dispatch), the execution units (port blocks, divider,
 // CSR and load broadcasts, speculative load wakeups with hits and cancels) and the branch unit
-// and ROB (br_kill, flush_all), and checks every cycle's issue and wakeup outputs against the
-// reference model. Phases: a chain of dependent
+// and ROB (br_kill with its kill mask, resolve masks, flush_all), and checks every cycle's issue
+// and wakeup outputs against the reference model. Rename's part includes branch checkpoints and
+// masks, and heads dispatched with tail_pending whose tails it attaches in the next cycle. Phases: a chain of dependent
 // single ALU ops, a chain of pairs and six interleaved single-op chains (throughput measured,
 // the third using the BRU port for ALU ops), random dependence graphs with
 // kills and port blocks, and a reset under traffic.
@@ -55,7 +56,8 @@ module tb;
 
   // Inputs of this cycle: kill, port blocks, external wakeups, dispatch.
   task automatic drive_inputs(output sched_op slots[DecodeWidth], output bit br_kill,
-                              output rob_id_t br_rob_id, output bit flush_all);
+                              output rob_id_t br_rob_id, output br_mask_t kill_mask,
+                              output br_mask_t resolve_mask, output bit flush_all);
     wakeup_t exec_bus;
     wakeup_t [1:0] lsu_bus;
     wakeup_t [1:0] spec_bus;
@@ -64,15 +66,28 @@ module tb;
     br_kill   = 1'b0;
     flush_all = 1'b0;
     br_rob_id = rob_id_t'($urandom);
+    kill_mask = '0;
     if (flush_pct != 0 && ($urandom % 1000) < flush_pct) begin
       flush_all = 1'b1;
     end else if (br_pct != 0 && ($urandom % 1000) < br_pct) begin
-      br_kill = gen.pick_branch(br_rob_id);
+      br_kill = m.pick_kill(kill_mask, br_rob_id);
     end
-    flush.br_kill   = br_kill;
-    flush.br_rob_id = br_rob_id;
-    flush.br_ckpt   = '0;
-    flush.flush_all = flush_all;
+    resolve_mask       = m.pick_resolves(kill_mask, flush_all);
+    flush.br_kill      = br_kill;
+    flush.br_rob_id    = br_rob_id;
+    flush.br_ckpt      = '0;
+    flush.kill_mask    = kill_mask;
+    flush.resolve_mask = resolve_mask;
+    flush.flush_all    = flush_all;
+    // Attaches of the heads dispatched with tail_pending in the last cycle.
+    gen.make_attaches(br_kill, flush_all);
+    for (int w = 0; w < DecodeWidth; w++) begin
+      dispatch.attach_valid[w]     = gen.att_valid[w];
+      dispatch.attach_tail[w]      = gen.att_tail[w];
+      dispatch.attach_src_valid[w] = gen.att_src_valid[w];
+      dispatch.attach_src_tag[w]   = gen.att_src_tag[w];
+      dispatch.attach_src_ready[w] = gen.att_src_ready[w];
+    end
     // ROB head: mostly a CSR op held in the queue (it may then select), else any identifier.
     begin
       sched_op c = m.any_csr();
@@ -112,6 +127,8 @@ module tb;
     bit br_kill;
     bit flush_all;
     rob_id_t br_rob_id;
+    br_mask_t kill_mask;
+    br_mask_t resolve_mask;
     exec_uop_t uops[NumPorts];
     exec_uop_t tails[2];
     wakeup_t own[OwnBuses];
@@ -119,23 +136,35 @@ module tb;
     @(posedge clk);
     #1;
     ready = dispatch.ready;
-    drive_inputs(slots, br_kill, br_rob_id, flush_all);
+    drive_inputs(slots, br_kill, br_rob_id, kill_mask, resolve_mask, flush_all);
     #1;
     foreach (uops[p]) uops[p] = issue.uop[p];
     foreach (tails[k]) tails[k] = issue.tail[k];
     foreach (own[b]) own[b] = sched_wakeup.bus[b];
     m.check_outputs(issue.valid, uops, issue.is_pair, tails, issue.st_addr, issue.st_data, own,
-                    br_kill, br_rob_id, flush_all, 32'(perf.inc[EV_ISSUED]),
-                    32'(perf.inc[EV_IQ_FULL]), 32'(perf.inc[EV_SCHED_REPLAY]),
-                    32'(perf.inc[EV_MISP_RECOVERY]), ready);
-    m.apply_kill(br_kill, br_rob_id, flush_all);
+                    br_kill, br_rob_id, kill_mask, resolve_mask, flush_all,
+                    32'(perf.inc[EV_ISSUED]), 32'(perf.inc[EV_IQ_FULL]),
+                    32'(perf.inc[EV_SCHED_REPLAY]), 32'(perf.inc[EV_MISP_RECOVERY]), ready);
+    m.apply_kill(br_kill, br_rob_id, kill_mask, flush_all);
     m.select(issue.port_block);
+    m.wakeup_steer();
+    for (int w = 0; w < DecodeWidth; w++) begin
+      if (gen.att_valid[w] && !br_kill && !flush_all) begin
+        m.attach(gen.pend_prev[w], gen.att_tail[w], gen.att_src_valid[w], gen.att_src_tag[w],
+                 gen.att_src_ready[w], w);
+      end else if (gen.att_valid[w]) begin
+        m.attach_dropped++;
+      end
+      gen.pend_prev[w] = null;
+    end
     for (int w = 0; w < DecodeWidth; w++) begin
       if (slots[w] != null) begin
-        m.dispatch(slots[w], ready && !m.kill_hits(
-                   slots[w].ent.head.rob_id, br_kill, br_rob_id, flush_all));
+        bit written = ready && !m.mask_hits(slots[w].ent.head.br_mask, kill_mask, flush_all);
+        m.dispatch(slots[w], written);
+        if (written && slots[w].tail_pending) gen.pend_prev[w] = slots[w];
       end
     end
+    m.apply_resolve(resolve_mask);
     m.end_cycle();
     total_cycles++;
   endtask
@@ -167,8 +196,12 @@ module tb;
   task automatic apply_reset(int unsigned cycles);
     rst = 1'b1;
     dispatch.valid = '0;
+    dispatch.attach_valid = '0;
     flush.br_kill = 1'b0;
+    flush.kill_mask = '0;
+    flush.resolve_mask = '0;
     flush.flush_all = 1'b0;
+    foreach (gen.pend_prev[w]) gen.pend_prev[w] = null;
     commit.head_valid = 1'b0;
     commit.head_id = '0;
     commit.valid = '0;
@@ -259,8 +292,9 @@ module tb;
     end
 
     // Random dependence graphs: full queue, port blocks, misses.
-    m.block_pct  = 5;
+    m.block_pct = 5;
     gen.disp_pct = 90;
+    gen.pending_pct = 20;
     gen.start(sched_gen::ModeRandom, 6000);
     run_phase("random");
 
@@ -279,6 +313,21 @@ module tb;
     run_phase("after reset");
 
     if (m.bru_alu_selects == 0) m.error("no single ALU op was selected on the BRU port");
+    if (m.attached == 0 || m.pend_single == 0 || m.attach_dropped == 0) begin
+      m.error($sformatf(
+              "attach: %0d tails attached, %0d heads left single, %0d dropped by kills",
+              m.attached,
+              m.pend_single,
+              m.attach_dropped
+              ));
+    end
+    if (m.resolved_bits == 0 || m.mask_kills_multi == 0) begin
+      m.error($sformatf(
+              "masks: %0d checkpoints resolved, %0d kills of several branches",
+              m.resolved_bits,
+              m.mask_kills_multi
+              ));
+    end
     if (m.recov_ends == 0) m.error("no mispredict recovery ended in a correct-path issue");
     if (m.mul_during_div == 0) m.error("no MDU op was selected while the divider was busy");
     $display("sched: %0d CSR ops selected at the ROB head, %0d cycles one was held by a multiply",
@@ -347,11 +396,22 @@ module tb;
             m.split_whole,
             m.spec_issued,
             $sformatf(
-                "%0d squashed (%0d pairs); %0d recovery intervals ended, %0d cycles",
+                "%0d squashed (%0d pairs); %0d recovery intervals ended, %0d cycles; %0s",
                 m.squashed,
                 m.squashed_pairs,
                 m.recov_ends,
-                m.recov_cycles
+                m.recov_cycles,
+                $sformatf(
+                    "%0d tails attached, %0d pending heads left single, %0d attaches dropped; %0s",
+                    m.attached,
+                    m.pend_single,
+                    m.attach_dropped,
+                    $sformatf(
+                        "%0d checkpoints resolved, %0d kills of several branches",
+                        m.resolved_bits,
+                        m.mask_kills_multi
+                    )
+                )
             )
         )
       };
