@@ -21,7 +21,8 @@ Interfaces
 ``ldwb_i`` (wh_regwrite_if)   two load write-back ports from the LSU
 ``complete_o`` (N=4)          completions of ALU0, ALU1, BRU, MDU
 ``wakeup_o`` (N=1)            tag broadcast of the divider and the CSR port
-``flush_o`` (branch)          ``br_kill``, ``br_rob_id``, ``br_ckpt`` out; ``flush_all`` in
+``flush_o`` (branch)          ``br_kill``, ``kill_mask``, ``br_rob_id``, ``br_ckpt``,
+                              ``resolve_mask`` out; ``flush_all`` in
 ``redirect_o``                mispredict redirect to fetch
 ``bp_update_o``               predictor training, one per cycle
 ``csr_o`` (wh_csr_if.exec)    CSR read and write request to the CSR file
@@ -41,7 +42,8 @@ S+1    RR: register-file read, bypass from the write-back registers, PC-relative
 S+2    EX: second bypass compare against the write-back registers, ALU, branch resolution,
        CSR request, multiplier stage 1, divider operand capture.
 S+3    WB: result register; register-file write at the end of the cycle; ``complete_o``.
-       A mispredict resolved in S+2 drives ``flush_o.br_kill`` and ``redirect_o`` here.
+       The branches resolved in S+2 drive the kill and resolve broadcast on ``flush_o`` and
+       ``redirect_o`` here, from flops.
 =====  ======================================================================================
 
 Bypass sources are the write-back registers of ALU0, ALU1, BRU and MDU and the two
@@ -76,7 +78,8 @@ in S+3 and S+4. A tail may be:
 * an ALU operation;
 * a branch: the lane resolves it like the branch unit and takes part in the mispredict
   arbitration in S+3, so its ``br_kill`` is driven in S+4; the tail's mispredict kills only
-  operations younger than the tail, never its head;
+  operations younger than the tail (those whose mask holds the tail's checkpoint bit), never
+  its head;
 * a store: the lane computes nothing; it sends the store on ``agu_o`` slot 0 in S+3 with
   ``rs1_data`` and ``rs2_data`` taken through the EX bypass (the head's result for an operand
   marked ``from_head``). The scheduler keeps MEM0 free in that cycle. The LSU completes the
@@ -98,15 +101,33 @@ JALR write the link pc + 2 (compressed) or pc + 4. A resolution mispredicts when
 differs from ``pred_taken`` or, for a taken branch, the target differs from ``pred_target``.
 The redirect PC is the target when taken and the fall-through otherwise.
 
-Up to three branches resolve per cycle (the BRU and a branch tail in each lane). Each
-resolution is registered as it is, together with two one-hot selects: the oldest mispredict
-among them (``rob_younger``) and the resolution that trains the predictor. In the next cycle
-the selects pick among the registers (one AND-OR level) and drive
-``flush_o.br_kill`` with the branch's ``rob_id`` and ``ckpt`` and ``redirect_o`` with the
-correct next PC, ``ftq_idx``, direction and kind. ``redirect_o`` and ``bp_update_o`` are
-suppressed in a cycle with ``flush_all``. ``bp_update_o`` carries one resolution per cycle:
-the oldest mispredict if there is one, otherwise the first correctly predicted branch in the
-order BRU, ALU0, ALU1; other correctly predicted branches of that cycle are not trained.
+Up to three branches resolve per cycle (the BRU and a branch tail in each lane).
+``wh_branch_arb`` turns the resolutions of cycle C into the branch broadcast of the
+architecture document ("Timing rules that cross units", "Branch masks"), driven in C+1 from
+flops with no logic after them:
+
+* ``kill_mask``: the OR of ``br_mask_bit(ckpt)`` of every branch that mispredicted in C (every
+  branch that can mispredict in execute owns a checkpoint); ``br_kill`` is high with it.
+* ``br_rob_id`` and ``br_ckpt``: those of the oldest mispredict of C, the one that no other
+  mispredict of C kills, selected by a one-hot AND-OR in C in front of the flops.
+* ``resolve_mask``: the bits of the branches with ``has_ckpt`` that resolved as predicted in C
+  and that no mispredict of C kills.
+
+Whether a resolution is killed by a mispredict of the same cycle (which also decides the
+oldest) is found with the masks: resolution i is killed by mispredict j when ``br_mask`` of i
+holds the bit of j's checkpoint, a bit select on the early checkpoint number ANDed with the
+late mispredict decision. No ROB identifiers are compared. Resolutions killed in C by the
+broadcast of C take no part (each EX stage drops them by mask).
+
+The redirect and the predictor update keep their timing: every resolution is registered as it
+is, together with two one-hot selects (the oldest mispredict and the resolution that trains
+the predictor), and in C+1 the selects pick among the registers (one AND-OR level) to drive
+``redirect_o`` with the correct next PC, ``ftq_idx``, direction and kind, and
+``bp_update_o``. ``redirect_o`` and ``bp_update_o`` are suppressed in a cycle with
+``flush_all``; a resolution cycle with ``flush_all`` drives no kill and no resolve.
+``bp_update_o`` carries one resolution per cycle: the oldest mispredict if there is one,
+otherwise the first correctly predicted branch in the order BRU, ALU0, ALU1; other correctly
+predicted branches of that cycle are not trained.
 
 The redirect ``kind`` is ``BR_COND`` for conditional branches; for jumps it is the uop's
 ``br_kind`` as decode wrote it, or ``BR_JUMP`` (JAL) and ``BR_INDIR`` (JALR) when that is
@@ -179,21 +200,41 @@ read (``issue_i.valid[3]`` low). The freed ports are deleted rather than given t
 port: the ALU lanes, the BRU and the MDU have two each already, and a second read on MEM1
 would only help with stores on MEM1, which the load-store unit does not accept.
 
-Flush behaviour
----------------
+Kills and branch masks
+----------------------
 
-In the cycle ``br_kill`` is high, every operation of this block that is strictly younger than
-``br_rob_id`` is removed from RR, the waiting stations, EX, WB (no register write, no
-completion), the multiplier stages and the divider; with ``flush_all`` everything is removed.
-A branch killed in EX takes no part in the mispredict arbitration, and a mispredict that
-resolves in a cycle with ``flush_all`` is dropped. A memory operation or store tail killed in
-that cycle is not sent on ``agu_o``.
+Every register of the block that holds an operation carries its ``br_mask``: the RR-to-EX
+registers of the lanes and of the MDU, the waiting stations, the write-back registers, the
+three multiplier stages, the divider and the MDU write-back register (which also serves the
+CSR port). Each applies the broadcast of the cycle it is in (``wh_exec_pkg::op_killed``: the
+AND of its mask with ``kill_mask`` and an OR of ``BranchCkpts`` bits, or ``flush_all``), and
+every mask it writes has the cycle's ``resolve_mask`` cleared (``br_mask_resolve``). The
+divider rewrites its mask in every busy cycle, so a checkpoint resolved while it iterates,
+and reused by a younger branch from the next cycle on, cannot kill it. A killed operation
+writes no register, completes nothing, resolves no branch and sends nothing on ``agu_o``; a
+branch killed in EX takes no part in the broadcast of the next cycle.
+
+The register-read stages (lanes, MDU, memory ports) and the waiting-station load apply the
+broadcast of this cycle and of the previous one: ``kill_rr``/``resolve_rr`` are the OR of the
+two, from flops. The scheduler's grant register is meant to apply the broadcast of the select
+cycle itself (the architecture document's rule that nothing written at the end of C holds a
+bit resolved or killed in C); with the second term an operation selected in the cycle of a
+kill or resolve is also right when it does not. Applying a broadcast twice is harmless: a
+checkpoint freed in C is allocated again no earlier than C+1, and an operation in register
+read in C+1 was renamed before that, so it cannot hold the bit of the new owner.
+
+Masks leave the block with the current cycle's resolves applied: on ``agu_o`` (memory
+operations in RR, store tails in EX) the LSU receives a mask it may clear again.
+
+``flush_all`` removes everything. No stage compares ROB identifiers to decide a kill;
+``rob_id`` only names completions, the CSR request and the broadcast's ``br_rob_id``.
 
 Performance events
 ------------------
 
 ``EV_BR_RESOLVED`` counts the branches resolved per cycle (0 to 3, including wrong-path
-branches not yet killed); ``EV_BR_MISPREDICT`` counts the mispredicts that drive ``br_kill``.
+branches not yet killed, and those that a mispredict of the same cycle kills);
+``EV_BR_MISPREDICT`` counts the cycles whose mispredicts drive ``br_kill``.
 Both are counted in the cycle after resolution.
 
 Timing notes
@@ -220,6 +261,13 @@ netlist. The block has not been through the project's synthesis flow.
 * Multiplier: a 16x16 product per digit pair in EX1, 19-row carry-save tree in EX2, 128-bit
   add in EX3.
 * Divider: a 65-bit subtract per cycle.
+* Kills: every stage decides a kill with the AND of its mask and ``kill_mask`` (both from
+  flops) and an OR of ``BranchCkpts`` bits, and writes its next mask with one AND; the
+  register-read stages first OR the previous cycle's masks, also from flops. The broadcast
+  itself leaves ``wh_branch_arb`` from flops: in C the arbiter forms the masks (a bit decode
+  of each checkpoint number, ANDed with the late mispredict decisions) and the one-hot
+  AND-OR of the oldest mispredict's ``rob_id`` and ``ckpt``, after the mispredict decision in
+  EX.
 
 Verification
 ------------
@@ -244,15 +292,40 @@ iterated, a divide result waited for a multiply to leave write-back, and a divid
 the cycle after the divider became free. It also measures a chain of dependent adds issued
 at the earliest cycles: 0.50 per cycle as single operations and 0.99 per cycle as pairs.
 
+The bench gives every operation the branch mask that rename would give it, from its own
+model of the checkpoints written from the architecture document (``tb_ckpt_pool``: the
+checkpointed branches in flight in program order, a checkpoint allocated again no earlier
+than the cycle after the broadcast that freed it; rename stalls when none is free). Every
+conditional branch and JALR owns a checkpoint, a JAL now and then none (it is then predicted
+right). The bench applies each broadcast to its own copies of the masks, and hands an
+operation to the block with the masks current, or, in a random quarter of the cycles, still
+holding the bits resolved in the previous cycle. It kills by the ROB order (an independent
+definition of the same set) and checks ``kill_mask``, ``resolve_mask`` and ``br_kill`` /
+``br_rob_id`` / ``br_ckpt`` per cycle, the masks on ``agu_o``, and that no killed operation
+completes, writes, resolves or leaves. It fails unless it reached: a broadcast with both a
+kill and a resolve; a correct resolution dropped because a mispredict of its cycle kills it;
+a resolve of a bit held by a multiply in flight and by the divide in the divider; a pair with
+a branch tail killed while the tail waits in the station; a kill of the divide in the divider
+and a kill of a younger branch while it iterates; a kill by a reused checkpoint whose earlier
+owner an older operation in flight held at rename; an operation issued with a stale mask; and
+a resolution of a JAL without a checkpoint.
+
 ``tb_mul`` and ``tb_div`` check the multiplier and the divider against 128-bit and integer
-arithmetic written from the M extension, on corner and random operands, back to back, with
-kills; ``tb_div`` also checks the latency bound per operand and the early outs.
+arithmetic written from the M extension, on corner and random operands, back to back; each
+operation carries the mask of the checkpointed branches in flight (``tb_ckpt_pool``), and the
+benches broadcast mask kills, resolves and ``flush_all``. The result must come with its mask
+current, and a checkpoint the unit held and failed to clear kills it when the pool reuses the
+checkpoint for a younger branch that then mispredicts (``tb_div`` counts such kills and fails
+without them). ``tb_div`` also checks the latency bound per operand and the early outs.
 
 Assumptions on other units
 --------------------------
 
-* The scheduler never presents an operation killed by ``br_kill`` in an earlier cycle; as a
-  defence, RR also drops operations younger than the previous cycle's ``br_kill``.
+* The scheduler never presents an operation killed in an earlier cycle than the previous
+  one, and presents masks that hold no bit resolved before the previous cycle (RR applies
+  the previous cycle's broadcast as well as the current one).
+* Rename gives every operation its ``br_mask`` and every checkpointed branch ``has_ckpt``
+  and its ``ckpt``; every branch that can mispredict in execute owns a checkpoint.
 * The scheduler selects nothing for an ALU lane in the cycle after a pair's select, keeps
   MEM0 free when a store tail uses ``agu_o`` slot 0, and issues at most one store tail per
   cycle.

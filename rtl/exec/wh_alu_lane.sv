@@ -9,8 +9,11 @@
 // R+3 ("Macro-op Scheduling and Execution", section 8.2.8).
 // Handshakes: none; the scheduler guarantees the free RR slot for the tail. A store tail
 // leaves on st_*_o in its EX cycle (the scheduler keeps MEM0 free then) and does not complete
-// here. Every stage drops operations named by kill_i in the cycle it is high; RR also drops
-// those named by kill_prev_i (the previous cycle's kill).
+// here. Every stage keeps its operation's branch mask current with resolve_i and drops the
+// operation when kill_i names it by mask, in the cycle of the broadcast. RR and the
+// waiting-station load use kill_rr_i/resolve_rr_i, which add the previous cycle's broadcast,
+// so an operation selected in the cycle of a kill or resolve is right whether or not the
+// scheduler's grant register applied it.
 module wh_alu_lane
   import wh_pkg::*;
   import wh_exec_pkg::*;
@@ -21,9 +24,11 @@ module wh_alu_lane
 ) (
     input  logic                      clk_i,
     input  logic                      rst_i,
-    // Kills
+    // Kill and resolve broadcast of this cycle; for RR, merged with the previous cycle's
     input  kill_t                     kill_i,
-    input  kill_t                     kill_prev_i,
+    input  br_mask_t                  resolve_i,
+    input  kill_t                     kill_rr_i,
+    input  br_mask_t                  resolve_rr_i,
     // Issue port, register-read stage
     input  logic                      issue_valid_i,
     input  exec_uop_t                 issue_uop_i,
@@ -62,6 +67,7 @@ module wh_alu_lane
   logic      rr_from_ws;
   logic      rr_valid;
   exec_uop_t rr_uop;
+  exec_uop_t rr_uop_next;  // with the branch mask as EX stores it
   logic      rr_live;
   logic      rr_is_tail;
   xlen_t     rr_rs1;
@@ -112,6 +118,7 @@ module wh_alu_lane
   logic      wb_rd_valid_q;
   preg_t     wb_preg_q;
   rob_id_t   wb_rob_id_q;
+  br_mask_t  wb_br_mask_q;
   xlen_t     wb_data_q;
   logic      wb_live;
 
@@ -119,13 +126,18 @@ module wh_alu_lane
   // Waiting station control
   // ---------------------------------------------------------------------------------------
   if (HasPair) begin : gen_ws
-    logic ws_load;
+    logic      ws_load;
+    exec_uop_t ws_uop_d;
 
-    assign ws_load = issue_valid_i && issue_is_pair_i && !is_killed(
-        kill_i, issue_tail_i.rob_id
-    ) && !is_killed(
-        kill_prev_i, issue_tail_i.rob_id
+    assign ws_load = issue_valid_i && issue_is_pair_i && !op_killed(
+        kill_rr_i, issue_tail_i.br_mask
     );
+
+    always_comb begin
+      ws_uop_d         = issue_tail_i;
+      ws_uop_d.br_mask = br_mask_resolve(issue_tail_i.br_mask, resolve_rr_i);
+    end
+
     always_ff @(posedge clk_i) begin
       if (rst_i) begin
         ws_valid_q <= 1'b0;
@@ -136,7 +148,7 @@ module wh_alu_lane
 
     always_ff @(posedge clk_i) begin
       if (ws_load) begin
-        ws_uop_q <= issue_tail_i;
+        ws_uop_q <= ws_uop_d;
       end
     end
   end else begin : gen_no_ws
@@ -155,11 +167,12 @@ module wh_alu_lane
   assign rr_valid = rr_from_ws || issue_valid_i;
   assign rr_uop = rr_from_ws ? ws_uop_q : issue_uop_i;
   assign rr_is_tail = rr_from_ws;
-  assign rr_live = rr_valid && !is_killed(
-      kill_i, rr_uop.rob_id
-  ) && !is_killed(
-      kill_prev_i, rr_uop.rob_id
-  );
+  assign rr_live = rr_valid && !op_killed(kill_rr_i, rr_uop.br_mask);
+
+  always_comb begin
+    rr_uop_next         = rr_uop;
+    rr_uop_next.br_mask = br_mask_resolve(rr_uop.br_mask, resolve_rr_i);
+  end
 
   wh_operand_read #(
       .NumBypass(NumBypass)
@@ -219,7 +232,7 @@ module wh_alu_lane
 
   always_ff @(posedge clk_i) begin
     if (rr_live) begin
-      ex_uop_q            <= rr_uop;
+      ex_uop_q            <= rr_uop_next;
       ex_is_tail_q        <= rr_is_tail;
       ex_a_q              <= rr_a;
       ex_b_q              <= rr_b;
@@ -237,7 +250,7 @@ module wh_alu_lane
   // ---------------------------------------------------------------------------------------
   // EX: second bypass compare, then local forwarding of the head's result for a tail.
   // ---------------------------------------------------------------------------------------
-  assign ex_live = ex_valid_q && !is_killed(kill_i, ex_uop_q.rob_id);
+  assign ex_live = ex_valid_q && !op_killed(kill_i, ex_uop_q.br_mask);
 
   wh_bypass #(
       .NumSrc(NumBypass)
@@ -315,9 +328,13 @@ module wh_alu_lane
     br_res_o.next_pc    = ex_next_pc;
   end
 
-  // Store tail: no computation here; the LSU adds the immediate in the next cycle.
+  // Store tail: no computation here; the LSU adds the immediate in the next cycle. Its mask
+  // leaves with this cycle's resolves applied.
   assign st_valid_o = ex_live && ex_is_store;
-  assign st_uop_o = ex_uop_q;
+  always_comb begin
+    st_uop_o         = ex_uop_q;
+    st_uop_o.br_mask = br_mask_resolve(ex_uop_q.br_mask, resolve_i);
+  end
   assign st_rs1_o = ex_a;
   assign st_rs2_o = ex_b;
 
@@ -343,6 +360,7 @@ module wh_alu_lane
       wb_rd_valid_q <= ex_uop_q.rd_valid;
       wb_preg_q     <= ex_uop_q.rd_preg;
       wb_rob_id_q   <= ex_uop_q.rob_id;
+      wb_br_mask_q  <= br_mask_resolve(ex_uop_q.br_mask, resolve_i);
       wb_data_q     <= ex_result;
     end
   end
@@ -350,7 +368,7 @@ module wh_alu_lane
   // ---------------------------------------------------------------------------------------
   // WB: completion and register-file write, dropped when killed in this cycle.
   // ---------------------------------------------------------------------------------------
-  assign wb_live = wb_valid_q && !is_killed(kill_i, wb_rob_id_q);
+  assign wb_live = wb_valid_q && !op_killed(kill_i, wb_br_mask_q);
 
   assign wb_o.valid = wb_live && wb_rd_valid_q;
   assign wb_o.preg = wb_preg_q;

@@ -4,10 +4,10 @@
 // the branches that mispredicted in C), br_rob_id/br_ckpt of the oldest of them, and
 // resolve_mask (the bits of the branches with a checkpoint that resolved as predicted in C
 // and that no mispredict of C kills); the redirect and the predictor update also in C+1.
-// Resolutions must already exclude branches killed in C. A mispredict is the oldest, and a
-// resolution is killed by a mispredict of the same cycle, by the ROB-identifier order of
-// the resolutions of C (three compares among the ports). The redirect and update fields
-// are registered per port with one-hot selects and picked in C+1.
+// Resolutions must already exclude branches killed in C. A resolution is killed by a
+// mispredict of the same cycle when its branch mask holds that mispredict's bit (a bit
+// select, no ROB-identifier compare); the oldest mispredict is the one no other kills. The
+// redirect and update fields are registered per port with one-hot selects, picked in C+1.
 // Handshakes: none. A resolution cycle with flush_all_i is dropped, and the redirect and
 // update outputs are suppressed in a cycle with flush_all_i (commit's redirect wins).
 // The update carries the oldest mispredict when there is one, otherwise the first correctly
@@ -72,13 +72,15 @@ module wh_branch_arb
     end
   end
 
-  // A resolution is killed by a mispredict of the same cycle when it is younger than it; a
-  // mispredict is the oldest when no other mispredict of the cycle kills it.
+  // A resolution is killed by a mispredict of the same cycle when its mask holds that
+  // mispredict's checkpoint bit (every younger operation holds it, no older one does); a
+  // mispredict is the oldest when no other mispredict of the cycle kills it. The bit select
+  // uses the early checkpoint number, so only the AND with the late mispredict remains.
   always_comb begin
     for (int unsigned i = 0; i < NumRes; i++) begin
       killed_by_mispredict[i] = 1'b0;
       for (int unsigned j = 0; j < NumRes; j++) begin
-        if (j != i && mispredict[j] && rob_younger(res_i[i].rob_id, res_i[j].rob_id)) begin
+        if (j != i && mispredict[j] && res_i[i].br_mask[res_i[j].ckpt]) begin
           killed_by_mispredict[i] = 1'b1;
         end
       end

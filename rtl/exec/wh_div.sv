@@ -6,7 +6,8 @@
 // Handshakes: in_valid_i is accepted only while busy_o is low (the caller blocks the issue
 // port while busy). The result is offered with done_valid_o until done_ready_i; the cycle
 // both are high is the tag-broadcast cycle, and the unit is idle from the next cycle.
-// An operation named by kill_i is dropped in any state.
+// The operation's branch mask is kept current with resolve_i in every state, and the
+// operation is dropped in any state in the cycle kill_i names it by mask.
 // Results follow the RISC-V M extension: x / 0 gives all ones and x % 0 gives x; the most
 // negative value divided by -1 gives itself and remainder 0, which the magnitude algorithm
 // produces without a special case.
@@ -14,26 +15,29 @@ module wh_div
   import wh_pkg::*;
   import wh_exec_pkg::*;
 (
-    input  logic    clk_i,
-    input  logic    rst_i,
-    input  kill_t   kill_i,
+    input  logic     clk_i,
+    input  logic     rst_i,
+    input  kill_t    kill_i,
+    input  br_mask_t resolve_i,
     // Operation capture
-    input  logic    in_valid_i,
-    input  op_e     in_op_i,
-    input  logic    in_is_word_i,
-    input  xlen_t   in_a_i,
-    input  xlen_t   in_b_i,
-    input  rob_id_t in_rob_id_i,
-    input  logic    in_rd_valid_i,
-    input  preg_t   in_rd_preg_i,
-    output logic    busy_o,
+    input  logic     in_valid_i,
+    input  op_e      in_op_i,
+    input  logic     in_is_word_i,
+    input  xlen_t    in_a_i,
+    input  xlen_t    in_b_i,
+    input  rob_id_t  in_rob_id_i,
+    input  br_mask_t in_br_mask_i,
+    input  logic     in_rd_valid_i,
+    input  preg_t    in_rd_preg_i,
+    output logic     busy_o,
     // Result
-    output logic    done_valid_o,
-    input  logic    done_ready_i,
-    output rob_id_t done_rob_id_o,
-    output logic    done_rd_valid_o,
-    output preg_t   done_rd_preg_o,
-    output xlen_t   done_result_o
+    output logic     done_valid_o,
+    input  logic     done_ready_i,
+    output rob_id_t  done_rob_id_o,
+    output br_mask_t done_br_mask_o,
+    output logic     done_rd_valid_o,
+    output preg_t    done_rd_preg_o,
+    output xlen_t    done_result_o
 );
 
   localparam int unsigned CountWidth = $clog2(XLEN) + 1;
@@ -52,6 +56,7 @@ module wh_div
 
   // Operation held for the whole division.
   rob_id_t rob_id_q;
+  br_mask_t br_mask_q;  // unresolved older branches, kept current in every busy cycle
   logic rd_valid_q;
   preg_t rd_preg_q;
   logic is_rem_q;
@@ -75,8 +80,8 @@ module wh_div
   xlen_t in_a_ext;
   xlen_t in_b_ext;
 
-  assign live = !is_killed(kill_i, rob_id_q);
-  assign accept = in_valid_i && (state_q == DivIdle) && !is_killed(kill_i, in_rob_id_i);
+  assign live = !op_killed(kill_i, br_mask_q);
+  assign accept = in_valid_i && (state_q == DivIdle) && !op_killed(kill_i, in_br_mask_i);
 
   // ---------------------------------------------------------------------------------------
   // Capture: word forms divide the sign- or zero-extended low words.
@@ -106,6 +111,16 @@ module wh_div
       is_word_q   <= in_is_word_i;
       a_q         <= in_a_ext;
       b_q         <= in_b_ext;
+    end
+  end
+
+  // The branch mask is written at capture and in every busy cycle, so no bit resolved while
+  // the division runs stays in it (a checkpoint is reused after its resolve broadcast).
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      br_mask_q <= br_mask_resolve(in_br_mask_i, resolve_i);
+    end else if (state_q != DivIdle) begin
+      br_mask_q <= br_mask_resolve(br_mask_q, resolve_i);
     end
   end
 
@@ -268,6 +283,7 @@ module wh_div
   assign busy_o          = state_q != DivIdle;
   assign done_valid_o    = (state_q == DivDone) && live;
   assign done_rob_id_o   = rob_id_q;
+  assign done_br_mask_o  = br_mask_q;
   assign done_rd_valid_o = rd_valid_q;
   assign done_rd_preg_o  = rd_preg_q;
   assign done_result_o   = result_q;

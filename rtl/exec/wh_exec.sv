@@ -4,8 +4,10 @@
 // Latency (operation selected in S, in RR here in S+1): EX in S+2, write-back in S+3 with
 // completion and the register-file write at the end of the cycle; multiply write-back in
 // S+5; divide write-back one cycle after its tag broadcast; memory operations leave on agu_o
-// in S+1, store tails in S+3 of their pair. A mispredict resolved in cycle C drives br_kill
-// and the fetch redirect in C+1.
+// in S+1, store tails in S+3 of their pair. The branches resolved in cycle C drive, from
+// flops in C+1, br_kill with kill_mask, br_rob_id and br_ckpt, resolve_mask, and the fetch
+// redirect. Every stage that holds an operation keeps its branch mask current and kills by
+// mask, in the cycle of the broadcast.
 // Handshakes: issue_i.div_busy holds divides back while the divider is occupied, and
 // issue_i.port_block[3] the whole MDU port while a divide result waits for write-back; [4:5]
 // pass the LSU's agu_o.port_block. ldwb_i writes the register file and feeds the bypass in the
@@ -29,7 +31,7 @@ module wh_exec
           wh_complete_if.source  complete_o,
     // Divider and CSR tag broadcast (N=1)
           wh_wakeup_if.source    wakeup_o,
-    // br_kill from the oldest mispredict; flush_all from commit
+    // Branch kill and resolve broadcast from the resolutions; flush_all from commit
           wh_flush_if.branch     flush_o,
     // Mispredict redirect to fetch
           wh_redirect_if.source  redirect_o,
@@ -83,36 +85,37 @@ module wh_exec
   end
 
   // ---------------------------------------------------------------------------------------
-  // Kills: this cycle's br_kill (registered mispredict) and flush_all, and the previous
-  // cycle's, which the RR stages also apply.
+  // Kills: this cycle's kill and resolve masks (flops of the branch arbiter) and flush_all.
+  // The RR stages also apply the previous cycle's broadcast, merged with this one from flops
+  // in one OR, for an operation the scheduler selected in the cycle of that broadcast.
   // ---------------------------------------------------------------------------------------
   kill_t kill;
   kill_t kill_prev_q;
+  kill_t kill_rr;
+  br_mask_t resolve_prev_q;
+  br_mask_t resolve_rr;
   logic br_kill;
   rob_id_t br_rob_id;
   ckpt_t br_ckpt;
   br_mask_t kill_mask;
   br_mask_t resolve_mask;
 
-  assign kill.br_kill   = br_kill;
-  assign kill.br_rob_id = br_rob_id;
+  assign kill.kill_mask = kill_mask;
   assign kill.flush_all = flush_o.flush_all;
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
-      kill_prev_q.br_kill   <= 1'b0;
-      kill_prev_q.flush_all <= 1'b0;
+      kill_prev_q    <= '0;
+      resolve_prev_q <= '0;
     end else begin
-      kill_prev_q.br_kill   <= kill.br_kill;
-      kill_prev_q.flush_all <= kill.flush_all;
+      kill_prev_q    <= kill;
+      resolve_prev_q <= resolve_mask;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (kill.br_kill) begin
-      kill_prev_q.br_rob_id <= kill.br_rob_id;
-    end
-  end
+  assign kill_rr.kill_mask = kill.kill_mask | kill_prev_q.kill_mask;
+  assign kill_rr.flush_all = kill.flush_all || kill_prev_q.flush_all;
+  assign resolve_rr        = resolve_mask | resolve_prev_q;
 
   // ---------------------------------------------------------------------------------------
   // Register file
@@ -156,6 +159,7 @@ module wh_exec
   bypass_t   [       1:0] tail_fwd;
   logic      [       1:0] st_valid;
   exec_uop_t [       1:0] st_uop;
+  exec_uop_t [       1:0] mem_uop;
   xlen_t     [       1:0] st_rs1;
   xlen_t     [       1:0] st_rs2;
 
@@ -173,7 +177,9 @@ module wh_exec
         .clk_i          (clk_i),
         .rst_i          (rst_i),
         .kill_i         (kill),
-        .kill_prev_i    (kill_prev_q),
+        .resolve_i      (resolve_mask),
+        .kill_rr_i      (kill_rr),
+        .resolve_rr_i   (resolve_rr),
         .issue_valid_i  (issue_i.valid[Port]),
         .issue_uop_i    (issue_i.uop[Port]),
         .issue_is_pair_i(issue_i.is_pair[k]),
@@ -208,7 +214,9 @@ module wh_exec
       .clk_i          (clk_i),
       .rst_i          (rst_i),
       .kill_i         (kill),
-      .kill_prev_i    (kill_prev_q),
+      .resolve_i      (resolve_mask),
+      .kill_rr_i      (kill_rr),
+      .resolve_rr_i   (resolve_rr),
       .issue_valid_i  (issue_i.valid[PortBru]),
       .issue_uop_i    (issue_i.uop[PortBru]),
       .issue_is_pair_i(1'b0),
@@ -244,7 +252,9 @@ module wh_exec
       .clk_i        (clk_i),
       .rst_i        (rst_i),
       .kill_i       (kill),
-      .kill_prev_i  (kill_prev_q),
+      .resolve_i    (resolve_mask),
+      .kill_rr_i    (kill_rr),
+      .resolve_rr_i (resolve_rr),
       .issue_valid_i(issue_i.valid[PortMdu]),
       .issue_uop_i  (issue_i.uop[PortMdu]),
       .port_block_o (mdu_port_block),
@@ -289,11 +299,13 @@ module wh_exec
 
   for (genvar m = 0; m < 2; m++) begin : gen_mem_port
     localparam int unsigned Port = PortMem0 + m;
-    assign mem_live[m] = issue_i.valid[Port] && !is_killed(
-        kill, issue_i.uop[Port].rob_id
-    ) && !is_killed(
-        kill_prev_q, issue_i.uop[Port].rob_id
-    );
+    assign mem_live[m] = issue_i.valid[Port] && !op_killed(kill_rr, issue_i.uop[Port].br_mask);
+
+    // The LSU receives the mask with this cycle's and the previous cycle's resolves applied.
+    always_comb begin
+      mem_uop[m]         = issue_i.uop[Port];
+      mem_uop[m].br_mask = br_mask_resolve(issue_i.uop[Port].br_mask, resolve_rr);
+    end
   end
 
   wh_operand_read #(
@@ -328,7 +340,7 @@ module wh_exec
   // tail (address and data together); the scheduler keeps them apart.
   always_comb begin
     agu_o.valid[0]    = mem_live[0] || st_valid[0] || st_valid[1];
-    agu_o.uop[0]      = issue_i.uop[PortMem0];
+    agu_o.uop[0]      = mem_uop[0];
     agu_o.rs1_data[0] = mem_rs1[0];
     agu_o.rs2_data[0] = mem_rs2[0];
     agu_o.st_addr     = issue_i.st_addr;
@@ -345,7 +357,7 @@ module wh_exec
   end
 
   assign agu_o.valid[1]    = mem_live[1];
-  assign agu_o.uop[1]      = issue_i.uop[PortMem1];
+  assign agu_o.uop[1]      = mem_uop[1];
   assign agu_o.rs1_data[1] = mem_rs1[1];
   assign agu_o.rs2_data[1] = mem_rs2[1];
 

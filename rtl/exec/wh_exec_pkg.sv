@@ -1,5 +1,5 @@
 // Types shared by the modules of the execute block: write-back bypass sources, the kill
-// request seen by every stage, and the branch resolution a lane reports from its EX stage.
+// broadcast seen by every stage, and the branch resolution a lane reports from its EX stage.
 package wh_exec_pkg;
 
   import wh_pkg::*;
@@ -15,11 +15,14 @@ package wh_exec_pkg;
     xlen_t data;
   } bypass_t;
 
-  // Kill request applied by every stage in the cycle it is high.
+  // Kill broadcast, applied by every stage in the cycle it is high (architecture document,
+  // "Timing rules that cross units", "Branch masks"): a stage drops its operation when the
+  // operation's branch mask shares a bit with kill_mask, or on flush_all. The resolve mask of
+  // the same broadcast travels beside it: every mask a stage writes has its bits cleared
+  // (wh_pkg::br_mask_resolve).
   typedef struct packed {
-    logic    br_kill;    // remove operations strictly younger than br_rob_id
-    rob_id_t br_rob_id;
-    logic    flush_all;  // remove everything
+    br_mask_t kill_mask;  // checkpoints of the branches that mispredicted
+    logic     flush_all;  // remove everything
   } kill_t;
 
   // Branch resolution of one EX stage.
@@ -38,8 +41,10 @@ package wh_exec_pkg;
     xlen_t    next_pc;     // target when taken, fall-through otherwise
   } br_res_t;
 
-  function automatic logic is_killed(kill_t kill, rob_id_t rob_id);
-    return kill.flush_all || (kill.br_kill && rob_younger(rob_id, kill.br_rob_id));
+  // The operation with branch mask mask is removed by this broadcast: one AND of the mask
+  // with kill_mask and an OR of its bits.
+  function automatic logic op_killed(kill_t kill, br_mask_t mask);
+    return kill.flush_all || br_mask_killed(mask, kill.kill_mask);
   endfunction
 
 endpackage

@@ -11,8 +11,10 @@
 // selects for the port, so the multiplies in flight drain within the multiplier's depth. A CSR
 // operation executes at the ROB head (the scheduler selects it only there), so no older
 // operation is in flight; the scheduler keeps it off the write-back cycle of a younger
-// multiply, and a finished divide waits for it. Every stage drops the operations named by
-// kill_i; RR also drops kill_prev_i's.
+// multiply, and a finished divide waits for it. Every stage, the multiplier's and the
+// divider's included, keeps its operation's branch mask current with resolve_i and drops it
+// when kill_i names it by mask; RR uses kill_rr_i/resolve_rr_i, which add the previous
+// cycle's broadcast.
 module wh_mdu
   import wh_pkg::*;
   import wh_exec_pkg::*;
@@ -21,9 +23,11 @@ module wh_mdu
 ) (
     input  logic                      clk_i,
     input  logic                      rst_i,
-    // Kills
+    // Kill and resolve broadcast of this cycle; for RR, merged with the previous cycle's
     input  kill_t                     kill_i,
-    input  kill_t                     kill_prev_i,
+    input  br_mask_t                  resolve_i,
+    input  kill_t                     kill_rr_i,
+    input  br_mask_t                  resolve_rr_i,
     // Issue port, register-read stage
     input  logic                      issue_valid_i,
     input  exec_uop_t                 issue_uop_i,
@@ -60,11 +64,7 @@ module wh_mdu
   xlen_t rr_rs1;
   xlen_t rr_rs2;
 
-  assign rr_live = issue_valid_i && !is_killed(
-      kill_i, issue_uop_i.rob_id
-  ) && !is_killed(
-      kill_prev_i, issue_uop_i.rob_id
-  );
+  assign rr_live = issue_valid_i && !op_killed(kill_rr_i, issue_uop_i.br_mask);
 
   wh_operand_read #(
       .NumBypass(NumBypass)
@@ -87,7 +87,8 @@ module wh_mdu
                                  issue_uop_i.mem_signed, issue_uop_i.aq, issue_uop_i.rl,
                                  issue_uop_i.src1_pc, issue_uop_i.rs1_from_head,
                                  issue_uop_i.rs2_from_head, issue_uop_i.lq_idx,
-                                 issue_uop_i.sq_idx, issue_uop_i.ckpt, issue_uop_i.br_kind,
+                                 issue_uop_i.sq_idx, issue_uop_i.has_ckpt, issue_uop_i.ckpt,
+                                 issue_uop_i.br_kind,
                                  issue_uop_i.pred_taken, issue_uop_i.pred_target,
                                  issue_uop_i.ftq_idx};
 
@@ -108,6 +109,7 @@ module wh_mdu
     logic        rd_valid;
     preg_t       rd_preg;
     rob_id_t     rob_id;
+    br_mask_t    br_mask;
   } mdu_op_t;
 
   logic    ex_valid_q;
@@ -137,6 +139,7 @@ module wh_mdu
       ex_uop_q.rd_valid  <= issue_uop_i.rd_valid;
       ex_uop_q.rd_preg   <= issue_uop_i.rd_preg;
       ex_uop_q.rob_id    <= issue_uop_i.rob_id;
+      ex_uop_q.br_mask   <= br_mask_resolve(issue_uop_i.br_mask, resolve_rr_i);
       ex_rs1_q           <= rr_rs1;
       ex_rs2_q           <= rr_rs2;
     end
@@ -145,15 +148,17 @@ module wh_mdu
   // ---------------------------------------------------------------------------------------
   // EX: second bypass compare, then dispatch to the multiplier, divider or CSR file.
   // ---------------------------------------------------------------------------------------
-  logic                  ex_live;
-  xlen_t                 ex_rs1;
-  xlen_t                 ex_rs2;
-  logic                  ex_is_mul;
-  logic                  ex_is_div;
-  logic                  ex_is_csr;
-  logic  [UimmWidth-1:0] ex_uimm;
+  logic                     ex_live;
+  xlen_t                    ex_rs1;
+  xlen_t                    ex_rs2;
+  logic                     ex_is_mul;
+  logic                     ex_is_div;
+  logic                     ex_is_csr;
+  logic     [UimmWidth-1:0] ex_uimm;
+  br_mask_t                 ex_br_mask_next;
 
-  assign ex_live = ex_valid_q && !is_killed(kill_i, ex_uop_q.rob_id);
+  assign ex_live = ex_valid_q && !op_killed(kill_i, ex_uop_q.br_mask);
+  assign ex_br_mask_next = br_mask_resolve(ex_uop_q.br_mask, resolve_i);
 
   wh_bypass #(
       .NumSrc(NumBypass)
@@ -196,26 +201,30 @@ module wh_mdu
   // ---------------------------------------------------------------------------------------
   // Multiplier
   // ---------------------------------------------------------------------------------------
-  logic    mul_valid;
-  rob_id_t mul_rob_id;
-  logic    mul_rd_valid;
-  preg_t   mul_rd_preg;
-  xlen_t   mul_result;
+  logic     mul_valid;
+  rob_id_t  mul_rob_id;
+  br_mask_t mul_br_mask;
+  logic     mul_rd_valid;
+  preg_t    mul_rd_preg;
+  xlen_t    mul_result;
 
   wh_mul i_mul (
       .clk_i         (clk_i),
       .rst_i         (rst_i),
       .kill_i        (kill_i),
+      .resolve_i     (resolve_i),
       .in_valid_i    (ex_is_mul),
       .in_op_i       (ex_uop_q.op),
       .in_is_word_i  (ex_uop_q.is_word),
       .in_a_i        (ex_rs1),
       .in_b_i        (ex_rs2),
       .in_rob_id_i   (ex_uop_q.rob_id),
+      .in_br_mask_i  (ex_br_mask_next),
       .in_rd_valid_i (ex_uop_q.rd_valid),
       .in_rd_preg_i  (ex_uop_q.rd_preg),
       .out_valid_o   (mul_valid),
       .out_rob_id_o  (mul_rob_id),
+      .out_br_mask_o (mul_br_mask),
       .out_rd_valid_o(mul_rd_valid),
       .out_rd_preg_o (mul_rd_preg),
       .out_result_o  (mul_result)
@@ -229,6 +238,7 @@ module wh_mdu
   logic    div_done_ready;
   logic    div_accept;
   rob_id_t div_rob_id;
+  br_mask_t div_br_mask;
   logic    div_rd_valid;
   preg_t   div_rd_preg;
   xlen_t   div_result;
@@ -241,18 +251,21 @@ module wh_mdu
       .clk_i          (clk_i),
       .rst_i          (rst_i),
       .kill_i         (kill_i),
+      .resolve_i      (resolve_i),
       .in_valid_i     (ex_is_div),
       .in_op_i        (ex_uop_q.op),
       .in_is_word_i   (ex_uop_q.is_word),
       .in_a_i         (ex_rs1),
       .in_b_i         (ex_rs2),
       .in_rob_id_i    (ex_uop_q.rob_id),
+      .in_br_mask_i   (ex_br_mask_next),
       .in_rd_valid_i  (ex_uop_q.rd_valid),
       .in_rd_preg_i   (ex_uop_q.rd_preg),
       .busy_o         (div_busy),
       .done_valid_o   (div_done_valid),
       .done_ready_i   (div_done_ready),
       .done_rob_id_o  (div_rob_id),
+      .done_br_mask_o (div_br_mask),
       .done_rd_valid_o(div_rd_valid),
       .done_rd_preg_o (div_rd_preg),
       .done_result_o  (div_result)
@@ -286,11 +299,13 @@ module wh_mdu
   logic    wb_rd_valid_q;
   preg_t   wb_preg_q;
   rob_id_t wb_rob_id_q;
+  br_mask_t wb_br_mask_q;
   xlen_t   wb_data_q;
   logic    wb_illegal_q;
   logic    wb_rd_valid_d;
   preg_t   wb_preg_d;
   rob_id_t wb_rob_id_d;
+  br_mask_t wb_br_mask_d;
   xlen_t   wb_data_d;
   logic    wb_illegal_d;
   logic    wb_live;
@@ -301,18 +316,21 @@ module wh_mdu
     wb_rd_valid_d = mul_rd_valid;
     wb_preg_d     = mul_rd_preg;
     wb_rob_id_d   = mul_rob_id;
+    wb_br_mask_d  = mul_br_mask;
     wb_data_d     = mul_result;
     wb_illegal_d  = 1'b0;
     if (ex_is_csr) begin
       wb_rd_valid_d = ex_uop_q.rd_valid;
       wb_preg_d     = ex_uop_q.rd_preg;
       wb_rob_id_d   = ex_uop_q.rob_id;
+      wb_br_mask_d  = ex_uop_q.br_mask;
       wb_data_d     = csr_rdata_i;
       wb_illegal_d  = csr_illegal_i;
     end else if (div_accept) begin
       wb_rd_valid_d = div_rd_valid;
       wb_preg_d     = div_rd_preg;
       wb_rob_id_d   = div_rob_id;
+      wb_br_mask_d  = div_br_mask;
       wb_data_d     = div_result;
     end
   end
@@ -330,12 +348,13 @@ module wh_mdu
       wb_rd_valid_q <= wb_rd_valid_d;
       wb_preg_q     <= wb_preg_d;
       wb_rob_id_q   <= wb_rob_id_d;
+      wb_br_mask_q  <= br_mask_resolve(wb_br_mask_d, resolve_i);
       wb_data_q     <= wb_data_d;
       wb_illegal_q  <= wb_illegal_d;
     end
   end
 
-  assign wb_live = wb_valid_q && !is_killed(kill_i, wb_rob_id_q);
+  assign wb_live = wb_valid_q && !op_killed(kill_i, wb_br_mask_q);
 
   assign wb_o.valid = wb_live && wb_rd_valid_q;
   assign wb_o.preg = wb_preg_q;

@@ -7,29 +7,33 @@
 //        inverted operand in the upper half plus a constant 1 at bit 64).
 //   EX2: carry-save reduction of the 19 rows to two.
 //   EX3: 128-bit carry-propagate add, word select, sign extension of MULW.
-// Handshakes: none. A stage whose operation kill_i names is dropped in that cycle.
+// Handshakes: none. Every stage keeps its operation's branch mask current with resolve_i and
+// drops the operation in the cycle kill_i names it by mask.
 module wh_mul
   import wh_pkg::*;
   import wh_exec_pkg::*;
 (
-    input  logic    clk_i,
-    input  logic    rst_i,
-    input  kill_t   kill_i,
+    input  logic     clk_i,
+    input  logic     rst_i,
+    input  kill_t    kill_i,
+    input  br_mask_t resolve_i,
     // EX1 inputs
-    input  logic    in_valid_i,
-    input  op_e     in_op_i,
-    input  logic    in_is_word_i,
-    input  xlen_t   in_a_i,
-    input  xlen_t   in_b_i,
-    input  rob_id_t in_rob_id_i,
-    input  logic    in_rd_valid_i,
-    input  preg_t   in_rd_preg_i,
+    input  logic     in_valid_i,
+    input  op_e      in_op_i,
+    input  logic     in_is_word_i,
+    input  xlen_t    in_a_i,
+    input  xlen_t    in_b_i,
+    input  rob_id_t  in_rob_id_i,
+    input  br_mask_t in_br_mask_i,
+    input  logic     in_rd_valid_i,
+    input  preg_t    in_rd_preg_i,
     // EX3 outputs
-    output logic    out_valid_o,
-    output rob_id_t out_rob_id_o,
-    output logic    out_rd_valid_o,
-    output preg_t   out_rd_preg_o,
-    output xlen_t   out_result_o
+    output logic     out_valid_o,
+    output rob_id_t  out_rob_id_o,
+    output br_mask_t out_br_mask_o,
+    output logic     out_rd_valid_o,
+    output preg_t    out_rd_preg_o,
+    output xlen_t    out_result_o
 );
 
   localparam int unsigned DigitWidth = 16;
@@ -44,7 +48,8 @@ module wh_mul
 
   // Operation metadata carried along the pipeline.
   typedef struct packed {
-    rob_id_t rob_id;
+    rob_id_t  rob_id;
+    br_mask_t br_mask;
     logic    rd_valid;
     preg_t   rd_preg;
     logic    high;     // MULH, MULHSU, MULHU: upper 64 bits
@@ -64,6 +69,7 @@ module wh_mul
   logic      [      1:0] ex1_corr_count;
   mul_meta_t             ex1_meta;
   logic                  ex1_live;
+  mul_meta_t             ex1_meta_next;
 
   assign a_signed = (in_op_i == OP_MULH) || (in_op_i == OP_MULHSU);
   assign b_signed = (in_op_i == OP_MULH);
@@ -82,12 +88,18 @@ module wh_mul
   assign ex1_corr_count = {1'b0, a_neg} + {1'b0, b_neg};
 
   assign ex1_meta.rob_id = in_rob_id_i;
+  assign ex1_meta.br_mask = in_br_mask_i;
   assign ex1_meta.rd_valid = in_rd_valid_i;
   assign ex1_meta.rd_preg = in_rd_preg_i;
   assign ex1_meta.high = (in_op_i == OP_MULH) || (in_op_i == OP_MULHSU) || (in_op_i == OP_MULHU);
   assign ex1_meta.is_word = in_is_word_i;
 
-  assign ex1_live = in_valid_i && !is_killed(kill_i, in_rob_id_i);
+  assign ex1_live = in_valid_i && !op_killed(kill_i, in_br_mask_i);
+
+  always_comb begin
+    ex1_meta_next         = ex1_meta;
+    ex1_meta_next.br_mask = br_mask_resolve(ex1_meta.br_mask, resolve_i);
+  end
 
   // ---------------------------------------------------------------------------------------
   // EX1 to EX2 registers
@@ -113,17 +125,18 @@ module wh_mul
       ex2_corr_a_q     <= ex1_corr_a;
       ex2_corr_b_q     <= ex1_corr_b;
       ex2_corr_count_q <= ex1_corr_count;
-      ex2_meta_q       <= ex1_meta;
+      ex2_meta_q       <= ex1_meta_next;
     end
   end
 
   // ---------------------------------------------------------------------------------------
   // EX2: place the rows at their weights and reduce them to two
   // ---------------------------------------------------------------------------------------
-  prod_t [NumRows-1:0] ex2_rows;
-  prod_t               ex2_sum;
-  prod_t               ex2_carry;
-  logic                ex2_live;
+  prod_t     [NumRows-1:0] ex2_rows;
+  prod_t                   ex2_sum;
+  prod_t                   ex2_carry;
+  logic                    ex2_live;
+  mul_meta_t               ex2_meta_next;
 
   for (genvar i = 0; i < NumDigits; i++) begin : gen_row_a
     for (genvar j = 0; j < NumDigits; j++) begin : gen_row_b
@@ -144,7 +157,12 @@ module wh_mul
       .carry_o(ex2_carry)
   );
 
-  assign ex2_live = ex2_valid_q && !is_killed(kill_i, ex2_meta_q.rob_id);
+  assign ex2_live = ex2_valid_q && !op_killed(kill_i, ex2_meta_q.br_mask);
+
+  always_comb begin
+    ex2_meta_next         = ex2_meta_q;
+    ex2_meta_next.br_mask = br_mask_resolve(ex2_meta_q.br_mask, resolve_i);
+  end
 
   // ---------------------------------------------------------------------------------------
   // EX2 to EX3 registers
@@ -166,7 +184,7 @@ module wh_mul
     if (ex2_live) begin
       ex3_sum_q   <= ex2_sum;
       ex3_carry_q <= ex2_carry;
-      ex3_meta_q  <= ex2_meta_q;
+      ex3_meta_q  <= ex2_meta_next;
     end
   end
 
@@ -188,8 +206,9 @@ module wh_mul
     end
   end
 
-  assign out_valid_o    = ex3_valid_q && !is_killed(kill_i, ex3_meta_q.rob_id);
+  assign out_valid_o    = ex3_valid_q && !op_killed(kill_i, ex3_meta_q.br_mask);
   assign out_rob_id_o   = ex3_meta_q.rob_id;
+  assign out_br_mask_o  = ex3_meta_q.br_mask;
   assign out_rd_valid_o = ex3_meta_q.rd_valid;
   assign out_rd_preg_o  = ex3_meta_q.rd_preg;
   assign out_result_o   = ex3_result;

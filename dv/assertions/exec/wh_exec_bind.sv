@@ -9,6 +9,7 @@ module wh_exec_bind;
       .st_valid        (st_valid),
       .br_kill         (br_kill),
       .kill_mask       (kill_mask),
+      .resolve_mask    (resolve_mask),
       .redirect_valid  (redirect_o.valid),
       .agu_port_block  (agu_o.port_block),
       .issue_port_block(issue_i.port_block[5:4])
@@ -50,7 +51,9 @@ module wh_exec_bind;
       .busy_o      (busy_o),
       .done_valid_o(done_valid_o),
       .done_ready_i(done_ready_i),
-      .live        (live)
+      .live        (live),
+      .br_mask_q   (br_mask_q),
+      .resolve_mask(resolve_i)
   );
 
 endmodule

@@ -1,8 +1,8 @@
 // Checker for wh_exec, bound by module type: no two write-back sources hold the same
 // physical register in a cycle (the bypass select is one-hot and the register-file write
 // ports never collide), agu slot 0 has at most one source, a redirect comes with its
-// br_kill, the kill mask is non-zero exactly with br_kill, and the memory port blocks pass
-// through from the LSU.
+// br_kill, the kill mask is non-zero exactly with br_kill and shares no bit with the resolve
+// mask, and the memory port blocks pass through from the LSU.
 module wh_exec_chk
   import wh_pkg::*;
   import wh_exec_pkg::*;
@@ -14,6 +14,7 @@ module wh_exec_chk
     input logic     [             1:0] st_valid,
     input logic                        br_kill,
     input br_mask_t                    kill_mask,
+    input br_mask_t                    resolve_mask,
     input logic                        redirect_valid,
     input logic     [             1:0] agu_port_block,
     input logic     [             1:0] issue_port_block
@@ -42,6 +43,8 @@ module wh_exec_chk
   assert property (@(posedge clk_i) disable iff (rst_i) redirect_valid |-> br_kill);
   ExecKillMaskWithKill_A :
   assert property (@(posedge clk_i) disable iff (rst_i) br_kill == (kill_mask != '0));
+  ExecKillResolveDisjoint_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) (kill_mask & resolve_mask) == '0);
   ExecMemPortBlock_A :
   assert property (@(posedge clk_i) disable iff (rst_i) issue_port_block == agu_port_block);
   ExecKillKnown_A :

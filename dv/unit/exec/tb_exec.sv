@@ -17,6 +17,7 @@ module tb_exec;
   import wh_exec_pkg::*;
   import tb_exec_ref_pkg::*;
   import tb_exec_inst_pkg::*;
+  import tb_ckpt_pool_pkg::*;
 
   localparam longint NumCycles = 30000;
   localparam longint Watchdog = NumCycles + 5000;
@@ -184,6 +185,20 @@ module tb_exec;
   int cnt_csrs;
   int cnt_trace_checks;
   int cnt_resets;
+  // Branch-mask scenarios
+  int cnt_kill_with_resolve;  // a broadcast with both a kill and a resolve
+  int cnt_resolve_dropped;  // a correct resolution killed by a mispredict of its cycle
+  int cnt_resolve_mul;  // a resolve of a bit a multiply in flight holds
+  int cnt_resolve_div;  // a resolve of a bit the divide in the divider holds
+  int cnt_ws_branch_kill;  // a pair with a branch tail killed while the tail waits
+  int cnt_kill_div_dead;  // a kill of the divide in the divider
+  int cnt_kill_div_live;  // a kill of a younger branch while the divider iterates
+  int cnt_reuse_kill;  // a kill by a reused checkpoint an older survivor held at rename
+  int cnt_stale_mask;  // operations issued with the previous cycle's resolved bits
+  int cnt_no_ckpt;  // resolutions of a JAL without a checkpoint
+  bit stale_sched;  // the scheduler's grant register did not apply the last broadcast
+  tb_ckpt_pool ckpts;
+  tb_exec_inst ckpt_owner[BranchCkpts];
   real chain_ipc_single;
   real chain_ipc_pair;
 
@@ -274,6 +289,7 @@ module tb_exec;
     u.rob_id  = next_rob;
     u.ftq_idx = ftq_idx_t'($urandom);
     u.ckpt    = ckpt_t'($urandom);
+    u.br_mask = ckpts.mask();
     next_pc   = next_pc + (u.is_rvc ? 2 : 4);
     next_rob  = rob_inc(next_rob);
     return u;
@@ -317,6 +333,25 @@ module tb_exec;
     return u;
   endfunction
 
+  // Every branch that can mispredict owns a checkpoint; now and then a JAL takes none (it is
+  // then predicted right). The caller makes sure a checkpoint is free.
+  function automatic exec_uop_t take_ckpt(exec_uop_t u);
+    int c;
+    if (u.op == OP_JAL && $urandom_range(2) == 0) begin
+      u.has_ckpt = 1'b0;
+      return u;
+    end
+    c = ckpts.alloc(cycle);
+    if (c < 0) begin
+      $display("ERROR cycle %0d: bench generated a branch without a free checkpoint", cycle);
+      errors++;
+      c = 0;
+    end
+    u.has_ckpt = 1'b1;
+    u.ckpt     = ckpt_t'(c);
+    return u;
+  endfunction
+
   function automatic exec_uop_t gen_branch_uop(bit conditional);
     exec_uop_t u;
     op_e       conds[6];
@@ -325,7 +360,7 @@ module tb_exec;
       u         = base_uop(FU_BRU, conds[$urandom_range(5)]);
       u.imm     = {{19{1'b0}}, 12'($urandom), 1'b0} ^ ({$urandom_range(1)} ? 32'hffff_e000 : 0);
       u.br_kind = BR_COND;
-      return u;
+      return take_ckpt(u);
     end
     if ($urandom_range(1)) begin
       u         = base_uop(FU_BRU, OP_JAL);
@@ -346,7 +381,7 @@ module tb_exec;
       default: u.br_kind = (u.op == OP_JAL) ? BR_JUMP : BR_INDIR;
     endcase
     if ($urandom_range(3) != 0) u = with_dest(u);
-    return u;
+    return take_ckpt(u);
   endfunction
 
   // One link of a dependence chain: rd = (newest register) + 1.
@@ -369,6 +404,8 @@ module tb_exec;
     i = new();
     i.gen_cycle = cycle;
     r = $urandom_range(99);
+    // Without a free checkpoint no branch is renamed: a single ALU operation instead.
+    if (ckpts.full(cycle) && r >= 52 && r < 66) r = 0;
     if (chain_mode == 1) begin
       i.kind = IkAlu;
       i.head = gen_chain_add();
@@ -405,6 +442,7 @@ module tb_exec;
       i.kind = IkPair;
       i.head = gen_alu(1'b1);
       t = $urandom_range(3);
+      if (t == 2 && ckpts.full(cycle)) t = 0;
       if (t < 2) begin
         i.tail = gen_alu(1'b1);
         if (i.tail.op inside {OP_LUI, OP_AUIPC}) begin
@@ -505,6 +543,12 @@ module tb_exec;
       i.head = with_source(i.head, 1, 1'b1);
       i.head = with_source(i.head, 2, 1'b1);
     end
+    if (i.kind == IkBru && i.head.has_ckpt) i.ckpt_id = i.head.ckpt;
+    if (i.tail_is_branch() && i.tail.has_ckpt) i.ckpt_id = i.tail.ckpt;
+    if (i.ckpt_id >= 0) ckpt_owner[i.ckpt_id] = i;
+    i.head_mask_prev = i.head.br_mask;
+    i.tail_mask_prev = i.tail.br_mask;
+    i.orig_mask      = (i.kind == IkPair) ? i.tail.br_mask : i.head.br_mask;
     return i;
   endfunction
 
@@ -584,8 +628,9 @@ module tb_exec;
     i.taken   = ref_taken(u.op, a, b);
     i.target  = ref_target(u.op, a, u.pc, imm);
     i.next_pc = i.taken ? i.target : fall;
-    // The bench's predictor is right most of the time.
-    if ($urandom_range(5) != 0) begin
+    // The bench's predictor is right most of the time, and always for a branch without a
+    // checkpoint.
+    if (!u.has_ckpt || $urandom_range(5) != 0) begin
       u.pred_taken  = i.taken;
       u.pred_target = i.taken ? i.target : (($urandom_range(1)) ? i.target : {$urandom, $urandom});
     end else begin
@@ -768,8 +813,17 @@ module tb_exec;
   // ---------------------------------------------------------------------------------------
   // Kills
   // ---------------------------------------------------------------------------------------
+  // The checkpoint owned by an instruction's branch is free from the next cycle.
+  function automatic void free_owned(int n);
+    if (ckpt_owner[n] == null) return;
+    ckpt_owner[n].ckpt_id = -1;
+    ckpt_owner[n] = null;
+    ckpts.free_ckpt(n, cycle);
+  endfunction
+
   function automatic void kill_inst(tb_exec_inst i);
     i.killed = 1'b1;
+    if (i.ckpt_id >= 0) free_owned(i.ckpt_id);
     foreach (live_regs[r]) begin
       if ((i.head.rd_valid && live_regs[r] == i.head.rd_preg) ||
           (i.kind == IkPair && i.tail.rd_valid && live_regs[r] == i.tail.rd_preg)) begin
@@ -805,6 +859,48 @@ module tb_exec;
       if (rob[r].killed) rob.delete(r);
     end
     if (!all) next_rob = rob_inc(k.rob_id);
+  endfunction
+
+  // Scenarios of a kill in this cycle, before it is applied.
+  function automatic void count_kill_scenarios(exp_kill_t k);
+    br_mask_t km;
+    km = exp_kill_mask.exists(cycle) ? exp_kill_mask[cycle] : '0;
+    foreach (inflight[f]) begin
+      tb_exec_inst i;
+      bit          dies;
+      i = inflight[f];
+      if (i.killed) continue;
+      dies = killed_by(i.head.rob_id, k);
+      if (dies && i.tail_is_branch() && i.rr + 1 == cycle) cnt_ws_branch_kill++;
+      if (i.kind == IkDiv && i.rr + 1 < cycle && i.wake < 0) begin
+        if (dies) cnt_kill_div_dead++;
+        else cnt_kill_div_live++;
+      end
+      if (!dies && (i.orig_mask & km) != '0) cnt_reuse_kill++;
+    end
+  endfunction
+
+  // The kill and resolve masks of this cycle: the checkpoints they name are free from the next
+  // cycle, and the resolved bits leave every mask.
+  function automatic void apply_broadcast();
+    br_mask_t km;
+    br_mask_t rm;
+    km = exp_kill_mask.exists(cycle) ? exp_kill_mask[cycle] : '0;
+    rm = exp_resolve_mask.exists(cycle) ? exp_resolve_mask[cycle] : '0;
+    foreach (inflight[f]) begin
+      tb_exec_inst i;
+      i = inflight[f];
+      if (i.killed || (i.head.br_mask & rm) == '0) continue;
+      if (i.kind == IkMul && i.rr + 1 <= cycle && cycle <= i.rr + 4) cnt_resolve_mul++;
+      if (i.kind == IkDiv && i.rr + 1 < cycle && (i.wake < 0 || cycle <= i.wake + 1)) begin
+        cnt_resolve_div++;
+      end
+    end
+    for (int n = 0; n < BranchCkpts; n++) begin
+      if (km[n] || rm[n]) free_owned(n);
+    end
+    foreach (window[w]) window[w].resolve(rm);
+    foreach (inflight[f]) inflight[f].resolve(rm);
   endfunction
 
   // Resolutions of this cycle (EX of BRU operations and branch tails), in training order.
@@ -856,7 +952,10 @@ module tb_exec;
         end
       end
       if (ur.has_ckpt && !dead) exp_resolve_mask[cycle+1] |= br_mask_t'(1) << ur.ckpt;
+      if (ur.has_ckpt && dead) cnt_resolve_dropped++;
+      if (!ur.has_ckpt) cnt_no_ckpt++;
     end
+    if (exp_kill_mask[cycle+1] != '0 && exp_resolve_mask[cycle+1] != '0) cnt_kill_with_resolve++;
     if (oldest != null) begin
       exec_uop_t u;
       u = (oldest.kind == IkPair) ? oldest.tail : oldest.head;
@@ -900,6 +999,8 @@ module tb_exec;
     exec_uop_t         agu_uop   [2];
     xlen_t             agu_rs1   [2];
     xlen_t             agu_rs2   [2];
+    br_mask_t          agu_mask  [2];
+    br_mask_t          rm;
     bit          [1:0] agu_parts;
     tb_exec_inst       csr_inst;
     tb_exec_inst       wake_inst;
@@ -937,6 +1038,7 @@ module tb_exec;
             agu_uop[0]   = i.tail;
             agu_rs1[0]   = i.tail_rs1;
             agu_rs2[0]   = i.tail_rs2;
+            agu_mask[0]  = i.tail.br_mask;
           end
         end
         IkMul: begin
@@ -966,6 +1068,7 @@ module tb_exec;
             agu_uop[i.port-4]   = i.head;
             agu_rs1[i.port-4]   = i.head_rs1;
             agu_rs2[i.port-4]   = i.head_rs2;
+            agu_mask[i.port-4]  = i.head.br_mask;
             if (i.port == 4) agu_parts = i.st_parts;
           end
         end
@@ -995,6 +1098,15 @@ module tb_exec;
             "ERROR cycle %0d: agu slot %0d valid %b rob %0h rs1 %h rs2 %h, expected %b %0h %h %h",
             cycle, m, agu.valid[m], agu.uop[m].rob_id, agu.rs1_data[m], agu.rs2_data[m],
             agu_valid[m], agu_uop[m].rob_id, agu_rs1[m], agu_rs2[m]);
+        errors++;
+      end
+    end
+    // Masks to the LSU: current, except for this cycle's resolved bits, which the LSU clears.
+    rm = exp_resolve_mask.exists(cycle) ? exp_resolve_mask[cycle] : '0;
+    for (int m = 0; m < 2; m++) begin
+      if (agu_valid[m] && ((agu.uop[m].br_mask & ~rm) !== agu_mask[m])) begin
+        $display("ERROR cycle %0d: agu slot %0d mask %h, expected %h", cycle, m,
+                 agu.uop[m].br_mask, agu_mask[m]);
         errors++;
       end
     end
@@ -1182,11 +1294,18 @@ module tb_exec;
     bit          port;
     drive_idle();
     // The scheduler selected these in the previous cycle, before seeing this cycle's kill.
+    // Their masks have the previous cycle's resolves applied, or now and then not (a grant
+    // register that does not apply the broadcast).
     pick_ops(picked);
+    stale_sched = ($urandom_range(3) == 0);
     for (int p = 0; p < 6; p++) begin
       if (picked[p] == null) continue;
       issue.valid[p] = 1'b1;
-      issue.uop[p] = picked[p].head;
+      issue.uop[p]   = picked[p].head;
+      if (stale_sched) begin
+        issue.uop[p].br_mask = picked[p].head_mask_prev;
+        if (picked[p].head_mask_prev != picked[p].head.br_mask) cnt_stale_mask++;
+      end
       picked[p].st_parts = 2'b11;
       if (p == 4 && picked[p].kind == IkStore) begin
         // A store's address part, data part or both, as the scheduler issues them
@@ -1197,6 +1316,7 @@ module tb_exec;
       if (picked[p].kind == IkPair) begin
         issue.is_pair[p] = 1'b1;
         issue.tail[p]    = picked[p].tail;
+        if (stale_sched) issue.tail[p].br_mask = picked[p].tail_mask_prev;
       end
     end
     // Kills of this cycle.
@@ -1204,14 +1324,17 @@ module tb_exec;
     flush_at[cycle] = fl;
     flush.flush_all = fl;
     k = exp_kill.exists(cycle) ? exp_kill[cycle] : '0;
+    if (k.valid) count_kill_scenarios(k);
     if (fl) begin
       cnt_flushes++;
       apply_kill(1'b1, k);
+      ckpts.flush(cycle);
       rob.delete();
       csr_pending = 1'b0;
     end else if (k.valid) begin
       apply_kill(1'b0, k);
     end
+    apply_broadcast();
     resolve_cycle();
     // LSU model: load write-back four cycles after RR.
     foreach (inflight[f]) begin
@@ -1310,6 +1433,7 @@ module tb_exec;
     rst  = 1'b1;
     drive_idle();
     apply_kill(1'b1, none);
+    ckpts.flush(cycle);
     rob.delete();
     csr_pending = 1'b0;
     csr_wanted  = 1'b0;
@@ -1375,6 +1499,7 @@ module tb_exec;
     generating  = 1'b0;
     chain_mode  = 0;
     lane_busy   = '{-1, -1};
+    ckpts       = new();
     for (int p = 0; p < PhysRegs; p++) begin
       pstate[p]     = 0;
       preaders[p]   = 0;
@@ -1455,11 +1580,20 @@ module tb_exec;
              cnt_mul_in_div, cnt_div_wait, "divides right after the divider freed", cnt_div_next);
     $display("exec: dependent add chain %.2f per cycle as single operations, %.2f as pairs",
              chain_ipc_single, chain_ipc_pair);
+    $display("exec: masks: kill+resolve %0d, resolve dropped %0d, resolve in mul %0d div %0d",
+             cnt_kill_with_resolve, cnt_resolve_dropped, cnt_resolve_mul, cnt_resolve_div);
+    $display("exec: masks: waiting branch tail killed %0d, divide killed %0d spared %0d",
+             cnt_ws_branch_kill, cnt_kill_div_dead, cnt_kill_div_live);
+    $display("exec: masks: reused-checkpoint kills %0d, stale masks %0d, JAL without one %0d",
+             cnt_reuse_kill, cnt_stale_mask, cnt_no_ckpt);
     if (errors == 0 && cnt_pairs[0] > 0 && cnt_pairs[1] > 0 && cnt_pairs[2] > 0 &&
         cnt_rr_bypass > 0 && cnt_ex_bypass > 0 && cnt_tail_fwd > 0 && cnt_mul_bypass > 0 &&
         cnt_tail_mispredicts > 0 && cnt_multi_resolve > 0 && cnt_kills_rr > 0 &&
         cnt_flushes > 0 && cnt_divs > 0 && cnt_csrs > 0 && cnt_resets > 0 && cnt_bru_alu > 0 &&
         cnt_mul_in_div > 0 && cnt_div_wait > 0 && cnt_div_next > 0 &&
+        cnt_kill_with_resolve > 0 && cnt_resolve_dropped > 0 && cnt_resolve_mul > 0 &&
+        cnt_resolve_div > 0 && cnt_ws_branch_kill > 0 && cnt_kill_div_dead > 0 &&
+        cnt_kill_div_live > 0 && cnt_reuse_kill > 0 && cnt_stale_mask > 0 && cnt_no_ckpt > 0 &&
         chain_ipc_pair >= 0.9 && chain_ipc_single >= 0.45 && cnt_trace_checks > 1000 &&
         cnt_port_checks > 100) begin
       $display("PASS exec: %0d operations, %0d register checks, add chain %.2f/%.2f, seed %0d",

@@ -25,6 +25,12 @@ package tb_exec_inst_pkg;
     bit               issued;
     bit               killed;
     bit         [1:0] st_parts;  // store on MEM0: the parts the scheduler names ({data, address})
+    // Branch masks: head.br_mask and tail.br_mask are kept current with every resolve
+    // broadcast; the values before the last broadcast and at rename are kept as well.
+    int               ckpt_id;  // checkpoint this instruction's branch owns, -1 when none
+    br_mask_t         head_mask_prev;
+    br_mask_t         tail_mask_prev;
+    br_mask_t         orig_mask;  // the pair's tail's (or the single op's) mask at rename
     // Model values
     xlen_t            head_rs1;
     xlen_t            head_rs2;
@@ -44,8 +50,17 @@ package tb_exec_inst_pkg;
     bit               csr_illegal;
 
     function new();
-      rr   = -1;
-      wake = -1;
+      rr      = -1;
+      wake    = -1;
+      ckpt_id = -1;
+    endfunction
+
+    // Clears the resolved bits of this cycle's broadcast, keeping the previous masks.
+    function void resolve(br_mask_t resolve_mask);
+      head_mask_prev = head.br_mask;
+      tail_mask_prev = tail.br_mask;
+      head.br_mask   = head.br_mask & ~resolve_mask;
+      tail.br_mask   = tail.br_mask & ~resolve_mask;
     endfunction
 
     // Youngest ROB entry of the instruction.

@@ -3,7 +3,8 @@
 # bound and run on a fixed seed in both shipped configurations, from random initial values
 # (Verilator's x-initial randomisation), so that nothing relies on an initial value.
 EXEC_TB_SRCS = $(shell cat rtl/common/common.f rtl/interfaces/interfaces.f rtl/exec/exec.f \
-  dv/assertions/exec/exec_chk.f) dv/unit/exec/tb_exec_ref_pkg.sv
+  dv/assertions/exec/exec_chk.f) dv/unit/exec/tb_exec_ref_pkg.sv \
+  dv/unit/exec/tb_ckpt_pool_pkg.sv
 EXEC_TB_VFLAGS = --binary --timing --assert -Wno-fatal --build-jobs 2 -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique
 EXEC_TB_SEED ?= 1
