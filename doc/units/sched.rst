@@ -18,14 +18,16 @@ Interfaces
 =================  =================  ========================================================
 Port               Interface          Use
 =================  =================  ========================================================
-``dispatch_i``     wh_dispatch_if     up to DecodeWidth entries a cycle from rename
+``dispatch_i``     wh_dispatch_if     up to DecodeWidth entries a cycle from rename, and
+                                      the attach of tails to heads of the last cycle
 ``issue_o``        wh_issue_if        per port, the operation in its register-read stage
 ``wakeup_o``       wh_wakeup_if       N=4: tags of ALU0, ALU1, BRU and multiplier operations
 ``exec_wakeup_i``  wh_wakeup_if       N=1: divider and CSR results
 ``lsu_wakeup_i``   wh_wakeup_if       N=2: load pipes
 ``spec_wakeup_i``  wh_spec_wakeup_if  N=2: speculative load tags (S+2) and cancels (S+4)
 ``commit_i``       wh_commit_if       ROB head (head_id, head_valid): CSR ops select there
-``flush_i``        wh_flush_if        br_kill with br_rob_id, flush_all
+``flush_i``        wh_flush_if        kill_mask, resolve_mask, flush_all; br_kill (attach
+                                      gate) and br_rob_id (recovery count only)
 ``perf_o``         wh_perf_if         EV_ISSUED, EV_IQ_FULL, EV_SCHED_REPLAY,
                                       EV_MISP_RECOVERY
 =================  =================  ========================================================
@@ -46,16 +48,22 @@ Dispatch write ports           4                    2
 
 Each entry holds: a valid bit; three sources, each a wake tag and a ready bit (an unused
 source is ready at dispatch); the destination tag and its broadcast class (none, latency 1,
-latency 3); the port class; the head's ROB identifier (for kills); flags for a pair, a pair
-whose tail is a store, and a divide; for a plain store (FU_ST, OP_STORE, not a pair) the two
-flags of its split issue: address part issued, data part issued. The payload of the entry (the
-head's and the tail's ``exec_uop_t``) sits in the payload storage at the same index.
+latency 3); the port class and the steering (see the select stage); the head's branch mask
+(the entry's: it dies by it) and the tail's; the head's ROB identifier (CSR ops at the ROB
+head, the recovery count); flags for a pair, a pair whose tail is a store, a divide and a head
+waiting for its tail; for a plain store (FU_ST, OP_STORE, not a pair) the two flags of its
+split issue: address part issued, data part issued. The payload of the entry (the head's and
+the tail's ``exec_uop_t``) sits in the payload storage at the same index.
 
-The payload storage has DecodeWidth write ports and eight read ports (six heads, two tails).
-The 1R1W RAM wrapper does not provide this: DecodeWidth banks times eight read copies of
-``wh_ram_2p`` would hold about four times the bits of the flop array, so the payload is an
-array of enabled flops (no reset) with one-hot AND-OR read multiplexers. This is the one
-table of the unit over 4,096 bits outside the RAM wrappers (22,464 bits at vision-host).
+The payload storage has DecodeWidth dispatch write ports, DecodeWidth attach write ports (tails
+only) and eight read ports (six heads, two tails). The 1R1W RAM wrapper does not provide this:
+DecodeWidth banks times eight read copies of ``wh_ram_2p`` would hold about four times the
+bits, and the attach writes would need a second write port per bank. So each entry's head and
+tail are two enabled registers of their own (no reset), declared in a generate block per entry
+rather than as elements of one array, which synthesis keeps as flops and never infers as a
+memory; the reads are one-hot AND-OR multiplexers. The payload holds ``IqEntries`` x 2 x
+``$bits(exec_uop_t)`` flops: 48 x 2 x 253 = 24,288 at vision-host. Every array the unit
+leaves to inference stays under the flow's 4,096-bit limit (see What was run).
 
 Port classes come from the head's functional unit: FU_ALU and every pair go to ALU0/ALU1,
 FU_BRU to BRU (which also takes single FU_ALU operations, see the select stage), FU_MUL,
@@ -74,21 +82,44 @@ For an operation selected in cycle S:
   every entry's three source tags; the ready bits are registered at the end of X. Entries being
   dispatched in X are compared too, so a tag broadcast in the dispatch cycle readies them even if
   rename's busy table did not include it (the speculative buses are not compared at dispatch).
-* Select stage (cycle S): an entry requests when it is valid, all three ready bits are set and
-  it is not killed this cycle. Per port the oldest requesting entry is chosen with the age
-  matrix. ALU0 and ALU1 take the two oldest ALU-class entries (the oldest on ALU0 when both
-  lanes are free; on the free lane when one is). BRU takes the oldest branch; when no branch
-  requests, it takes the oldest single ALU operation (not a pair: the port has no waiting
-  station) that neither lane was granted, so three single-cycle operations can be selected in
-  a cycle. MEM0 takes the oldest memory operation, load
-  or store; MEM1 takes the oldest load that MEM0 did not take (see Store address and data
-  issue for what a store requests). The grant (one-hot per port),
-  its destination tag, broadcast class and ROB identifier are registered at the end of S and
-  the entry is freed (valid cleared) at the end of S, unless a source is in a load shadow
-  (see Speculative load wakeup and replay).
+* Select stage (cycle S): an entry requests when it is valid, all three ready bits are set,
+  it is not held, not a head waiting for its tail and not killed this cycle (a mask AND). Each
+  port then takes the oldest entry of its own request vector with the age matrix, in one pass;
+  the vectors are formed from registered entry state and the port blocks, so no port's grant
+  depends on another port's grant in the same cycle:
+
+  - ALU0: ALU-class requests steered to ALU0, and those steered to ALU1 when ALU1 is blocked.
+    ALU1 likewise.
+  - BRU: the branches when one requests; otherwise the single ALU operations steered to BRU
+    (never a pair: the port has no waiting station), so three single-cycle operations can be
+    selected in a cycle.
+  - MDU: multiplies, divides and CSR ops (holds below).
+  - MEM0: stores (AMO, LR/SC included) and the loads steered to MEM0, and those steered to
+    MEM1 when MEM1 is blocked. MEM1: the loads steered to MEM1, and MEM0's when MEM0 is
+    blocked. See Store address and data issue for what a store requests.
+
+  Steering (``steer_q``, two bits per entry, ``wh_sched_pkg``): an ALU-class entry or a load
+  names the port it requests. It is set at dispatch from the slot (single ALU operations
+  slot mod 3: ALU0, ALU1, BRU; pairs and loads slot mod 2; a pair with a store tail ALU0), at
+  a tail's attach (slot mod 2, store tail ALU0), and, for ALU-class entries, to the port of
+  the broadcast that readies a source that was not ready (bus ALU0, ALU1 or BRU: the
+  producer's port; a pair woken by BRU and a store-tail pair take ALU0; the lowest bus when
+  several hit). An entry that requested and was granted on no port moves to the next port of
+  its class at the end of the cycle: ALU0, ALU1, BRU, ALU0 for single ALU operations; ALU0,
+  ALU1 for pairs and MEM0, MEM1 for loads; a store-tail pair stays on ALU0. Precedence: a
+  dispatch or attach write, then a wakeup, then a loss. A dependent chain so follows its
+  producer's port, where the producer's slot is free again when the consumer is ready, and
+  contending chains spread over the ports within a few cycles. Store-tail pairs only on ALU0
+  keep the rule that only one pair with a store tail is selected a cycle (both would need agu
+  slot 0), without comparing the lanes' grants.
+  The grant (one-hot per port), its destination tag, broadcast class, ROB identifier and
+  branch masks are registered at the end of S and the entry is freed (valid cleared) at the
+  end of S, unless a source is in a load shadow (see Speculative load wakeup and replay).
 * Register-read stage (S+1): ``issue_o`` presents the payload read with the registered grant:
-  ``uop`` (the head), and on ALU ports ``is_pair`` and ``tail``. ``issue_o.valid`` is masked in
-  S+1 when br_kill kills the head or flush_all is high.
+  ``uop`` (the head), and on ALU ports ``is_pair`` and ``tail``, each with its branch mask
+  replaced by the current one (the payload's was written at dispatch; the registered mask
+  without the bits of this cycle's ``resolve_mask``). ``issue_o.valid`` is masked in S+1 when
+  the head's mask meets ``kill_mask`` or flush_all is high.
 * Broadcast: latency-1 classes drive ``wakeup_o[port]`` in S+1 from the select register; a
   multiply drives ``wakeup_o[3]`` in S+3 from a two-stage delay line. So a dependent single
   op is selected in S+2, and a consumer of a pair is also selected in S+2 (the pair covers two
@@ -99,8 +130,11 @@ Port blocking (no select for the port in that cycle):
 * ``issue_o.port_block[p]`` high in cycle C.
 * ALU lane k in S+1 after a pair was selected on lane k in S (the lane sequences the tail).
 * MEM0 in S+2 after a pair with a store tail was selected in S (the lane sends the store on
-  agu slot 0 in S+3, the slot a MEM0 operation selected in S+2 would use). Of two pairs with
-  store tails that are the two oldest ALU candidates in one cycle, only the older is selected.
+  agu slot 0 in S+3, the slot a MEM0 operation selected in S+2 would use).
+
+A blocked ALU lane or memory port hands its steered requests to its partner for that cycle
+(see the select stage); BRU hands nothing on (its single ALU operations move on by the loss
+rule).
 
 Divides alone are held back (multiplies and CSR ops still select on MDU) in S+1 after a
 divide was selected in S, and in every cycle with ``issue_o.div_busy`` high, which execute
@@ -108,7 +142,8 @@ raises from its registered state from S+2 until the divider has broadcast its re
 hold is an AND of the MDU requests with the divide flags, from registers.
 
 A CSR op requests only while its ROB identifier equals ``commit_i.head_id`` (the ROB head,
-``head_valid`` set): it executes after every older instruction has retired, reading the state
+``head_valid`` set; the head arrives from the ROB's flops one cycle after its commit decision,
+which only delays the CSR op by that cycle): it executes after every older instruction has retired, reading the state
 they left (rename takes CSR accesses without side effects into a non-empty ROB). It does not
 request in S+2 after a multiply was selected in S: the multiply's result enters the MDU's
 write-back register in S+4, the cycle a CSR op selected in S+2 would. Both terms come from
@@ -147,30 +182,35 @@ levels), a 7-input OR over the buses and the OR with the held ready bit: about t
 from the bus registers to the ready flops, well under half the 2.5 ns cycle. The buses of this
 unit come straight from its select and delay-line registers.
 
-Select stage: the request is an AND of the three ready flops, the valid flop, the class and
-the kill compare (an 8-bit ROB-identifier magnitude compare against br_rob_id, which arrives
-from a register in execute). The oldest of a class is ``req[i] & ~|(req & older_than_i)``, a
+Select stage: the request is an AND of the three ready flops, the valid, held and pending
+flops, the class and the kill (the AND of the entry's 16-bit branch mask with ``kill_mask``
+and a 16-input OR, three levels, beside the ready AND; ``kill_mask`` arrives from a register
+in execute). The port's request vector adds the steering AND and, for the lanes and the
+memory ports, the partner's steered requests under the registered or unit block (two levels);
+BRU's choice between branches and singles is a 2:1 select on a 48-input OR of the branch
+requests, formed beside the AND. The oldest of a vector is ``req[i] & ~|(req & older_i)``, a
 48-input OR tree per entry (three levels of 4-input gates, five levels with the AND terms).
-The second oldest (ALU1, MEM1) is the oldest of the requests without the first, a second pass
-of the same trees: five more levels. A single ALU operation on BRU is the oldest of the single
-ALU requests without the two lane grants, a third pass: five more levels after the lane
-steering, in parallel with the branch pass, and a 2:1 choice on ``|req_bru`` at the end.
-Lane and memory-port steering add two levels, and the one-hot AND-OR of the destination tag
-and ROB identifier into the select registers adds four.
-About 20 gate levels in total (about 27 on the BRU grant with the third pass), inside 2.5 ns.
-Allocation of free entries uses the same trees from the low and
-the high end of the free vector and reads only registered state.
+Each port has exactly one such pass, and no port's pass reads another port's grant. The
+one-hot AND-OR of the destination tag, ROB identifier and masks into the select registers
+adds four levels. About 15 gate levels on every port (the earlier design had up to 27 on
+BRU, behind two serial lane passes and a ROB-identifier compare). The steering update reads
+the grants at the end of S into its own flops (a 6-input OR and a 2-bit mux), off the loop.
+Allocation of free entries uses the same trees from the low and the high end of the free
+vector and reads only registered state.
 
 Register-read stage: a 48-input one-hot AND-OR multiplexer per payload bit and port (four
 levels plus the fan-out tree of each grant bit), then the register-file read in execute.
 
-What was run: Yosys (``synth -flatten`` and ``abc`` to two-input gates, then ``ltp``) on the
-vision-host scheduler alone. The longest register-to-register path is 56 two-input gate levels,
-from the valid bits through the allocator's second pass, ``dispatch_i.ready`` and the write
-enable into an entry field; with the multi-input cells of the library that is roughly half as
-many levels. The design is about 438,000 two-input gates and 25,900 flops, most of them the
-payload's read multiplexers. Static timing with the ASAP7 libraries has not been run for this
-unit.
+What was run: Yosys with ``read_slang`` on the vision-host scheduler alone (instantiated with
+its interfaces unconnected), ``proc``, ``flatten`` and ``memory_collect``: the inferred arrays
+are the source tags (48 x 21 bits), the ROB identifiers (48 x 8) and the destination tags
+(48 x 7), all under 4,096 bits; the payload infers none (in its earlier form, one array per
+field, it inferred two arrays of 48 x 253 bits). Earlier, on the design before the one-pass
+select: Yosys (``synth -flatten`` and ``abc`` to two-input gates, then ``ltp``) found a longest
+register-to-register path of 56 two-input gate levels, from the valid bits through the
+allocator's second pass, ``dispatch_i.ready`` and the write enable into an entry field; that
+allocation path is unchanged, and the measurement was not repeated on this design. Static
+timing with the ASAP7 libraries has not been run for this unit.
 
 Allocation and dispatch
 -----------------------
@@ -181,23 +221,40 @@ second free entries from the low end of the index range, slots 1, 3 the first an
 the high end, which are distinct whenever DecodeWidth entries are free. A dispatched entry is
 younger than every entry already in the queue; within a group the lower slot is older. An
 entry is written only when its slot is valid, ready is high and the entry is not killed in
-that cycle (flush_all, or br_kill with its head younger than br_rob_id).
+that cycle (flush_all, or its head's ``br_mask`` meeting ``kill_mask``). Its masks are written
+without the bits of that cycle's ``resolve_mask``.
+
+Pairs across rename groups (the attach path of ``wh_dispatch_if``): an entry dispatched in C
+with ``tail_pending`` (a single FU_ALU head; the checker asserts it) is written as a single
+operation and flagged pending, and it requests nothing in C+1. The scheduler keeps, per
+dispatch slot, the entry that slot wrote in C and whether it was pending. In C+1
+``attach_valid[w]`` writes the tail into the entry slot w wrote: the tail payload, the tail's
+branch mask, source 2 (tag, and ready from ``attach_src_ready``, an unused source, or a tag on
+a wakeup bus in C+1; the speculative buses are not compared), the pair and store-tail flags,
+the ALU port class and the steering of a pair; the destination tag and broadcast class stay
+(the head's register, latency 1). An attach is taken whenever presented except in a cycle with
+br_kill or flush_all (the tail is then younger than the branch and dropped by rename). Without
+an attach the entry issues as a single operation from C+2. Attach writes need no free entry and
+go beside that cycle's dispatch.
 
 Flush and kill behaviour
 ------------------------
 
-* br_kill: every entry whose head ROB identifier is younger than br_rob_id is invalidated in the
-  kill cycle and cannot be selected in it; an operation in the register-read stage whose head
-  is younger is masked from ``issue_o.valid``; a multiply in the broadcast delay line that is
-  younger is dropped. flush_all does all of this for every operation.
+* Branch masks (the architecture's "Branch masks" rules): every entry, every register-read
+  operation and the multiply delay stage hold the branch mask of their operation. In every
+  cycle each stores its mask without the bits of ``resolve_mask``, and the operation dies when
+  its mask shares a bit with ``kill_mask`` (an AND and an OR; no ROB-identifier compare): the
+  entry is invalidated in the kill cycle and cannot be selected in it, the register-read
+  operation is masked from ``issue_o.valid``, the multiply is dropped from the delay line.
+  flush_all does all of this for every operation.
 * A latency-1 broadcast in the kill cycle itself, and a multiply broadcast in the kill cycle
   itself, are not suppressed: the consumers of the killed op are younger and killed in the same
   cycle, and the busy table gives allocation priority over a wakeup for the same register.
 * The lane-occupancy and MEM0 block flags are not cleared by kills (a harmless bubble).
-* A pair is killed by its head's ROB identifier. A mispredicted branch between a pair's head
-  and its tail would have to keep the head and drop the tail ("Macro-op Scheduling and
-  Execution", section 6.6.2); this needs source ownership per half and a rename rule for the
-  pair's tag, which are not built. The checker asserts that no kill splits a pair held here.
+* A pair dies by its head's mask. A mispredicted branch between a pair's head and its tail
+  would have to keep the head and drop the tail ("Macro-op Scheduling and Execution", section
+  6.6.2); this needs source ownership per half and a rename rule for the pair's tag, which are
+  not built. The checker asserts that no kill meets a held pair's tail mask and not its head's.
 
 Verification
 ------------
@@ -209,9 +266,23 @@ written from this document. Phases: a chain of 200 dependent single ALU ops (mea
 select every 2.00 cycles), a chain of 200 pairs (one pair every 2.00 cycles, one instruction
 per cycle), six interleaved chains of single ALU ops (measured: each op two cycles after its
 predecessor, three selects a cycle at vision-host, the third on BRU; the bench fails unless
-BRU selected ALU ops), random dependence graphs with pairs (with and without an instruction
-between head and tail), port blocks, divides, CSR ops, load misses, br_kill and flush_all,
-and a reset under traffic. Two thirds of the store-class entries are plain stores: the model
+BRU selected ALU ops and, at vision-host, unless the six chains reach 2.9 selects a cycle),
+random dependence graphs with pairs (with and without an instruction between head and tail),
+port blocks, divides, CSR ops, load misses, br_kill and flush_all, and a reset under traffic.
+The model selects with the steering rules of this document (per-port vectors, the hand-over
+of a blocked partner's requests, the wakeup and loss updates), not with a global oldest-first
+order. The bench plays rename's checkpoints: every branch (and every pair whose tail is a
+branch) takes a free checkpoint, every op carries the mask of the older unresolved ones,
+branches resolve as predicted at random after their select (``resolve_mask``, also in the
+cycle of a kill, and on masks of ops dispatched in that cycle), and a mispredict names one or
+two owners in ``kill_mask`` with the older one's ``br_rob_id``. The model kills by mask and
+expects every issued ``uop`` and ``tail`` with its current mask; the bench checks that its
+masks name exactly the ops younger than the branch, and fails unless checkpoints were resolved
+and some kill held several bits. In the random phases a fifth of the single ALU ops with a
+destination are dispatched with ``tail_pending``; in the next cycle the bench attaches a tail
+(an ALU op or a store, with at most one source older than the head) three times in four,
+presents attaches in kill and flush cycles too (not taken), and the bench fails unless tails
+were attached, pending heads stayed single and attaches were dropped by kills. Two thirds of the store-class entries are plain stores: the model
 derives from this document which parts each MEM0 select issues (``issue_o.st_addr``,
 ``st_data``), checks that each part issues exactly once and that the entry is freed with its
 last part, and the bench fails unless stores issued in two parts and stores issued whole
@@ -243,7 +314,9 @@ Performance events
   (an older branch: nothing younger than the first has issued yet) closes it and opens its
   own, so every cycle is counted once and each br_kill has one interval; flush_all closes the
   interval without a correct-path issue (its cycles so far stay counted). The logic reads
-  registers and the issued flags only, off the select loop.
+  registers and the issued flags only, off the select loop; its only ROB-identifier compares
+  are those of the six register-read operations against the registered branch identifier,
+  none per entry.
 
 Speculative load wakeup and replay
 ----------------------------------
@@ -306,3 +379,5 @@ Not built yet
   carries only the cancel. The load pipes count the withdrawn wakeups by reason instead
   (events 42 to 44: data-cache miss, no cache answer, DTLB miss; see the load-store unit).
 * The payload is in flops, not in RAM wrappers (see Structures).
+* A tail attached across rename groups is an ALU operation or a store as rename presents it;
+  the scheduler has no rule of its own for which tails may attach.

@@ -9,7 +9,6 @@ class sched_gen;
   int unsigned remaining;  // entries still to dispatch in this phase
   int unsigned disp_pct = 70;
   sched_op chain[$];  // chain ops in program order (chain modes)
-  bit gap_rob[rob_id_t];  // ROB identifiers between a pair's head and tail
 
   localparam int ModeRandom = 0;
   localparam int ModeChainAlu = 1;
@@ -289,7 +288,6 @@ class sched_gen;
         no_ckpt = 0;
         mid.slot = w + 1;
         op.slot = w;
-        gap_rob[rob_inc(head_rob, 1)] = 1'b1;
         slots[w] = op;
         w++;
         remaining--;
