@@ -101,15 +101,23 @@ For an operation selected in cycle S:
   Steering (``steer_q``, two bits per entry, ``wh_sched_pkg``): an ALU-class entry or a load
   names the port it requests. It is set at dispatch from the slot (single ALU operations
   slot mod 3: ALU0, ALU1, BRU; pairs and loads slot mod 2; a pair with a store tail ALU0), at
-  a tail's attach (slot mod 2, store tail ALU0), and, for ALU-class entries, to the port of
-  the broadcast that readies a source that was not ready (bus ALU0, ALU1 or BRU: the
-  producer's port; a pair woken by BRU and a store-tail pair take ALU0; the lowest bus when
-  several hit). An entry that requested and was granted on no port moves to the next port of
+  a tail's attach (slot mod 2, store tail ALU0), and, for ALU-class entries, by the broadcast
+  on bus ALU0, ALU1 or BRU that readies a source that was not ready (the lowest bus when
+  several hit): a single operation takes the producer's port, or BRU when the producer on a
+  lane is a pair (``rr_pair_q``, registered: the lanes are left to pairs); a pair takes the
+  producer's lane (ALU0 for BRU), or the other lane when a pair is granted on that lane in the
+  same cycle (that lane is then occupied in the next one); a store-tail pair takes ALU0. A
+  single steered to BRU as a pair's consumer is marked (``bru_stay_q``): when it loses BRU to
+  another single it stays on BRU, so that such consumers queue on BRU and leave the lanes to
+  pairs; it moves on by the loss rule when BRU takes a branch or is blocked. An entry that requested and was granted on no port moves to the next port of
   its class at the end of the cycle: ALU0, ALU1, BRU, ALU0 for single ALU operations; ALU0,
-  ALU1 for pairs and MEM0, MEM1 for loads; a store-tail pair stays on ALU0. Precedence: a
-  dispatch or attach write, then a wakeup, then a loss. A dependent chain so follows its
-  producer's port, where the producer's slot is free again when the consumer is ready, and
-  contending chains spread over the ports within a few cycles. Store-tail pairs only on ALU0
+  ALU1 for pairs and MEM0, MEM1 for loads; a store-tail pair stays on ALU0 (and a marked
+  single on BRU, above). Precedence: a
+  dispatch or attach write, then a wakeup, then a loss. So a dependent chain follows its
+  producer's port, whose slot is free again when the consumer is ready, and contending chains
+  spread over the ports within a few cycles. Age order holds within each port's vector: an
+  older entry steered to a port that a still older one takes can wait a cycle while a younger
+  one is selected on another port; it then moves on by the loss rule. Store-tail pairs only on ALU0
   keep the rule that only one pair with a store tail is selected a cycle (both would need agu
   slot 0), without comparing the lanes' grants.
   The grant (one-hot per port), its destination tag, broadcast class, ROB identifier and
@@ -194,7 +202,8 @@ Each port has exactly one such pass, and no port's pass reads another port's gra
 one-hot AND-OR of the destination tag, ROB identifier and masks into the select registers
 adds four levels. About 15 gate levels on every port (the earlier design had up to 27 on
 BRU, behind two serial lane passes and a ROB-identifier compare). The steering update reads
-the grants at the end of S into its own flops (a 6-input OR and a 2-bit mux), off the loop.
+the grants at the end of S into its own flops (a 6-input OR, the lanes' pair grants and a
+2-bit mux), off the loop.
 Allocation of free entries uses the same trees from the low and the high end of the free
 vector and reads only registered state.
 
@@ -267,6 +276,11 @@ select every 2.00 cycles), a chain of 200 pairs (one pair every 2.00 cycles, one
 per cycle), six interleaved chains of single ALU ops (measured: each op two cycles after its
 predecessor, three selects a cycle at vision-host, the third on BRU; the bench fails unless
 BRU selected ALU ops and, at vision-host, unless the six chains reach 2.9 selects a cycle),
+as many interleaved chains as dispatch slots that alternate a pair formed across rename groups
+(the heads dispatched pending in one group, the tails attached in the next) and a single op
+using the pair's result (a chain advances at most three instructions every four cycles: the
+pair on a lane, the single on BRU; at vision-host the bench fails below 0.7 instructions per
+cycle per chain, the specification's figure for four interleaved chains),
 random dependence graphs with pairs (with and without an instruction between head and tail),
 port blocks, divides, CSR ops, load misses, br_kill and flush_all, and a reset under traffic.
 The model selects with the steering rules of this document (per-port vectors, the hand-over

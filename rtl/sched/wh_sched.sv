@@ -103,6 +103,7 @@ module wh_sched
   br_mask_t [IssuePorts-1:0] rr_mask_q;  // head's branch mask, current
   br_mask_t [AluLanes-1:0] rr_tail_mask_q;
   logic [AluLanes-1:0] rr_pair_q;
+  logic [AluLanes-1:0] lane_pair_grant;  // a pair granted on the lane this cycle
   logic rr_st_addr_q;  // MEM0 in register read: store parts carried
   logic rr_st_data_q;
   logic [IssuePorts-1:0] rr_killed;
@@ -190,6 +191,9 @@ module wh_sched
       .resolve_mask_i    (flush_i.resolve_mask),
       .flush_all_i       (flush_i.flush_all),
       .grant_i           (grant_any),
+      .bus_pair_i        (rr_pair_q),
+      .lane_pair_grant_i (lane_pair_grant),
+      .bru_single_i      (~block[PortBru] & ~|req_bru),
       .valid_o           (valid),
       .write_slot_o      (write_slot),
       .attach_slot_o     (attach_slot),
@@ -263,6 +267,12 @@ module wh_sched
   );
 
   always_comb begin
+    for (int unsigned k = 0; k < AluLanes; k++) begin
+      lane_pair_grant[k] = |(grant[k] & is_pair);
+    end
+  end
+
+  always_comb begin
     grant_any = '0;
     for (int unsigned p = 0; p < IssuePorts; p++) begin
       grant_valid[p] = |grant[p];
@@ -316,9 +326,7 @@ module wh_sched
       rr_pair_q  <= '0;
     end else begin
       rr_valid_q <= grant_valid;
-      for (int unsigned k = 0; k < AluLanes; k++) begin
-        rr_pair_q[k] <= |(grant[k] & is_pair);
-      end
+      rr_pair_q  <= lane_pair_grant;
     end
   end
 

@@ -43,8 +43,12 @@ module wh_sched_iq
     input br_mask_t kill_mask_i,
     input br_mask_t resolve_mask_i,
     input logic flush_all_i,
-    // Entries selected this cycle (OR over ports), freed at the end of the cycle
+    // Entries selected this cycle (OR over ports), freed at the end of the cycle; per ALU
+    // lane, a pair on its bus this cycle and a pair granted on it this cycle
     input iq_vec_t grant_i,
+    input logic [AluLanes-1:0] bus_pair_i,
+    input logic [AluLanes-1:0] lane_pair_grant_i,
+    input logic bru_single_i,  // BRU may take a single ALU operation this cycle
     // Entry state
     output iq_vec_t valid_o,
     output logic [IqEntries-1:0][DecodeWidth-1:0] write_slot_o,  // slot writing each
@@ -120,6 +124,11 @@ module wh_sched_iq
   // Steering and branch masks
   steer_e [IqEntries-1:0] steer_q;
   steer_e [IqEntries-1:0] steer_d;
+  // A single steered to BRU as the consumer of a pair: it stays on BRU after losing to another
+  // single there (the lanes are left to pairs) and moves on only when BRU takes a branch or is
+  // blocked
+  iq_vec_t bru_stay_q;
+  iq_vec_t bru_stay_d;
   br_mask_t [IqEntries-1:0] br_mask_q;
   br_mask_t [IqEntries-1:0] br_mask_d;
   br_mask_t [IqEntries-1:0] tail_mask_q;
@@ -479,29 +488,41 @@ module wh_sched_iq
   always_comb begin
     for (int unsigned i = 0; i < IqEntries; i++) begin
       steer_d[i] = steer_q[i];
-      if (lost[i]) begin
+      bru_stay_d[i] = bru_stay_q[i];
+      if (lost[i] && !(bru_stay_q[i] && steer_q[i] == SP_BRU && bru_single_i)) begin
         steer_d[i] = steer_after_loss(steer_q[i], is_pair_q[i], st_pair_q[i], pclass_q[i]);
+        bru_stay_d[i] = 1'b0;
       end
       if (pclass_q[i] == PC_ALU) begin
         for (int b = PortBru; b >= int'(PortAlu0); b--) begin
           if (own_hit[i][b]) begin
-            steer_d[i] = steer_at_wakeup(unsigned'(b), is_pair_q[i], st_pair_q[i]);
+            bru_stay_d[i] = ~is_pair_q[i] & (b < int'(AluLanes)) && bus_pair_i[b];
+            steer_d[i] = steer_at_wakeup(
+              unsigned'(b),
+              is_pair_q[i],
+              st_pair_q[i],
+              (b < int'(AluLanes)) && bus_pair_i[b],
+              lane_pair_grant_i
+            );
           end
         end
       end
       for (int unsigned w = 0; w < DecodeWidth; w++) begin
         if (wsel[i][w]) begin
           steer_d[i] = steer_at_write(w, disp_entry_i[w].is_pair, disp_st_pair[w], disp_pclass[w]);
+          bru_stay_d[i] = 1'b0;
         end
         if (asel[i][w]) begin
           steer_d[i] = steer_at_write(w, 1'b1, attach_tail_i[w].fu == FU_ST, PC_ALU);
+          bru_stay_d[i] = 1'b0;
         end
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    steer_q <= steer_d;
+    steer_q    <= steer_d;
+    bru_stay_q <= bru_stay_d;
   end
 
   // ---------------------------------------------------------------------------------------

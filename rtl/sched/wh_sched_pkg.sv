@@ -101,13 +101,22 @@ package wh_sched_pkg;
   endfunction
 
   // Steering of an ALU-class entry whose source is readied by the broadcast of issue port b
-  // (ALU0, ALU1 or BRU): the producer's port, except where the entry may not go there.
-  function automatic steer_e steer_at_wakeup(int unsigned b, logic is_pair, logic st_pair);
+  // (ALU0, ALU1 or BRU). A single operation takes the producer's port, or BRU when the
+  // producer is a pair (bus_pair: the lanes are then left to pairs). A pair takes the
+  // producer's lane (ALU0 for BRU), or the other lane when a pair was granted on that lane in
+  // this cycle (lane_pair_grant: that lane is occupied in the next one). A store-tail pair
+  // takes ALU0.
+  function automatic steer_e steer_at_wakeup(int unsigned b, logic is_pair, logic st_pair,
+                                             logic bus_pair, logic [1:0] lane_pair_grant);
     steer_e st;
-    if (st_pair || (is_pair && b == PortBru)) begin
+    int unsigned lane;
+    lane = (b == PortBru) ? PortAlu0 : b;
+    if (st_pair) begin
       st = SP_P0;
+    end else if (!is_pair) begin
+      st = (b != PortBru && bus_pair) ? SP_BRU : steer_e'(b);
     end else begin
-      st = steer_e'(b);
+      st = lane_pair_grant[lane] ? steer_e'(1 - lane) : steer_e'(lane);
     end
     return st;
   endfunction

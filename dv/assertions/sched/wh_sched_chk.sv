@@ -52,7 +52,8 @@ module wh_sched_chk
   assign port_steer[PortAlu1] = steer_p1_i | (steer_p0_i & {IqEntries{block_i[PortAlu0]}});
   assign port_steer[PortBru] = req_bru_i | steer_bru_i;
   assign port_steer[PortMdu] = '1;
-  assign port_steer[PortMem0] = req_st_i | steer_p0_i | (steer_p1_i & {IqEntries{block_i[PortMem1]}});
+  assign port_steer[PortMem0] = req_st_i | steer_p0_i |
+      (steer_p1_i & {IqEntries{block_i[PortMem1]}});
   assign port_steer[PortMem1] = steer_p1_i | (steer_p0_i & {IqEntries{block_i[PortMem0]}});
 
   assign port_req[PortAlu0] = req_alu_i;

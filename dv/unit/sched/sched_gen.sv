@@ -14,6 +14,10 @@ class sched_gen;
   localparam int ModeChainAlu = 1;
   localparam int ModeChainPair = 2;
   localparam int ModeChainsAlu = 3;  // `chains` interleaved chains of single ALU ops
+  // `chains` interleaved chains (one per dispatch slot) that alternate a pair formed across
+  // rename groups (heads pending in one group, tails attached in the next) and a single op
+  localparam int ModeChainsMix = 4;
+  bit mix_singles;  // ModeChainsMix: the next group is the chains' single ops
   int unsigned chains = 1;
   // Pending heads written in the last cycle, per dispatch slot, and the producers older than
   // each (sources its tail may take)
@@ -38,6 +42,7 @@ class sched_gen;
     remaining = n;
     chains = nchains;
     chain.delete();
+    mix_singles = 0;
     m.pool_drop_all();
     m.pool_size = (mode == ModeRandom) ? 6 : nchains;
   endfunction
@@ -255,13 +260,17 @@ class sched_gen;
     if (!ready || remaining == 0) return;
     if (m.window() + 3 * DecodeWidth + 2 >= RobEntries) return;
     if (($urandom % 100) >= disp_pct) return;
-    n = (mode == ModeChainsAlu) ? DecodeWidth : 1 + $urandom % DecodeWidth;
+    n = (mode == ModeChainsAlu || mode == ModeChainsMix) ? DecodeWidth : 1 + $urandom % DecodeWidth;
     no_ckpt = 0;
+    // The group after the pending heads is their tails: no entry of its own.
+    if (mode == ModeChainsMix) begin
+      foreach (pend_prev[w]) if (pend_prev[w] != null) return;
+    end
     for (int unsigned w = 0; w < n && remaining > 0; w++) begin
       sched_op op;
       int kind;
       if (m.free_tags.size() < 2) break;
-      kind = (mode == ModeChainAlu || mode == ModeChainsAlu) ? 0 :
+      kind = (mode == ModeChainAlu || mode == ModeChainsAlu || mode == ModeChainsMix) ? 0 :
           (mode == ModeChainPair) ? 7 : rand_kind();
       if (mode != ModeRandom) begin
         op = build(kind, m.next_rob, 1);
@@ -274,6 +283,11 @@ class sched_gen;
           op.ent.dst_valid = 1'b1;
           op.ent.dst_tag = m.alloc_tag();
           op.bcast = BC_L1;
+        end
+        if (mode == ModeChainsMix && !mix_singles) begin
+          op.ent.tail_pending = 1'b1;
+          op.tail_pending = 1'b1;
+          pend_pool[w].delete();
         end
         chain.push_back(op);
         m.next_rob = rob_inc(m.next_rob, op.ent.is_pair ? 2 : 1);
@@ -311,6 +325,7 @@ class sched_gen;
       slots[w] = op;
       remaining--;
     end
+    if (mode == ModeChainsMix) mix_singles = !mix_singles;
   endfunction
 
   // This cycle's attaches: for each head written with tail_pending in the last cycle, most of
@@ -325,16 +340,17 @@ class sched_gen;
       att_src_tag[w] = preg_t'($urandom);
       att_src_ready[w] = 1'($urandom);
       if (pend_prev[w] == null) continue;
-      if (($urandom % 4) == 0) begin
+      if (mode != ModeChainsMix && ($urandom % 4) == 0) begin
         if (!br_kill && !flush_all) m.pend_single++;
         continue;
       end
       att_valid[w] = 1;
-      att_tail[w]  = rand_uop((($urandom % 3) == 0) ? FU_ST : FU_ALU, m.next_rob);
+      att_tail[w] =
+          rand_uop((mode != ModeChainsMix && ($urandom % 3) == 0) ? FU_ST : FU_ALU, m.next_rob);
       if (att_tail[w].fu == FU_ST) att_tail[w].op = OP_STORE;
       att_tail[w].rs1_from_head = 1'b1;
       att_tail[w].br_mask = m.owned_mask();
-      att_src_valid[w] = ($urandom % 100) < 60;
+      att_src_valid[w] = (mode != ModeChainsMix) && ($urandom % 100) < 60;
       att_src_tag[w] = preg_t'($urandom % ArchTags);
       if (att_src_valid[w] && pend_pool[w].size() > 0) begin
         preg_t t = pend_pool[w][$urandom%pend_pool[w].size()];

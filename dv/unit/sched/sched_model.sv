@@ -281,9 +281,13 @@ class sched_model;
     return 0;
   endfunction
 
-  function int steer_at_wakeup(int b, bit is_pair, bit st_pair);
-    if (st_pair || (is_pair && b == 2)) return 0;
-    return b;
+  // bus_pair: the producer on lane bus b is a pair; lane_pair: a pair was selected on the lane
+  // in this cycle.
+  function int steer_at_wakeup(int b, bit is_pair, bit st_pair, bit bus_pair, bit lane_pair[2]);
+    int lane = (b == 2) ? 0 : b;
+    if (st_pair) return 0;
+    if (!is_pair) return (b != 2 && bus_pair) ? 2 : b;
+    return lane_pair[lane] ? 1 - lane : lane;
   endfunction
 
   function int steer_after_loss(int cur, bit is_pair, bit st_pair, int pclass);
@@ -294,6 +298,13 @@ class sched_model;
 
   // An own broadcast of ALU0, ALU1 or BRU this cycle that readies a source not ready before.
   function void wakeup_steer();
+    bit lane_pair[2];
+    bit bus_pair [3];
+    for (int k = 0; k < 2; k++) begin
+      lane_pair[k] = (rr_next[k] != null) && rr_next[k].ent.is_pair;
+      bus_pair[k]  = (rr_cur[k] != null) && rr_cur[k].ent.is_pair;
+    end
+    bus_pair[2] = 0;
     foreach (iq[i]) begin
       sched_op op = iq[i];
       if (op.pclass != CLS_ALU || op.disp_cycle >= cycle) continue;
@@ -302,7 +313,8 @@ class sched_model;
         for (int s = 0; s < IqSources; s++) begin
           if (op.ent.src_valid[s] && !op.ent.src_ready[s] && op.src_wr_cycle[s] < cycle &&
               op.ent.src_tag[s] == bus_now[b].tag && tag_bcast[bus_now[b].tag] == cycle) begin
-            op.steer = steer_at_wakeup(b, op.ent.is_pair, op.st_pair);
+            op.steer = steer_at_wakeup(b, op.ent.is_pair, op.st_pair, bus_pair[b], lane_pair);
+            op.bru_stay = !op.ent.is_pair && bus_pair[b];
           end
         end
       end
@@ -323,6 +335,7 @@ class sched_model;
     op.st_pair = (tail.fu == FU_ST);
     op.bcast = op.ent.dst_valid ? BC_L1 : BC_NONE;
     op.steer = steer_at_write(slot, 1'b1, op.st_pair, CLS_ALU);
+    op.bru_stay = 0;
     op.last_rob_id = tail.rob_id;
     op.cur_tmask = tail.br_mask;
     op.attach_cycle = cycle;
@@ -750,9 +763,12 @@ class sched_model;
     for (int p = 0; p < NumPorts; p++) begin
       if (!blk[p]) rr_next[p] = oldest_of(req[p], null);
     end
-    // Requesting ALU-class entries and loads that no port took move to the next port.
+    // Requesting ALU-class entries and loads that no port took move to the next port; a
+    // pair's consumer steered to BRU stays there when BRU took a single.
     foreach (alu[i]) begin
       if (!selected_now(alu[i])) begin
+        if (alu[i].bru_stay && alu[i].steer == 2 && !blk[2] && bru.size() == 0) continue;
+        alu[i].bru_stay = 0;
         alu[i].steer = steer_after_loss(alu[i].steer, alu[i].ent.is_pair, alu[i].st_pair, CLS_ALU);
       end
     end
@@ -870,6 +886,7 @@ class sched_model;
     op.cur_mask = op.ent.head.br_mask;
     op.cur_tmask = op.ent.tail.br_mask;
     op.steer = steer_at_write(op.slot, op.ent.is_pair, op.st_pair, op.pclass);
+    op.bru_stay = 0;
     foreach (op.src_wr_cycle[s]) op.src_wr_cycle[s] = cycle;
     for (int s = 0; s < IqSources; s++) begin
       if (op.ent.src_valid[s]) tag_refs[op.ent.src_tag[s]]++;

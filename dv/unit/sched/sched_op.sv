@@ -25,6 +25,7 @@ class sched_op;
   // Dispatch slot and steering (ALU-class and load entries: 0 ALU0/MEM0, 1 ALU1/MEM1, 2 BRU)
   int slot;
   int steer;
+  bit bru_stay;  // steered to BRU as a pair's consumer: stays after losing to a single
   // Head whose tail is attached in the cycle after dispatch (or never); cycle of the attach
   bit tail_pending;
   longint attach_cycle = -1;

@@ -2,10 +2,10 @@
 // CSR and load broadcasts, speculative load wakeups with hits and cancels) and the branch unit
 // and ROB (br_kill with its kill mask, resolve masks, flush_all), and checks every cycle's issue
 // and wakeup outputs against the reference model. Rename's part includes branch checkpoints and
-// masks, and heads dispatched with tail_pending whose tails it attaches in the next cycle. Phases: a chain of dependent
-// single ALU ops, a chain of pairs and six interleaved single-op chains (throughput measured,
-// the third using the BRU port for ALU ops), random dependence graphs with
-// kills and port blocks, and a reset under traffic.
+// masks, and heads dispatched with tail_pending whose tails it attaches in the next cycle.
+// Phases: a chain of dependent single ALU ops, a chain of pairs and six interleaved single-op
+// chains (throughput measured, the third using the BRU port for ALU ops), random dependence
+// graphs with kills, pending heads and port blocks, and a reset under traffic.
 module tb;
   import wh_cfg_pkg::*;
   import wh_pkg::*;
@@ -236,6 +236,20 @@ module tb;
     return real'(sum) / real'(gen.chain.size() - n);
   endfunction
 
+  // Instructions per cycle per chain over the chain phase (a pair counts two), from the first
+  // select to the last.
+  function automatic real mix_chain_rate();
+    longint first = gen.chain[0].sel_cycle;
+    longint last = gen.chain[0].sel_cycle;
+    int unsigned instrs = 0;
+    foreach (gen.chain[i]) begin
+      if (gen.chain[i].sel_cycle < first) first = gen.chain[i].sel_cycle;
+      if (gen.chain[i].sel_cycle > last) last = gen.chain[i].sel_cycle;
+      instrs += gen.chain[i].ent.is_pair ? 2 : 1;
+    end
+    return real'(instrs) / real'(last - first + 1) / real'(gen.chains);
+  endfunction
+
   // Selects per cycle over the chain phase, from the first to the last select.
   function automatic real chain_rate();
     longint first = gen.chain[0].sel_cycle;
@@ -254,6 +268,7 @@ module tb;
     int unsigned bad_pair;
     real chains_interval;
     real chains_rate;
+    real mix_rate;
     int unsigned bad_chains;
     int unsigned seed;
     string cfg_name;
@@ -289,6 +304,18 @@ module tb;
     if (DecodeWidth == 4 && chains_rate < 2.9) begin
       m.error($sformatf(
               "six chains: %0.2f selects a cycle, fewer than three ports give", chains_rate));
+    end
+
+    // Interleaved chains of pairs formed across rename groups and single ops (per chain: a
+    // pair, then a single op that uses the pair's result, then a pair that uses the single's):
+    // with pairs on the lanes and singles on BRU a chain advances three instructions every four
+    // cycles; the target is at least 0.7 instructions per cycle per chain.
+    gen.start(sched_gen::ModeChainsMix, 1200, DecodeWidth);
+    run_phase("mixed chains");
+    mix_rate = mix_chain_rate();
+    if (DecodeWidth == 4 && mix_rate < 0.7) begin
+      m.error($sformatf("mixed chains: %0.3f instructions per cycle per chain, below 0.7", mix_rate
+              ));
     end
 
     // Random dependence graphs: full queue, port blocks, misses.
@@ -379,9 +406,12 @@ module tb;
       msg = {
         msg,
         $sformatf(
-            "six chains %0.2f cycles/op per chain, %0.2f selects/cycle; %0d ALU ops on BRU; %0s",
+            "six chains %0.2f cycles/op per chain, %0.2f selects/cycle; %0s%0d ALU ops on BRU; %0s",
             chains_interval,
             chains_rate,
+            $sformatf(
+                "mixed chains %0.3f instructions/cycle per chain; ", mix_rate
+            ),
             m.bru_alu_selects,
             $sformatf(
                 "%0d MDU ops during a divide; ", m.mul_during_div
