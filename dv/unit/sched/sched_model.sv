@@ -908,8 +908,10 @@ class sched_model;
     end
     while (rob_q.size() > 0) begin
       sched_op op = rob_q[0];
-      bit done = op.killed || (op.sel_cycle >= 0 && (!op.ent.dst_valid ||
-                                                     tag_done[op.ent.dst_tag]));
+      // A branch leaves the window only once resolved (it cannot retire before).
+      bit unresolved = (op.ckpt >= 0) && (ckpt_owner[op.ckpt] == op);
+      bit done = op.killed || (op.sel_cycle >= 0 && !unresolved &&
+                               (!op.ent.dst_valid || tag_done[op.ent.dst_tag]));
       if (!done) break;
       void'(rob_q.pop_front());
       by_uid.delete(op.uid);
