@@ -280,7 +280,8 @@ as many interleaved chains as dispatch slots that alternate a pair formed across
 (the heads dispatched pending in one group, the tails attached in the next) and a single op
 using the pair's result (a chain advances at most three instructions every four cycles: the
 pair on a lane, the single on BRU; at vision-host the bench fails below 0.7 instructions per
-cycle per chain, the specification's figure for four interleaved chains),
+cycle per chain, the specification's figure for four interleaved chains; measured 0.748 at
+vision-host with four chains and 0.750 at bringup-min with two),
 random dependence graphs with pairs (with and without an instruction between head and tail),
 port blocks, divides, CSR ops, load misses, br_kill and flush_all, and a reset under traffic.
 The model selects with the steering rules of this document (per-port vectors, the hand-over
