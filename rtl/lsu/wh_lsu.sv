@@ -17,7 +17,10 @@
 // there (S+6), or once its data is in the queue when that comes later. Committed stores and
 // cache-block operations (checked against menvcfg/senvcfg in X) drain in order through dc_st_o;
 // device loads, LR, AMO and SC are performed there at the ROB head, their value returned
-// through pipe 0. Kills free younger (br_kill) or all uncommitted (flush_all) queue entries.
+// through pipe 0. Kills free the queue entries whose branch mask meets kill_mask (br_kill), or
+// all uncommitted ones (flush_all); every register that holds an operation keeps its branch
+// mask current with resolve_mask and drops the operation by mask (architecture document,
+// "Branch masks"). Commit information (wh_commit_if, from flops) is applied as counts.
 module wh_lsu
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -102,6 +105,7 @@ module wh_lsu
   ss_dep_t     [            P-1:0]       x_dep;
   ss_dep_t     [            P-1:0]       s_dep;
   logic        [            P-1:0]       w_store_valid;
+  br_mask_t    [            P-1:0]       w_br_mask;
   logic        [            P-1:0]       x_dep_ready;
   // Ordering check and store-set predictor
   lq_idx_t                               lq_head;
@@ -112,6 +116,9 @@ module wh_lsu
   paddr_t      [    LqEntries-1:0]       lq_paddr;
   logic        [    LqEntries-1:0][ 7:0] lq_mask;
   logic        [    LqEntries-1:0]       lq_kill;
+  br_mask_t    [    LqEntries-1:0]       lq_br_mask;
+  logic        [    SqEntries-1:0]       sq_kill;
+  br_mask_t    [    SqEntries-1:0]       sq_br_mask;
   logic                                  viol;
   logic                                  train;
   lq_idx_t                               train_lq;
@@ -202,8 +209,8 @@ module wh_lsu
       .byp_valid_i         (ldwb_o.valid),
       .byp_preg_i          (ldwb_o.preg),
       .byp_data_i          (ldwb_o.data),
-      .br_kill_i           (flush_i.br_kill),
-      .br_rob_id_i         (flush_i.br_rob_id),
+      .kill_mask_i         (flush_i.kill_mask),
+      .resolve_mask_i      (flush_i.resolve_mask),
       .flush_all_i         (flush_i.flush_all),
       .tlb_o               (dtlb0_o),
       .dc_o                (dc_ld0_o),
@@ -235,6 +242,7 @@ module wh_lsu
       .w_search_rob_o      (s_rob[0]),
       .w_search_sq_o       (s_sq_idx[0]),
       .w_search_dep_o      (s_dep[0]),
+      .w_br_mask_o         (w_br_mask[0]),
       .w_store_valid_o     (w_store_valid[0]),
       .w_store_line_o      (w_store_line[0]),
       .w_verdict_i         (s_verdict[0]),
@@ -280,8 +288,8 @@ module wh_lsu
       .byp_valid_i         (ldwb_o.valid),
       .byp_preg_i          (ldwb_o.preg),
       .byp_data_i          (ldwb_o.data),
-      .br_kill_i           (flush_i.br_kill),
-      .br_rob_id_i         (flush_i.br_rob_id),
+      .kill_mask_i         (flush_i.kill_mask),
+      .resolve_mask_i      (flush_i.resolve_mask),
       .flush_all_i         (flush_i.flush_all),
       .tlb_o               (dtlb1_o),
       .dc_o                (dc_ld1_o),
@@ -313,6 +321,7 @@ module wh_lsu
       .w_search_rob_o      (s_rob[1]),
       .w_search_sq_o       (s_sq_idx[1]),
       .w_search_dep_o      (s_dep[1]),
+      .w_br_mask_o         (w_br_mask[1]),
       .w_store_valid_o     (w_store_valid[1]),
       .w_store_line_o      (w_store_line[1]),
       .w_verdict_i         (s_verdict[1]),
@@ -397,11 +406,13 @@ module wh_lsu
       .rst_i           (rst_i),
       .alloc_valid_i   (alloc_i.load_valid),
       .alloc_rob_i     (alloc_i.rob_id),
+      .alloc_mask_i    (alloc_i.br_mask),
       .tail_o          (alloc_i.lq_tail),
       .free_o          (alloc_i.lq_free),
       .commit_loads_i  (commit_loads),
       .br_kill_i       (flush_i.br_kill),
-      .br_rob_id_i     (flush_i.br_rob_id),
+      .kill_mask_i     (flush_i.kill_mask),
+      .resolve_mask_i  (flush_i.resolve_mask),
       .flush_all_i     (flush_i.flush_all),
       .x_we_i          (x_lq_we),
       .x_op_i          (x_op),
@@ -440,7 +451,8 @@ module wh_lsu
       .rob_o           (lq_rob),
       .paddr_o         (lq_paddr),
       .mask_o          (lq_mask),
-      .kill_o          (lq_kill)
+      .kill_o          (lq_kill),
+      .br_mask_o       (lq_br_mask)
   );
 
   wh_lsu_sq u_sq (
@@ -448,11 +460,13 @@ module wh_lsu
       .rst_i            (rst_i),
       .alloc_valid_i    (alloc_i.store_valid),
       .alloc_rob_i      (alloc_i.rob_id),
+      .alloc_mask_i     (alloc_i.br_mask),
       .tail_o           (alloc_i.sq_tail),
       .free_o           (alloc_i.sq_free),
       .commit_stores_i  (commit_stores),
       .br_kill_i        (flush_i.br_kill),
-      .br_rob_id_i      (flush_i.br_rob_id),
+      .kill_mask_i      (flush_i.kill_mask),
+      .resolve_mask_i   (flush_i.resolve_mask),
       .flush_all_i      (flush_i.flush_all),
       .x_we_i           (x_sq_we[0]),
       .x_op_i           (x_op[0]),
@@ -488,6 +502,8 @@ module wh_lsu
       .addr_valid_o     (sq_addr_valid),
       .data_valid_o     (sq_data_valid),
       .rob_o            (sq_rob),
+      .kill_o           (sq_kill),
+      .br_mask_o        (sq_br_mask),
       .tlb_refill_i     (tlb_refill),
       .rp_valid_o       (sq_rp_valid),
       .rp_op_o          (sq_rp_op),
@@ -567,34 +583,36 @@ module wh_lsu
   wh_lsu_ssp #(
       .ClearPeriodLog(SsClearLog)
   ) u_ssp (
-      .clk_i        (clk_i),
-      .rst_i        (rst_i),
-      .alloc_load_i (alloc_i.load_valid),
-      .alloc_store_i(alloc_i.store_valid),
-      .alloc_rob_i  (alloc_i.rob_id),
-      .alloc_pc_i   (alloc_i.pc),
-      .lq_tail_i    (alloc_i.lq_tail),
-      .sq_tail_i    (alloc_i.sq_tail),
-      .br_kill_i    (flush_i.br_kill),
-      .br_rob_id_i  (flush_i.br_rob_id),
-      .flush_all_i  (flush_i.flush_all),
-      .st_addr_we_i (x_sq_we[0] && !x_tlb_wait[0]),
-      .st_addr_idx_i(x_op[0].sq_idx),
-      .dep_lq_idx_i ({x_op[1].lq_idx, x_op[0].lq_idx}),
-      .dep_o        (x_dep),
-      .dep_ready_o  (x_dep_ready),
-      .train_i      (train),
-      .train_lq_i   (train_lq),
-      .train_sq_i   (train_sq),
-      .trained_o    (trained),
-      .clearing_o   (ss_clearing)
+      .clk_i          (clk_i),
+      .rst_i          (rst_i),
+      .alloc_load_i   (alloc_i.load_valid),
+      .alloc_store_i  (alloc_i.store_valid),
+      .alloc_rob_i    (alloc_i.rob_id),
+      .alloc_pc_i     (alloc_i.pc),
+      .alloc_br_mask_i(alloc_i.br_mask),
+      .lq_tail_i      (alloc_i.lq_tail),
+      .sq_tail_i      (alloc_i.sq_tail),
+      .br_kill_i      (flush_i.br_kill),
+      .kill_mask_i    (flush_i.kill_mask),
+      .resolve_mask_i (flush_i.resolve_mask),
+      .flush_all_i    (flush_i.flush_all),
+      .st_addr_we_i   (x_sq_we[0] && !x_tlb_wait[0]),
+      .st_addr_idx_i  (x_op[0].sq_idx),
+      .dep_lq_idx_i   ({x_op[1].lq_idx, x_op[0].lq_idx}),
+      .dep_o          (x_dep),
+      .dep_ready_o    (x_dep_ready),
+      .train_i        (train),
+      .train_lq_i     (train_lq),
+      .train_sq_i     (train_sq),
+      .trained_o      (trained),
+      .clearing_o     (ss_clearing)
   );
 
   wh_lsu_viol u_viol (
       .clk_i          (clk_i),
       .rst_i          (rst_i),
-      .br_kill_i      (flush_i.br_kill),
-      .br_rob_id_i    (flush_i.br_rob_id),
+      .kill_mask_i    (flush_i.kill_mask),
+      .resolve_mask_i (flush_i.resolve_mask),
       .flush_all_i    (flush_i.flush_all),
       .st_valid_i     (w_store_valid[0]),
       .st_cpl_i       (st_complete[0]),
@@ -602,6 +620,7 @@ module wh_lsu
       .st_mask_i      (s_mask[0]),
       .st_line_i      (w_store_line[0]),
       .st_rob_i       (s_rob[0]),
+      .st_br_mask_i   (w_br_mask[0]),
       .st_sq_idx_i    (s_sq_idx[0]),
       .st_exc_i       (st_complete[0].exc_valid),
       .lq_head_i      (lq_head),
@@ -612,8 +631,11 @@ module wh_lsu
       .lq_paddr_i     (lq_paddr),
       .lq_mask_i      (lq_mask),
       .lq_kill_i      (lq_kill),
+      .lq_br_mask_i   (lq_br_mask),
       .sq_valid_i     (sq_valid),
       .sq_rob_i       (sq_rob),
+      .sq_kill_i      (sq_kill),
+      .sq_br_mask_i   (sq_br_mask),
       .sq_data_valid_i(sq_data_valid),
       .sq_trig_i      (sq_trig),
       .sq_vaddr_i     (sq_vaddr),
@@ -671,7 +693,7 @@ module wh_lsu
                            ctrl_i.sfence_asid, commit_i.rd_valid, commit_i.rd, commit_i.rd_preg,
                            commit_i.old_preg, commit_i.has_ckpt, commit_i.ckpt,
                            commit_i.ftq_idx, x_sq_we[1], x_sq_dwe[1], st_complete[1], x_raw[1],
-                           x_trig_am[1], x_trig_dm[1],
+                           x_trig_am[1], x_trig_dm[1], w_br_mask[1],
                            x_exc[1], x_mask[1], ev_store[1], w_store_valid[1], w_store_line[1],
                            x_dep_ready,
                            trained, ss_clearing, x_dirty_wait[1]};

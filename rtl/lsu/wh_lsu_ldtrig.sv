@@ -10,19 +10,21 @@
 // (EXC_TRIGGER_DEBUG for action 1, tval the load's address as carried). With no load data
 // trigger enabled, cpl_o is cpl_i. The enables change only with a pipeline flush, which
 // empties both stages, so the choice never drops or repeats a completion. The delayed
-// completion is dropped in the cycle a kill names it.
+// completion is dropped in the cycle a kill names it: its branch mask (mask_i, registered with
+// this cycle's resolved bits cleared) meets kill_mask, or flush_all.
 module wh_lsu_ldtrig
   import wh_pkg::*;
   import wh_cfg_pkg::*;
 (
     input  logic      clk_i,
     input  logic      rst_i,
-    input  logic      br_kill_i,
-    input  rob_id_t   br_rob_id_i,
+    input  br_mask_t  kill_mask_i,
+    input  br_mask_t  resolve_mask_i,
     input  logic      flush_all_i,
     input  trig_set_t cfg_i,
     // Write-back stage
     input  complete_t cpl_i,
+    input  br_mask_t  mask_i,          // the completing operation's branch mask
     input  xlen_t     value_i,
     input  mem_size_e size_i,
     input  logic      check_i,
@@ -36,6 +38,7 @@ module wh_lsu_ldtrig
   trig_hit_t hit;
   logic      fire;
   complete_t c_q;
+  br_mask_t  mask_q;
 
   always_comb begin
     armed = 1'b0;
@@ -58,11 +61,12 @@ module wh_lsu_ldtrig
 
   always_ff @(posedge clk_i) begin
     if (cpl_i.valid) begin
-      c_q.rob_id    <= cpl_i.rob_id;
-      c_q.exc_valid <= cpl_i.exc_valid || fire;
-      c_q.exc_cause <= fire ? (hit.debug ? EXC_TRIGGER_DEBUG : EXC_BREAKPOINT) : cpl_i.exc_cause;
-      c_q.exc_tval  <= cpl_i.exc_tval;
-      c_q.refetch   <= cpl_i.refetch;
+      c_q.rob_id      <= cpl_i.rob_id;
+      mask_q          <= br_mask_resolve(mask_i, resolve_mask_i);
+      c_q.exc_valid   <= cpl_i.exc_valid || fire;
+      c_q.exc_cause   <= fire ? (hit.debug ? EXC_TRIGGER_DEBUG : EXC_BREAKPOINT) : cpl_i.exc_cause;
+      c_q.exc_tval    <= cpl_i.exc_tval;
+      c_q.refetch     <= cpl_i.refetch;
       c_q.flush_after <= cpl_i.flush_after;
     end
   end
@@ -70,8 +74,7 @@ module wh_lsu_ldtrig
   always_comb begin
     if (armed) begin
       cpl_o = c_q;
-      cpl_o.valid = c_q.valid &&
-          !(flush_all_i || (br_kill_i && rob_younger(c_q.rob_id, br_rob_id_i)));
+      cpl_o.valid = c_q.valid && !flush_all_i && !br_mask_killed(mask_q, kill_mask_i);
     end else begin
       cpl_o = cpl_i;
     end

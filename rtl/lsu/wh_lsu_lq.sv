@@ -1,12 +1,17 @@
 // Load queue: one entry per load (and LR) in flight, allocated in program order by rename,
-// freed in order at commit; younger entries are freed by a kill (the tail moves back).
+// freed in order at commit (by the count of loads retired); younger entries are freed by a
+// kill (the tail moves back). Each entry takes its branch mask at allocation and keeps it
+// current with resolve_mask; a kill is the AND-OR of that mask with kill_mask, or flush_all.
 //
 // Each entry records what a replay needs (virtual and physical address, size, destination)
 // and its state (wh_lsu_pkg::lq_state_e). The pipes write an entry in their address stage
 // (x_*) and give its outcome in their response stage (r_upd_i). Waiting entries become ready
 // to replay when their DTLB walk, MSHR refill or older store resolves; a ready entry is
 // offered to its pipe (rp_*) and leaves the ready state when the pipe takes it. The oldest
-// entry, once it is the ROB head and waits for the head, is offered to wh_lsu_head (hd_*).
+// entry, once it is the ROB head and waits for the head, is offered to wh_lsu_head (hd_*):
+// the ROB identifier of the oldest entry is kept in a register (hd_rob_q), compared with the
+// registered head identifier of wh_commit_if alone. An operation at the ROB head has no
+// older branch in flight, so hd_op_o carries an empty branch mask.
 // For the ordering check (wh_lsu_viol) each entry shows whether its load has obtained its
 // value (from the cache, or forwarded from the store that fwd_rob_o names when that store had
 // not committed: a committed store's identifier may be older than the ROB's window) and its
@@ -24,12 +29,14 @@ module wh_lsu_lq
     // Allocation from rename
     input  logic       [          DecodeWidth-1:0]      alloc_valid_i,
     input  rob_id_t    [          DecodeWidth-1:0]      alloc_rob_i,
+    input  br_mask_t   [          DecodeWidth-1:0]      alloc_mask_i,
     output lq_idx_t                                     tail_o,
     output logic       [             LqIdxWidth:0]      free_o,
     // Commit and kills
     input  logic       [$clog2(CommitWidth+1)-1:0]      commit_loads_i,
     input  logic                                        br_kill_i,
-    input  rob_id_t                                     br_rob_id_i,
+    input  br_mask_t                                    kill_mask_i,
+    input  br_mask_t                                    resolve_mask_i,
     input  logic                                        flush_all_i,
     // Address-stage writes from the pipes
     input  logic       [             LsuPipes-1:0]      x_we_i,
@@ -74,7 +81,8 @@ module wh_lsu_lq
     output rob_id_t    [                    N-1:0]      rob_o,
     output paddr_t     [                    N-1:0]      paddr_o,
     output logic       [                    N-1:0][7:0] mask_o,
-    output logic       [                    N-1:0]      kill_o
+    output logic       [                    N-1:0]      kill_o,
+    output br_mask_t   [                    N-1:0]      br_mask_o
 );
 
   typedef struct packed {
@@ -109,6 +117,11 @@ module wh_lsu_lq
   logic      [       N-1:0]        keep;
   logic      [       N-1:0]        alloc_hit;
   rob_id_t   [       N-1:0]        alloc_rob;
+  br_mask_t  [       N-1:0]        alloc_mask;
+  br_mask_t  [       N-1:0]        mask_q;  // unresolved older branches of each entry
+  br_mask_t  [       N-1:0]        mask_d;
+  rob_id_t                         hd_rob_q;  // ROB identifier of the entry at head_q
+  rob_id_t                         hd_rob_d;
   logic      [       N-1:0]        st_resolved;
   logic      [LsuPipes-1:0][N-1:0] ready;
 
@@ -127,8 +140,7 @@ module wh_lsu_lq
   always_comb begin
     for (int i = 0; i < N; i++) begin
       valid[i] = (state_q[i] != LQ_FREE);
-      kill[i] = valid[i] &&
-          (flush_all_i || (br_kill_i && rob_younger(ent_q[i].rob_id, br_rob_id_i)));
+      kill[i]  = valid[i] && (flush_all_i || br_mask_killed(mask_q[i], kill_mask_i));
     end
   end
 
@@ -146,10 +158,12 @@ module wh_lsu_lq
   ) u_ring (
       .alloc_valid_i (alloc_valid_i),
       .alloc_rob_i   (alloc_rob_i),
+      .alloc_mask_i  (alloc_mask_i),
       .block_i       (br_kill_i || flush_all_i),
       .tail_i        (tail_q),
       .alloc_hit_o   (alloc_hit),
       .alloc_rob_o   (alloc_rob),
+      .alloc_mask_o  (alloc_mask),
       .release_base_i(head_q),
       .release_cnt_i ((LqIdxWidth + 1)'(commit_loads_i)),
       .release_o     (commit_free),
@@ -161,6 +175,18 @@ module wh_lsu_lq
 
   assign tail_o = tail_q;
   assign free_o = (LqIdxWidth + 1)'(N) - count_q;
+
+  // Branch masks: an allocated entry takes its slot's mask, every entry drops the bits
+  // resolved in this cycle (the allocated one included).
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      mask_d[i] = br_mask_resolve(alloc_hit[i] ? alloc_mask[i] : mask_q[i], resolve_mask_i);
+    end
+  end
+
+  // The identifier of the oldest entry, for the head compare: that of the entry head_d names,
+  // taken from its allocation when it is allocated in this cycle.
+  assign hd_rob_d = alloc_hit[head_d] ? alloc_rob[head_d] : ent_q[head_d].rob_id;
 
   // Older-store condition of a waiting entry: the store is gone, or has its address (when the
   // load waited for the address) or its data (when it waited for the data), or the index now
@@ -247,18 +273,22 @@ module wh_lsu_lq
           pick  = lq_idx_t'(i);
         end
       end
-      rp_valid_o[p]   = found;
-      rp_op_o[p]      = ent_q[pick].op;
-      rp_vaddr_o[p]   = ent_q[pick].vaddr;
-      rp_err_o[p]     = err_q[pick];
-      rp_op_o[p].kind = LK_REPLAY_LOAD;
+      rp_valid_o[p]      = found;
+      rp_op_o[p]         = ent_q[pick].op;
+      rp_vaddr_o[p]      = ent_q[pick].vaddr;
+      rp_err_o[p]        = err_q[pick];
+      rp_op_o[p].kind    = LK_REPLAY_LOAD;
+      rp_op_o[p].br_mask = mask_q[pick];
     end
   end
 
   // Head operation: the oldest load, when it is the ROB head and waits for it
   assign hd_valid_o    = (state_q[head_q] == LQ_WAIT_HEAD) && head_valid_i &&
-                         (ent_q[head_q].rob_id == head_id_i) && !kill[head_q];
-  assign hd_op_o = ent_q[head_q].op;
+                         (hd_rob_q == head_id_i) && !kill[head_q];
+  always_comb begin
+    hd_op_o         = ent_q[head_q].op;
+    hd_op_o.br_mask = '0;
+  end
   assign hd_vaddr_o = ent_q[head_q].vaddr;
   assign hd_paddr_o = ent_q[head_q].paddr;
   assign hd_uncached_o = ent_q[head_q].uncached;
@@ -268,6 +298,7 @@ module wh_lsu_lq
   assign data_o = data_q & valid;
   assign fwd_o = fwd_q;
   assign kill_o = kill;
+  assign br_mask_o = mask_q;
   always_comb begin
     for (int i = 0; i < N; i++) begin
       fwd_rob_o[i] = ent_q[i].fwd_rob;
@@ -281,6 +312,7 @@ module wh_lsu_lq
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
       state_q <= {N{LQ_FREE}};
+      mask_q  <= '0;
       data_q  <= '0;
       fwd_q   <= '0;
       err_q   <= '0;
@@ -289,6 +321,7 @@ module wh_lsu_lq
       count_q <= '0;
     end else begin
       state_q <= state_d;
+      mask_q  <= mask_d;
       head_q  <= head_d;
       tail_q  <= tail_d;
       count_q <= count_d;
@@ -318,6 +351,9 @@ module wh_lsu_lq
 
   // Entry payload
   always_ff @(posedge clk_i) begin
+    if (alloc_hit[head_d] || (commit_loads_i != '0)) begin
+      hd_rob_q <= hd_rob_d;
+    end
     for (int i = 0; i < N; i++) begin
       if (alloc_hit[i]) begin
         ent_q[i].rob_id <= alloc_rob[i];

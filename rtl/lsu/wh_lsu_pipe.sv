@@ -17,7 +17,8 @@
 //             value, else the load-queue entry's next state (r_lq_upd_o) and spec_cancel_o
 //             when the load broadcast speculatively in S+2.
 //   WB (S+5): register write (wb_*) and completion (complete_o) of loads and results.
-// Every stage drops its operation in the cycle a kill names it.
+// Every stage drops its operation in the cycle a kill names it (its branch mask meets
+// kill_mask, or flush_all), and clears the resolved bits from the mask it passes on.
 module wh_lsu_pipe
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -43,9 +44,9 @@ module wh_lsu_pipe
     input logic [LsuPipes-1:0] byp_valid_i,
     input preg_t [LsuPipes-1:0] byp_preg_i,
     input xlen_t [LsuPipes-1:0] byp_data_i,
-    // Kills
-    input logic br_kill_i,
-    input rob_id_t br_rob_id_i,
+    // Kills and branch resolutions (wh_flush_if, from flops)
+    input br_mask_t kill_mask_i,
+    input br_mask_t resolve_mask_i,
     input logic flush_all_i,
     // Translation and data cache
     wh_tlb_if.req tlb_o,
@@ -82,6 +83,7 @@ module wh_lsu_pipe
     output rob_id_t w_search_rob_o,
     output sq_idx_t w_search_sq_o,
     output ss_dep_t w_search_dep_o,
+    output br_mask_t w_br_mask_o,  // branch mask of the operation in W
     output logic w_store_valid_o,  // a store passes W (ordering check)
     output logic w_store_line_o,  // ... a cache-block operation: it covers its whole line
     input sq_verdict_e w_verdict_i,
@@ -178,10 +180,16 @@ module wh_lsu_pipe
   trig_vec_t          wb_trig_q;
 
   // ---------------------------------------------------------------------------------------
-  // Kills: an operation is dropped in the cycle a kill names it
+  // Kills: an operation is dropped in the cycle a kill names it: one AND-OR of its branch
+  // mask with kill_mask. Every stage register takes the mask with this cycle's resolved bits
+  // cleared, so no register holds a bit after the broadcast that resolved it.
   // ---------------------------------------------------------------------------------------
-  function automatic logic killed(rob_id_t id);
-    return flush_all_i || (br_kill_i && rob_younger(id, br_rob_id_i));
+  function automatic logic killed(br_mask_t mask);
+    return flush_all_i || br_mask_killed(mask, kill_mask_i);
+  endfunction
+
+  function automatic br_mask_t resolved(br_mask_t mask);
+    return br_mask_resolve(mask, resolve_mask_i);
   endfunction
 
   logic x_live;
@@ -189,10 +197,12 @@ module wh_lsu_pipe
   logic r_live;
   logic wb_live;
 
-  assign x_live  = x_valid_q && !killed(x_op_q.rob_id);
-  assign w_live  = w_valid_q && !killed(w_op_q.rob_id);
-  assign r_live  = r_valid_q && !killed(r_op_q.rob_id);
-  assign wb_live = wb_valid_q && !killed(wb_cpl_q.rob_id);
+  br_mask_t wb_mask_q;
+
+  assign x_live  = x_valid_q && !killed(x_op_q.br_mask);
+  assign w_live  = w_valid_q && !killed(w_op_q.br_mask);
+  assign r_live  = r_valid_q && !killed(r_op_q.br_mask);
+  assign wb_live = wb_valid_q && !killed(wb_mask_q);
 
   // ---------------------------------------------------------------------------------------
   // Entry into the address stage
@@ -207,6 +217,7 @@ module wh_lsu_pipe
     in_op.rd_valid   = in_uop_i.rd_valid;
     in_op.rd_preg    = in_uop_i.rd_preg;
     in_op.rob_id     = in_uop_i.rob_id;
+    in_op.br_mask    = in_uop_i.br_mask;
     in_op.lq_idx     = in_uop_i.lq_idx;
     in_op.sq_idx     = in_uop_i.sq_idx;
     in_op.dirty_ok   = 1'b0;
@@ -219,14 +230,15 @@ module wh_lsu_pipe
     if (rst_i) begin
       x_valid_q <= 1'b0;
     end else begin
-      x_valid_q <= (in_valid_i && !killed(in_uop_i.rob_id)) ||
-          (inj_taken_o && !killed(inj_op_i.rob_id));
+      x_valid_q <= (in_valid_i && !killed(in_uop_i.br_mask)) ||
+          (inj_taken_o && !killed(inj_op_i.br_mask));
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (in_valid_i) begin
       x_op_q <= in_op;
+      x_op_q.br_mask <= resolved(in_op.br_mask);
       x_base_q <= in_rs1_i;
       x_rs1_valid_q <= in_uop_i.rs1_valid;
       x_rs1_preg_q <= in_uop_i.rs1_preg;
@@ -237,6 +249,7 @@ module wh_lsu_pipe
       x_st_data_q <= in_st_data_i;
     end else if (inj_valid_i) begin
       x_op_q <= inj_op_i;
+      x_op_q.br_mask <= resolved(inj_op_i.br_mask);
       x_base_q <= inj_vaddr_i;
       x_rs1_valid_q <= 1'b0;
       x_rs1_preg_q <= '0;
@@ -435,17 +448,18 @@ module wh_lsu_pipe
 
   always_ff @(posedge clk_i) begin
     if (x_valid_q) begin
-      w_op_q       <= x_op_q;
-      w_vaddr_q    <= x_vaddr;
-      w_paddr_q    <= tlb_o.resp_paddr;
-      w_exc_q      <= x_exc_trig;
-      w_uncached_q <= x_uncached_o;
-      w_mask_q     <= x_mask_o;
-      w_word_q     <= x_data_q;
-      w_err_q      <= x_err_q;
-      w_dc_q       <= dc_o.req_valid;
-      w_dep_q      <= x_dep_i;
-      w_trig_q     <= x_trig_ld;
+      w_op_q         <= x_op_q;
+      w_op_q.br_mask <= resolved(x_op_q.br_mask);
+      w_vaddr_q      <= x_vaddr;
+      w_paddr_q      <= tlb_o.resp_paddr;
+      w_exc_q        <= x_exc_trig;
+      w_uncached_q   <= x_uncached_o;
+      w_mask_q       <= x_mask_o;
+      w_word_q       <= x_data_q;
+      w_err_q        <= x_err_q;
+      w_dc_q         <= dc_o.req_valid;
+      w_dep_q        <= x_dep_i;
+      w_trig_q       <= x_trig_ld;
     end
   end
 
@@ -478,9 +492,10 @@ module wh_lsu_pipe
   assign w_search_rob_o   = w_op_q.rob_id;
   assign w_search_sq_o    = w_op_q.sq_idx;
   assign w_search_dep_o   = w_dep_q;
+  assign w_br_mask_o      = w_op_q.br_mask;
   assign w_store_valid_o  = w_live && w_is_store;
   assign w_store_line_o   = w_live && w_is_store && op_is_cbo(w_op_q.op);
-  assign dc_o.kill        = w_valid_q && w_dc_q && killed(w_op_q.rob_id);
+  assign dc_o.kill        = w_valid_q && w_dc_q && killed(w_op_q.br_mask);
   assign ev_store_o       = w_live && w_is_store;
 
   always_ff @(posedge clk_i) begin
@@ -493,19 +508,20 @@ module wh_lsu_pipe
 
   always_ff @(posedge clk_i) begin
     if (w_valid_q) begin
-      r_op_q       <= w_op_q;
-      r_vaddr_q    <= w_vaddr_q;
-      r_exc_q      <= w_exc_q;
-      r_uncached_q <= w_uncached_q;
-      r_word_q     <= w_word_q;
-      r_err_q      <= w_err_q;
-      r_dc_q       <= w_dc_q;
-      r_verdict_q  <= w_verdict_i;
-      r_fwd_word_q <= w_fwd_word_i;
-      r_wait_idx_q <= w_wait_idx_i;
-      r_wait_rob_q <= w_wait_rob_i;
-      r_wait_cmt_q <= w_wait_cmt_i;
-      r_trig_q     <= w_trig_q;
+      r_op_q         <= w_op_q;
+      r_op_q.br_mask <= resolved(w_op_q.br_mask);
+      r_vaddr_q      <= w_vaddr_q;
+      r_exc_q        <= w_exc_q;
+      r_uncached_q   <= w_uncached_q;
+      r_word_q       <= w_word_q;
+      r_err_q        <= w_err_q;
+      r_dc_q         <= w_dc_q;
+      r_verdict_q    <= w_verdict_i;
+      r_fwd_word_q   <= w_fwd_word_i;
+      r_wait_idx_q   <= w_wait_idx_i;
+      r_wait_rob_q   <= w_wait_rob_i;
+      r_wait_cmt_q   <= w_wait_cmt_i;
+      r_trig_q       <= w_trig_q;
     end
   end
 
@@ -666,6 +682,7 @@ module wh_lsu_pipe
       wb_cpl_q           <= r_cpl_base;
       wb_cpl_q.valid     <= 1'b1;
       wb_cpl_q.rob_id    <= r_op_q.rob_id;
+      wb_mask_q          <= resolved(r_op_q.br_mask);
       wb_cpl_q.exc_valid <= r_fault;
       wb_cpl_q.exc_cause <= r_cause;
       wb_cpl_q.exc_tval  <= r_vaddr_q;
@@ -691,18 +708,19 @@ module wh_lsu_pipe
 
   // Load data triggers: the completion waits a cycle for the compare while one is enabled.
   wh_lsu_ldtrig u_ldtrig (
-      .clk_i      (clk_i),
-      .rst_i      (rst_i),
-      .br_kill_i  (br_kill_i),
-      .br_rob_id_i(br_rob_id_i),
-      .flush_all_i(flush_all_i),
-      .cfg_i      (trig_i),
-      .cpl_i      (wb_cpl),
-      .value_i    (wb_data_q),
-      .size_i     (wb_size_q),
-      .check_i    (wb_dchk_q),
-      .am_i       (wb_trig_q),
-      .cpl_o      (complete_o)
+      .clk_i         (clk_i),
+      .rst_i         (rst_i),
+      .kill_mask_i   (kill_mask_i),
+      .resolve_mask_i(resolve_mask_i),
+      .flush_all_i   (flush_all_i),
+      .cfg_i         (trig_i),
+      .cpl_i         (wb_cpl),
+      .mask_i        (wb_mask_q),
+      .value_i       (wb_data_q),
+      .size_i        (wb_size_q),
+      .check_i       (wb_dchk_q),
+      .am_i          (wb_trig_q),
+      .cpl_o         (complete_o)
   );
 
   // The pipe reads only the memory fields of the micro-op; the response stage does not use the

@@ -61,6 +61,7 @@ package wh_lsu_pkg;
     logic      rd_valid;
     preg_t     rd_preg;
     rob_id_t   rob_id;
+    br_mask_t  br_mask;     // unresolved older branches, kept current in every stage
     lq_idx_t   lq_idx;
     sq_idx_t   sq_idx;
     logic      dirty_ok;    // a store that waited for the ROB head: may set D, flushes after

@@ -2,7 +2,8 @@
 // a power of two), shared by wh_lsu_lq and wh_lsu_sq (combinational).
 //
 // Allocation: the valid slots of a rename group take the entries from tail_i on, in slot
-// order (alloc_hit_o, with the slot's ROB identifier in alloc_rob_o); nothing is allocated
+// order (alloc_hit_o, with the slot's ROB identifier in alloc_rob_o and its branch mask in
+// alloc_mask_o); nothing is allocated
 // while block_i (a kill) is high. Release: release_cnt_i entries from release_base_i on are
 // marked in release_o (commit of loads, commit marking of stores). Occupancy: the entries
 // that stay (keep_i) plus the allocated ones give count_o, and the tail follows the new head
@@ -14,19 +15,21 @@ module wh_lsu_ring
     parameter  int unsigned Entries  = 4,
     localparam int unsigned IdxWidth = (Entries > 1) ? $clog2(Entries) : 1
 ) (
-    input  logic    [DecodeWidth-1:0] alloc_valid_i,
-    input  rob_id_t [DecodeWidth-1:0] alloc_rob_i,
-    input  logic                      block_i,
-    input  logic    [   IdxWidth-1:0] tail_i,
-    output logic    [    Entries-1:0] alloc_hit_o,
-    output rob_id_t [    Entries-1:0] alloc_rob_o,
-    input  logic    [   IdxWidth-1:0] release_base_i,
-    input  logic    [     IdxWidth:0] release_cnt_i,
-    output logic    [    Entries-1:0] release_o,
-    input  logic    [    Entries-1:0] keep_i,
-    input  logic    [   IdxWidth-1:0] head_i,
-    output logic    [     IdxWidth:0] count_o,
-    output logic    [   IdxWidth-1:0] tail_o
+    input  logic     [DecodeWidth-1:0] alloc_valid_i,
+    input  rob_id_t  [DecodeWidth-1:0] alloc_rob_i,
+    input  br_mask_t [DecodeWidth-1:0] alloc_mask_i,
+    input  logic                       block_i,
+    input  logic     [   IdxWidth-1:0] tail_i,
+    output logic     [    Entries-1:0] alloc_hit_o,
+    output rob_id_t  [    Entries-1:0] alloc_rob_o,
+    output br_mask_t [    Entries-1:0] alloc_mask_o,
+    input  logic     [   IdxWidth-1:0] release_base_i,
+    input  logic     [     IdxWidth:0] release_cnt_i,
+    output logic     [    Entries-1:0] release_o,
+    input  logic     [    Entries-1:0] keep_i,
+    input  logic     [   IdxWidth-1:0] head_i,
+    output logic     [     IdxWidth:0] count_o,
+    output logic     [   IdxWidth-1:0] tail_o
 );
 
   if ((DecodeWidth > Entries) || (CommitWidth > Entries)) begin : gen_size_check
@@ -45,13 +48,15 @@ module wh_lsu_ring
 
   always_comb begin
     logic [IdxWidth:0] pos;
-    alloc_hit_o = '0;
-    alloc_rob_o = '0;
-    pos         = '0;
+    alloc_hit_o  = '0;
+    alloc_rob_o  = '0;
+    alloc_mask_o = '0;
+    pos          = '0;
     for (int j = 0; j < DecodeWidth; j++) begin
       if (alloc_valid_i[j] && !block_i) begin
         alloc_hit_o[ring_add(tail_i, pos)] = 1'b1;
         alloc_rob_o[ring_add(tail_i, pos)] = alloc_rob_i[j];
+        alloc_mask_o[ring_add(tail_i, pos)] = alloc_mask_i[j];
         pos = pos + 1'b1;
       end
     end

@@ -2,6 +2,12 @@
 // program order by rename, committed in order at commit, drained in order through the store
 // port, and freed when the cache has taken the store (an AMO/SC performed at the ROB head: at
 // commit). A kill frees the uncommitted entries it names; committed ones always drain.
+// Commit marks entries by count: the commit pointer advances by the number of stores the
+// broadcast retires. Each entry takes its branch mask at allocation and keeps it current
+// with resolve_mask; a branch kill is the AND-OR of that mask with kill_mask (a committed
+// store holds no bit). The operations performed at the ROB head compare the registered
+// identifier of the entry at the commit pointer (cmt_rob_q) with the registered head
+// identifier of wh_commit_if, and carry an empty branch mask (nothing older is in flight).
 // Pipe 0 writes an entry's address half (x_*, with the privilege the store executed in) and
 // its data half (d_*) in its address stage, in one cycle or apart, in either order. Two
 // search ports (one per pipe) find, for a load, the youngest older store that overlaps it (a
@@ -25,12 +31,14 @@ module wh_lsu_sq
     // Allocation from rename
     input logic [DecodeWidth-1:0] alloc_valid_i,
     input rob_id_t [DecodeWidth-1:0] alloc_rob_i,
+    input br_mask_t [DecodeWidth-1:0] alloc_mask_i,
     output sq_idx_t tail_o,
     output logic [SqIdxWidth:0] free_o,
     // Commit and kills
     input logic [$clog2(CommitWidth+1)-1:0] commit_stores_i,
     input logic br_kill_i,
-    input rob_id_t br_rob_id_i,
+    input br_mask_t kill_mask_i,
+    input br_mask_t resolve_mask_i,
     input logic flush_all_i,
     // Address-stage write from pipe 0
     input logic x_we_i,
@@ -71,6 +79,8 @@ module wh_lsu_sq
     output logic [SqEntries-1:0] addr_valid_o,
     output logic [SqEntries-1:0] data_valid_o,
     output rob_id_t [SqEntries-1:0] rob_o,
+    output logic [SqEntries-1:0] kill_o,
+    output br_mask_t [SqEntries-1:0] br_mask_o,
     // Replay of a store after a DTLB miss (pipe 0)
     input logic tlb_refill_i,
     output logic rp_valid_o,
@@ -142,6 +152,12 @@ module wh_lsu_sq
   logic      [       N-1:0] kill;
   logic      [       N-1:0] alloc_hit;
   rob_id_t   [       N-1:0] alloc_rob;
+  br_mask_t  [       N-1:0] alloc_mask;
+  br_mask_t  [       N-1:0] mask_q;  // unresolved older branches of each entry
+  br_mask_t  [       N-1:0] mask_d;
+  rob_id_t                  cmt_rob_q;  // ROB identifier of the entry at cmt_q
+  rob_id_t                  cmt_rob_d;
+  logic                     cmt_is_head;  // ... which is the ROB head
   logic      [       N-1:0] commit_set;
   logic      [       N-1:0] keep;
   logic                     head_free;
@@ -166,8 +182,16 @@ module wh_lsu_sq
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      kill[i] = valid_q[i] && !committed_q[i] && !commit_set[i] &&
-          (flush_all_i || (br_kill_i && rob_younger(ent_q[i].rob_id, br_rob_id_i)));
+      kill[i] = valid_q[i] && ((flush_all_i && !committed_q[i] && !commit_set[i]) ||
+                               br_mask_killed(mask_q[i], kill_mask_i));
+    end
+  end
+
+  // Branch masks: an allocated entry takes its slot's mask, every entry drops the bits
+  // resolved in this cycle (the allocated one included).
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      mask_d[i] = br_mask_resolve(alloc_hit[i] ? alloc_mask[i] : mask_q[i], resolve_mask_i);
     end
   end
 
@@ -191,10 +215,12 @@ module wh_lsu_sq
   ) u_ring (
       .alloc_valid_i (alloc_valid_i),
       .alloc_rob_i   (alloc_rob_i),
+      .alloc_mask_i  (alloc_mask_i),
       .block_i       (br_kill_i || flush_all_i),
       .tail_i        (tail_q),
       .alloc_hit_o   (alloc_hit),
       .alloc_rob_o   (alloc_rob),
+      .alloc_mask_o  (alloc_mask),
       .release_base_i(cmt_q),
       .release_cnt_i ((SqIdxWidth + 1)'(commit_stores_i)),
       .release_o     (commit_set),
@@ -209,6 +235,13 @@ module wh_lsu_sq
   assign valid_o      = valid_q;
   assign addr_valid_o = addr_valid_q;
   assign data_valid_o = data_valid_q;
+  assign kill_o       = kill;
+  assign br_mask_o    = mask_q;
+
+  // The identifier of the entry at the commit pointer, for the head compare: that of the
+  // entry cmt_d names, taken from its allocation when it is allocated in this cycle.
+  assign cmt_rob_d    = alloc_hit[cmt_d] ? alloc_rob[cmt_d] : ent_q[cmt_d].rob_id;
+  assign cmt_is_head  = head_valid_i && (cmt_rob_q == head_id_i);
   always_comb begin
     for (int i = 0; i < N; i++) begin
       rob_o[i]   = ent_q[i].rob_id;
@@ -286,10 +319,13 @@ module wh_lsu_sq
   // Replay after a DTLB miss: the lowest entry whose walk has finished. The replay carries
   // the address half only; the data half stays as written.
   // ---------------------------------------------------------------------------------------
+  br_mask_t rp_mask;
+
   always_comb begin
     rp_valid_o = 1'b0;
     rp_op_o    = ent_q[0].op;
     rp_vaddr_o = ent_q[0].vaddr;
+    rp_mask    = mask_q[0];
     for (int i = N - 1; i >= 0; i--) begin
       rp_ready[i] = valid_q[i] && tlb_wait_q[i] && !kill[i] &&
                     (dirty_wait_q[i] ? (head_store_q && (head_store_idx_q == sq_idx_t'(i))) :
@@ -298,9 +334,11 @@ module wh_lsu_sq
         rp_valid_o = 1'b1;
         rp_op_o    = ent_q[i].op;
         rp_vaddr_o = ent_q[i].vaddr;
+        rp_mask    = mask_q[i];
       end
     end
-    rp_op_o.kind = LK_REPLAY_STORE;
+    rp_op_o.kind    = LK_REPLAY_STORE;
+    rp_op_o.br_mask = rp_mask;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -322,9 +360,11 @@ module wh_lsu_sq
   assign hd_valid_o    = drained_o && valid_q[cmt_q] && addr_valid_q[cmt_q] &&
                          data_valid_q[cmt_q] && !exc_q[cmt_q] && !trig_o[cmt_q].fire &&
                          ((ent_q[cmt_q].op.op != OP_STORE) || ent_q[cmt_q].uncached) && !hd_cbo &&
-                         !performed_q[cmt_q] &&
-                         head_valid_i && (ent_q[cmt_q].rob_id == head_id_i) && !kill[cmt_q];
-  assign hd_op_o = ent_q[cmt_q].op;
+                         !performed_q[cmt_q] && cmt_is_head && !kill[cmt_q];
+  always_comb begin
+    hd_op_o         = ent_q[cmt_q].op;
+    hd_op_o.br_mask = '0;
+  end
   assign hd_vaddr_o = ent_q[cmt_q].vaddr;
   assign hd_paddr_o = ent_q[cmt_q].paddr;
   assign hd_wword_o = lanes(ent_q[cmt_q].data, ent_q[cmt_q].vaddr[2:0]);
@@ -370,6 +410,7 @@ module wh_lsu_sq
       dirty_wait_q <= '0;
       head_store_q <= 1'b0;
       trig_q       <= '0;
+      mask_q       <= '0;
       head_q       <= '0;
       cmt_q        <= '0;
       tail_q       <= '0;
@@ -417,8 +458,8 @@ module wh_lsu_sq
           trig_q[i]       <= '0;
         end
       end
-      head_store_q <= valid_q[cmt_q] && !committed_q[cmt_q] && !kill[cmt_q] && head_valid_i &&
-                      (ent_q[cmt_q].rob_id == head_id_i);
+      head_store_q <= valid_q[cmt_q] && !committed_q[cmt_q] && !kill[cmt_q] && cmt_is_head;
+      mask_q <= mask_d;
       head_q <= head_d;
       cmt_q <= cmt_d;
       tail_q <= tail_d;
@@ -429,6 +470,9 @@ module wh_lsu_sq
   always_ff @(posedge clk_i) begin
     if (valid_q[cmt_q]) begin
       head_store_idx_q <= cmt_q;
+    end
+    if (alloc_hit[cmt_d] || (commit_stores_i != '0)) begin
+      cmt_rob_q <= cmt_rob_d;
     end
   end
 

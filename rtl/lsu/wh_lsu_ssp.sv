@@ -11,7 +11,9 @@
 // following cycles; a request during that or during a clear is dropped. Every
 // 2^ClearPeriodLog cycles, and after reset, the SSIT is walked, one entry a cycle, and the
 // LFST cleared; entries read during a walk are taken as invalid.
-// An LFST entry is dropped when its store writes its address (st_addr_we_i) or is killed.
+// An LFST entry is dropped when its store writes its address (st_addr_we_i) or is killed:
+// each entry keeps its store's branch mask current with resolve_mask and is dropped when the
+// mask meets kill_mask (one AND-OR), or by flush_all.
 module wh_lsu_ssp
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -19,32 +21,34 @@ module wh_lsu_ssp
 #(
     parameter int unsigned ClearPeriodLog = SsClearPeriodLog
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_i,
+    input  logic                       clk_i,
+    input  logic                       rst_i,
     // Allocation by rename (cycle A)
-    input  logic    [DecodeWidth-1:0] alloc_load_i,
-    input  logic    [DecodeWidth-1:0] alloc_store_i,
-    input  rob_id_t [DecodeWidth-1:0] alloc_rob_i,
-    input  xlen_t   [DecodeWidth-1:0] alloc_pc_i,
-    input  lq_idx_t                   lq_tail_i,
-    input  sq_idx_t                   sq_tail_i,
-    // Kills
-    input  logic                      br_kill_i,
-    input  rob_id_t                   br_rob_id_i,
-    input  logic                      flush_all_i,
+    input  logic     [DecodeWidth-1:0] alloc_load_i,
+    input  logic     [DecodeWidth-1:0] alloc_store_i,
+    input  rob_id_t  [DecodeWidth-1:0] alloc_rob_i,
+    input  xlen_t    [DecodeWidth-1:0] alloc_pc_i,
+    input  br_mask_t [DecodeWidth-1:0] alloc_br_mask_i,
+    input  lq_idx_t                    lq_tail_i,
+    input  sq_idx_t                    sq_tail_i,
+    // Kills and branch resolutions (wh_flush_if)
+    input  logic                       br_kill_i,
+    input  br_mask_t                   kill_mask_i,
+    input  br_mask_t                   resolve_mask_i,
+    input  logic                       flush_all_i,
     // A store's address written into the store queue
-    input  logic                      st_addr_we_i,
-    input  sq_idx_t                   st_addr_idx_i,
+    input  logic                       st_addr_we_i,
+    input  sq_idx_t                    st_addr_idx_i,
     // Prediction of the loads in the pipes' address stages
-    input  lq_idx_t [   LsuPipes-1:0] dep_lq_idx_i,
-    output ss_dep_t [   LsuPipes-1:0] dep_o,
-    output logic    [   LsuPipes-1:0] dep_ready_o,    // prediction recorded
+    input  lq_idx_t  [   LsuPipes-1:0] dep_lq_idx_i,
+    output ss_dep_t  [   LsuPipes-1:0] dep_o,
+    output logic     [   LsuPipes-1:0] dep_ready_o,      // prediction recorded
     // Training on a violation between a load and a store
-    input  logic                      train_i,
-    input  lq_idx_t                   train_lq_i,
-    input  sq_idx_t                   train_sq_i,
-    output logic                      trained_o,      // the request was taken
-    output logic                      clearing_o
+    input  logic                       train_i,
+    input  lq_idx_t                    train_lq_i,
+    input  sq_idx_t                    train_sq_i,
+    output logic                       trained_o,        // the request was taken
+    output logic                       clearing_o
 );
 
   localparam int unsigned W = DecodeWidth;
@@ -67,8 +71,12 @@ module wh_lsu_ssp
     TR_LOAD  = 2'd2   // the load's SSIT entry is written
   } train_state_e;
 
-  function automatic logic killed(rob_id_t id);
-    return flush_all_i || (br_kill_i && rob_younger(id, br_rob_id_i));
+  function automatic logic killed(br_mask_t mask);
+    return flush_all_i || br_mask_killed(mask, kill_mask_i);
+  endfunction
+
+  function automatic br_mask_t resolved(br_mask_t mask);
+    return br_mask_resolve(mask, resolve_mask_i);
   endfunction
 
   // Instructions are at least 2-byte aligned: PC bits [log2(SsitEntries):1] index the SSIT.
@@ -130,6 +138,7 @@ module wh_lsu_ssp
   logic [W-1:0] a1_load_q;
   logic [W-1:0] a1_store_q;
   rob_id_t [W-1:0] a1_rob_q;
+  br_mask_t [W-1:0] a1_mask_q;
   lq_idx_t [W-1:0] a1_lq_q;
   sq_idx_t [W-1:0] a1_sq_q;
   ssit_idx_t [W-1:0] a1_pc_q;
@@ -142,6 +151,8 @@ module wh_lsu_ssp
   logic [LfstEntries-1:0] lfst_valid_d;
   sq_idx_t [LfstEntries-1:0] lfst_sq_q;
   rob_id_t [LfstEntries-1:0] lfst_rob_q;
+  br_mask_t [LfstEntries-1:0] lfst_mask_q;
+  br_mask_t [LfstEntries-1:0] lfst_mask_d;
   logic [LfstEntries-1:0] lfst_we;
   sq_idx_t [LfstEntries-1:0] lfst_wsq;
   rob_id_t [LfstEntries-1:0] lfst_wrob;
@@ -164,7 +175,7 @@ module wh_lsu_ssp
 
   always_comb begin
     for (int j = 0; j < W; j++) begin
-      a1_live[j] = (a1_load_q[j] || a1_store_q[j]) && !killed(a1_rob_q[j]);
+      a1_live[j] = (a1_load_q[j] || a1_store_q[j]) && !killed(a1_mask_q[j]);
       a1_dep[j]  = '0;
       if (a1_load_q[j] && a1_ss[j].valid) begin
         a1_dep[j].valid = lfst_valid_q[a1_ss[j].id];
@@ -194,7 +205,8 @@ module wh_lsu_ssp
       lfst_valid_d[st_ss.id] = 1'b0;
     end
     for (int e = 0; e < LfstEntries; e++) begin
-      if (br_kill_i && rob_younger(lfst_rob_q[e], br_rob_id_i)) begin
+      lfst_mask_d[e] = resolved(lfst_mask_q[e]);
+      if (br_mask_killed(lfst_mask_q[e], kill_mask_i)) begin
         lfst_valid_d[e] = 1'b0;
       end
     end
@@ -204,6 +216,7 @@ module wh_lsu_ssp
         lfst_we[a1_ss[j].id]      = 1'b1;
         lfst_wsq[a1_ss[j].id]     = a1_sq_q[j];
         lfst_wrob[a1_ss[j].id]    = a1_rob_q[j];
+        lfst_mask_d[a1_ss[j].id]  = resolved(a1_mask_q[j]);
       end
     end
     if (flush_all_i || clear_start) begin
@@ -291,6 +304,7 @@ module wh_lsu_ssp
       a1_load_q    <= '0;
       a1_store_q   <= '0;
       lfst_valid_q <= '0;
+      lfst_mask_q  <= '0;
       lq_ready_q   <= '0;
       tr_state_q   <= TR_IDLE;
       next_id_q    <= '0;
@@ -303,6 +317,7 @@ module wh_lsu_ssp
       a1_store_q   <= a_store;
       a1_walk_q    <= walk_q;
       lfst_valid_q <= lfst_valid_d;
+      lfst_mask_q  <= lfst_mask_d;
       tr_state_q   <= tr_state_d;
       clear_cnt_q  <= clear_cnt_q + 1'b1;
       if (tr_take && tr_new) begin
@@ -332,10 +347,11 @@ module wh_lsu_ssp
   always_ff @(posedge clk_i) begin
     for (int j = 0; j < W; j++) begin
       if (a_load[j] || a_store[j]) begin
-        a1_rob_q[j] <= alloc_rob_i[j];
-        a1_lq_q[j]  <= a_lq[j];
-        a1_sq_q[j]  <= a_sq[j];
-        a1_pc_q[j]  <= pc_index(alloc_pc_i[j][SsitIdxBits:1]);
+        a1_rob_q[j]  <= alloc_rob_i[j];
+        a1_mask_q[j] <= resolved(alloc_br_mask_i[j]);
+        a1_lq_q[j]   <= a_lq[j];
+        a1_sq_q[j]   <= a_sq[j];
+        a1_pc_q[j]   <= pc_index(alloc_pc_i[j][SsitIdxBits:1]);
       end
     end
     for (int e = 0; e < LfstEntries; e++) begin

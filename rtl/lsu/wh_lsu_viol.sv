@@ -18,7 +18,9 @@
 // the breakpoint, before a misalignment or fault of its address; an AMO, SC or device store
 // (completed at the head) comes here only for that. An owed completion keeps the store's
 // flush_after request (a store that set D at the ROB head). Kills drop every stage's work and
-// owed completions of freed entries.
+// owed completions of freed entries: each stage keeps the branch mask of what it holds (the
+// store's, or the reported load's) current with resolve_mask and drops it when the mask meets
+// kill_mask; owed completions follow the store-queue entry's kill (sq_kill_i).
 module wh_lsu_viol
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -26,8 +28,8 @@ module wh_lsu_viol
 (
     input  logic                           clk_i,
     input  logic                           rst_i,
-    input  logic                           br_kill_i,
-    input  rob_id_t                        br_rob_id_i,
+    input  br_mask_t                       kill_mask_i,
+    input  br_mask_t                       resolve_mask_i,
     input  logic                           flush_all_i,
     // Store in pipe 0's W stage
     input  logic                           st_valid_i,       // a store passes W
@@ -36,6 +38,7 @@ module wh_lsu_viol
     input  logic      [          7:0]      st_mask_i,
     input  logic                           st_line_i,  // a cache-block operation: whole line
     input  rob_id_t                        st_rob_i,
+    input  br_mask_t                       st_br_mask_i,
     input  sq_idx_t                        st_sq_idx_i,
     input  logic                           st_exc_i,         // no memory write: no search
     // Load queue
@@ -47,9 +50,12 @@ module wh_lsu_viol
     input  paddr_t    [LqEntries-1:0]      lq_paddr_i,
     input  logic      [LqEntries-1:0][7:0] lq_mask_i,
     input  logic      [LqEntries-1:0]      lq_kill_i,
+    input  br_mask_t  [LqEntries-1:0]      lq_br_mask_i,
     // Store queue (for owed completions)
     input  logic      [SqEntries-1:0]      sq_valid_i,
     input  rob_id_t   [SqEntries-1:0]      sq_rob_i,
+    input  logic      [SqEntries-1:0]      sq_kill_i,
+    input  br_mask_t  [SqEntries-1:0]      sq_br_mask_i,
     input  logic      [SqEntries-1:0]      sq_data_valid_i,
     input  trig_hit_t [SqEntries-1:0]      sq_trig_i,
     input  xlen_t     [SqEntries-1:0]      sq_vaddr_i,
@@ -63,8 +69,12 @@ module wh_lsu_viol
 
   localparam int unsigned N = LqEntries;
 
-  function automatic logic killed(rob_id_t id);
-    return flush_all_i || (br_kill_i && rob_younger(id, br_rob_id_i));
+  function automatic logic killed(br_mask_t mask);
+    return flush_all_i || br_mask_killed(mask, kill_mask_i);
+  endfunction
+
+  function automatic br_mask_t resolved(br_mask_t mask);
+    return br_mask_resolve(mask, resolve_mask_i);
   endfunction
 
   // ---------------------------------------------------------------------------------------
@@ -76,12 +86,13 @@ module wh_lsu_viol
   logic      [           7:0] v1_mask_q;
   logic                       v1_line_q;  // every byte of the line
   rob_id_t                    v1_rob_q;
+  br_mask_t                   v1_bm_q;
   sq_idx_t                    v1_sq_q;
   logic                       v1_search_q;
   logic                       v1_live;
   logic      [         N-1:0] v1_match;
 
-  assign v1_live = v1_valid_q && !killed(v1_rob_q);
+  assign v1_live = v1_valid_q && !killed(v1_bm_q);
 
   // The byte offset within the word is in the mask.
   logic [2:0] unused_st_offset;
@@ -104,7 +115,7 @@ module wh_lsu_viol
   // ---------------------------------------------------------------------------------------
   logic              v2_valid_q;
   complete_t         v2_cpl_q;
-  rob_id_t           v2_rob_q;
+  br_mask_t          v2_bm_q;
   sq_idx_t           v2_sq_q;
   logic      [N-1:0] v2_match_q;
   logic              v2_live;
@@ -113,7 +124,7 @@ module wh_lsu_viol
   lq_idx_t           v2_pick;
   rob_id_t           v2_load_rob;
 
-  assign v2_live  = v2_valid_q && !killed(v2_rob_q);
+  assign v2_live  = v2_valid_q && !killed(v2_bm_q);
   assign v2_match = v2_match_q & ~lq_kill_i;
 
   always_comb begin
@@ -153,6 +164,8 @@ module wh_lsu_viol
   logic                       send_owed;
   complete_t                  cpl_q;
   complete_t                  cpl_d;
+  br_mask_t                   cpl_bm_q;  // branch mask of the operation cpl_q names
+  br_mask_t                   cpl_bm_d;
 
   always_comb begin
     owed_any = 1'b0;
@@ -160,7 +173,7 @@ module wh_lsu_viol
     for (int i = SqEntries - 1; i >= 0; i--) begin
       owed_ready[i] = owed_q[i] && sq_valid_i[i] && sq_data_valid_i[i] &&
                       (!owed_head_q[i] || sq_trig_i[i].fire);
-      if (owed_ready[i] && !killed(sq_rob_i[i])) begin
+      if (owed_ready[i] && !sq_kill_i[i]) begin
         owed_any = 1'b1;
         owed_idx = sq_idx_t'(i);
       end
@@ -198,15 +211,19 @@ module wh_lsu_viol
   endfunction
 
   always_comb begin
-    cpl_d = '0;
+    cpl_d    = '0;
+    cpl_bm_d = '0;
     if (send_viol) begin
+      cpl_bm_d = lq_br_mask_i[v2_pick];
       cpl_d.valid   = 1'b1;
       cpl_d.rob_id  = v2_load_rob;
       cpl_d.refetch = 1'b1;
     end else if (send_st) begin
+      cpl_bm_d    = v2_bm_q;
       cpl_d       = trig_exc(v2_cpl_q, v2_trig, v2_cpl_q.exc_tval);
       cpl_d.valid = 1'b1;
     end else if (send_owed) begin
+      cpl_bm_d          = sq_br_mask_i[owed_idx];
       cpl_d.valid       = 1'b1;
       cpl_d.rob_id      = sq_rob_i[owed_idx];
       cpl_d.exc_valid   = owed_exc_q[owed_idx];
@@ -241,7 +258,7 @@ module wh_lsu_viol
   end
 
   assign complete_o = '{
-          valid: cpl_q.valid && !killed(cpl_q.rob_id),
+          valid: cpl_q.valid && !killed(cpl_bm_q),
           rob_id: cpl_q.rob_id,
           exc_valid: cpl_q.exc_valid,
           exc_cause: cpl_q.exc_cause,
@@ -266,7 +283,7 @@ module wh_lsu_viol
       owed_exc_q  <= '0;
       cpl_q       <= '0;
     end else begin
-      v1_valid_q  <= st_valid_i && !killed(st_rob_i);
+      v1_valid_q  <= st_valid_i && !killed(st_br_mask_i);
       v2_valid_q  <= v1_live;
       owed_q      <= owed_d;
       owed_head_q <= owed_head_d;
@@ -278,12 +295,19 @@ module wh_lsu_viol
   end
 
   always_ff @(posedge clk_i) begin
+    if (cpl_d.valid) begin
+      cpl_bm_q <= resolved(cpl_bm_d);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
     if (st_valid_i) begin
       v1_cpl_q    <= st_cpl_i;
       v1_paddr_q  <= st_paddr_i[PAddrWidth-1:3];
       v1_mask_q   <= st_mask_i;
       v1_line_q   <= st_line_i;
       v1_rob_q    <= st_rob_i;
+      v1_bm_q     <= resolved(st_br_mask_i);
       v1_sq_q     <= st_sq_idx_i;
       v1_search_q <= !st_exc_i;
     end
@@ -293,7 +317,7 @@ module wh_lsu_viol
     end
     if (v1_valid_q) begin
       v2_cpl_q   <= v1_cpl_q;
-      v2_rob_q   <= v1_rob_q;
+      v2_bm_q    <= resolved(v1_bm_q);
       v2_sq_q    <= v1_sq_q;
       v2_match_q <= v1_match;
     end

@@ -9,6 +9,11 @@
 // taken; the clear (its period and length, training dropped during it, loads allocated
 // during it unpredicted, every set gone after it). Random: allocation groups, trainings,
 // store addresses, kills and flushes, every load's prediction compared with the model.
+// Branch masks (architecture document, "Branch masks"): a checkpointed branch stands before
+// every allocation group, the last BrWindow of them unresolved; each allocated instruction
+// carries their bits, the oldest is resolved (resolve_mask) in the cycle the next group is
+// allocated, and a branch kill is one of them mispredicting (kill_mask with br_kill), which
+// the model applies as a kill of everything younger than the branch.
 // Prints PASS lsu-ssp or FAIL.
 module tb;
   import wh_pkg::*;
@@ -19,55 +24,63 @@ module tb;
   localparam int unsigned W = DecodeWidth;
   localparam int unsigned RobW = $bits(rob_id_t);
   localparam int unsigned RandomSteps = 4000;
+  // Unresolved branches at group starts: one fewer than the checkpoints, at most three, so a
+  // checkpoint freed by a resolution is reused one allocation later.
+  localparam int unsigned BrWindow = (BranchCkpts - 1 < 3) ? (BranchCkpts - 1) : 3;
 
   typedef tb_lsu_ssp_model#(SsitEntries, LfstEntries, LqEntries, SqEntries, RobW) model_t;
 
-  logic                   clk;
-  logic                   rst;
-  logic    [       W-1:0] alloc_load;
-  logic    [       W-1:0] alloc_store;
-  rob_id_t [       W-1:0] alloc_rob;
-  xlen_t   [       W-1:0] alloc_pc;
-  lq_idx_t                lq_tail;
-  sq_idx_t                sq_tail;
-  logic                   br_kill;
-  rob_id_t                br_rob_id;
-  logic                   flush_all;
-  logic                   st_addr_we;
-  sq_idx_t                st_addr_idx;
-  lq_idx_t [LsuPipes-1:0] dep_lq_idx;
-  ss_dep_t [LsuPipes-1:0] dep;
-  logic    [LsuPipes-1:0] dep_ready;
-  logic                   train;
-  lq_idx_t                train_lq;
-  sq_idx_t                train_sq;
-  logic                   trained;
-  logic                   clearing;
+  logic                    clk;
+  logic                    rst;
+  logic     [       W-1:0] alloc_load;
+  logic     [       W-1:0] alloc_store;
+  rob_id_t  [       W-1:0] alloc_rob;
+  xlen_t    [       W-1:0] alloc_pc;
+  lq_idx_t                 lq_tail;
+  sq_idx_t                 sq_tail;
+  logic                    br_kill;
+  rob_id_t                 br_rob_id;
+  br_mask_t [       W-1:0] alloc_mask;
+  br_mask_t                kill_mask;
+  br_mask_t                resolve_mask;
+  logic                    flush_all;
+  logic                    st_addr_we;
+  sq_idx_t                 st_addr_idx;
+  lq_idx_t  [LsuPipes-1:0] dep_lq_idx;
+  ss_dep_t  [LsuPipes-1:0] dep;
+  logic     [LsuPipes-1:0] dep_ready;
+  logic                    train;
+  lq_idx_t                 train_lq;
+  sq_idx_t                 train_sq;
+  logic                    trained;
+  logic                    clearing;
 
   wh_lsu_ssp #(
       .ClearPeriodLog(ClearLog)
   ) dut (
-      .clk_i        (clk),
-      .rst_i        (rst),
-      .alloc_load_i (alloc_load),
-      .alloc_store_i(alloc_store),
-      .alloc_rob_i  (alloc_rob),
-      .alloc_pc_i   (alloc_pc),
-      .lq_tail_i    (lq_tail),
-      .sq_tail_i    (sq_tail),
-      .br_kill_i    (br_kill),
-      .br_rob_id_i  (br_rob_id),
-      .flush_all_i  (flush_all),
-      .st_addr_we_i (st_addr_we),
-      .st_addr_idx_i(st_addr_idx),
-      .dep_lq_idx_i (dep_lq_idx),
-      .dep_o        (dep),
-      .dep_ready_o  (dep_ready),
-      .train_i      (train),
-      .train_lq_i   (train_lq),
-      .train_sq_i   (train_sq),
-      .trained_o    (trained),
-      .clearing_o   (clearing)
+      .clk_i          (clk),
+      .rst_i          (rst),
+      .alloc_load_i   (alloc_load),
+      .alloc_store_i  (alloc_store),
+      .alloc_rob_i    (alloc_rob),
+      .alloc_pc_i     (alloc_pc),
+      .alloc_br_mask_i(alloc_mask),
+      .lq_tail_i      (lq_tail),
+      .sq_tail_i      (sq_tail),
+      .br_kill_i      (br_kill),
+      .kill_mask_i    (kill_mask),
+      .resolve_mask_i (resolve_mask),
+      .flush_all_i    (flush_all),
+      .st_addr_we_i   (st_addr_we),
+      .st_addr_idx_i  (st_addr_idx),
+      .dep_lq_idx_i   (dep_lq_idx),
+      .dep_o          (dep),
+      .dep_ready_o    (dep_ready),
+      .train_i        (train),
+      .train_lq_i     (train_lq),
+      .train_sq_i     (train_sq),
+      .trained_o      (trained),
+      .clearing_o     (clearing)
   );
 
   initial clk = 1'b0;
@@ -86,6 +99,12 @@ module tb;
   bit [RobW-1:0] live_rob[$];
   bit prev_clearing;
   string groups[$];  // the last allocation groups, for the error messages
+  // Unresolved branches, oldest first: the checkpoint bit and the first ROB position (as
+  // rob_next counts) of the group the branch stands before.
+  int unsigned br_bit[$];
+  int unsigned br_pos[$];
+  int unsigned n_br_kill;
+  int unsigned n_br_resolve;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -105,12 +124,14 @@ module tb;
   endfunction
 
   task automatic idle_inputs();
-    alloc_load  = '0;
-    alloc_store = '0;
-    br_kill     = 1'b0;
-    flush_all   = 1'b0;
-    st_addr_we  = 1'b0;
-    train       = 1'b0;
+    alloc_load   = '0;
+    alloc_store  = '0;
+    br_kill      = 1'b0;
+    kill_mask    = '0;
+    resolve_mask = '0;
+    flush_all    = 1'b0;
+    st_addr_we   = 1'b0;
+    train        = 1'b0;
   endtask
 
   task automatic step(int n = 1);
@@ -142,6 +163,31 @@ module tb;
     end
     lq_tail = lq_idx_t'(lq_next);
     sq_tail = sq_idx_t'(sq_next);
+    // The branch before this group takes a checkpoint that no unresolved branch holds; the
+    // oldest is resolved in this cycle once more than BrWindow are unresolved.
+    begin
+      br_mask_t busy;
+      br_mask_t gm;
+      int unsigned b;
+      busy = '0;
+      foreach (br_bit[k]) busy[br_bit[k]] = 1'b1;
+      b = 0;
+      while (busy[b]) b++;
+      br_bit.push_back(b);
+      br_pos.push_back(rob_next);
+      if (br_bit.size() > BrWindow) begin
+        resolve_mask[br_bit[0]] = 1'b1;
+        void'(br_bit.pop_front());
+        void'(br_pos.pop_front());
+        n_br_resolve++;
+      end
+      gm = '0;
+      foreach (br_bit[k]) gm[br_bit[k]] = 1'b1;
+      // The group's masks hold the bit resolved in this cycle too: the unit clears it from
+      // the entries it writes now.
+      gm = gm | resolve_mask;
+      for (int s = 0; s < W; s++) alloc_mask[s] = gm;
+    end
     for (int s = 0; s < W; s++) begin
       alloc_load[s]  = (kinds[s] == 1);
       alloc_store[s] = (kinds[s] == 2);
@@ -249,10 +295,27 @@ module tb;
     step();
   endtask
 
-  task automatic kill(bit [RobW-1:0] rob, bit all);
+  // A flush, or the misprediction of the branch before the group allocated k groups ago
+  // (k = 0: the last one): everything from that group on is killed.
+  task automatic kill_group(int unsigned k, bit all);
+    bit [RobW-1:0] rob;
     step();
     br_kill   = !all;
     flush_all = all;
+    rob       = '0;
+    if (all) begin
+      br_bit.delete();
+      br_pos.delete();
+    end else begin
+      int unsigned i = br_bit.size() - 1 - k;
+      rob = rob_of((br_pos[i] + 2 * RobEntries - 1) % (2 * RobEntries));
+      kill_mask[br_bit[i]] = 1'b1;
+      while (br_bit.size() > i) begin
+        void'(br_bit.pop_back());
+        void'(br_pos.pop_back());
+      end
+      n_br_kill++;
+    end
     br_rob_id = rob_id_t'(rob);
     m.kill(rob, all);
     for (int i = live_stores.size() - 1; i >= 0; i--) begin
@@ -338,16 +401,16 @@ module tb;
     end
     // Branch kill of the set's last store: the LFST entry goes.
     one(2, PcS, lqs);
-    kill(rob_of((rob_next + 2 * RobEntries - W - 1) % (2 * RobEntries)), 1'b0);
+    kill_group(0, 1'b0);
     one(1, PcL, lqs);
     check_loads(lqs, "after a kill of the store");
     // A kill of younger instructions only keeps it.
     one(2, PcS, lqs);
     one(0, 0, lqs);
-    kill(rob_of((rob_next + 2 * RobEntries - W) % (2 * RobEntries)), 1'b0);
+    kill_group(0, 1'b0);
     one(1, PcL, lqs);
     check_loads(lqs, "after a kill of younger instructions");
-    kill(0, 1'b1);
+    kill_group(0, 1'b1);
     one(1, PcL, lqs);
     check_loads(lqs, "after a flush");
     // A second set, then a merge: the smaller ID wins for both instructions trained.
@@ -455,10 +518,9 @@ module tb;
         store_addr(live_stores[$urandom_range(0, live_stores.size()-1)]);
       end else if (r < 95) begin
         // Kill everything younger than one of the last few allocations.
-        kill(rob_of((rob_next + 2 * RobEntries - $urandom_range(1, 3 * W)) % (2 * RobEntries)),
-             1'b0);
+        if (br_bit.size() > 0) kill_group($urandom_range(0, br_bit.size() - 1), 1'b0);
       end else if (r < 97) begin
-        kill(0, 1'b1);
+        kill_group(0, 1'b1);
       end else begin
         step($urandom_range(1, 5));
       end
@@ -473,7 +535,10 @@ module tb;
     sq_tail = '0;
     alloc_pc = '0;
     alloc_rob = '0;
+    alloc_mask = '0;
     br_rob_id = '0;
+    n_br_kill = 0;
+    n_br_resolve = 0;
     st_addr_idx = '0;
     train_lq = '0;
     train_sq = '0;
@@ -503,8 +568,16 @@ module tb;
              ));
     end
     if (clear_rise.size() < 4) fail($sformatf("only %0d clears seen", clear_rise.size()));
+    if ((n_br_kill == 0) || (n_br_resolve == 0))
+      fail($sformatf("branch kills %0d, resolutions %0d", n_br_kill, n_br_resolve));
     if (errors == 0 && checks > 1000)
-      $display("PASS lsu-ssp (%0d checks, %0d clears)", checks, clear_rise.size());
+      $display(
+          "PASS lsu-ssp (%0d checks, %0d clears, %0d branch kills, %0d resolutions)",
+          checks,
+          clear_rise.size(),
+          n_br_kill,
+          n_br_resolve
+      );
     else $display("FAIL lsu-ssp (%0d errors, %0d checks)", errors, checks);
     $finish;
   end
