@@ -23,7 +23,16 @@
 // illegal-instruction cases, faults, drained operation (cbo.inval as flush where CBIE says),
 // order and privilege are checked from the CMO specification's rules, and younger loads of a
 // zeroed line must read zeros. Prefetch hints (prefetch.r/w) must complete without an
-// exception or a register write wherever they point. One PASS or FAIL line.
+// exception or a register write wherever they point.
+// Branch masks and commit (architecture document, "Branch masks", "Commit broadcast"): every
+// branch takes a checkpoint at allocation, every instruction carries the bits of the older
+// unresolved ones; a resolution in cycle C is broadcast in C (resolve_mask, or kill_mask with
+// br_kill for the mispredicted ones), its checkpoint is reallocated from C+1, and the masks
+// that allocation and issue present in C still hold the bits resolved in C. The queue
+// entries' masks are compared with the bench's every cycle; loads are killed in the cycle
+// they arrive from register read and in each pipe stage (counted); commit carries the head
+// after the retirements it broadcasts, and up to CommitWidth stores retire in a cycle when
+// the trace port is not checked. One PASS or FAIL line.
 module tb;
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -166,19 +175,34 @@ module tb;
     bit              priv;        // executes in M or S mode
     bit              cbo_ill;     // a cache-block operation not allowed where it executes
     op_e             cbo_op;      // ... the operation it performs
+    br_mask_t        bmask;       // unresolved older branches (bits resolved by a broadcast
+                                  // are cleared at the start of the next cycle)
+    int unsigned     ckpt;        // branches: their checkpoint
+    int unsigned     alloc_now;   // cycle of allocation
   } ins_t;
 
-  ins_t            rob                                              [RobEntries];
-  rob_id_t         head_id;
-  rob_id_t         tail_id;
-  int unsigned     count;
-  int unsigned     now;
-  bit              enable;
-  bit              resv_valid;
+  ins_t rob[RobEntries];
+  rob_id_t head_id;
+  rob_id_t tail_id;
+  int unsigned count;
+  int unsigned now;
+  bit enable;
+  bit resv_valid;
   longint unsigned resv_line;
   longint unsigned lr_addr;
-  bit              lr_pending;
-  int unsigned     lr_gap;  // instructions between an LR and its SC
+  bit lr_pending;
+  int unsigned lr_gap;  // instructions between an LR and its SC
+  // Branch checkpoints as rename sees them: allocated ones, those freed at the end of this
+  // cycle, and the resolutions of this cycle applied to the masks next cycle
+  br_mask_t rn_busy;
+  br_mask_t pend_free;
+  br_mask_t pend_resolve;
+  bit multi_store;  // stores retire several a cycle (trace port not checked)
+  int unsigned n_kill_in;  // loads issued in the cycle of their kill
+  int unsigned n_kill_stage[4];  // loads killed in X, W, R, WB
+  int unsigned n_res_alloc;  // allocations holding a bit resolved in their cycle
+  int unsigned n_res_entry;  // queue entries holding a bit being resolved
+  int unsigned n_multi_st;  // cycles that retired more than one store
   // Committed stores waiting to reach the cache, in order
   typedef struct {
     longint unsigned addr;
@@ -454,6 +478,7 @@ module tb;
   function automatic void kill_younger(rob_id_t r);
     rob_id_t t = rob_inc(r);
     while (t != tail_id) begin
+      if (rob[t.idx].kind == K_BRANCH) pend_free[rob[t.idx].ckpt] = 1'b1;
       count--;
       t = rob_inc(t);
     end
@@ -491,15 +516,36 @@ module tb;
       int      ns = 0;
       int      n = 1 + $urandom_range(DecodeWidth - 1);
       rob_id_t t = tail_id;
+      int      nb = 0;
       for (int j = 0; j < n; j++) begin
         g[j] = gen();
+        nb += int'(g[j].kind == K_BRANCH);
         nl += uses_lq(g[j].kind);
         ns += uses_sq(g[j].kind);
       end
-      if ((nl <= int'(alloc.lq_free)) && (ns <= int'(alloc.sq_free))) begin
+      if ((nl <= int'(alloc.lq_free)) && (ns <= int'(alloc.sq_free)) && (nb <= $countones(
+              ~rn_busy
+          ))) begin
         int li = 0;
         int si = 0;
         for (int j = 0; j < n; j++) begin
+          // The mask holds every allocated checkpoint, those resolved in this cycle included
+          g[j].bmask     = rn_busy;
+          g[j].alloc_now = now;
+          if ((g[j].kind == K_BRANCH)) begin
+            int unsigned c = 0;
+            while (rn_busy[c]) c++;
+            g[j].ckpt  = c;
+            rn_busy[c] = 1'b1;
+          end
+          alloc.br_mask[j] <= g[j].bmask;
+          if ((uses_lq(
+                  g[j].kind
+              ) || uses_sq(
+                  g[j].kind
+              )) && ((g[j].bmask & flush.resolve_mask) != '0)) begin
+            n_res_alloc++;
+          end
           g[j].lq_idx = lq_idx_t'((int'(alloc.lq_tail) + li) % LqEntries);
           g[j].sq_idx = sq_idx_t'((int'(alloc.sq_tail) + si) % SqEntries);
           alloc.load_valid[j]  <= uses_lq(g[j].kind);
@@ -517,17 +563,71 @@ module tb;
         lr_pending = 1'b0;
       end
     end
+    // Checkpoints resolved or killed in this cycle are free from the next one
+    rn_busy   = rn_busy & ~pend_free;
+    pend_free = '0;
   endtask
 
   // One cycle of the bench (automatic, so every local starts fresh)
   task automatic step();
-    bit      killing;
-    bit      trapping;
-    rob_id_t kill_id;
-    int      ncommit;
-    int      nst;
-    rob_id_t r;
+    bit       killing;
+    bit       trapping;
+    rob_id_t  kill_id;
+    br_mask_t kmask;
+    br_mask_t rmask;
+    int       killed_mem[$];
+    int       ncommit;
+    int       nst;
+    rob_id_t  r;
     now = now + 1;
+
+    // --- branch masks: the queue entries hold the bench's masks (as of the previous
+    // cycle's broadcasts); then this cycle's view takes the last broadcast's resolutions
+    r   = head_id;
+    while (r != tail_id) begin
+      ins_t e = rob[r.idx];
+      if (e.alloc_now + 2 <= now) begin
+        if (uses_lq(e.kind) && (dut.u_lq.mask_q[e.lq_idx] != e.bmask)) begin
+          $fatal(1, "FAIL lsu: rob %0d load queue entry %0d mask %h, expected %h", r.idx, e.lq_idx,
+                 dut.u_lq.mask_q[e.lq_idx], e.bmask);
+        end
+        if (uses_sq(e.kind) && (dut.u_sq.mask_q[e.sq_idx] != e.bmask)) begin
+          $fatal(1, "FAIL lsu: rob %0d store queue entry %0d mask %h, expected %h", r.idx,
+                 e.sq_idx, dut.u_sq.mask_q[e.sq_idx], e.bmask);
+        end
+        if ((uses_lq(
+                e.kind
+            ) && ((dut.u_lq.mask_q[e.lq_idx] & flush.resolve_mask) != '0)) || (uses_sq(
+                e.kind
+            ) && ((dut.u_sq.mask_q[e.sq_idx] & flush.resolve_mask) != '0))) begin
+          n_res_entry++;
+        end
+      end
+      rob[r.idx].bmask = e.bmask & ~pend_resolve;
+      r = rob_inc(r);
+    end
+    pend_resolve = '0;
+    // Loads killed by mask in each pipe stage
+    if (dut.u_pipe0.x_valid_q && br_mask_killed(
+            dut.u_pipe0.x_op_q.br_mask, flush.kill_mask
+        ) && (dut.u_pipe0.x_op_q.kind inside {wh_lsu_pkg::LK_LOAD, wh_lsu_pkg::LK_REPLAY_LOAD}))
+      n_kill_stage[0]++;
+    if (dut.u_pipe1.x_valid_q && br_mask_killed(dut.u_pipe1.x_op_q.br_mask, flush.kill_mask))
+      n_kill_stage[0]++;
+    if (dut.u_pipe0.w_valid_q && br_mask_killed(
+            dut.u_pipe0.w_op_q.br_mask, flush.kill_mask
+        ) && (dut.u_pipe0.w_op_q.kind inside {wh_lsu_pkg::LK_LOAD, wh_lsu_pkg::LK_REPLAY_LOAD}))
+      n_kill_stage[1]++;
+    if (dut.u_pipe1.w_valid_q && br_mask_killed(dut.u_pipe1.w_op_q.br_mask, flush.kill_mask))
+      n_kill_stage[1]++;
+    if (dut.u_pipe0.r_valid_q && br_mask_killed(dut.u_pipe0.r_op_q.br_mask, flush.kill_mask))
+      n_kill_stage[2]++;
+    if (dut.u_pipe1.r_valid_q && br_mask_killed(dut.u_pipe1.r_op_q.br_mask, flush.kill_mask))
+      n_kill_stage[2]++;
+    if (dut.u_pipe0.wb_valid_q && br_mask_killed(dut.u_pipe0.wb_mask_q, flush.kill_mask))
+      n_kill_stage[3]++;
+    if (dut.u_pipe1.wb_valid_q && br_mask_killed(dut.u_pipe1.wb_mask_q, flush.kill_mask))
+      n_kill_stage[3]++;
 
     // --- store information in the cycle a store committed (observed now)
     if (sinfo_chk) begin
@@ -712,8 +812,7 @@ module tb;
     commit.valid    <= '0;
     commit.is_load  <= '0;
     commit.is_store <= '0;
-    commit.head_id    <= head_id;
-    commit.head_valid <= (count > 0);
+    multi_store = ($urandom_range(3) == 0);
     r = head_id;
     while ((ncommit < int'(CommitWidth)) && (r != tail_id) && rob[r.idx].done) begin
       ins_t e = rob[r.idx];
@@ -763,8 +862,9 @@ module tb;
         end
         break;
       end
-      // At most one store-queue entry (store, AMO, SC) retires per cycle
-      if (uses_sq(e.kind) && (nst > 0)) begin
+      // One store-queue entry (store, AMO, SC) retires per cycle, as the trace port shows one,
+      // except in the cycles that retire several (whose trace is not checked)
+      if (uses_sq(e.kind) && (nst > 0) && !multi_store) begin
         break;
       end
       nst += uses_sq(e.kind);
@@ -919,6 +1019,12 @@ module tb;
       head_id = rob_inc(head_id);
       count--;
     end
+    if (nst > 1) begin
+      // The trace shows the oldest store only
+      n_multi_st++;
+      sinfo_chk  = 1'b0;
+      sinfo_none = 1'b0;
+    end
     if (trapping && !rob[head_id.idx].refetch) begin
       n_traps++;
     end
@@ -945,6 +1051,12 @@ module tb;
       end
     end
     flush.flush_all <= trapping;
+    if (trapping) begin
+      pend_free = pend_free | rn_busy;
+    end
+    // The head after this cycle's retirements, from the same flops as the retirements
+    commit.head_id    <= head_id;
+    commit.head_valid <= (count > 0);
     // A FENCE.I commits now and then (the pulse follows its flush); one at a time
     ctrl.fence_i <= 1'b0;
     if (!trapping && !fence_pending && ($urandom_range(999) < 2)) begin
@@ -954,23 +1066,41 @@ module tb;
     end
 
     // Branch resolution: the oldest ready mispredicted branch kills what follows it
+    kmask = '0;
+    rmask = '0;
     if (!trapping) begin
       r = head_id;
       while (r != tail_id) begin
         if ((rob[r.idx].kind == K_BRANCH) && !rob[r.idx].done &&
           (rob[r.idx].ready_at <= int'(now))) begin
           rob[r.idx].done = 1'b1;
-          if (rob[r.idx].mispredict && !killing) begin
-            killing = 1'b1;
-            kill_id = r;
+          if (rob[r.idx].mispredict) begin
+            kmask[rob[r.idx].ckpt] = 1'b1;
+            if (!killing) begin
+              killing = 1'b1;
+              kill_id = r;
+            end
+          end else if (!killing) begin
+            rmask[rob[r.idx].ckpt] = 1'b1;
           end
         end
         r = rob_inc(r);
       end
     end
-    flush.br_kill   <= killing;
-    flush.br_rob_id <= kill_id;
+    flush.br_kill      <= killing;
+    flush.br_rob_id    <= kill_id;
+    flush.kill_mask    <= kmask;
+    flush.resolve_mask <= rmask;
+    pend_resolve = rmask;
+    pend_free    = pend_free | rmask | kmask;
+    killed_mem.delete();
     if (killing) begin
+      // Memory instructions the kill removes, some issued in this very cycle
+      r = rob_inc(kill_id);
+      while (r != tail_id) begin
+        if (is_mem(rob[r.idx].kind) && !rob[r.idx].issued) killed_mem.push_back(int'(r.idx));
+        r = rob_inc(r);
+      end
       kill_younger(kill_id);
       n_kills++;
     end
@@ -994,6 +1124,35 @@ module tb;
           cand.push_back(int'(r.idx));
         end
         r = rob_inc(r);
+      end
+      // An instruction killed in this cycle may still leave register read now
+      if ((killed_mem.size() > 0) && ($urandom_range(99) < 50)) begin
+        int        k = killed_mem[$urandom_range(killed_mem.size()-1)];
+        ins_t      e = rob[k];
+        exec_uop_t u = '0;
+        if ((p == 0) || uses_lq(e.kind)) begin
+          u.fu         = uses_lq(e.kind) ? FU_LD : FU_ST;
+          u.op         = e.op;
+          u.mem_size   = e.size;
+          u.mem_signed = e.sgn;
+          u.imm        = e.imm;
+          u.rd_valid   = e.rd_valid && (e.kind != K_STORE);
+          u.rd_preg    = preg_t'(k);
+          u.rob_id.idx = RobIdxWidth'(k);
+          u.lq_idx     = e.lq_idx;
+          u.sq_idx     = e.sq_idx;
+          u.br_mask    = e.bmask;
+          agu.valid[p]    <= 1'b1;
+          agu.uop[p]      <= u;
+          agu.rs1_data[p] <= xlen_t'(e.addr) - sext32(e.imm);
+          agu.rs2_data[p] <= e.data;
+          if (p == 0) begin
+            agu.st_addr <= 1'b1;
+            agu.st_data <= 1'b1;
+          end
+          if (uses_lq(e.kind)) n_kill_in++;
+          continue;
+        end
       end
       if ((cand.size() > 0) && ($urandom_range(99) < 70)) begin
         int              c = cand[$urandom_range(cand.size()-1)];
@@ -1027,6 +1186,7 @@ module tb;
         u.rob_id.wrap = (RobIdxWidth'(c) < head_id.idx) ? !head_id.wrap : head_id.wrap;
         u.lq_idx      = e.lq_idx;
         u.sq_idx      = e.sq_idx;
+        u.br_mask     = e.bmask;
         agu.valid[p]    <= 1'b1;
         agu.uop[p]      <= u;
         agu.rs1_data[p] <= xlen_t'(e.addr) - sext32(e.imm);
@@ -1066,11 +1226,16 @@ module tb;
       commit.head_valid <= 1'b0;
       flush.br_kill   <= 1'b0;
       flush.flush_all <= 1'b0;
-      cur_priv    = PRIV_M;
-      cur_menvcfg = '0;
-      cur_senvcfg = '0;
+      flush.kill_mask    <= '0;
+      flush.resolve_mask <= '0;
+      rn_busy      = '0;
+      pend_free    = '0;
+      pend_resolve = '0;
+      cur_priv     = PRIV_M;
+      cur_menvcfg  = '0;
+      cur_senvcfg  = '0;
       // A reset loses the committed stores not yet in the cache
-      arch_mem = cache_mem;
+      arch_mem     = cache_mem;
       drain_q.delete();
       fence_pending = 1'b0;
       ctrl.fence_i <= 1'b0;
@@ -1111,6 +1276,11 @@ module tb;
     n_cbo_ill     = 0;
     n_cbo_inv_fl  = 0;
     n_pf          = 0;
+    n_kill_in     = 0;
+    n_kill_stage  = '{0, 0, 0, 0};
+    n_res_alloc   = 0;
+    n_res_entry   = 0;
+    n_multi_st    = 0;
     spec_hist_v   = '0;
     n_fence       = 0;
     min_lat       = 1000;
@@ -1168,6 +1338,15 @@ module tb;
              n_cbo[0], n_cbo[1], n_cbo_inv_fl, n_cbo[2]);
     $display("lsu: cbo.zero %0d, cache-block operations illegal %0d, prefetch hints %0d", n_cbo[3],
              n_cbo_ill, n_pf);
+    $display("lsu: loads killed at entry %0d, in X %0d W %0d R %0d WB %0d; resolved bits held by",
+             n_kill_in, n_kill_stage[0], n_kill_stage[1], n_kill_stage[2], n_kill_stage[3]);
+    $display("lsu: allocations %0d, queue entries %0d; cycles retiring several stores %0d",
+             n_res_alloc, n_res_entry, n_multi_st);
+    if ((n_kill_in == 0) || (n_kill_stage[0] == 0) || (n_kill_stage[1] == 0) ||
+        (n_kill_stage[2] == 0) || (n_kill_stage[3] == 0) || (n_res_alloc == 0) ||
+        (n_res_entry == 0) || (n_multi_st == 0)) begin
+      $fatal(1, "FAIL lsu: a branch-mask or commit case was not exercised (counts above)");
+    end
     if ((n_stlf == 0) || (n_sc_ok == 0) || (n_commit_dev == 0) || (n_traps == 0) ||
         (n_kills == 0) || (n_commit_amo == 0) || (tlb_misses == 0) || (n_fence == 0) ||
         (n_spec_hit == 0) || (n_spec_cancel == 0) || (n_refetch == 0) || (n_ss_wait == 0) ||
