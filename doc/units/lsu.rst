@@ -101,8 +101,9 @@ Sizes
      - 1,048,576
      - 1,048,576
 
-Both queues are flops: every entry is compared every cycle (kill ages, store-queue search,
-wait conditions), as in the issue queue. A load-queue entry holds the ROB identifier, the
+Both queues are flops: every entry is compared every cycle (kill masks, store-queue search,
+wait conditions), as in the issue queue. Every entry of both queues also holds its branch mask
+(see Kills). A load-queue entry holds the ROB identifier, the
 operation (size, sign, destination), the virtual and physical address, the uncached bit, the
 MSHR it waits for and the store it waits for. A store-queue entry holds the ROB identifier, the
 operation, the virtual and physical address, the store data as the instruction's rs2 holds it
@@ -444,13 +445,50 @@ bus-error record, like any write-back error.
 Kills
 -----
 
-A kill takes effect in the cycle it arrives: each pipe stage drops an operation younger than
-``br_rob_id`` (every operation on ``flush_all``), including the operation arriving on
-``agu_i`` in that cycle. ``br_kill`` frees the younger load- and store-queue entries and the
-tails move back (the new tail is the head plus the surviving count); ``flush_all`` frees every
-load-queue entry and every uncommitted store-queue entry; committed stores still drain. A head
-request not yet accepted by the cache is withdrawn by ``flush_all``; a response after it is
-dropped. Allocation in a kill cycle is ignored.
+Branch kills use branch masks (architecture document, "Timing rules that cross units",
+"Branch masks"); no ROB-identifier compare decides one. Every load- and store-queue entry takes
+its branch mask from ``alloc_i.br_mask`` at allocation. Every register that holds an
+operation keeps its mask: the four stages of each pipe (the mask travels in ``lsu_op_t``, the
+write-back stage in a register of its own), the delayed completion of the load data-trigger
+stage, the two stages and the completion register of the ordering check (the store's mask,
+or for a violation report the reported load's), the A+1 stage of the store-set predictor and
+every LFST entry. In every cycle each of them stores its mask with ``resolve_mask`` cleared,
+whether the value comes from its own register or from another stage, queue or unit (an
+allocation, an issue on ``agu_i`` and a replay taken in that cycle included), and drops the
+operation when the mask shares a bit with ``kill_mask``: one AND and an OR of ``BranchCkpts``
+bits after the registered broadcast. ``kill_mask`` is zero without ``br_kill``, so the
+unit does not look at ``br_kill`` or ``br_rob_id`` for the kill itself; ``br_kill`` and
+``flush_all`` only block allocation in their cycle. A replay from a queue carries the entry's
+mask into the pipe. A committed store holds no bit (every older branch has resolved), so a
+branch kill never reaches it. An operation performed at the ROB head has no older branch in
+flight: the head interfaces give it an empty mask, and the result it injects into pipe 0 is
+dropped by ``flush_all`` only.
+
+A kill takes effect in the cycle it arrives: each pipe stage drops the operations it names
+(every operation on ``flush_all``), including the operation arriving on ``agu_i`` in that
+cycle. The killed load- and store-queue entries are freed and the tails move back (the new
+tail is the head plus the surviving count); ``flush_all`` frees every load-queue entry and
+every uncommitted store-queue entry (an entry whose commit arrives in that cycle stays);
+committed stores still drain. A head request not yet accepted by the cache is withdrawn by
+``flush_all``; a response after it is dropped. Allocation in a kill cycle is ignored.
+
+Commit
+------
+
+``commit_i`` arrives from flops of the ROB (architecture document, "Commit broadcast"): the
+retirements decided in the previous cycle, and ``head_id``, the oldest instruction at the end
+of that cycle. The unit applies it as counts: the load queue frees as many entries from its
+head as loads retire, and the store queue's commit pointer advances by the number of stores
+retired (up to ``CommitWidth`` in a cycle), marking those entries committed. Nothing compares
+the head identifier across the entries. The operations performed only when oldest (device
+loads and LR from the load-queue head; AMO, SC and device stores at the store-queue commit
+pointer; the store replay after a D-bit wait) compare one registered identifier with
+``head_id``: each queue keeps the ROB identifier of the entry at that pointer in a register
+(``hd_rob_q``, ``cmt_rob_q``), loaded from the entry the next pointer names (from its
+allocation when it is allocated in that cycle), so the head match is an 8-bit equality of two
+flops. The store port counts no committed store as drained in a cycle whose broadcast
+commits one, so a head operation or a FENCE.I clean behind a store that commits in that cycle
+waits for it.
 
 Hazards and limits
 ------------------
@@ -512,6 +550,24 @@ younger load of its line that read the old value is a failure at commit. The run
 each operation, an illegal one and an invalidate performed as a flush. Seeds are fixed
 (``-GSeed`` selects another).
 
+Branch masks and commit in the same bench: every branch takes a checkpoint at allocation (a
+group waits while none is free), and every instruction carries the bits of the older
+unresolved branches. Branches resolve at random; the resolutions of a cycle are broadcast in
+that cycle as ``resolve_mask`` (the correct ones older than the oldest mispredict) and
+``kill_mask`` with ``br_kill`` (every mispredict), and a freed checkpoint is allocated again
+from the next cycle. Allocation and issue in the cycle of a broadcast still present the bits
+it resolves, as rename and the scheduler do. The bench compares every load- and store-queue
+entry's mask with its own every cycle, issues killed instructions on ``agu_i`` in the cycle of
+their kill, and requires loads killed at entry and in each of the X, W, R and WB stages, an
+allocation and a queue entry holding a bit being resolved, and cycles that retire several
+stores (the trace port is then not compared, as the ROB retires one store a cycle). The
+commit broadcast carries the head after the retirements it announces. The bound checker
+asserts that ``kill_mask`` is empty without ``br_kill`` and disjoint from ``resolve_mask``,
+that an operation at the ROB head and a committed store hold no branch bit, and that each
+queue's registered head identifier is that of its entry. A planted fault (the address stage
+keeping a resolved bit of an operation from ``agu_i``) fails the bench (a load killed by a
+reused checkpoint never completes).
+
 ``make test-lsu-order`` (both configurations) is a directed bench of the ordering machinery
 with the cache model in hit-only mode and a clear period of 2^13 cycles: for an exact, a
 partial, a containing and a contained overlap and two pairs of different sizes, a load that
@@ -525,3 +581,11 @@ issued, a younger load of the same doubleword waits (no report, no ``EV_ORDER_VI
 the store does not complete, and once the data part issues the store completes and the load
 forwards its data (one ``EV_STLF``); the same with the data part first. The checker asserts
 that no store completes without an exception before its data is in the queue.
+
+``make test-lsu-ssp`` (both configurations) runs the store-set predictor against an
+independent model. A checkpointed branch stands before every allocation group, the last three
+(one fewer than the checkpoints at bringup-min) unresolved: each allocated instruction carries
+their bits, the oldest is resolved in the cycle the next group is allocated (so that group's
+masks still hold the bit), and a branch kill is the misprediction of one of them, which the
+model applies as a kill of everything younger than the branch. The run requires branch kills
+and resolutions.

@@ -52,6 +52,16 @@ of both kinds, satp, SUM, MXR, ADUE, PBMTE); when it differs:
   again in the new context. Walks carry the privilege, SUM, MXR, ASID and root they started
   with, so nothing a walk decides mixes two contexts.
 
+In the walker (``wh_mmu_walker``) the two invalidating inputs, the ``sfence_vma`` pulse and
+the context change, take one OR into the stale flag and one final select of the next state:
+the next state of a walk that is not stale is computed without them, and a stale walk that
+would now ask for its A/D update (or read a PTE again after a changed compare-and-swap) goes
+to completion instead, without a result. The same OR gates the A/D update request, the
+page-walk cache fill and the completion's stale mark. Walks are not killed by branch masks:
+a walk belongs to a translation request, not to one operation (the requester that asked may
+have been killed and another asks for the same page), and it completes with ``refill`` so
+that every waiting requester retries.
+
 Hence a trap, xRET or satp write may change the context in any cycle relative to the fetch
 unit's requests: a request is always answered for the context of the cycle it is answered
 in. The fetch unit presents the first request after a commit redirect one cycle after the

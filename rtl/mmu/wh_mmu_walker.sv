@@ -117,6 +117,8 @@ module wh_mmu_walker
 
   walk_state_e                    state_q;
   walk_state_e                    state_d;
+  walk_state_e                    state_live;  // next state of a walk that is not stale
+  logic                           stale_exit;
   vpn_t                           vpn_q;
   asid_t                          asid_q;
   level_t                         level_q;
@@ -285,7 +287,7 @@ module wh_mmu_walker
 
   // Next state
   always_comb begin
-    state_d        = state_q;
+    state_live     = state_q;
     level_d        = level_q;
     probe_d        = probe_q;
     table_ppn_d    = table_ppn_q;
@@ -299,7 +301,7 @@ module wh_mmu_walker
     unique case (state_q)
       WALK_IDLE: begin
         if (start_i) begin
-          state_d        = WALK_L2_REQ;
+          state_live     = WALK_L2_REQ;
           level_d        = 2'd2;
           probe_d        = 2'd0;
           table_ppn_d    = start_root_i;
@@ -312,58 +314,58 @@ module wh_mmu_walker
       end
       WALK_L2_REQ: begin
         if (!probe_any) begin
-          state_d      = WALK_PTE_CHK;
+          state_live   = WALK_PTE_CHK;
           walk_start_o = 1'b1;
         end else if (l2_gnt_i) begin
-          state_d = WALK_L2_RESP;
+          state_live = WALK_L2_RESP;
           probe_d = probe_level;
         end
       end
       WALK_L2_RESP: begin
         if (l2_hit_i && l2_usable) begin
-          state_d   = WALK_DONE;
+          state_live = WALK_DONE;
           from_l2_d = 1'b1;
-          entry_d   = l2_entry_i;
+          entry_d = l2_entry_i;
         end else if (l2_hit_i || probe_q == 2'd2) begin
           // A miss at the last size, or an entry without the A/D bits the access needs: walk
           // (the walk's leaf then replaces that entry, in the same way).
-          state_d      = WALK_PTE_CHK;
+          state_live   = WALK_PTE_CHK;
           l2_way_d     = l2_hit_i ? l2_hit_way_i : '0;
           walk_start_o = 1'b1;
         end else begin
-          state_d = WALK_L2_REQ;
+          state_live = WALK_L2_REQ;
           probe_d = probe_q + 2'd1;
         end
       end
       WALK_PTE_CHK: begin
         if (!pte_addr_ok) begin
-          state_d        = WALK_DONE;
+          state_live     = WALK_DONE;
           access_fault_d = 1'b1;
         end else begin
-          state_d = WALK_PTE_REQ;
+          state_live = WALK_PTE_REQ;
         end
       end
       WALK_PTE_REQ: begin
-        if (pte_gnt_i) state_d = WALK_PTE_WAIT;
+        if (pte_gnt_i) state_live = WALK_PTE_WAIT;
       end
       WALK_PTE_WAIT, WALK_UPD_WAIT: begin
         if ((state_q == WALK_PTE_WAIT && pte_resp_i) || (state_q == WALK_UPD_WAIT && upd_resp_i))
         begin
           if (pte_err) begin
-            state_d        = WALK_DONE;
+            state_live     = WALK_DONE;
             access_fault_d = 1'b1;
           end else if ((state_q == WALK_UPD_WAIT) && upd_changed_i) begin
             // The PTE changed between the read and the update: read it again.
-            state_d = stale_now ? WALK_DONE : WALK_PTE_REQ;
+            state_live = WALK_PTE_REQ;
           end else if (pte_arrived) begin
             if (!pte_valid || (pte_leaf && pte_misaligned) || (!pte_leaf && level_q == 2'd0) ||
                 (pte_leaf && ad_fault)) begin
-              state_d      = WALK_DONE;
+              state_live   = WALK_DONE;
               page_fault_d = 1'b1;
             end else if (pte_leaf && need_upd) begin
-              state_d = stale_now ? WALK_DONE : WALK_UPD_REQ;
+              state_live = WALK_UPD_REQ;
             end else if (pte_leaf) begin
-              state_d       = WALK_PMP;
+              state_live    = WALK_PMP;
               entry_d.vpn   = vpn_q;
               entry_d.asid  = asid_q;
               entry_d.level = level_q;
@@ -377,37 +379,34 @@ module wh_mmu_walker
             end else begin
               // A next-level table above the physical address width fails pte_addr_ok in
               // WALK_PTE_CHK: an access fault.
-              state_d     = WALK_PTE_CHK;
+              state_live  = WALK_PTE_CHK;
               level_d     = level_q - 2'd1;
               table_ppn_d = pte_ppn;
               // A global pointer makes every mapping below it global.
               global_d    = global_q || pte[PteG];
             end
           end else if (pte_miss_i && !(refill_valid_i && refill_mshr_i == pte_mshr_i)) begin
-            state_d = WALK_PTE_REFILL;
+            state_live = WALK_PTE_REFILL;
           end else begin
             // Nack, or a miss whose refill completes in this same cycle: read again.
-            state_d = WALK_PTE_REQ;
+            state_live = WALK_PTE_REQ;
           end
         end
       end
       WALK_UPD_REQ: begin
-        if (stale_now) begin
-          // Not granted yet: a stale walk gives up its update (its result is not used).
-          state_d = WALK_DONE;
-        end else if (!pte_write_ok_q) begin
-          state_d        = WALK_DONE;
+        if (!pte_write_ok_q) begin
+          state_live     = WALK_DONE;
           access_fault_d = 1'b1;
         end else if (upd_gnt_i) begin
-          state_d = WALK_UPD_WAIT;
+          state_live = WALK_UPD_WAIT;
         end
       end
       WALK_PTE_REFILL: begin
-        if (refill_valid_i && refill_mshr_i == mshr_q) state_d = WALK_PTE_REQ;
+        if (refill_valid_i && refill_mshr_i == mshr_q) state_live = WALK_PTE_REQ;
       end
       WALK_PMP: begin
         if (pmp_uniform) begin
-          state_d     = WALK_DONE;
+          state_live  = WALK_DONE;
           entry_d.pmp = pmp_perm;
         end else begin
           // PMP differs inside the superpage: cache the 4 KiB page of the access.
@@ -416,9 +415,9 @@ module wh_mmu_walker
         end
       end
       WALK_DONE: begin
-        if (done_gnt_i) state_d = WALK_IDLE;
+        if (done_gnt_i) state_live = WALK_IDLE;
       end
-      default: state_d = WALK_IDLE;
+      default: state_live = WALK_IDLE;
     endcase
     // The page-walk cache names the table to read first.
     if (walk_start_o && pwc_hit_i) begin
@@ -427,6 +426,16 @@ module wh_mmu_walker
       global_d    = pwc_global_i;
     end
   end
+
+  // A stale walk gives up its A/D update (not granted yet) and does not read a changed PTE
+  // again: it completes without a result. The kill inputs (sfence_i, ctx_change_i) reach the
+  // state register only through this last select (an OR and a mux), after the transitions
+  // that a stale walk leaves, found from the state and the next state alone.
+  assign stale_exit = (state_q == WALK_UPD_REQ) ||
+                      ((state_q == WALK_PTE_WAIT) && (state_live == WALK_UPD_REQ)) ||
+                      ((state_q == WALK_UPD_WAIT) &&
+                       ((state_live == WALK_UPD_REQ) || (state_live == WALK_PTE_REQ)));
+  assign state_d = (stale_now && stale_exit) ? WALK_DONE : state_live;
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin

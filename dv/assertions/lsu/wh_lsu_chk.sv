@@ -9,7 +9,10 @@
 // exception; a store completes without an exception only with its data in the store queue;
 // a load that shows a forwarding store to the ordering check lies less than one ROB size
 // after that store (both were in the ROB together), so the check's age compare of that store
-// with a later one is exact.
+// with a later one is exact. Branch masks: kill_mask is empty without br_kill and shares no
+// bit with resolve_mask; an operation performed at the ROB head (load queue head, store
+// queue commit pointer) holds no branch bit, nor does a committed store; the ROB identifier
+// registered for the head compare is that of the entry it stands for.
 module wh_lsu_chk
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -46,7 +49,23 @@ module wh_lsu_chk
     input logic      [  LqEntries-1:0] lq_data,
     input logic      [  LqEntries-1:0] lq_fwd,
     input rob_id_t   [  LqEntries-1:0] lq_rob,
-    input rob_id_t   [  LqEntries-1:0] lq_fwd_rob
+    input rob_id_t   [  LqEntries-1:0] lq_fwd_rob,
+    // Branch masks and the head compare
+    input br_mask_t                    kill_mask,
+    input br_mask_t                    resolve_mask,
+    input logic                        lq_hd_valid,
+    input br_mask_t                    lq_hd_mask,
+    input logic                        lq_hd_free,      // the load queue is empty
+    input rob_id_t                     lq_hd_rob_reg,
+    input rob_id_t                     lq_hd_rob,
+    input logic                        sq_hd_valid,
+    input br_mask_t                    sq_hd_mask,
+    input logic                        sq_cmt_valid,    // an entry stands at the commit pointer
+    input rob_id_t                     sq_cmt_rob_reg,
+    input rob_id_t                     sq_cmt_rob,
+    input logic      [  SqEntries-1:0] sq_valid,
+    input logic      [  SqEntries-1:0] sq_committed,
+    input br_mask_t  [  SqEntries-1:0] sq_mask
 );
 
   // Distance in ROB identifiers from `older` to `younger`, over the identifier space of two
@@ -83,6 +102,25 @@ module wh_lsu_chk
   LsuStoreCompletesWithData_A :
   assert property (@(posedge clk_i) disable iff (rst_i)
     (st_send && !st_send_exc) |-> sq_data_valid[st_send_idx]);
+
+  LsuKillMaskWithKill_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) !br_kill |-> (kill_mask == '0));
+  LsuKillResolveDisjoint_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) (kill_mask & resolve_mask) == '0);
+  LsuLqHeadNoMask_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) lq_hd_valid |-> (lq_hd_mask == '0));
+  LsuSqHeadNoMask_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) sq_hd_valid |-> (sq_hd_mask == '0));
+  LsuLqHeadRob_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) !lq_hd_free |-> (lq_hd_rob_reg == lq_hd_rob));
+  LsuSqCmtRob_A :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+    sq_cmt_valid |-> (sq_cmt_rob_reg == sq_cmt_rob));
+  for (genvar i = 0; i < SqEntries; i++) begin : gen_sq_cmt
+    LsuCommittedNoMask_A :
+    assert property (@(posedge clk_i) disable iff (rst_i)
+      (sq_valid[i] && sq_committed[i]) |-> (sq_mask[i] == '0));
+  end
 
   LsuRefetchNoException_A :
   assert property (@(posedge clk_i) disable iff (rst_i)
