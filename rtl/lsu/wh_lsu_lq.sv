@@ -114,7 +114,7 @@ module wh_lsu_lq
   logic      [       N-1:0]        valid;
   logic      [       N-1:0]        kill;
   logic      [       N-1:0]        commit_free;
-  logic      [       N-1:0]        keep;
+  logic      [       N-1:0]        kill_only;  // freed by a kill, not by commit
   logic      [       N-1:0]        alloc_hit;
   rob_id_t   [       N-1:0]        alloc_rob;
   br_mask_t  [       N-1:0]        alloc_mask;
@@ -149,7 +149,7 @@ module wh_lsu_lq
   assign head_d = lq_add(head_q, (LqIdxWidth + 1)'(commit_loads_i));
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      keep[i] = valid[i] && !kill[i] && !commit_free[i];
+      kill_only[i] = kill[i] && !commit_free[i];
     end
   end
 
@@ -167,8 +167,9 @@ module wh_lsu_lq
       .release_base_i(head_q),
       .release_cnt_i ((LqIdxWidth + 1)'(commit_loads_i)),
       .release_o     (commit_free),
-      .keep_i        (keep),
-      .head_i        (head_d),
+      .kill_i        (kill_only),
+      .free_cnt_i    ((LqIdxWidth + 1)'(commit_loads_i)),
+      .count_i       (count_q),
       .count_o       (count_d),
       .tail_o        (tail_d)
   );

@@ -3,11 +3,14 @@
 //
 // Allocation: the valid slots of a rename group take the entries from tail_i on, in slot
 // order (alloc_hit_o, with the slot's ROB identifier in alloc_rob_o and its branch mask in
-// alloc_mask_o); nothing is allocated
-// while block_i (a kill) is high. Release: release_cnt_i entries from release_base_i on are
-// marked in release_o (commit of loads, commit marking of stores). Occupancy: the entries
-// that stay (keep_i) plus the allocated ones give count_o, and the tail follows the new head
-// (tail_o = head_i + count_o), so a kill moves the tail back to the first freed entry.
+// alloc_mask_o); nothing is allocated while block_i (a kill) is high. Release: release_cnt_i
+// entries from release_base_i on are marked in release_o (commit of loads, commit marking of
+// stores). Occupancy and tail are kept incrementally: count_o = count_i + allocated - killed
+// (kill_i, entries a kill frees) - free_cnt_i (entries leaving at the head); the tail moves
+// forward by the allocated entries or, in a kill cycle (nothing allocated), back by the
+// killed ones: a kill frees the youngest entries, so the new tail is the first of them.
+// Neither depends on the head pointer or on the entries that stay, so the head's movement (a
+// drain answer, a commit) reaches only the count, through its last subtraction.
 module wh_lsu_ring
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -26,8 +29,9 @@ module wh_lsu_ring
     input  logic     [   IdxWidth-1:0] release_base_i,
     input  logic     [     IdxWidth:0] release_cnt_i,
     output logic     [    Entries-1:0] release_o,
-    input  logic     [    Entries-1:0] keep_i,
-    input  logic     [   IdxWidth-1:0] head_i,
+    input  logic     [    Entries-1:0] kill_i,
+    input  logic     [     IdxWidth:0] free_cnt_i,
+    input  logic     [     IdxWidth:0] count_i,
     output logic     [     IdxWidth:0] count_o,
     output logic     [   IdxWidth-1:0] tail_o
 );
@@ -71,9 +75,24 @@ module wh_lsu_ring
     end
   end
 
+  // a - n within the ring, for n <= Entries
+  function automatic logic [IdxWidth-1:0] ring_sub(logic [IdxWidth-1:0] a, logic [IdxWidth:0] n);
+    logic [IdxWidth+1:0] s;
+    s = {2'b00, a} - {1'b0, n};
+    if (s[IdxWidth+1]) begin
+      s = s + (IdxWidth + 2)'(Entries);
+    end
+    return s[IdxWidth-1:0];
+  endfunction
+
+  logic [IdxWidth:0] n_alloc;
+  logic [IdxWidth:0] n_kill;
+
   always_comb begin
-    count_o = (IdxWidth + 1)'($countones(keep_i)) + (IdxWidth + 1)'($countones(alloc_hit_o));
-    tail_o  = ring_add(head_i, count_o);
+    n_alloc = (IdxWidth + 1)'($countones(alloc_hit_o));
+    n_kill  = (IdxWidth + 1)'($countones(kill_i));
+    count_o = count_i + n_alloc - n_kill - free_cnt_i;
+    tail_o  = block_i ? ring_sub(tail_i, n_kill) : ring_add(tail_i, n_alloc);
   end
 
 endmodule

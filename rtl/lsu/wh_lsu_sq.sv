@@ -159,7 +159,6 @@ module wh_lsu_sq
   rob_id_t                  cmt_rob_d;
   logic                     cmt_is_head;  // ... which is the ROB head
   logic      [       N-1:0] commit_set;
-  logic      [       N-1:0] keep;
   logic                     head_free;
   logic      [       N-1:0] rp_ready;
 
@@ -204,11 +203,6 @@ module wh_lsu_sq
   // Allocation in a kill cycle is dropped (rename allocates nothing then).
   assign head_d = head_free ? sq_add(head_q, (SqIdxWidth + 1)'(1)) : head_q;
   assign cmt_d = sq_add(cmt_q, (SqIdxWidth + 1)'(commit_stores_i));
-  always_comb begin
-    for (int i = 0; i < N; i++) begin
-      keep[i] = valid_q[i] && !kill[i] && !(head_free && (sq_idx_t'(i) == head_q));
-    end
-  end
 
   wh_lsu_ring #(
       .Entries(N)
@@ -224,8 +218,9 @@ module wh_lsu_sq
       .release_base_i(cmt_q),
       .release_cnt_i ((SqIdxWidth + 1)'(commit_stores_i)),
       .release_o     (commit_set),
-      .keep_i        (keep),
-      .head_i        (head_d),
+      .kill_i        (kill),
+      .free_cnt_i    ((SqIdxWidth + 1)'(head_free)),
+      .count_i       (count_q),
       .count_o       (count_d),
       .tail_o        (tail_d)
   );

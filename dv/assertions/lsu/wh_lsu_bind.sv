@@ -44,5 +44,10 @@ bind wh_lsu wh_lsu_chk i_lsu_chk (
     .sq_cmt_rob    (sq_rob[u_sq.cmt_q]),
     .sq_valid      (sq_valid),
     .sq_committed  (u_sq.committed_q),
-    .sq_mask       (u_sq.mask_q)
+    .sq_mask       (u_sq.mask_q),
+    .lq_valid      (u_lq.valid),
+    .lq_head       (u_lq.head_q),
+    .lq_tail       (u_lq.tail_q),
+    .sq_head       (u_sq.head_q),
+    .sq_tail       (u_sq.tail_q)
 );

@@ -12,7 +12,9 @@
 // with a later one is exact. Branch masks: kill_mask is empty without br_kill and shares no
 // bit with resolve_mask; an operation performed at the ROB head (load queue head, store
 // queue commit pointer) holds no branch bit, nor does a committed store; the ROB identifier
-// registered for the head compare is that of the entry it stands for.
+// registered for the head compare is that of the entry it stands for. Each queue's occupancy,
+// kept by counting, equals its valid entries, and its tail lies that many entries after its
+// head.
 module wh_lsu_chk
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -65,7 +67,13 @@ module wh_lsu_chk
     input rob_id_t                     sq_cmt_rob,
     input logic      [  SqEntries-1:0] sq_valid,
     input logic      [  SqEntries-1:0] sq_committed,
-    input br_mask_t  [  SqEntries-1:0] sq_mask
+    input br_mask_t  [  SqEntries-1:0] sq_mask,
+    // Occupancy
+    input logic      [  LqEntries-1:0] lq_valid,
+    input lq_idx_t                     lq_head,
+    input lq_idx_t                     lq_tail,
+    input sq_idx_t                     sq_head,
+    input sq_idx_t                     sq_tail
 );
 
   // Distance in ROB identifiers from `older` to `younger`, over the identifier space of two
@@ -103,6 +111,14 @@ module wh_lsu_chk
   assert property (@(posedge clk_i) disable iff (rst_i)
     (st_send && !st_send_exc) |-> sq_data_valid[st_send_idx]);
 
+  LsuLqCountValid_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) (int'(lq_count) == $countones(
+      lq_valid
+  )) && (int'(lq_tail) == ((int'(lq_head) + int'(lq_count)) % LqEntries)));
+  LsuSqCountValid_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) (int'(sq_count) == $countones(
+      sq_valid
+  )) && (int'(sq_tail) == ((int'(sq_head) + int'(sq_count)) % SqEntries)));
   LsuKillMaskWithKill_A :
   assert property (@(posedge clk_i) disable iff (rst_i) !br_kill |-> (kill_mask == '0));
   LsuKillResolveDisjoint_A :
