@@ -114,7 +114,9 @@ module wh_lsu_lq
   logic      [       N-1:0]        valid;
   logic      [       N-1:0]        kill;
   logic      [       N-1:0]        commit_free;
-  logic      [       N-1:0]        kill_only;  // freed by a kill, not by commit
+  logic      [       N-1:0]        kill_br;  // freed by a branch kill
+  logic      [LqIdxWidth:0]        ring_count;
+  lq_idx_t                         ring_tail;
   logic      [       N-1:0]        alloc_hit;
   rob_id_t   [       N-1:0]        alloc_rob;
   br_mask_t  [       N-1:0]        alloc_mask;
@@ -149,7 +151,7 @@ module wh_lsu_lq
   assign head_d = lq_add(head_q, (LqIdxWidth + 1)'(commit_loads_i));
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      kill_only[i] = kill[i] && !commit_free[i];
+      kill_br[i] = valid[i] && br_mask_killed(mask_q[i], kill_mask_i);
     end
   end
 
@@ -167,15 +169,19 @@ module wh_lsu_lq
       .release_base_i(head_q),
       .release_cnt_i ((LqIdxWidth + 1)'(commit_loads_i)),
       .release_o     (commit_free),
-      .kill_i        (kill_only),
+      .kill_i        (kill_br),
       .free_cnt_i    ((LqIdxWidth + 1)'(commit_loads_i)),
       .count_i       (count_q),
-      .count_o       (count_d),
-      .tail_o        (tail_d)
+      .count_o       (ring_count),
+      .tail_o        (ring_tail)
   );
 
-  assign tail_o = tail_q;
-  assign free_o = (LqIdxWidth + 1)'(N) - count_q;
+  // flush_all frees every entry: those that commit in its cycle and the killed ones
+  assign count_d = flush_all_i ? '0 : ring_count;
+  assign tail_d  = flush_all_i ? head_d : ring_tail;
+
+  assign tail_o  = tail_q;
+  assign free_o  = (LqIdxWidth + 1)'(N) - count_q;
 
   // Branch masks: an allocated entry takes its slot's mask, every entry drops the bits
   // resolved in this cycle (the allocated one included).

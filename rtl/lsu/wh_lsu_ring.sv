@@ -89,7 +89,8 @@ module wh_lsu_ring
   logic [IdxWidth:0] n_kill;
 
   always_comb begin
-    n_alloc = (IdxWidth + 1)'($countones(alloc_hit_o));
+    // The group's valid slots, not the entries they take: a few bits from rename
+    n_alloc = block_i ? '0 : (IdxWidth + 1)'($countones(alloc_valid_i));
     n_kill  = (IdxWidth + 1)'($countones(kill_i));
     count_o = count_i + n_alloc - n_kill - free_cnt_i;
     tail_o  = block_i ? ring_sub(tail_i, n_kill) : ring_add(tail_i, n_alloc);
