@@ -83,6 +83,7 @@ module tb_rename;
     logic    done;
     logic    serialize;
     logic    is_jal;
+    logic    resolved;  // checkpointed branch: resolved as predicted (its checkpoint freed)
   } mrob_t;
 
   typedef struct {
@@ -128,11 +129,41 @@ module tb_rename;
   int unsigned n_stalls;
   int unsigned n_resets;
   logic draining;
+  // Branch masks (architecture, "Branch masks"): the checkpoints owned by unresolved branches.
+  br_mask_t m_ck_busy;
+  int unsigned n_resolves;  // branches resolved as predicted
+  int unsigned n_res_same;  // ops renamed in the cycle one of their older branches resolved
+  int unsigned n_multi_kill;  // kills with more than one mispredicted branch in kill_mask
+  int unsigned n_reuse;  // checkpoints allocated the cycle after their release
+  br_mask_t m_released;  // checkpoints released at the end of the previous cycle
 
-  // Current decode group and how many of its slots were already taken.
+  // Group in RN2 (grp_valid) and how many of its slots were already taken; the group decode
+  // offers (dgrp), which RN2 takes when decode_i.ready is high.
   uop_t grp[DW];
   int unsigned grp_n;
   int unsigned grp_start;
+  logic grp_valid;
+  uop_t dgrp[DW];
+  int unsigned dgrp_n;
+  int unsigned n_moves;  // groups taken into RN2 in the cycle RN2 took its last slots
+  // Pairs across groups (rename specification): heads dispatched with tail_pending in the
+  // previous cycle, and this cycle's tails.
+  typedef struct {
+    int      w;        // head's dispatch slot
+    int      t;        // tail's slot in the next group
+    preg_t   tag;      // head's register: the pair's tag
+    rob_id_t head_id;
+  } xpend_t;
+  xpend_t xpend_q[$];  // from the previous cycle
+  xpend_t xpend_n[$];  // made this cycle
+  logic m_formed[DW];  // slot heads a pair formed in its run
+  logic m_att[DW];  // slot is a tail attached this cycle
+  int m_att_w[DW];
+  preg_t m_att_tag[DW];
+  int unsigned n_attach;  // tails attached
+  int unsigned n_att_miss;  // heads dispatched with tail_pending whose tail was not attached
+  int unsigned n_xmarks;  // heads marked across groups
+  logic m_move;  // RN1's group moves to RN2 in this cycle
 
   function automatic rob_id_t id_add(rob_id_t id, int unsigned off);
     rob_id_t     r;
@@ -156,10 +187,7 @@ module tb_rename;
   endfunction
 
   function automatic int unsigned ckpts_busy();
-    int unsigned n;
-    n = 0;
-    foreach (rob_q[i]) n += int'(rob_q[i].has_ckpt);
-    return n;
+    return $countones(m_ck_busy);
   endfunction
 
   function automatic void fail(string msg);
@@ -264,8 +292,7 @@ module tb_rename;
   endfunction
 
   task automatic new_group();
-    grp_n     = $urandom_range(1, DW);
-    grp_start = 0;
+    grp_n = $urandom_range(1, DW);
     for (int j = 0; j < DW; j++) grp[j] = rnd_uop(j);
     // Mark pairs: an ALU head with rd and a later tail of a legal kind that reads it.
     for (int h = 0; h < int'(grp_n) - 1; h++) begin
@@ -288,6 +315,65 @@ module tb_rename;
         end
       end
     end
+    // Heads whose tail lies past the group (marked in the next group by new_decode_group).
+    for (int h = 0; h < int'(grp_n); h++) begin
+      if (grp[h].fu == FU_ALU && !grp[h].exc_valid && grp[h].rd_valid && !grp[h].mop_tail &&
+          !grp[h].mop_head && $urandom_range(
+              0, 99
+          ) < 40) begin
+        int off;
+        off = int'(grp_n) - h + $urandom_range(0, DW - 1);
+        if (off < int'(MopScope)) begin
+          grp[h].mop_head   = 1'b1;
+          grp[h].mop_offset = MopOffsetWidth'(off);
+        end
+      end
+    end
+  endtask
+
+  // A new group offered by decode: drawn as above, then moved to dgrp.
+  task automatic new_decode_group();
+    uop_t        keep   [DW];
+    int unsigned keep_n;
+    keep   = grp;
+    keep_n = grp_n;
+    new_group();
+    // Tails of the RN2 group's heads that reach past it: mostly dependent on the head.
+    if (grp_valid) begin
+      for (int h = 0; h < int'(keep_n); h++) begin
+        int t;
+        t = h + int'(keep[h].mop_offset) - int'(keep_n);
+        if (keep[h].mop_head && t >= 0 && t < int'(grp_n)) begin
+          if (tail_kind(grp[t]) && !grp[t].mop_tail && !grp[t].mop_head) begin
+            grp[t].mop_tail = 1'b1;
+            n_xmarks++;
+            if ($urandom_range(0, 5) != 0) begin
+              if ($urandom_range(0, 1) == 0) begin
+                grp[t].rs1       = keep[h].rd;
+                grp[t].rs1_valid = 1'b1;
+              end else begin
+                grp[t].rs2       = keep[h].rd;
+                grp[t].rs2_valid = 1'b1;
+                if (grp[t].fu == FU_ALU) grp[t].src2_imm = 1'b0;
+              end
+            end
+          end
+        end
+      end
+    end
+    dgrp   = grp;
+    dgrp_n = grp_n;
+    grp    = keep;
+    grp_n  = keep_n;
+  endtask
+
+  // RN2 takes decode's group; decode offers the next one.
+  task automatic rn2_take_group();
+    grp       = dgrp;
+    grp_n     = dgrp_n;
+    grp_start = 0;
+    grp_valid = 1'b1;
+    new_decode_group();
   endtask
 
   // ------------------------------------------------------------------------------------
@@ -306,6 +392,8 @@ module tb_rename;
   rob_id_t                   head_id_c;
   logic                      sq_empty_c;
   logic                      iq_ready_c;
+  br_mask_t                  kill_mask_c;
+  br_mask_t                  resolve_mask_c;
 
   function automatic logic woken_now(preg_t t);
     for (int w = 0; w < NumWake; w++) if (wake_c[w].valid && wake_c[w].tag == t) return 1'b1;
@@ -319,8 +407,9 @@ module tb_rename;
   // Ordering rules of the rename specification. A system instruction marked serialising, and
   // a CSR write other than to the registers listed in plain_csr, is taken only into an empty
   // ROB, alone, and nothing follows it until the ROB is empty again. Every other CSR access is
-  // taken like an ordinary instruction, with older ones in flight and younger ones after it. A load, LR, SC or AMO
-  // after a FENCE whose successor set has R or I and whose predecessor set is not empty waits
+  // taken like an ordinary instruction, with older ones in flight and younger ones after it.
+  // A load, LR, SC or AMO after a FENCE whose successor set has R or I and whose predecessor
+  // set is not empty waits
   // until that FENCE has retired and, with W or O in the predecessor set, the store queue is
   // empty.
   function automatic logic plain_csr(logic [11:0] a);
@@ -375,13 +464,15 @@ module tb_rename;
   // Check one taken run against the model and update the model.
   task automatic take_run(int unsigned n);
     uop_t        u;
-    logic        formed  [DW];
-    int          tail_of [DW];
-    preg_t       prs     [DW] [2];
-    preg_t       pair_tag[DW];
+    logic        formed   [DW];
+    int          tail_of  [DW];
+    preg_t       prs      [DW] [2];
+    preg_t       pair_tag [DW];
     int unsigned loads;
     int unsigned stores;
     int unsigned iq_slot;
+    br_mask_t    run_mask;
+    logic        exp_pend [DW];
     // Pair formation from the specification.
     for (int j = 0; j < DW; j++) begin
       formed[j]  = 1'b0;
@@ -406,8 +497,48 @@ module tb_rename;
         end
       end
     end
-    loads  = 0;
+    for (int j = 0; j < DW; j++) m_formed[j] = formed[j];
+    // Heads whose tail is in the group RN1 passes on in this cycle (dispatched with
+    // tail_pending): the run ends the group, the tail is marked, needs the issue queue, is not a
+    // head, reads the head's result with no redefinition between, and no checkpointed branch
+    // lies between them.
+    for (int h = 0; h < DW; h++) begin
+      uop_t hu;
+      int   t;
+      logic ok;
+      exp_pend[h] = 1'b0;
+      if (h >= int'(n)) continue;
+      hu = grp[grp_start+h];
+      t = grp_start + h + int'(hu.mop_offset) - int'(grp_n);
+      ok = m_move && (grp_start + n == grp_n) && hu.mop_head && need_iq(hu) && hu.rd_valid &&
+          !formed[h] && t >= 0 && t < int'(dgrp_n);
+      if (ok) begin
+        uop_t tu;
+        logic reads;
+        tu = dgrp[t];
+        ok = tu.mop_tail && !tu.mop_head && need_iq(tu);
+        // Not the tail of a head of its own group.
+        for (int m = 0; m < t; m++) ok &= !(dgrp[m].mop_head && m + int'(dgrp[m].mop_offset) == t);
+        for (int m = grp_start + h + 1; m < int'(grp_n); m++) begin
+          ok &= !need_ckpt(grp[m]);
+          ok &= !(need_iq(grp[m]) && grp[m].rd_valid && grp[m].rd == hu.rd);
+        end
+        for (int m = 0; m < t; m++) begin
+          ok &= !need_ckpt(dgrp[m]);
+          ok &= !(need_iq(dgrp[m]) && dgrp[m].rd_valid && dgrp[m].rd == hu.rd);
+        end
+        reads = (tu.rs1_valid && tu.rs1 == hu.rd) || (tu.rs2_valid && tu.rs2 == hu.rd);
+        ok &= reads;
+        if (ok) xpend_n.push_back('{w: h, t: t, tag: '0, head_id: id_add(m_tail, h)});
+      end
+      exp_pend[h] = ok;
+    end
+    loads = 0;
     stores = 0;
+    // Branch mask of the run: live checkpoints less this cycle's resolutions, then the
+    // checkpoints older slots of the run take.
+    run_mask = m_ck_busy & ~resolve_mask_c;
+    if ((m_ck_busy & resolve_mask_c) != 0) n_res_same++;
     for (int j = 0; j < int'(n); j++) begin
       rob_alloc_t e;
       exec_uop_t  x;
@@ -445,20 +576,49 @@ module tb_rename;
           fail($sformatf("old_preg p%0d expected p%0d (x%0d)", e.old_preg, m_map[u.rd], u.rd));
         m_free[e.rd_preg] = 1'b0;
       end
-      if (e.mop_head != formed[j]) fail($sformatf("slot %0d mop_head expected %0d", j, formed[j]));
-      if (e.mop_tail != is_tail) fail($sformatf("slot %0d mop_tail expected %0d", j, is_tail));
+      if (e.mop_head != (formed[j] || exp_pend[j]))
+        fail($sformatf("slot %0d mop_head expected %0d", j, formed[j] || exp_pend[j]));
+      if (e.mop_tail != (is_tail || m_att[j]))
+        fail($sformatf("slot %0d mop_tail expected %0d", j, is_tail || m_att[j]));
+      if (exp_pend[j] && e.rd_valid) begin
+        foreach (xpend_n[i]) if (xpend_n[i].w == j) xpend_n[i].tag = e.rd_preg;
+      end
       // Issue-queue entry.
       if (need_iq(u)) begin
         x = is_tail ? iq.entry[head_of].tail : iq.entry[j].head;
-        if (is_tail) begin
+        if (m_att[j]) x = iq.attach_tail[m_att_w[j]];
+        if (is_tail || m_att[j]) begin
           if (iq.valid[j]) fail("pair tail has its own issue-queue entry");
         end else begin
           if (!iq.valid[j]) fail($sformatf("slot %0d has no issue-queue entry", j));
           if (iq.entry[j].is_pair != formed[j]) fail("is_pair mismatch");
+          if (iq.entry[j].tail_pending != exp_pend[j])
+            fail($sformatf(
+                 "slot %0d tail_pending %0d expected %0d", j, iq.entry[j].tail_pending, exp_pend[j]
+                 ));
+        end
+        if (m_att[j]) begin
+          logic fh1;
+          logic fh2;
+          fh1 = u.rs1_valid && prs[j][0] == m_att_tag[j];
+          fh2 = u.rs2_valid && prs[j][1] == m_att_tag[j];
+          if (x.rs1_from_head != fh1 || x.rs2_from_head != fh2)
+            fail($sformatf(
+                 "attached tail from_head %0d%0d expected %0d%0d",
+                 x.rs1_from_head,
+                 x.rs2_from_head,
+                 fh1,
+                 fh2
+                 ));
         end
         if (u.rs1_valid && x.rs1_preg != prs[j][0]) fail("rs1_preg mismatch");
         if (u.rs2_valid && x.rs2_preg != prs[j][1]) fail("rs2_preg mismatch");
         if (x.rob_id != id_add(m_tail, j)) fail("exec rob_id mismatch");
+        if (x.has_ckpt != need_ckpt(u)) fail("exec has_ckpt mismatch");
+        if (x.br_mask != run_mask)
+          fail($sformatf("slot %0d br_mask %h expected %h", j, x.br_mask, run_mask));
+        if ((u.fu == FU_LD || u.fu == FU_ST) && lsq.br_mask[j] != run_mask)
+          fail($sformatf("slot %0d LSQ br_mask %h expected %h", j, lsq.br_mask[j], run_mask));
         if (u.fu == FU_CSR && u.src2_imm && x.imm[16:12] != u.rs1)
           fail("CSR uimm not in imm[16:12]");
         if (x.rd_valid != e.rd_valid || (e.rd_valid && x.rd_preg != e.rd_preg))
@@ -490,7 +650,7 @@ module tb_rename;
       end
       if (e.rd_valid) begin
         m_map[u.rd]        = e.rd_preg;
-        m_tag[u.rd]        = formed[j] ? pair_tag[j] : e.rd_preg;
+        m_tag[u.rd]        = formed[j] ? pair_tag[j] : (m_att[j] ? m_att_tag[j] : e.rd_preg);
         m_ready[e.rd_preg] = 1'b0;
       end
       if (need_ckpt(u)) begin
@@ -504,12 +664,16 @@ module tb_rename;
       rob_q.push_back('{id: id_add(m_tail, j), rd_valid: e.rd_valid, rd: u.rd,
                       rd_preg: e.rd_preg, old_preg: e.old_preg, has_ckpt: e.has_ckpt,
                       ckpt: e.ckpt, is_load: e.is_load, is_store: e.is_store, done: !need_iq(u),
-                      serialize: u.serialize, is_jal: u.fu == FU_BRU && u.op == OP_JAL});
+                      serialize: u.serialize, is_jal: u.fu == FU_BRU && u.op == OP_JAL,
+                      resolved: 1'b0});
       if (e.has_ckpt) begin
-        foreach (rob_q[i]) begin
-          if (i < rob_q.size() - 1 && rob_q[i].has_ckpt && rob_q[i].ckpt == e.ckpt)
-            fail($sformatf("checkpoint %0d allocated twice", e.ckpt));
-        end
+        // A checkpoint still owned, or resolved in this very cycle, is not free yet.
+        if (m_ck_busy[e.ckpt] || run_mask[e.ckpt])
+          fail($sformatf("checkpoint %0d allocated while in use", e.ckpt));
+        if (need_iq(u) && x.ckpt != e.ckpt) fail("exec ckpt differs from the ROB's");
+        if (m_released[e.ckpt]) n_reuse++;
+        run_mask[e.ckpt]  = 1'b1;
+        m_ck_busy[e.ckpt] = 1'b1;
       end
     end
     if (rob.valid[n] === 1'b1 && n < DW) fail("ROB written beyond the run");
@@ -620,9 +784,39 @@ module tb_rename;
           if (e.rd_valid && d.dst_tag != e.rd_preg) fail("dst_tag mismatch");
         end
       end
+      if (m_att[j]) begin
+        // The attached tail's source not read from the head goes to source 2 of the entry.
+        int    w;
+        logic  v_exp;
+        preg_t t_exp;
+        logic  r_exp;
+        w     = m_att_w[j];
+        v_exp = 1'b0;
+        t_exp = '0;
+        r_exp = 1'b1;
+        for (int s = 0; s < 2; s++) begin
+          logic  v;
+          areg_t a;
+          v = (s == 0) ? u.rs1_valid : u.rs2_valid;
+          a = (s == 0) ? u.rs1 : u.rs2;
+          if (v && mp[a] != m_att_tag[j]) begin
+            v_exp = 1'b1;
+            t_exp = mt[a];
+            r_exp = rdy[mt[a]] || rdy[mp[a]] || woken_now(mt[a]);
+            for (int m = 0; m < j; m++)
+            if (rob.entry[m].rd_valid && rob.entry[m].rd_preg == mp[a]) r_exp = 1'b0;
+          end
+        end
+        if (iq.attach_src_valid[w] != v_exp)
+          fail($sformatf("attach source valid %0d expected %0d", iq.attach_src_valid[w], v_exp));
+        else if (v_exp && iq.attach_src_ready[w] != r_exp)
+          fail($sformatf("attach source ready %0d expected %0d", iq.attach_src_ready[w], r_exp));
+        else if (v_exp && !r_exp && iq.attach_src_tag[w] != t_exp)
+          fail($sformatf("attach source tag p%0d expected p%0d", iq.attach_src_tag[w], t_exp));
+      end
       if (e.rd_valid) begin
         mp[u.rd]       = e.rd_preg;
-        mt[u.rd]       = e.mop_head ? pair_dst(j) : e.rd_preg;
+        mt[u.rd]       = m_formed[j] ? pair_dst(j) : (m_att[j] ? m_att_tag[j] : e.rd_preg);
         rdy[e.rd_preg] = 1'b0;
       end
     end
@@ -677,7 +871,7 @@ module tb_rename;
     p = mt[a];
     for (int m = h; m < h + off; m++)
     if (rob.entry[m].rd_valid && grp[grp_start+m].rd == a)
-      p = rob.entry[m].mop_head ? pair_dst(m) : rob.entry[m].rd_preg;
+      p = m_formed[m] ? pair_dst(m) : (m_att[m] ? m_att_tag[m] : rob.entry[m].rd_preg);
     return p;
   endfunction
 
@@ -688,8 +882,8 @@ module tb_rename;
     int unsigned ncand;
     // Decode group
     for (int j = 0; j < DW; j++) begin
-      dec.valid[j] = (j < int'(grp_n)) && !draining;
-      dec.uop[j]   = grp[j];
+      dec.valid[j] = (j < int'(dgrp_n)) && !draining;
+      dec.uop[j]   = dgrp[j];
     end
     // ROB, IQ, LSQ
     rob_ready_c = (rob_q.size() + DW <= RobEntries) && ($urandom_range(0, 9) != 0);
@@ -704,7 +898,9 @@ module tb_rename;
     // Commits: oldest done entries, at most CW, none in the cycle of a flush decision later
     ncommit_c   = 0;
     if ($urandom_range(0, 3) != 0) begin
-      while (ncommit_c < CW && ncommit_c < rob_q.size() && rob_q[ncommit_c].done) ncommit_c++;
+      while (ncommit_c < CW && ncommit_c < rob_q.size() && rob_q[ncommit_c].done &&
+             (!rob_q[ncommit_c].has_ckpt || rob_q[ncommit_c].resolved))
+      ncommit_c++;
       ncommit_c = $urandom_range(0, ncommit_c);
     end
     cm.valid      = '0;
@@ -733,30 +929,50 @@ module tb_rename;
       cm.is_load[k]  = rob_q[k].is_load;
       cm.is_store[k] = rob_q[k].is_store;
     end
-    // Kill: a random uncommitted branch; flush: rare
-    kill_c     = 1'b0;
-    kill_jal_c = 1'b0;
-    flush_c    = ($urandom_range(0, 199) == 0);
-    ncand      = 0;
-    foreach (rob_q[i]) if (i >= int'(ncommit_c) && rob_q[i].has_ckpt) ncand++;
+    // Branch resolutions, as the execute unit broadcasts them (architecture, "Branch masks"):
+    // each unresolved checkpointed branch resolves once, as predicted (resolve_mask) or as a
+    // mispredict (br_kill with kill_mask, which may hold younger mispredicts of the same
+    // cycle). A resolution as predicted of a branch that the kill removes is not broadcast.
+    // Flush: rare.
+    kill_c         = 1'b0;
+    kill_jal_c     = 1'b0;
+    kill_mask_c    = '0;
+    resolve_mask_c = '0;
+    flush_c        = ($urandom_range(0, 199) == 0);
+    ncand          = 0;
+    foreach (rob_q[i]) if (rob_q[i].has_ckpt && !rob_q[i].resolved) ncand++;
     if (ncand != 0 && $urandom_range(0, 24) == 0) begin
       int pick;
       pick = $urandom_range(0, ncand - 1);
       foreach (rob_q[i]) begin
-        if (i >= int'(ncommit_c) && rob_q[i].has_ckpt) begin
+        if (rob_q[i].has_ckpt && !rob_q[i].resolved) begin
           if (pick == 0) begin
             kill_c      = 1'b1;
             kill_id_c   = rob_q[i].id;
             kill_ckpt_c = rob_q[i].ckpt;
             kill_jal_c  = rob_q[i].is_jal;
+            kill_mask_c = br_mask_bit(rob_q[i].ckpt);
+          end else if (pick < 0 && $urandom_range(0, 2) == 0) begin
+            kill_mask_c[rob_q[i].ckpt] = 1'b1;
           end
           pick--;
         end
       end
     end
+    foreach (rob_q[i]) begin
+      if (rob_q[i].has_ckpt && !rob_q[i].resolved && !kill_mask_c[rob_q[i].ckpt] &&
+          !(kill_c && rob_younger(
+              rob_q[i].id, kill_id_c
+          )) && $urandom_range(
+              0, 5
+          ) == 0)
+        resolve_mask_c[rob_q[i].ckpt] = 1'b1;
+    end
     fl.br_kill = kill_c;
     fl.br_rob_id = kill_c ? kill_id_c : '0;
     fl.br_ckpt = kill_c ? kill_ckpt_c : '0;
+    fl.kill_mask = kill_mask_c;
+    fl.resolve_mask = resolve_mask_c;
     fl.flush_all = flush_c;
     // Wakeups: due entries of the pending list
     wake_c = '0;
@@ -798,16 +1014,18 @@ module tb_rename;
   task automatic model_cycle();
     int unsigned n;
     logic        exp_fire;
+    logic        exp_ready;
+    logic        exp_move;
     int unsigned nrd;
     int unsigned nld;
     int unsigned nst;
     int unsigned nck;
     logic        anyiq;
-    preg_t       map_pre  [      32];
-    preg_t       tag_pre  [      32];
-    logic        ready_pre[PhysRegs];
+    preg_t       map_pre   [      32];
+    preg_t       tag_pre   [      32];
+    logic        ready_pre [PhysRegs];
     // Expected take of the run
-    n     = draining ? 0 : expected_run();
+    n     = grp_valid ? expected_run() : 0;
     nrd   = 0;
     nld   = 0;
     nst   = 0;
@@ -827,7 +1045,7 @@ module tb_rename;
                (nst <= SqEntries - sq_count) && (nrd <= count_free()) &&
                (nck <= BranchCkpts - ckpts_busy()) &&
                !(drains_before(grp[grp_start]) && rob_q.size() != 0);
-    if (!draining && n == 0 && ordered_load(grp[grp_start]) && m_hold) n_held++;
+    if (grp_valid && n == 0 && ordered_load(grp[grp_start]) && m_hold) n_held++;
     // The FENCE hold ends once the FENCE has retired (it is no longer in flight at the start of
     // the cycle) and, when it drains, the store queue is empty; a kill of the FENCE moves the
     // wait to the killing branch.
@@ -847,6 +1065,9 @@ module tb_rename;
            count_free(),
            nrd
            ));
+    if (dut.i_ckpt.free_count_o != (CkptWidth + 1)'(BranchCkpts - ckpts_busy()))
+      fail($sformatf(
+           "%0d checkpoints free, model %0d", dut.i_ckpt.free_count_o, BranchCkpts - ckpts_busy()));
     if (dut.i_free_list.free_count_o != count_free())
       fail($sformatf(
            "free list holds %0d registers, model %0d", dut.i_free_list.free_count_o, count_free()));
@@ -854,15 +1075,49 @@ module tb_rename;
     map_pre   = m_map;
     tag_pre   = m_tag;
     ready_pre = m_ready;
+    // RN1 passes its group on when RN2 is empty or takes its last slots, never in a cycle
+    // with a kill or a flush.
+    exp_ready = (!grp_valid || (exp_fire && grp_start + n == grp_n)) && !kill_c && !flush_c;
+    if (dec.ready !== exp_ready)
+      fail($sformatf("decode ready %0d expected %0d", dec.ready, exp_ready));
+    exp_move = exp_ready && dec.valid[0];
+    m_move   = exp_move;
+    if (exp_move && grp_valid) n_moves++;
+    // Tails of last cycle's pending heads are attached when this cycle's run takes them.
+    for (int j = 0; j < DW; j++) m_att[j] = 1'b0;
+    foreach (xpend_q[i]) begin
+      if (exp_fire && xpend_q[i].t < int'(n)) begin
+        m_att[xpend_q[i].t]     = 1'b1;
+        m_att_w[xpend_q[i].t]   = xpend_q[i].w;
+        m_att_tag[xpend_q[i].t] = xpend_q[i].tag;
+        n_attach++;
+        foreach (pend_q[k]) begin
+          if (pend_q[k].id == xpend_q[i].head_id) begin
+            pend_q[k].is_pair = 1'b1;
+            pend_q[k].tail_id = id_add(m_tail, xpend_q[i].t);
+          end
+        end
+      end else begin
+        n_att_miss++;
+      end
+    end
+    for (int w = 0; w < DW; w++) begin
+      logic want;
+      want = 1'b0;
+      foreach (xpend_q[i]) want |= m_att[xpend_q[i].t] && xpend_q[i].w == w;
+      if (iq.attach_valid[w] !== want)
+        fail($sformatf("attach_valid[%0d] %0d expected %0d", w, iq.attach_valid[w], want));
+    end
+    xpend_q.delete();
     if (exp_fire && (rob.valid != '0)) begin
-      if (dec.ready != (grp_start + n == grp_n)) fail("decode ready mismatch");
       take_run(n);
       check_sources(n, map_pre, tag_pre, ready_pre);
       // Pending completions of the new issue-queue entries
       for (int j = 0; j < int'(n); j++) begin
         if (iq.valid[j]) begin
           pend_t p;
-          p.due       = cycle + $urandom_range(1, 12);
+          // A head dispatched with tail_pending is not selectable in the next cycle.
+          p.due       = cycle + $urandom_range(iq.entry[j].tail_pending ? 2 : 1, 12);
           p.id        = iq.entry[j].head.rob_id;
           p.is_pair   = iq.entry[j].is_pair;
           p.tail_id   = iq.entry[j].tail.rob_id;
@@ -893,11 +1148,11 @@ module tb_rename;
       end
       m_tail    = id_add(m_tail, n);
       grp_start = grp_start + n;
-      if (grp_start == grp_n) new_group();
+      if (grp_start == grp_n) grp_valid = 1'b0;
     end else begin
-      if (dec.ready) fail("decode ready without dispatch");
       if (n != 0 && !kill_c && !flush_c && !m_serial_wait) n_stalls++;
     end
+    if (exp_move) rn2_take_group();
     // Wakeups
     for (int w = 0; w < NumWake; w++) if (wake_c[w].valid) m_ready[wake_c[w].tag] = 1'b1;
     for (int i = pend_q.size() - 1; i >= 0; i--) begin
@@ -909,6 +1164,32 @@ module tb_rename;
         end
         pend_q.delete(i);
       end
+    end
+    // Checkpoints: allocated above; released at the end of the cycle of their resolution, or
+    // of a kill that removes their branch (the mispredicted branch's own included).
+    m_released = m_ck_busy & resolve_mask_c;
+    foreach (rob_q[i]) begin
+      if (rob_q[i].has_ckpt && resolve_mask_c[rob_q[i].ckpt] && !rob_q[i].resolved) begin
+        rob_q[i].resolved = 1'b1;
+        n_resolves++;
+      end
+    end
+    m_ck_busy = m_ck_busy & ~resolve_mask_c;
+    if (kill_c && !flush_c) begin
+      if ($countones(kill_mask_c) > 1) n_multi_kill++;
+      foreach (rob_q[i]) begin
+        if (rob_q[i].has_ckpt && !rob_q[i].resolved && (rob_q[i].id == kill_id_c || rob_younger(
+                rob_q[i].id, kill_id_c
+            ))) begin
+          m_ck_busy[rob_q[i].ckpt]  = 1'b0;
+          m_released[rob_q[i].ckpt] = 1'b1;
+          rob_q[i].resolved         = 1'b1;  // the mispredicted branch has resolved
+        end
+      end
+    end
+    if (flush_c) begin
+      m_released = m_ck_busy;
+      m_ck_busy  = '0;
     end
     // Commits
     for (int k = 0; k < int'(ncommit_c); k++) begin
@@ -953,7 +1234,8 @@ module tb_rename;
       m_serial_wait = 1'b0;
       m_hold        = 1'b0;
       m_drain       = 1'b0;
-      new_group();
+      grp_valid     = 1'b0;
+      new_decode_group();
       n_flushes++;
     end else if (kill_c) begin
       int key;
@@ -978,10 +1260,15 @@ module tb_rename;
         m_tag[r] = ck_tag[key][r];
       end
       m_tail = id_add(kill_id_c, 1);
-      new_group();
+      grp_valid = 1'b0;
+      new_decode_group();
       n_kills++;
       if (kill_jal_c) n_jal_kills++;
     end
+    // Heads dispatched with tail_pending now wait for their tails in the next cycle; a kill or a
+    // flush drops them.
+    if (!kill_c && !flush_c) xpend_q = xpend_n;
+    xpend_n.delete();
   endtask
 
   // State after reset: identity maps, registers 32 and up free, everything ready.
@@ -1003,11 +1290,18 @@ module tb_rename;
     m_serial_wait = 1'b0;
     m_hold        = 1'b0;
     m_drain       = 1'b0;
+    m_ck_busy     = '0;
+    m_released    = '0;
+    xpend_q.delete();
+    xpend_n.delete();
     rob_q.delete();
     pend_q.delete();
     ck_map.delete();
     ck_tag.delete();
-    new_group();
+    grp_valid = 1'b0;
+    grp_n     = 0;
+    grp_start = 0;
+    new_decode_group();
   endtask
 
   initial begin
@@ -1027,6 +1321,14 @@ module tb_rename;
     n_serial     = 0;
     n_stalls     = 0;
     n_resets     = 0;
+    n_resolves   = 0;
+    n_res_same   = 0;
+    n_multi_kill = 0;
+    n_reuse      = 0;
+    n_moves      = 0;
+    n_attach     = 0;
+    n_att_miss   = 0;
+    n_xmarks     = 0;
     cycle        = 0;
     draining     = 1'b0;
     model_reset();
@@ -1039,6 +1341,8 @@ module tb_rename;
     dec.valid = '0;
     cm.valid = '0;
     fl.br_kill = 1'b0;
+    fl.kill_mask = '0;
+    fl.resolve_mask = '0;
     fl.flush_all = 1'b0;
     repeat (3) @(posedge clk);
     rst <= 1'b0;
@@ -1079,8 +1383,16 @@ module tb_rename;
              n_held, n_csr_free, "with younger instructions in their run");
     $display("rename ordering: %0d CSR accesses taken with older instructions in flight",
              n_csr_behind);
+    $display("rename masks: %0d resolved, %0d runs beside a resolution, %0d multiple %s %0d",
+             n_resolves, n_res_same, n_multi_kill, "mispredicts, checkpoints reused at once",
+             n_reuse);
+    $display("rename stages: %0d groups moved to RN2 in the cycle it took its last slots", n_moves);
+    $display("rename pairs across groups: %0d tails marked, %0d attached, %0d %s", n_xmarks,
+             n_attach, n_att_miss, "pending heads left single");
     if (errors == 0 && n_pairs > 500 && n_kills > 100 && n_jal_kills > 10 && n_flushes > 20 &&
         n_serial > 50 && n_held > 100 && n_csr_free > 20 && n_csr_behind > 20 &&
+        n_resolves > 1000 && n_res_same > 200 && n_multi_kill > 10 && n_reuse > 100 &&
+        n_moves > 1000 && n_attach > 500 && n_att_miss > 50 &&
         n_resets == 1) begin
       $display("PASS rename insts %0d pairs %0d kills %0d (JAL %0d) flushes %0d serial %0d %s %0d",
                n_insts, n_pairs, n_kills, n_jal_kills, n_flushes, n_serial, "stalls", n_stalls);
