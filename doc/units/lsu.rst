@@ -464,6 +464,11 @@ branch kill never reaches it. An operation performed at the ROB head has no olde
 flight: the head interfaces give it an empty mask, and the result it injects into pipe 0 is
 dropped by ``flush_all`` only.
 
+The unit relies on the masks it receives being current up to the previous cycle's broadcast,
+as the rule requires of their holders (rename for ``alloc_i``, the scheduler and register read
+for the micro-op on ``agu_i``): a bit that a resolution cleared in an earlier cycle and that
+arrives uncleared is taken as the bit of whichever branch owns that checkpoint now.
+
 A kill takes effect in the cycle it arrives: each pipe stage drops the operations it names
 (every operation on ``flush_all``), including the operation arriving on ``agu_i`` in that
 cycle. The killed load- and store-queue entries are freed and the tails move back (the new
