@@ -121,8 +121,9 @@ $(shell mkdir -p $(BUILD))
 # ------------------------------------------------------------------------------------------
 # synth: the OpenROAD-flow-scripts synthesis of one configuration on ASAP7 (syn/config.mk),
 # OpenSTA at the slow and fast corners on its netlist (syn/sta.tcl), and a check that every
-# report section is present and parsed (syn/check_reports.py). Work tree: $(BUILD)/syn;
-# OpenROAD runs on $(SYN_CORES) threads.
+# report section is present and parsed, every clock crossing is synchronized and every AXI
+# output is registered (syn/check_reports.py), which prints one line saying whether the
+# clocks are met. Work tree: $(BUILD)/syn; OpenROAD runs on $(SYN_CORES) threads.
 # ------------------------------------------------------------------------------------------
 SYN_WORK   = $(abspath $(BUILD)/syn)
 SYN_REPORT = $(SYN_WORK)/reports/asap7/wh_core_$(subst -,_,$(CONFIG))/base/wh_sta.rpt
@@ -135,4 +136,4 @@ synth:
 	@[ -n "$(FLOW_HOME)" ] && [ -d "$(FLOW_HOME)" ] || { echo "FLOW_HOME not set"; exit 1; }
 	$(SYN_FLOW) synth
 	$(SYN_FLOW) run RUN_SCRIPT=$(abspath syn/sta.tcl) RUN_LOG_NAME_STEM=wh_sta
-	python3 syn/check_reports.py $(SYN_REPORT)
+	python3 syn/check_reports.py $(SYN_REPORT) $(CONFIG)

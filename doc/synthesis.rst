@@ -45,21 +45,41 @@ it to 0), for example two bits of the ROB entry written by rename.
 ``syn/sta.tcl`` runs inside the flow (its ``run`` target), loads the netlist
 ``1_2_yosys.v`` with the flow's own ``load_design`` (both corners, the macros, the SDC) and
 writes ``wh_sta.rpt`` in the flow's report directory (``build/syn/reports/asap7/
-wh_core_<configuration>/base/``). ``syn/check_reports.py`` reads it and prints the summary.
-The report has these sections:
+wh_core_<configuration>/base/``). ``syn/check_reports.py`` reads it, prints the summary and
+one plain line for the configuration, ``make synth <configuration>: timing MET`` or ``timing
+NOT MET``, followed by each clock (and the crossings' max delay) with its worst setup and
+hold slack where negative. The report has these sections:
 
 * ``slack``: per corner, for setup (``max``) and hold (``min``), per path group (``core_clk``,
-  ``sys_clk``, and ``path_delay`` for the bounded crossings), the worst slack, the total
-  negative slack and the number of endpoints, from one path per endpoint;
+  ``sys_clk``, ``jtag_tck``, and ``path_delay`` for every path between two clocks), the worst
+  slack, the total negative slack and the number of endpoints, from one path per endpoint;
 * ``worst paths``: per corner the ten worst setup paths with slack, group, start and end unit,
   number of cells on the path, start and end point;
-* ``clock crossings``: per corner and direction, the endpoints that OpenSTA times between the
-  two clocks, the group it puts them in and the worst slack; the check fails unless they are
-  timed in the max-delay group;
+* ``clock crossings``: per corner and ordered pair of clocks (core, system, JTAG), every
+  endpoint that OpenSTA times from one clock to the other, counted by class: ``sync`` (the
+  endpoint is a synchronizer register, ``sync_q`` of ``wh_sync`` or ``wh_rst_sync``),
+  ``fifo`` (the path starts at the storage of an asynchronous FIFO, ``data_q`` of a
+  ``wh_async_fifo`` instance, whose instance names all end in ``fifo``) and ``other``; each
+  ``other`` path is listed as ``unsynchronized`` with its start and end point. The check
+  fails on any ``other`` path, when a classed path is not timed in OpenSTA's max-delay group
+  (``path delay``), when a direction between the core clock and the system or JTAG clock is
+  missing, and when no path crosses between the core and system clocks (the bus interface's
+  FIFOs always do);
+* ``axi outputs``: per ``axi_*`` output port the number of paths that reach it, the number of
+  them that do not start at a register clocked by ``sys_clk``, and the largest number of
+  cells on them; the check fails when any path does not start at such a register (the
+  integration document: every AXI output leaves from a register in the ``sys_clk_i``
+  domain). A port with no path is driven by a constant;
 * ``units``: per unit (the instances ``u_*`` of ``wh_core``; ``wh_core`` for cells of the top
   level) cell area, cell count, flip-flops and macros, and the total;
 * ``macros``: every macro instance with its unit; ``blocks``: area, cells and flops of the
   instances one level below each unit, of at least 500 um2.
+
+The crossing and AXI-output checks were tried on a small hand-written ASAP7 netlist with one
+path of each kind (a synchronizer, a FIFO storage read, an unsynchronized flop, an AXI output
+through an inverter from a core-clock flop, a constant output): the report listed the two
+unsynchronized paths and the check failed on them and on the AXI output. They have not yet run
+on a synthesized netlist of the core (no ``make synth`` since they were added).
 
 Before placement, the reset ports are not timed (``set_false_path -from`` the two reset ports,
 in ``syn/sta.tcl`` only): each drives thousands of flops through one unbuffered net, whose
@@ -72,21 +92,26 @@ Constraints
 
 * ``core_clk`` on ``clk_i``, 2,500 ps (400 MHz); ``sys_clk`` on ``sys_clk_i``, 4,000 ps
   (250 MHz), both from the requirements.
-* Port delays on every port: the AXI ports (``axi_*``) and ``sys_rst_i`` against ``sys_clk``,
-  every other port (``rst_i``, the static hart configuration, interrupts, time, debug request,
-  trace and status outputs) against ``core_clk``; input and output delay one fifth of the
-  port's clock period. The port lists are built with ``foreach`` over ``all_inputs
-  -no_clocks`` and ``all_outputs``.
+* Port delays on every port: the AXI ports (``axi_*``), ``sys_rst_i`` and ``time_i`` (the
+  platform time, in the ``sys_clk_i`` domain by the integration document, "Interrupts, time
+  and debug") against ``sys_clk``, the JTAG ports against ``jtag_tck``, every other port
+  (``rst_i``, the static hart configuration, interrupts, debug request, trace and status
+  outputs) against ``core_clk``; input and output delay one fifth of the port's clock period.
+  The port lists are built with ``foreach`` over ``all_inputs -no_clocks`` and
+  ``all_outputs``.
 * Clock crossings: the clocks are not declared as clock groups, since OpenSTA would then cut
-  every path between them and ignore any bound. ``set_max_delay 2500 -ignore_clock_latency``
-  from each clock to the other bounds the asynchronous FIFOs' Gray pointers into their
-  synchronizers and the FIFO storage read from the other domain: one period of the faster
-  clock keeps the skew between pointer bits below one pointer step, and a storage word is read
-  only after the pointer that covers it has passed two synchronizer stages. The bound does not
-  depend on the phase between the clocks, hence clock latency is left out of it. A hold false
-  path each way: there is no fixed phase between the clocks, so a hold check between them has
-  no meaning. The report's ``clock crossings`` section shows that OpenSTA times these paths
-  against the max delay (``path delay`` group).
+  every path between them and ignore any bound. ``set_max_delay 2500
+  -ignore_clock_latency`` bounds, for each ordered pair of the core clock and the system or
+  JTAG clock, only the paths the common cells are built for: from the launching clock to the
+  synchronizer registers (``sync_q``: the asynchronous FIFOs' Gray pointers, the reset and
+  level synchronizers), and from the asynchronous FIFOs' storage registers (``data_q`` in an
+  instance named ``*fifo``) to the reading clock. One period of the faster clock keeps the
+  skew between pointer bits below one pointer step, and a storage word is read only after
+  the pointer that covers it has passed two synchronizer stages. The bound does not depend on
+  the phase between the clocks, hence clock latency is left out of it. Any other path between
+  the clocks keeps the clocks' own setup relation, so a crossing without a synchronizer is not
+  covered by the bound; the report lists it and the check fails. A hold false path each way:
+  there is no fixed phase between the clocks, so a hold check between them has no meaning.
 
 Results
 =======

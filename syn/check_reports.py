@@ -1,7 +1,10 @@
 """Check the timing report of `make synth` (syn/sta.tcl): every section is present, every line
-of it parses, and the figures that must exist do. Prints a summary; exits non-zero on any
-missing section, unparsed line or missing figure. It judges the report, not the timing:
-negative slack is printed, and is a failure only of the design, not of this check."""
+of it parses, and the figures that must exist do; every clock crossing ends at a synchronizer
+or starts at an asynchronous FIFO's storage and is timed against the SDC's max delay; every
+AXI output starts at a register of the system clock. Prints a summary and one plain line
+saying whether the clocks are met; exits non-zero on any missing section, unparsed line,
+missing figure, unsynchronized crossing or AXI output not from a system-clock register.
+Negative slack is printed in that line, and is a failure of the design, not of this check."""
 import re
 import sys
 
@@ -15,8 +18,12 @@ PATTERNS = {
                                  r'-> (\S+)\s+levels (\d+)\s+start (\S+)\s+end (\S+)$'),
     'unit pairs': re.compile(r'^(WC)\s+(\d+) slack\s+' + NUM + r' ps\s+group (\S+)\s+(\S+) '
                              r'-> (\S+)\s+levels (\d+)\s+start (\S+)\s+end (\S+)  failing (\d+)$'),
-    'clock crossings': re.compile(r'^(WC|BC)\s+(\S+) -> (\S+)\s+timed (\d+)(?:\s+groups (\S+)\s+'
-                                  r'worst ' + NUM + r' ps\s+(.*))?$'),
+    'clock crossings': re.compile(r'^(WC|BC)\s+(?:(\S+) -> (\S+)\s+timed (\d+)\s+sync (\d+)\s+'
+                                  r'fifo (\d+)\s+other (\d+)(?:\s+groups (\S+)\s+worst ' + NUM +
+                                  r' ps\s+endpoint (\S+))?|unsynchronized (\S+) -> (\S+)\s+'
+                                  r'start (\S+)\s+end (\S+))$'),
+    'axi outputs': re.compile(r'^port (axi_\S+)\s+paths (\d+)\s+not_from_sys_reg (\d+)\s+'
+                              r'levels (\d+)$'),
     'units': re.compile(r'^(unit|total) (\S+)\s+area\s+' + NUM + r' um2\s+cells\s+(\d+)\s+'
                         r'flops\s+(\d+)\s+macros\s+(\d+)$'),
     'macros': re.compile(r'^macro(?:s total (\d+)| (\S+) (\S+):(\S+))$'),
@@ -24,6 +31,9 @@ PATTERNS = {
 }
 CORNERS = ('WC', 'BC')
 CLOCKS = ('core_clk', 'sys_clk')
+CROSSINGS = (('core_clk', 'sys_clk'), ('sys_clk', 'core_clk'), ('core_clk', 'jtag_tck'),
+             ('jtag_tck', 'core_clk'))
+PERIODS = {'core_clk': 2500, 'sys_clk': 4000, 'jtag_tck': 20000}
 
 
 def parse(path):
@@ -69,13 +79,36 @@ def check(sections, errors):
         for name in ('worst paths', 'register paths'):
             if not any(p[0] == corner for p in sections[name]):
                 errors.append('no %s at %s' % (name, corner))
+    pairs = set()
     for row in sections['clock crossings']:
-        corner, src, dst, timed, groups = row[:5]
-        if int(timed) == 0 or 'path_delay' not in (groups or '').split(','):
-            errors.append('%s: crossing %s -> %s not timed against the max delay' %
-                          (corner, src, dst))
-    if len(sections['clock crossings']) != 2 * len(CORNERS):
-        errors.append('clock crossings: expected both directions at both corners')
+        corner = row[0]
+        if row[1] is None:
+            errors.append('%s: unsynchronized crossing %s -> %s from %s to %s' %
+                          ((corner,) + row[10:]))
+            continue
+        src, dst, timed, sync, fifo, other, groups = row[1:8]
+        pairs.add((corner, src, dst))
+        if int(other) > 0:
+            errors.append('%s: %s paths %s -> %s end at no synchronizer and start at no FIFO '
+                          'storage' % (corner, other, src, dst))
+        if int(sync) + int(fifo) > 0 and (groups or '').split(',') != ['path_delay']:
+            errors.append('%s: crossing %s -> %s not timed against the max delay (groups %s)' %
+                          (corner, src, dst, groups))
+    for corner in CORNERS:
+        for src, dst in CROSSINGS:
+            if (corner, src, dst) not in pairs:
+                errors.append('clock crossings: no %s -> %s at %s' % (src, dst, corner))
+    for src, dst in (('core_clk', 'sys_clk'), ('sys_clk', 'core_clk')):
+        for row in sections['clock crossings']:
+            if row[1] == src and row[2] == dst and int(row[3]) == 0:
+                errors.append('%s: no path timed %s -> %s (the bus interface crosses there)' %
+                              (row[0], src, dst))
+    if len(sections['axi outputs']) < 10:
+        errors.append('axi outputs: fewer than ten AXI output ports')
+    for port, _, bad, _ in sections['axi outputs']:
+        if int(bad) > 0:
+            errors.append('axi outputs: %s has %s paths not from a system-clock register' %
+                          (port, bad))
     if not any(r[0] == 'total' for r in sections['units']):
         errors.append('units: no total line')
     if len([r for r in sections['units'] if r[0] == 'unit']) < 2:
@@ -94,14 +127,44 @@ def check(sections, errors):
             print('  total area %s um2, cells %s, flops %s, macros %s' % r[2:])
 
 
+def verdict(sections, config):
+    """One plain line: whether every clock (and the crossings' max delay) is met, setup and
+    hold, at every corner."""
+    worst = {}
+    for corner, delay, group, wns, _, _ in sections['slack']:
+        key = (group, delay)
+        if key not in worst or float(wns) < worst[key][0]:
+            worst[key] = (float(wns), corner)
+    parts = []
+    met = True
+    for group in ('core_clk', 'sys_clk', 'jtag_tck', 'path_delay'):
+        fails = ['%s WNS %.1f ps at %s' % ('setup' if d == 'max' else 'hold', worst[(group, d)][0],
+                                           worst[(group, d)][1])
+                 for d in ('max', 'min') if (group, d) in worst and worst[(group, d)][0] < 0]
+        if not any(g == group for g, _ in worst):
+            continue
+        name = ('clock crossings' if group == 'path_delay' else
+                '%s (%d ps)' % (group, PERIODS.get(group, 0)))
+        if fails:
+            met = False
+            parts.append('%s NOT met: %s' % (name, ', '.join(fails)))
+        else:
+            parts.append('%s met' % name)
+    print('make synth %s: %s; %s' % (config, 'timing MET' if met else 'timing NOT MET',
+                                     '; '.join(parts)))
+
+
 def main():
-    if len(sys.argv) != 2:
-        sys.exit('usage: check_reports.py wh_sta.rpt')
+    if len(sys.argv) not in (2, 3):
+        sys.exit('usage: check_reports.py wh_sta.rpt [configuration]')
+    config = sys.argv[2] if len(sys.argv) == 3 else 'core'
     try:
         sections, errors = parse(sys.argv[1])
     except OSError as err:
         sys.exit('report missing: %s' % err)
     check(sections, errors)
+    if 'slack' in sections:
+        verdict(sections, config)
     for err in errors:
         print('check_reports: ' + err)
     sys.exit(1 if errors else 0)

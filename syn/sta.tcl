@@ -166,39 +166,128 @@ puts $rpt "\n== section: unit pairs"
 unit_pairs $rpt 0
 unit_pairs $rpt 1
 
-# The clock-crossing bounds of the SDC: every path between the clocks must be timed in the
-# "path delay" group against the max delay, not cut.
+# Clock crossings, for each ordered pair of clocks: every path between them, one per
+# endpoint, classed by where it goes: into a synchronizer (an endpoint register named
+# sync_q), out of an asynchronous FIFO's storage (a startpoint register named data_q in an
+# instance named *fifo), or neither, which is an unsynchronized crossing and listed by name.
+# The classed paths must be timed in the "path delay" group, against the SDC's max delay.
+proc crossing_class {pe} {
+  set end [pin_name [get_property $pe endpoint]]
+  set start [pin_name [get_property $pe startpoint]]
+  if {[string match {*sync_q*} $end]} {
+    return sync
+  }
+  if {[string match {*fifo*data_q*} $start]} {
+    return fifo
+  }
+  return other
+}
+
 puts $rpt "\n== section: clock crossings"
-foreach {from to} {core_clk sys_clk sys_clk core_clk} {
-  foreach corner $wh_corners {
-    # with_output_to_variable runs its body in its own scope: the command is built here.
-    set cmd [list report_checks -path_delay max -scenes [get_scenes $corner] \
-      -from [get_clocks $from] -to [get_clocks $to] -group_path_count $path_limit \
-      -endpoint_path_count 1 -format end]
-    with_output_to_variable text $cmd
-    set group {}
-    set groups {}
-    set timed 0
-    set worst {}
-    foreach line [split $text "\n"] {
-      if {[regexp {^max_delay/setup group (.+)$} $line -> group]} {
-        lappend groups [string map {" " _} [string trim $group]]
-      } elseif {[regexp {^(\S+) \(.*\)\s+(-?[0-9.]+)\s+(-?[0-9.]+)\s+(-?[0-9.]+) \((MET|VIOLATED)\)} \
-          $line -> pin required actual slack]} {
-        incr timed
-        if {$worst eq {} || $slack < $worst} {
-          set worst $slack
-          set wpin $pin
+set wh_clocks {}
+foreach clk {core_clk sys_clk jtag_tck} {
+  if {[llength [get_clocks -quiet $clk]] > 0} {
+    lappend wh_clocks $clk
+  }
+}
+set wh_unsync {}
+foreach from $wh_clocks {
+  foreach to $wh_clocks {
+    if {$from eq $to} {
+      continue
+    }
+    foreach corner $wh_corners {
+      # OpenSTA's own path group of each endpoint (report_checks names the max-delay group
+      # "path delay"); with_output_to_variable runs its body in its own scope.
+      set cmd [list report_checks -path_delay max -scenes [get_scenes $corner] \
+        -from [get_clocks $from] -to [get_clocks $to] -group_path_count $path_limit \
+        -endpoint_path_count 1 -format end]
+      with_output_to_variable text $cmd
+      set end_group [dict create]
+      set group {}
+      foreach line [split $text "\n"] {
+        if {[regexp {^max_delay/setup group (.+)$} $line -> group]} {
+          set group [string map {" " _} [string trim $group]]
+        } elseif {[regexp {^(\S+) \(.*\)\s+-?[0-9.]+\s+-?[0-9.]+\s+-?[0-9.]+ \((MET|VIOLATED)\)} \
+            $line -> pin]} {
+          dict set end_group $pin $group
         }
       }
-    }
-    if {$timed == 0} {
-      puts $rpt [format "%-6s %s -> %s  timed 0" $corner $from $to]
-    } else {
-      puts $rpt [format "%-6s %s -> %s  timed %d  groups %s  worst %s ps  endpoint %s" $corner \
-        $from $to $timed [join [lsort -unique $groups] ","] [fmt $worst] $wpin]
+      set paths [find_timing_paths -path_delay max -scenes [get_scenes $corner] \
+        -from [get_clocks $from] -to [get_clocks $to] -group_path_count $path_limit \
+        -endpoint_path_count 1]
+      set count [dict create sync 0 fifo 0 other 0]
+      set groups {}
+      set worst {}
+      set wpin {}
+      foreach pe $paths {
+        set class [crossing_class $pe]
+        set end [pin_name [get_property $pe endpoint]]
+        dict incr count $class
+        if {$class eq "other"} {
+          lappend wh_unsync [list $corner $from $to [pin_name [get_property $pe startpoint]] \
+            $end]
+        } elseif {[dict exists $end_group $end]} {
+          lappend groups [dict get $end_group $end]
+        } else {
+          lappend groups none
+        }
+        set slack [get_property $pe slack]
+        if {$worst eq {} || $slack < $worst} {
+          set worst $slack
+          set wpin $end
+        }
+      }
+      set line [format "%-6s %s -> %s  timed %d  sync %d  fifo %d  other %d" $corner $from $to \
+        [llength $paths] [dict get $count sync] [dict get $count fifo] [dict get $count other]]
+      if {[llength $paths] > 0} {
+        if {[llength $groups] == 0} {
+          set groups {none}
+        }
+        append line [format "  groups %s  worst %s ps  endpoint %s" \
+          [join [lsort -unique $groups] ","] [fmt $worst] $wpin]
+      }
+      puts $rpt $line
     }
   }
+}
+foreach u [lrange $wh_unsync 0 49] {
+  lassign $u corner from to start end
+  puts $rpt [format "%-6s unsynchronized %s -> %s  start %s  end %s" $corner $from $to $start \
+    $end]
+}
+
+# AXI outputs: every path to an axi_* port must start at a register of the system clock
+# (the integration document: every AXI output leaves from a register in the sys_clk_i
+# domain). A port with no path is driven by a constant.
+puts $rpt "\n== section: axi outputs"
+foreach port [all_outputs] {
+  set name [get_name $port]
+  if {![string match {axi_*} $name]} {
+    continue
+  }
+  set paths [find_timing_paths -path_delay max -scenes [get_scenes WC] -to $port \
+    -group_path_count $path_limit -endpoint_path_count $path_limit -unique_paths_to_endpoint]
+  set bad 0
+  set levels 0
+  foreach pe $paths {
+    set clk [get_property $pe startpoint_clock]
+    set start [get_property $pe startpoint]
+    set from_reg 0
+    if {![get_property $start is_port]} {
+      set cell [get_cells -of_objects $start]
+      set from_reg [is_flop [get_name [get_property $cell liberty_cell]]]
+    }
+    if {$clk eq {} || $clk eq "NULL" || [get_name $clk] ne "sys_clk" || !$from_reg} {
+      incr bad
+    }
+    set n [expr {[llength [get_property $pe points]] / 2}]
+    if {$n > $levels} {
+      set levels $n
+    }
+  }
+  puts $rpt [format "port %-18s paths %d  not_from_sys_reg %d  levels %d" $name \
+    [llength $paths] $bad $levels]
 }
 
 # Cells, area, flops and macros per unit; arrays of note by their instance path.

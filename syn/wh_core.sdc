@@ -18,11 +18,14 @@ create_clock -name sys_clk  -period $sys_period [get_ports sys_clk_i]
 create_clock -name jtag_tck -period $tck_period [get_ports jtag_tck_i]
 
 # ---------------------------------------------------------------------------------------
-# Clock-domain crossings. The clocks are asynchronous and the only paths between them are
-# in the bus interface's asynchronous FIFOs: the Gray-coded pointers into the two-flop
-# synchronizers, and the FIFO storage written in one domain and read in the other. The
-# clocks are not declared as exclusive groups: OpenSTA would then cut these paths and ignore
-# the max-delay bounds below.
+# Clock-domain crossings. The clocks are asynchronous. Every crossing goes through the common
+# cells: a level or a Gray-coded pointer into a synchronizer (wh_sync, wh_rst_sync: the
+# registers named sync_q), or the storage of an asynchronous FIFO (wh_async_fifo: the
+# registers named data_q of an instance named *fifo), written in one domain and read in the
+# other. Only those paths get the max-delay bound below; any other path between the clocks
+# keeps the clocks' own setup relation, and syn/sta.tcl reports it as an unsynchronized
+# crossing, which syn/check_reports.py fails. The clocks are not declared as exclusive
+# groups: OpenSTA would then cut these paths and ignore the max-delay bounds.
 # ---------------------------------------------------------------------------------------
 # Reason: a Gray pointer must reach its synchronizer within one period of the faster clock,
 # so that its bits arrive skewed by less than one pointer step; the storage word is read
@@ -30,29 +33,38 @@ create_clock -name jtag_tck -period $tck_period [get_ports jtag_tck_i]
 # bound keeps it stable before use. The bound is a delay from the launching flop, whatever
 # the phase between the clocks, hence clock latency is not counted against it.
 set cdc_max_delay $clk_period
-set_max_delay $cdc_max_delay -ignore_clock_latency \
-  -from [get_clocks core_clk] -to [get_clocks sys_clk]
-set_max_delay $cdc_max_delay -ignore_clock_latency \
-  -from [get_clocks sys_clk] -to [get_clocks core_clk]
-# Reason: there is no fixed phase between the clocks, so a hold check between them has no
-# meaning; the synchronizer and the pointer protocol make the crossing safe.
-set_false_path -hold -from [get_clocks core_clk] -to [get_clocks sys_clk]
-set_false_path -hold -from [get_clocks sys_clk] -to [get_clocks core_clk]
-# The JTAG clock crosses into the core clock only in the debug transport module's two
-# asynchronous FIFOs (DMI requests and responses), constrained alike. Reason: as above.
-set_max_delay $cdc_max_delay -ignore_clock_latency \
-  -from [get_clocks core_clk] -to [get_clocks jtag_tck]
-set_max_delay $cdc_max_delay -ignore_clock_latency \
-  -from [get_clocks jtag_tck] -to [get_clocks core_clk]
-set_false_path -hold -from [get_clocks core_clk] -to [get_clocks jtag_tck]
-set_false_path -hold -from [get_clocks jtag_tck] -to [get_clocks core_clk]
+set wh_sync_regs {}
+set wh_fifo_regs {}
+foreach reg [all_registers -edge_triggered] {
+  set name [get_full_name $reg]
+  if {[string match {*sync_q*} $name]} {
+    lappend wh_sync_regs $reg
+  } elseif {[string match {*fifo*data_q*} $name]} {
+    lappend wh_fifo_regs $reg
+  }
+}
+foreach {from to} {core_clk sys_clk sys_clk core_clk core_clk jtag_tck jtag_tck core_clk} {
+  if {[llength $wh_sync_regs] > 0} {
+    set_max_delay $cdc_max_delay -ignore_clock_latency \
+      -from [get_clocks $from] -to $wh_sync_regs
+  }
+  if {[llength $wh_fifo_regs] > 0} {
+    set_max_delay $cdc_max_delay -ignore_clock_latency \
+      -from $wh_fifo_regs -to [get_clocks $to]
+  }
+  # Reason: there is no fixed phase between the clocks, so a hold check between them has no
+  # meaning; the synchronizer and the pointer protocol make the crossing safe.
+  set_false_path -hold -from [get_clocks $from] -to [get_clocks $to]
+}
 
 # ---------------------------------------------------------------------------------------
-# Port delays. The AXI ports (axi_*) and sys_rst_i belong to the system clock domain, the
-# JTAG ports (jtag_*) to the JTAG clock; every other port, resets and static configuration
-# included, to the core clock domain. TDO is launched on the falling edge of TCK (the
-# debug transport module's output register), so the probe samples it half a period later on
-# the rising edge; its output delay is taken against the rising edge of the full period.
+# Port delays. The AXI ports (axi_*), sys_rst_i and time_i (the platform time, in the system
+# clock domain by the integration document, "Interrupts, time and debug") belong to the
+# system clock domain, the JTAG ports (jtag_*) to the JTAG clock; every other port, resets
+# and static configuration included, to the core clock domain. TDO is launched on the
+# falling edge of TCK (the debug transport module's output register), so the probe samples
+# it half a period later on the rising edge; its output delay is taken against the rising
+# edge of the full period.
 # ---------------------------------------------------------------------------------------
 set sys_in   {}
 set core_in  {}
@@ -62,7 +74,7 @@ set core_out {}
 set jtag_out {}
 foreach port [all_inputs -no_clocks] {
   set name [get_name $port]
-  if {[string match {axi_*} $name] || $name eq {sys_rst_i}} {
+  if {[string match {axi_*} $name] || $name eq {sys_rst_i} || $name eq {time_i}} {
     lappend sys_in $port
   } elseif {[string match {jtag_*} $name]} {
     lappend jtag_in $port
