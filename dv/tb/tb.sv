@@ -72,12 +72,14 @@ module tb;
   // monitor bound into the core (wh_rd_value_mon) reads its copy of the register file.
   assign trace.slot_rd_data = dut.u_rd_value_mon.rd_data_q;
   assign etrace.minstret = dut.u_hpm.minstret;
-  assign etrace.ev_instret = dut.perf_merged.inc[wh_pkg::EV_INSTRET];
-  assign etrace.ev_exception = dut.perf_merged.inc[wh_pkg::EV_EXCEPTION];
-  assign etrace.ev_interrupt = dut.perf_merged.inc[wh_pkg::EV_INTERRUPT];
+  // The event increments of each cycle: the units' vectors at the monitor's input, summed by
+  // the monitor's bound checker.
+  assign etrace.ev_instret = dut.u_hpm.i_wh_hpm_chk.events_now[wh_pkg::EV_INSTRET];
+  assign etrace.ev_exception = dut.u_hpm.i_wh_hpm_chk.events_now[wh_pkg::EV_EXCEPTION];
+  assign etrace.ev_interrupt = dut.u_hpm.i_wh_hpm_chk.events_now[wh_pkg::EV_INTERRUPT];
   // The counter check's event increments, likewise.
   assign perf.rst = trace.rst;
-  assign perf.inc = dut.perf_merged.inc;
+  assign perf.inc = dut.u_hpm.i_wh_hpm_chk.events_now;
 
   wh_core dut (
       .clk_i                (clk),

@@ -1,28 +1,31 @@
 // Performance monitor: mcycle, minstret and HpmCounters programmable counters
-// (mhpmcounter3.., selected by mhpmevent3..). Each cycle a counter takes the increment of the
-// event its selector names (0..CommitWidth from the merged unit vectors), unless its bit of
-// csr_i.inhibit is set (mcountinhibit, all ones in debug mode with dcsr.stopcount) or the
-// selector's MINH, SINH or UINH bit names the privilege of the cycle (Sscofpmf); mcycle takes
-// one, minstret the retirements of the cycle. Latency: the increments of cycle C are
-// registered and added in C+1, so that the commit decision and the event sources do not
-// reach the 64-bit adders; the value read (and the base of the next count) is the register
-// plus its pending increment, which holds every event up to C-1 exactly as if added in C-1.
-// A programmable counter that wraps to zero sets its selector's OF bit (one cycle after its
-// events); if OF was clear, csr_i.ovf_set requests the counter-overflow interrupt (LCOFIP)
-// in the same cycle.
-// Read: csr_i.rd_addr is answered in the same cycle for the machine counters (0xB00..0xB1F),
-// their user aliases (0xC00..0xC1F without time) and the selectors (0x323..0x33F);
-// counters and selectors beyond the implemented ones read zero. Write: applied at the end of
-// the cycle of wr_valid and taking the place of that cycle's increment.
+// (mhpmcounter3.., selected by mhpmevent3..) over the event vectors of NumSources units.
+// Input stage: every unit's vector is registered at the input (an event of cycle C is in
+// src_q in C+1), so no unit logic reaches the sum; the vectors are summed event by event in
+// C+1, where each counter registers the increment of its event (inc_q), gated by its bit of
+// mcountinhibit (all ones in debug mode with dcsr.stopcount) and the selector's MINH, SINH or
+// UINH bit as they were in C-1 (a unit reports a retirement's events the cycle after it), and
+// adds it in C+2. minstret takes csr_i.instret (the commit broadcast's retirements, gated
+// likewise) registered; mcycle one a cycle. Read: csr_i.rd_addr is answered in the same cycle
+// for the machine counters (0xB00..0xB1F), their user aliases (0xC00..0xC1F without time) and
+// the selectors (0x323..0x33F): the register plus every pending increment, so a read in cycle
+// R counts every event reported up to R-1; counters and selectors beyond the implemented ones
+// read zero. Write: applied at the end of the cycle W of wr_valid; it replaces the increments
+// of W (mcycle), of the retirements of W (minstret), and of the events reported in W-1..W+1
+// (programmable counters). A counter that wraps to zero sets its selector's OF bit (two cycles
+// after its events); if OF was clear, csr_i.ovf_set requests LCOFIP in the same cycle.
 module wh_hpm
   import wh_pkg::*;
   import wh_cfg_pkg::*;
   import wh_csr_pkg::*;
-(
-    input logic              clk_i,
-    input logic              rst_i,
-          wh_hpm_if.hpm      csr_i,    // counter access from the CSR file
-          wh_perf_if.monitor events_i  // merged events of all units
+#(
+    parameter int unsigned NumSources = 1  // event vectors summed by the input stage
+) (
+    input logic                          clk_i,
+    input logic                          rst_i,
+          wh_hpm_if.hpm                  csr_i,    // counter access from the CSR file
+    // Event vectors, one per unit: the increment of each event in this cycle
+    input perf_inc_t    [NumSources-1:0] events_i
 );
 
   localparam int unsigned InhibitCy = 0;
@@ -30,8 +33,44 @@ module wh_hpm
   localparam int unsigned FirstHpm = 3;
   localparam int unsigned EventBits = $bits(perf_event_e);
 
-  if (FirstHpm + HpmCounters > 32) begin : gen_count_check
-    $error("wh_hpm: at most 29 programmable counters");
+  if (FirstHpm + HpmCounters > 32 || NumSources < 1) begin : gen_count_check
+    $error("wh_hpm: at most 29 programmable counters and at least one event source");
+  end
+
+  // ------------------------------------------------------------------------------------
+  // Input stage: the units' vectors registered, then summed event by event. Each event has
+  // one owning unit, but the sum keeps the count right should two units drive it.
+  // ------------------------------------------------------------------------------------
+  perf_inc_t [NumSources-1:0] src_q;
+  perf_inc_t                  merged;  // events of the previous cycle
+  logic      [          31:0] inhibit_q;  // mcountinhibit of the previous cycle
+  logic      [          31:0] inhibit_q2;  // ... and of the cycle before
+  priv_e                      priv_q;  // privilege of the previous cycle
+  priv_e                      priv_q2;  // ... and of the cycle before
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      src_q      <= '0;
+      inhibit_q  <= '1;
+      inhibit_q2 <= '1;
+      priv_q     <= PRIV_M;
+      priv_q2    <= PRIV_M;
+    end else begin
+      src_q      <= events_i;
+      inhibit_q  <= csr_i.inhibit;
+      inhibit_q2 <= inhibit_q;
+      priv_q     <= csr_i.priv;
+      priv_q2    <= priv_q;
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < NumPerfEvents; e++) begin
+      merged[e] = '0;
+      for (int u = 0; u < NumSources; u++) begin
+        merged[e] = merged[e] + src_q[u][e];
+      end
+    end
   end
 
   xlen_t                                  mcycle_q;
@@ -69,22 +108,37 @@ module wh_hpm
                       ((csr_i.rd_addr[11:5] == CSR_CYCLE[11:5]) && (idx != 5'd1));
   assign is_event = (csr_i.rd_addr[11:5] == CSR_MCOUNTINHIBIT[11:5]) && (idx >= 5'd3);
 
+  // A counter read adds its pending increments to the register after the counter is
+  // selected, so one adder serves every counter.
+  xlen_t                        rd_base;
+  logic  [            3:0]      rd_pend;
+  logic  [HpmCounters-1:0][2:0] inc_d;  // increments registered at the end of this cycle
+  logic  [HpmCounters-1:0][2:0] inc_q;  // increments added at the end of this cycle
+  logic                         cycle_inc_q;  // pending increments of mcycle and minstret
+  logic  [            2:0]      instret_inc_q;
+
+  xlen_t                        rd_sel;
+
   always_comb begin
-    csr_i.rd_hit  = is_event || (is_counter && (idx != 5'd1));
-    csr_i.rd_data = '0;
-    if (is_counter) begin
-      if (idx == 5'd0) begin
-        csr_i.rd_data = mcycle;
-      end else if (idx == 5'd2) begin
-        csr_i.rd_data = minstret;
-      end
+    csr_i.rd_hit = is_event || (is_counter && (idx != 5'd1));
+    rd_base      = '0;
+    rd_pend      = '0;
+    rd_sel       = '0;
+    if (idx == 5'd0) begin
+      rd_base = mcycle_q;
+      rd_pend = 4'(cycle_inc_q);
+    end else if (idx == 5'd2) begin
+      rd_base = minstret_q;
+      rd_pend = 4'(instret_inc_q);
     end
     for (int i = 0; i < HpmCounters; i++) begin
       if (idx == 5'(FirstHpm + i)) begin
-        if (is_counter) csr_i.rd_data = counter[i];
-        if (is_event) csr_i.rd_data = selector(i);
+        rd_base = counter_q[i];
+        rd_pend = 4'(inc_q[i]) + 4'(inc_d[i]);
+        rd_sel  = selector(i);
       end
     end
+    csr_i.rd_data = is_event ? rd_sel : is_counter ? rd_base + 64'(rd_pend) : '0;
   end
 
   // ------------------------------------------------------------------------------------
@@ -98,22 +152,26 @@ module wh_hpm
   assign wr_counter = csr_i.wr_valid && (csr_i.wr_addr[11:5] == CSR_MCYCLE[11:5]);
   assign wr_event   = csr_i.wr_valid && (csr_i.wr_addr[11:5] == CSR_MCOUNTINHIBIT[11:5]);
 
-  logic       wr_mcycle;
-  logic       wr_minstret;
-  logic       cycle_inc_q;  // pending increments, added in the next cycle
-  logic [2:0] instret_inc_q;
+  logic wr_mcycle;
+  logic wr_minstret;
+  logic wr_minstret_q;  // the writing instruction's retirement arrives a cycle later
 
   assign wr_mcycle   = wr_counter && (widx == 5'd0);
   assign wr_minstret = wr_counter && (widx == 5'd2);
 
-  // A write takes the place of its cycle's increment.
+  // A write takes the place of its cycle's increment. csr_i.instret carries the retirements
+  // decided in the previous cycle, so it is gated by the inhibit bit of that cycle, and the
+  // writing instruction's own retirement comes in the cycle after the write.
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
       cycle_inc_q   <= 1'b0;
       instret_inc_q <= '0;
+      wr_minstret_q <= 1'b0;
     end else begin
-      cycle_inc_q   <= !csr_i.inhibit[InhibitCy] && !wr_mcycle;
-      instret_inc_q <= (csr_i.inhibit[InhibitIr] || wr_minstret) ? 3'd0 : csr_i.instret;
+      cycle_inc_q <= !csr_i.inhibit[InhibitCy] && !wr_mcycle;
+      instret_inc_q <= (inhibit_q[InhibitIr] || wr_minstret || wr_minstret_q) ? 3'd0 :
+                       csr_i.instret;
+      wr_minstret_q <= wr_minstret;
     end
   end
 
@@ -140,10 +198,12 @@ module wh_hpm
     end
   end
 
-  // Privilege filter of each selector for the privilege of this cycle.
+  // Privilege filter of each selector. A unit reports an event of a retirement (or of a
+  // classified slot) in the cycle after it, so the events of cycle C are filtered with the
+  // privilege and mcountinhibit of C-1: those the retiring instruction had.
   logic [HpmCounters-1:0] mode_inhibit;
   always_comb begin
-    unique case (csr_i.priv)
+    unique case (priv_q2)
       PRIV_M:  mode_inhibit = minh_q;
       PRIV_S:  mode_inhibit = sinh_q;
       default: mode_inhibit = uinh_q;
@@ -152,28 +212,37 @@ module wh_hpm
 
   for (genvar i = 0; i < HpmCounters; i++) begin : gen_counter
     logic [2:0] inc;
-    logic [2:0] inc_q;  // pending increment, counted in the cycle of its events
     logic       count_en;
     logic       wr_this_counter;
+    logic       wr_this_counter_q;  // the two cycles after a write of the counter
+    logic       wr_this_counter_q2;
     logic       wr_this_event;
     logic       carry;
 
-    assign inc = (event_q[i] < EventBits'(NumPerfEvents)) ? events_i.inc[event_q[i]] : 3'd0;
-    assign count_en = !csr_i.inhibit[FirstHpm+i] && !mode_inhibit[i];
+    assign inc = (event_q[i] < EventBits'(NumPerfEvents)) ? merged[event_q[i]] : 3'd0;
+    assign count_en = !inhibit_q2[FirstHpm+i] && !mode_inhibit[i];
     assign wr_this_counter = wr_counter && (widx == 5'(FirstHpm + i));
     assign wr_this_event = wr_event && (widx == 5'(FirstHpm + i));
+    // A write in cycle W replaces the events of W-1 (pending), W and W+1 (the writing
+    // instruction's own retirement is reported in W+1).
+    assign inc_d[i] = (count_en && !wr_this_counter && !wr_this_counter_q && !wr_this_counter_q2)
+        ? inc : 3'd0;
 
     always_ff @(posedge clk_i) begin
       if (rst_i) begin
-        inc_q <= '0;
+        inc_q[i]           <= '0;
+        wr_this_counter_q  <= 1'b0;
+        wr_this_counter_q2 <= 1'b0;
       end else begin
-        inc_q <= (count_en && !wr_this_counter) ? inc : 3'd0;
+        inc_q[i]           <= inc_d[i];
+        wr_this_counter_q  <= wr_this_counter;
+        wr_this_counter_q2 <= wr_this_counter_q;
       end
     end
 
     // The pending increment wraps the counter in this cycle; a write now does not undo it,
     // as its events came before the write.
-    assign {carry, counter[i]} = {1'b0, counter_q[i]} + 65'(inc_q);
+    assign {carry, counter[i]} = {1'b0, counter_q[i]} + 65'(inc_q[i]);
     assign overflow[i] = carry;
 
     always_ff @(posedge clk_i) begin
@@ -181,7 +250,7 @@ module wh_hpm
         counter_q[i] <= '0;
       end else if (wr_this_counter) begin
         counter_q[i] <= csr_i.wr_data;
-      end else if (inc_q != '0) begin
+      end else if (inc_q[i] != '0) begin
         counter_q[i] <= counter[i];
       end
     end

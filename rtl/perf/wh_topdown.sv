@@ -5,10 +5,13 @@
 // it had), memory bound or core bound (empty while rename held instructions it could not
 // take: memory bound when the ROB head is a load or store that does not retire this cycle or
 // rename waits for load or store queue entries, core bound otherwise).
-// Inputs are the interface signals between decode, rename, the ROB and the load-store unit.
-// Latency: the increments of cycle C reach the monitor in C+1 (registered), so that the
-// counters' adders see flops; over a window opened and closed by one mcountinhibit write
-// each, the five categories still add up to DecodeWidth x mcycle exactly.
+// Inputs are the interface signals between decode, rename, the ROB and the load-store unit,
+// registered at the input, so that no rename, kill or commit logic reaches the
+// classification; the ROB head signals are the commit broadcast's (the head and the
+// retirement of slot 0 decided in the previous cycle). Latency: the slots of cycle C are
+// classified in C+1 and given to the monitor, which registers them at its input; over a
+// window opened and closed by one mcountinhibit write each, the five categories still add up
+// to DecodeWidth x mcycle exactly.
 module wh_topdown
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -41,19 +44,51 @@ module wh_topdown
   typedef logic [IncWidth-1:0] inc_t;
 
   // ------------------------------------------------------------------------------------
+  // Input registers: the signals of the previous cycle
+  // ------------------------------------------------------------------------------------
+  logic                   decode_valid_q;
+  logic                   decode_ready_q;
+  logic [DecodeWidth-1:0] dispatch_q;
+  logic                   kill;
+  logic                   head_valid_q;
+  logic                   head_mem_q;
+  logic                   head_retire_q;
+  logic                   lsq_stall_q;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      decode_valid_q <= 1'b0;
+      decode_ready_q <= 1'b0;
+      dispatch_q     <= '0;
+      kill           <= 1'b0;
+      head_valid_q   <= 1'b0;
+      head_mem_q     <= 1'b0;
+      head_retire_q  <= 1'b0;
+      lsq_stall_q    <= 1'b0;
+    end else begin
+      decode_valid_q <= decode_valid_i;
+      decode_ready_q <= decode_ready_i;
+      dispatch_q     <= dispatch_i;
+      kill           <= br_kill_i || flush_all_i;
+      head_valid_q   <= head_valid_i;
+      head_mem_q     <= head_mem_i;
+      head_retire_q  <= head_retire_i;
+      lsq_stall_q    <= lsq_stall_i;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------
   // Recovery state: from a kill or flush until rename holds an instruction again. Decode
   // drops its group on either, so the first valid group after it is of the new path.
   // ------------------------------------------------------------------------------------
   logic recovery_q;
   logic recovery_d;
-  logic kill;
   logic has_work;
   logic in_recovery;
 
-  assign kill        = br_kill_i || flush_all_i;
-  assign has_work    = decode_valid_i;
+  assign has_work    = decode_valid_q;
   assign in_recovery = kill || (recovery_q && !has_work);
-  assign recovery_d  = kill || (recovery_q && !has_work);
+  assign recovery_d  = in_recovery;
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
@@ -64,7 +99,7 @@ module wh_topdown
   end
 
   // ------------------------------------------------------------------------------------
-  // Slot classification of this cycle
+  // Slot classification of the registered cycle
   // ------------------------------------------------------------------------------------
   inc_t n_disp;
   inc_t n_empty;
@@ -75,70 +110,46 @@ module wh_topdown
   always_comb begin
     n_disp = '0;
     for (int j = 0; j < DecodeWidth; j++) begin
-      n_disp = n_disp + inc_t'(dispatch_i[j]);
+      n_disp = n_disp + inc_t'(dispatch_q[j]);
     end
   end
 
   assign n_empty = inc_t'(DecodeWidth) - n_disp;
-  assign fire    = dispatch_i[0];
+  assign fire    = dispatch_q[0];
   // Rename took nothing of the group it held, or ended its run before the end of the group.
-  assign backend = has_work && (fire ? !decode_ready_i : 1'b1);
-  assign memory  = lsq_stall_i || (head_valid_i && head_mem_i && !head_retire_i);
+  assign backend = has_work && (fire ? !decode_ready_q : 1'b1);
+  assign memory  = lsq_stall_q || (head_valid_q && head_mem_q && !head_retire_q);
 
-  inc_t rec_d;
-  inc_t fe_d;
-  inc_t mem_d;
-  inc_t core_d;
+  inc_t rec_inc;
+  inc_t fe_inc;
+  inc_t mem_inc;
+  inc_t core_inc;
 
   always_comb begin
-    rec_d  = '0;
-    fe_d   = '0;
-    mem_d  = '0;
-    core_d = '0;
+    rec_inc  = '0;
+    fe_inc   = '0;
+    mem_inc  = '0;
+    core_inc = '0;
     if (in_recovery) begin
-      rec_d = n_empty;
+      rec_inc = n_empty;
     end else if (!backend) begin
-      fe_d = n_empty;
+      fe_inc = n_empty;
     end else if (memory) begin
-      mem_d = n_empty;
+      mem_inc = n_empty;
     end else begin
-      core_d = n_empty;
+      core_inc = n_empty;
     end
   end
 
-  // ------------------------------------------------------------------------------------
-  // Registered increments
-  // ------------------------------------------------------------------------------------
-  inc_t disp_q;
-  inc_t rec_q;
-  inc_t fe_q;
-  inc_t mem_q;
-  inc_t core_q;
-
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      disp_q <= '0;
-      rec_q  <= '0;
-      fe_q   <= '0;
-      mem_q  <= '0;
-      core_q <= '0;
-    end else begin
-      disp_q <= n_disp;
-      rec_q  <= rec_d;
-      fe_q   <= fe_d;
-      mem_q  <= mem_d;
-      core_q <= core_d;
-    end
-  end
-
+  // The monitor registers the increments at its input.
   always_comb begin
     perf_o.inc                      = '0;
-    perf_o.inc[EV_TD_DISPATCHED]    = disp_q;
-    perf_o.inc[EV_TD_RECOVERY]      = rec_q;
-    perf_o.inc[EV_TD_FRONTEND]      = fe_q;
-    perf_o.inc[EV_TD_MEMORY]        = mem_q;
-    perf_o.inc[EV_TD_CORE]          = core_q;
-    perf_o.inc[EV_TD_DISP_RECOVERY] = disp_q + rec_q;
+    perf_o.inc[EV_TD_DISPATCHED]    = n_disp;
+    perf_o.inc[EV_TD_RECOVERY]      = rec_inc;
+    perf_o.inc[EV_TD_FRONTEND]      = fe_inc;
+    perf_o.inc[EV_TD_MEMORY]        = mem_inc;
+    perf_o.inc[EV_TD_CORE]          = core_inc;
+    perf_o.inc[EV_TD_DISP_RECOVERY] = n_disp + rec_inc;
   end
 
 endmodule

@@ -124,8 +124,8 @@ module wh_core
     output logic [              63:0]       trace_mem_data_o,
     output logic [               1:0]       trace_mem_size_o,
     // Instruction trace ingress port of "Efficient Trace for RISC-V" (multiple retirement:
-    // CommitWidth blocks a cycle, block 0 the oldest; registered, two cycles after retirement;
-    // widths of wh_etrace_pkg)
+    // CommitWidth blocks a cycle, block 0 the oldest; registered, three cycles after the
+    // commit decision; widths of wh_etrace_pkg)
     output logic [   CommitWidth-1:0][ 3:0] etrace_itype_o,
     output logic [   CommitWidth-1:0][ 3:0] etrace_iretire_o,
     output logic [   CommitWidth-1:0]       etrace_ilastsize_o,
@@ -218,18 +218,18 @@ module wh_core
   // Signals of the shared definitions that their units do not drive yet, held at their
   // inactive values: no MOP lookup (decode looks the table up itself), no pair attach, no
   // branch masks (every unit kills by the ROB-identifier compare).
-  assign mop_lookup.req        = 1'b0;
-  assign mop_lookup.blk_pc     = '0;
-  assign mop_lookup.hit        = 1'b0;
-  assign mop_lookup.ptrs       = '0;
-  assign dispatch.attach_valid = '0;
-  assign dispatch.attach_tail  = '0;
+  assign mop_lookup.req            = 1'b0;
+  assign mop_lookup.blk_pc         = '0;
+  assign mop_lookup.hit            = 1'b0;
+  assign mop_lookup.ptrs           = '0;
+  assign dispatch.attach_valid     = '0;
+  assign dispatch.attach_tail      = '0;
   assign dispatch.attach_src_valid = '0;
   assign dispatch.attach_src_tag   = '0;
   assign dispatch.attach_src_ready = '0;
-  assign lsq_alloc.br_mask     = '0;
-  assign flush.kill_mask       = '0;
-  assign flush.resolve_mask    = '0;
+  assign lsq_alloc.br_mask         = '0;
+  assign flush.kill_mask           = '0;
+  assign flush.resolve_mask        = '0;
   wh_mem_if dbg_sba ();  // debug module system bus access
   wh_bus_err_if dcache_bus_err ();  // data cache to bus interface (merged there with its own)
   wh_bus_err_if bus_err ();  // bus interface to the CSR file (bus-error record)
@@ -246,7 +246,7 @@ module wh_core
   wh_perf_if rob_perf ();
   wh_perf_if biu_perf ();
   wh_perf_if topdown_perf ();
-  wh_perf_if perf_merged ();
+  localparam int unsigned NumPerfSources = 12;  // the vectors above, summed by the monitor
 
   // ---------------------------------------------------------------------------------------
   // Resets and platform time
@@ -531,25 +531,6 @@ module wh_core
       .trig_o         (trig_cfg)
   );
 
-  // Each event has one owning unit, which sums its own sources; the merge adds the units'
-  // vectors event by event, so an event that two units were to drive would still count both.
-  always_comb begin
-    for (int e = 0; e < NumPerfEvents; e++) begin
-      perf_merged.inc[e] = fetch_perf.inc[e]
-                         + icache_perf.inc[e]
-                         + decode_perf.inc[e]
-                         + rename_perf.inc[e]
-                         + sched_perf.inc[e]
-                         + exec_perf.inc[e]
-                         + lsu_perf.inc[e]
-                         + dcache_perf.inc[e]
-                         + mmu_perf.inc[e]
-                         + rob_perf.inc[e]
-                         + biu_perf.inc[e]
-                         + topdown_perf.inc[e];
-    end
-  end
-
   // Top-down slot accounting from the signals between decode, rename, the ROB and the LSU.
   wh_topdown u_topdown (
       .clk_i         (clk_i),
@@ -566,11 +547,28 @@ module wh_core
       .perf_o        (topdown_perf)
   );
 
-  wh_hpm u_hpm (
-      .clk_i   (clk_i),
-      .rst_i   (hart_rst),
-      .csr_i   (hpm),
-      .events_i(perf_merged)
+  // Each event has one owning unit, which sums its own sources; the monitor registers every
+  // unit's vector at its input and adds them event by event.
+  wh_hpm #(
+      .NumSources(NumPerfSources)
+  ) u_hpm (
+      .clk_i(clk_i),
+      .rst_i(hart_rst),
+      .csr_i(hpm),
+      .events_i({
+        fetch_perf.inc,
+        icache_perf.inc,
+        decode_perf.inc,
+        rename_perf.inc,
+        sched_perf.inc,
+        exec_perf.inc,
+        lsu_perf.inc,
+        dcache_perf.inc,
+        mmu_perf.inc,
+        rob_perf.inc,
+        biu_perf.inc,
+        topdown_perf.inc
+      })
   );
 
   // ---------------------------------------------------------------------------------------

@@ -1,7 +1,8 @@
-// Checker for wh_topdown, bound to the module type: every cycle the registered slot counts add
-// up to DecodeWidth, at most one empty-slot category is non-zero, the combined event is the
-// sum of dispatched and recovery slots, and rename dispatches nothing in a kill or flush cycle
-// (the recovery accounting relies on it). Cover points: each category counts at least once.
+// Checker for wh_topdown, bound to the module type: every cycle the slot counts of the
+// classified (registered) cycle add up to DecodeWidth, at most one empty-slot category is
+// non-zero, the combined event is the sum of dispatched and recovery slots, and rename
+// dispatched nothing in a kill or flush cycle (the recovery accounting relies on it). Cover
+// points: each category counts at least once.
 module wh_topdown_chk
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -10,11 +11,11 @@ module wh_topdown_chk
     input logic                   rst_i,
     input logic                   kill,
     input logic [DecodeWidth-1:0] dispatch,
-    input logic [            2:0] disp_q,
-    input logic [            2:0] rec_q,
-    input logic [            2:0] fe_q,
-    input logic [            2:0] mem_q,
-    input logic [            2:0] core_q,
+    input logic [            2:0] disp_inc,
+    input logic [            2:0] rec_inc,
+    input logic [            2:0] fe_inc,
+    input logic [            2:0] mem_inc,
+    input logic [            2:0] core_inc,
     input logic [            2:0] disp_rec_inc
 );
 
@@ -29,28 +30,28 @@ module wh_topdown_chk
   end
 
   logic [4:0] sum;
-  assign sum = 5'(disp_q) + 5'(rec_q) + 5'(fe_q) + 5'(mem_q) + 5'(core_q);
+  assign sum = 5'(disp_inc) + 5'(rec_inc) + 5'(fe_inc) + 5'(mem_inc) + 5'(core_inc);
 
   TdSlotsAddUp_A :
   assert property (@(posedge clk_i) disable iff (rst_i) started_q |-> (sum == 5'(DecodeWidth)));
   TdOneEmptyCategory_A :
   assert property (@(posedge clk_i) disable iff (rst_i) $countones(
-      {rec_q != 0, fe_q != 0, mem_q != 0, core_q != 0}
+      {rec_inc != 0, fe_inc != 0, mem_inc != 0, core_inc != 0}
   ) <= 1);
   TdDispRecovery_A :
-  assert property (@(posedge clk_i) disable iff (rst_i) disp_rec_inc == 3'(disp_q + rec_q));
+  assert property (@(posedge clk_i) disable iff (rst_i) disp_rec_inc == 3'(disp_inc + rec_inc));
   TdNoDispatchOnKill_A :
   assert property (@(posedge clk_i) disable iff (rst_i) kill |-> (dispatch == '0));
 
   TdDispatched_C :
-  cover property (@(posedge clk_i) disable iff (rst_i) disp_q != 0);
+  cover property (@(posedge clk_i) disable iff (rst_i) disp_inc != 0);
   TdRecovery_C :
-  cover property (@(posedge clk_i) disable iff (rst_i) rec_q != 0);
+  cover property (@(posedge clk_i) disable iff (rst_i) rec_inc != 0);
   TdFrontend_C :
-  cover property (@(posedge clk_i) disable iff (rst_i) fe_q != 0);
+  cover property (@(posedge clk_i) disable iff (rst_i) fe_inc != 0);
   TdMemory_C :
-  cover property (@(posedge clk_i) disable iff (rst_i) mem_q != 0);
+  cover property (@(posedge clk_i) disable iff (rst_i) mem_inc != 0);
   TdCore_C :
-  cover property (@(posedge clk_i) disable iff (rst_i) core_q != 0);
+  cover property (@(posedge clk_i) disable iff (rst_i) core_inc != 0);
 
 endmodule
