@@ -196,7 +196,9 @@ record.
 Commit trace
 ============
 
-One retirement group per cycle, registered: for each retired instruction its PC, encoding,
+One retirement group per cycle, registered (in cycle C+2 for a retirement decided in cycle C:
+the ROB registers its commit decision, and the trace register takes the registered
+retirements): for each retired instruction its PC, encoding,
 whether it is compressed, its E-Trace ``itype`` (0 none, 4 not-taken branch, 5 taken
 branch), and the destination register it writes (its number; register values are not
 carried); per group the number retired, the privilege, a trap with
@@ -215,7 +217,7 @@ Instruction trace port
 ``etrace_*``: the instruction trace ingress port of "Efficient Trace for RISC-V" (chapter
 "Hart to encoder interface", section "Instruction Trace Interface"), for a trace encoder of
 that specification. It carries the same retirements as the commit trace, one cycle later (in
-cycle C+2 for a retirement in cycle C), in the core clock domain, from registers. There is no
+cycle C+3 for a retirement decided in cycle C), in the core clock domain, from registers. There is no
 valid and no handshake: a cycle whose blocks all have ``iretire`` = 0 and ``itype`` = 0 is
 idle, and an encoder takes every other cycle as it comes.
 

@@ -4,8 +4,9 @@ Performance monitor
 ``wh_hpm`` (``rtl/perf/``) implements ``mcycle``, ``minstret`` and HpmCounters (8)
 programmable counters ``mhpmcounter3`` .. ``mhpmcounter10`` with their selectors
 ``mhpmevent3`` .. ``mhpmevent10``. Every unit drives a ``wh_perf_if`` vector with the per-cycle
-increment (0..CommitWidth) of the events it owns; ``wh_core`` adds the vectors event by event
-into ``events_i``. ``wh_topdown`` (same folder) owns the top-down slot events.
+increment (0..CommitWidth) of the events it owns; ``wh_core`` gives the twelve vectors to the
+monitor as ``events_i``, whose input stage registers each of them and adds them event by event.
+``wh_topdown`` (same folder) owns the top-down slot events.
 
 Interfaces
 ----------
@@ -13,27 +14,42 @@ Interfaces
 * ``csr_i`` (``wh_hpm_if.hpm``): read of the address ``rd_addr`` in the same cycle
   (``rd_data``, ``rd_hit``), a write ``wr_valid``/``wr_addr``/``wr_data`` applied at the end of
   the cycle (the CSR file raises it when the CSR instruction commits), ``instret`` (the
-  retirements of the cycle) and ``inhibit`` (``mcountinhibit``, held in the CSR file; all ones
-  in debug mode when ``dcsr.stopcount`` is set, which stops every counter).
-* ``events_i`` (``wh_perf_if.monitor``): merged increments.
+  retirements of the commit broadcast, decided in the previous cycle), ``inhibit``
+  (``mcountinhibit``, held in the CSR file; all ones in debug mode when ``dcsr.stopcount`` is
+  set, which stops every counter) and ``priv``.
+* ``events_i`` (``perf_inc_t [NumSources-1:0]``): the units' vectors, in any order; a vector
+  may come from combinational logic of its unit.
 
 Function and timing
 -------------------
 
-Each cycle ``mcycle`` adds 1, ``minstret`` adds ``instret``, and counter N adds the increment
-of the event ``mhpmeventN`` names, each unless its ``mcountinhibit`` bit is set. A write takes
-the place of that cycle's increment. The increment of cycle C (the selected event's value,
-already filtered by ``mcountinhibit``, the selector's privilege bits and a write of the
-counter in C) is registered and added in C+1, so that neither the commit decision nor any
-event source reaches a 64-bit adder in its own cycle; a read returns the counter register
-plus its pending increment (the same adder), which is the value the counter would have had
-with the events added in their own cycle, so reads and writes behave as before. A counter
-that wraps sets its OF bit, and raises the overflow interrupt, one cycle after the events
-that wrapped it. A selector written with a value that names no event is
-stored as 0 (counts nothing). The monitor answers for the machine counters (0xB00..0xB1F), the
-user aliases (0xC00..0xC1F except ``time``, which the CSR file answers from the platform) and
-the selectors (0x323..0x33F); counters and selectors 11..31 read zero and ignore writes. The
-CSR file applies the privilege and ``mcounteren``/``scounteren`` checks before a read.
+Performance events ("Timing rules that cross units" in the architecture document): the
+monitor takes every event from flops. An event a unit reports in cycle C is in the input
+register in C+1; there the vectors are summed event by event, each counter selects its event
+and gates it, and the increment is registered; it is added in C+2. So no kill, commit or unit
+logic reaches the sum, and neither the sum nor the selection reaches a 64-bit adder in its own
+cycle. The ROB reports retirements, exceptions and interrupts from its commit broadcast (the
+cycle after the decision), and the top-down block classifies the slots of a cycle in the next
+one, so the gates of an event reported in C are ``mcountinhibit`` and the privilege of C-1:
+those of the retiring instruction (the mode filters of Sscofpmf and a ``mcountinhibit`` write
+count an instruction as they did when the counter added events in their own cycle).
+
+``mcycle`` adds 1 each cycle, unless inhibited, one cycle after it; ``minstret`` adds
+``instret`` (registered, gated by the previous cycle's inhibit bit). A read returns the register
+plus every pending increment (the registered one and the one being registered, for a
+programmable counter), so a read in cycle R counts every event reported up to R-1: software
+sees each event in the cycle after its unit reports it, as when the counters added the events
+of a cycle in the next. A write in cycle W replaces: for ``mcycle`` the increment of W; for
+``minstret`` the retirements decided in W (the writing instruction's own); for a programmable
+counter the events reported in W-1, W and W+1 (its own retirement is reported in W+1), so an
+hpm counter counting ``EV_CYCLES`` reads the value written plus R-W-2, ``mcycle`` the value
+written plus R-W-1. A counter that wraps sets its OF bit, and raises the overflow interrupt,
+two cycles after the events that wrapped it (``mcycle`` and ``minstret`` have no OF bit). A
+selector written with a value that names no event is stored as 0 (counts nothing). The monitor
+answers for the machine counters (0xB00..0xB1F), the user aliases (0xC00..0xC1F except
+``time``, which the CSR file answers from the platform) and the selectors (0x323..0x33F);
+counters and selectors 11..31 read zero and ignore writes. The CSR file applies the privilege
+and ``mcounteren``/``scounteren`` checks before a read.
 
 The event numbers are the values of ``wh_pkg::perf_event_e``; ``doc/registers.rst`` lists
 them and ``sw/include/wh_csr.h`` gives them to software.
@@ -42,7 +58,11 @@ Structures
 ----------
 
 Ten 64-bit counters and eight 7-bit selectors with their OF, MINH, SINH and UINH bits in
-flops, one 64-bit incrementer per counter. The same in both configurations. Counter-overflow
+flops, one 64-bit incrementer per counter; one 64-bit adder for reads (the pending increments
+of the counter read); the input register, 12 vectors of 60 3-bit increments (2,160 flops; the
+bits of events a unit does not own are constant zero and are removed by synthesis where the
+unit's outputs are known), the previous two cycles' ``mcountinhibit`` and privilege, and a
+3-bit increment register per programmable counter. The same in both configurations. Counter-overflow
 interrupts and privilege-mode filters (Sscofpmf): the register reference.
 
 Top-down slot accounting (wh_topdown)
@@ -51,7 +71,8 @@ Top-down slot accounting (wh_topdown)
 ``wh_topdown`` classifies the DecodeWidth dispatch slots of every cycle into dispatched,
 recovery, front-end bound, memory bound and core bound (definitions and formulas: the register
 reference, "Top-down accounting"). It reads only signals that already pass between units in
-``wh_core``:
+``wh_core``, and registers all of them at its input, so that the classification of the slots
+of cycle C is made in C+1 from flops:
 
 .. list-table::
    :header-rows: 1
@@ -81,13 +102,17 @@ group on either, so that instruction is of the new path). The empty slots of a c
 recovery slots when the cycle has a kill or flush or the flag is set and rename holds nothing;
 otherwise front-end bound when rename holds nothing or takes the last slots of its group;
 otherwise (rename holds instructions it did not take) memory bound when the head waits on a
-load or store or rename waits on the LQ or SQ, core bound if not. The five counts (and their
-sum ``EV_TD_DISP_RECOVERY``) are registered before they reach the counters: the slots of cycle
-C reach the monitor in C+1 and its counters in C+2. Exactly one category takes the empty slots, so the five add up to W each
-cycle; the bound checker (``dv/assertions/perf/``) asserts that every cycle, that rename
-dispatches nothing in a kill or flush cycle, and covers each category.
+load or store or rename waits on the LQ or SQ, core bound if not. The head signals are the
+commit broadcast's: the head at the end of the previous cycle and slot 0 of the retirements
+decided then, so "the head waits" is judged on the head one cycle before the rename signals
+it is combined with. The five counts (and their sum ``EV_TD_DISP_RECOVERY``) of the slots of
+cycle C reach the monitor in C+1, which registers them at its input, and its counters in C+3.
+Exactly one category takes the empty slots, so the five add up to W each cycle; the bound
+checker (``dv/assertions/perf/``) asserts that every cycle, that rename dispatched nothing in a
+kill or flush cycle, and covers each category.
 
-Structures: a recovery flag and five 3-bit registers; a popcount of the dispatch slots.
+Structures: the input registers (about 12 flops), a recovery flag; a popcount of the dispatch
+slots.
 
 Limits of the classification, as built: the slots left after rename splits a group (a
 serialising instruction ends its run) are counted front-end bound in the cycle rename takes

@@ -77,6 +77,23 @@ Pipeline and timing
   again, so no multiplexer sits between the RAM outputs and the commit decision. Only entries
   done at allocation (system instructions, fetch and decode exceptions) can be held by this,
   by one cycle, when the ROB was empty.
+* Commit broadcast: retirement and the trap decision of cycle C are combinational from the
+  head slots and registered (``wh_rob``'s broadcast register); every field of ``commit_o``
+  shows in C+1 the retirements decided in C, in the same cycle as the ``flush_all`` and the
+  commit redirect (with its target) of that decision, so a consumer applies the retirements
+  before, or together with, the flush that follows them. ``commit_o.head_id`` and
+  ``head_valid`` come from flops: the head at the end of C (after the retirements of C), valid
+  when the ROB was not empty (the occupancy and the trigger mark of the head entry are
+  registered from their next state), so a head operation of another unit starts no earlier
+  than the cycle after its instruction became the head. The per-slot fields are loaded every
+  cycle the ROB holds an instruction (they are the head entries of C, retiring or not), so
+  ``is_load[0]``/``is_store[0]`` with ``valid[0]`` tell that the head of C did not retire.
+  Consumers, as checked at the top level: rename's committed map and free list take the
+  broadcast's retirements in the flush cycle before the restore (they already did); the store
+  queue keeps a store that commits in the flush cycle; the load queue frees by count; the FTQ
+  restarts a commit redirect after the head counted with the broadcast of the same cycle; the
+  scheduler's CSR-at-head rule and the load-store unit's head operations compare
+  ``head_id``, which was already a flop.
 * Retirement and the trap decision of cycle C are combinational from the head slots. A trap,
   return, refetch or serialising instruction with side effects empties the ROB and updates
   the CSRs at the end of C (the interrupt registers one cycle later, below); the units see
@@ -92,8 +109,12 @@ Pipeline and timing
   interrupts, refetches and serialising instructions restart one cycle later than a
   same-cycle broadcast would; a branch mispredict is redirected from execute and does not
   pass through this path.
-* The performance monitor registers the increments of cycle C and adds them in C+1; a read
-  returns the register plus the pending increment, so software sees the same values. The
+* The performance monitor registers every unit's events at its input and adds them two
+  cycles later (see the performance monitor's page); ``EV_INSTRET``, ``EV_EXCEPTION`` and
+  ``EV_INTERRUPT`` and ``hpm_o.instret`` (``minstret``) come from the broadcast register, one
+  cycle after the decision; a read returns the register plus the pending increments, so
+  software sees the same values (``minstret`` read by a CSR instruction counts every older
+  instruction: the access comes at least three cycles after the last older retirement). The
   interrupt registers (``mip``, ``mie``, ``mideleg``, ``stimecmp``) take a CSR write one cycle
   after its commit, from flops; every such write restarts fetch, so no instruction reads or
   is decided in between. An overflow sets OF and LCOFIP one cycle after the events.
@@ -102,7 +123,11 @@ Pipeline and timing
   two cycles after the FENCE.I requests its clean and again two cycles after its retirement,
   the cycle after its flush broadcast (as before the broadcast was registered, the
   invalidation of the instruction cache and the MOP table follows the flush by one cycle).
-* ``trace_o`` is registered: it shows in C+1 what retired or trapped in C.
+* ``trace_o`` is registered from the broadcast register: it shows in C+2 what retired or
+  trapped in C. The load-store unit's ``store_i`` names the oldest store it has not yet
+  marked committed, which in the broadcast cycle C+1 is the store retiring in the broadcast
+  (the store of C-1 was marked at the end of C), so the trace takes the memory write from it
+  in C+1.
 
 Commit rules
 ------------
@@ -343,9 +368,9 @@ Not built yet and known limits
   The debug program lives in main memory and is fetched and cached like any code.
 * A halt request waits behind a memory access at the head like an interrupt; a load that
   never completes delays the halt.
-* The commit decision is combinational from the head slots in one cycle; it still reaches
-  rename (commit map, free list), the store queue and the trace in that cycle through
-  ``commit_o``, and the CSR file's trap state. The flush and redirect are registered.
+* The commit decision is combinational from the head slots in one cycle and reaches the CSR
+  file's trap state and the ROB's own pointers in that cycle; the units see it only from the
+  broadcast register.
 * FENCE.I costs two cleans: the second (from the retirement pulse, which the instruction
   cache needs) finds few dirty lines but still walks every set on the store port, and a
   FENCE.I soon after waits for it.

@@ -17,10 +17,12 @@ Interfaces
   and the branch type (4 not taken, 5 taken, 0 otherwise); per cycle the trap, interrupt,
   cause, ``tval``, the trap's PC and the privilege.
 * ``asid_i``: ``satp.ASID`` from the CSR file (``wh_ctrl_if.satp`` bits 59:44);
-  ``debug_mode_i``: ``wh_sys_if.halted``. Both are registered here in the cycle the commit
-  trace register loads, so they describe the same retirement cycle: a write of ``satp``
-  retires with the old ASID, the instructions after it (fetched after its flush) carry the
-  new one; DRET is traced in debug mode, a debug-mode entry in the mode it interrupts.
+  ``debug_mode_i``: ``wh_sys_if.halted``. Both are registered here in the cycle of the commit
+  decision and again in the cycle the commit trace register loads (from the commit
+  broadcast, one cycle later), so they describe the same retirement cycle: a write of
+  ``satp`` retires with the old ASID, the instructions after it (fetched after its flush)
+  carry the new one; DRET is traced in debug mode, a debug-mode entry in the mode it
+  interrupts.
 * Outputs: ``itype_o``, ``iretire_o``, ``ilastsize_o``, ``iaddr_o`` per block, ``cause_o``,
   ``tval_o``, ``priv_o``, ``context_o`` per cycle.
 
@@ -51,8 +53,9 @@ Function
 Timing
 ------
 
-The commit trace register loads in the cycle after retirement; the port's registers load one
-cycle later, so the port shows in cycle C+2 what retired in C. ``itype`` and ``iretire`` are
+The ROB registers its commit decision (the commit broadcast, cycle C+1 for a decision in C),
+the commit trace register loads from it in C+1 and shows the retirement in C+2; the port's
+registers load one cycle later, so the port shows in cycle C+3 what retired in C. ``itype`` and ``iretire`` are
 reset and are zero in every cycle without a retirement or trap; the address, size and
 per-cycle fields are loaded only in cycles with one (they hold their value otherwise). There is
 no handshake: an encoder must take a cycle's blocks in that cycle (the specification's optional

@@ -69,9 +69,9 @@ module wh_fetch_ftq
     output logic                          full_o
 );
 
-  ftq_start_t                  start_q    [FtqEntries];
-  ftq_pred_t                   pred_q     [FtqEntries];
-  ftq_decode_t                 dec_q      [FtqEntries];
+  ftq_start_t                  start_q     [FtqEntries];
+  ftq_pred_t                   pred_q      [FtqEntries];
+  ftq_decode_t                 dec_q       [FtqEntries];
 
   ftq_ptr_t                    head_q;
   ftq_ptr_t                    bp_q;
@@ -83,6 +83,7 @@ module wh_fetch_ftq
   ftq_ptr_t                    bp_eff;
   ftq_ptr_t                    if_eff;
   ftq_ptr_t                    head_d;
+  ftq_ptr_t                    commit_head;
   logic        [FtqIdxWidth:0] count;
 
   localparam int unsigned PredAhead = (FtqEntries > 8) ? 8 : FtqEntries;
@@ -104,13 +105,23 @@ module wh_fetch_ftq
   // A redirect names a live entry. A commit redirect taken with an empty ROB carries a stale
   // index, which may even fall in the live range; redirect_head_i marks it, and it restarts
   // after the head, the entry of the last retired instruction, which is where such a redirect
-  // belongs (with an empty ROB nothing retires in that cycle). An index outside the live range
-  // is treated the same way.
+  // belongs. The commit broadcast of the retirements decided with the flush arrives in the
+  // cycle of its redirect, so that head counts this cycle's retirements (commit_head). An
+  // index outside the live range is treated the same way.
+  always_comb begin
+    commit_head = head_q;
+    for (int i = 0; i < CommitWidth; i++) begin
+      if (commit_valid_i[i]) begin
+        commit_head = live_ptr(head_q, commit_idx_i[i]);
+      end
+    end
+  end
+
   assign live_count = bp_q - head_q;
   assign redir_dist = redirect_idx_i - head_q.idx;  // entries from the head, modulo FtqEntries
   assign redir_live = {1'b0, redir_dist} < live_count;
   assign redir_ptr = ftq_ptr_inc(
-      (redir_live && !redirect_head_i) ? live_ptr(head_q, redirect_idx_i) : head_q
+      (redir_live && !redirect_head_i) ? live_ptr(head_q, redirect_idx_i) : commit_head
   );
   assign bp_eff = redirect_i ? redir_ptr : bp_q;
   assign if_eff = redirect_i ? redir_ptr : if_q;
@@ -142,12 +153,7 @@ module wh_fetch_ftq
   )) == last_ord_i + 1'b1);
 
   always_comb begin
-    head_d = head_done ? ftq_ptr_inc(head_q) : head_q;
-    for (int i = 0; i < CommitWidth; i++) begin
-      if (commit_valid_i[i]) begin
-        head_d = live_ptr(head_q, commit_idx_i[i]);
-      end
-    end
+    head_d = (commit_valid_i != '0) ? commit_head : head_done ? ftq_ptr_inc(head_q) : head_q;
   end
 
   always_ff @(posedge clk_i) begin

@@ -46,6 +46,7 @@ module wh_csr_file
     input logic sfence_use_asid_i,
     input logic [15:0] sfence_asid_i,
     input logic [2:0] instret_i,
+    input logic [2:0] instret_bcast_i,  // the retirements of the commit broadcast (minstret)
     input logic halt_req_i,  // halt request from the debug module (a level)
     input logic reset_halt_i,  // ... it is a halt on reset (dcsr.cause 5)
     input logic debug_entry_i,
@@ -261,7 +262,7 @@ module wh_csr_file
   assign hpm_o.wr_valid = wr_en;
   assign hpm_o.wr_addr = pend_addr_q;
   assign hpm_o.wr_data = pend_value_q;
-  assign hpm_o.instret = instret_i;
+  assign hpm_o.instret = instret_bcast_i;
   assign hpm_o.priv = priv_q;
   // dcsr.stopcount stops every counter in debug mode, as if mcountinhibit were all ones.
   assign hpm_o.inhibit = mcountinhibit_q | {32{debug_mode_q && dcsr_q[DcsrStopcount]}};

@@ -66,6 +66,7 @@ module wh_rob
   trig_hit_t  [DecodeWidth-1:0] alloc_trig;
   trig_set_t                    trig_cfg;
   logic       [            2:0] commit_count;  // width of a performance-event increment
+  logic       [            2:0] bc_count_q;  // ... of the commit broadcast
   logic       [CommitWidth-1:0] retire;
   logic                         flush;
   logic                         flush_bcast_q;  // the flush of the last cycle, to the units
@@ -321,6 +322,7 @@ module wh_rob
       .sfence_use_asid_i(head_entry[0].instr[24:20] != 5'd0),
       .sfence_asid_i(prf_o.data[1][15:0]),
       .instret_i(commit_count),
+      .instret_bcast_i(bc_count_q),
       .halt_req_i(dbg_i.halt_req),
       .reset_halt_i(dbg_i.reset_halt),
       .debug_entry_i(debug_entry),
@@ -356,33 +358,132 @@ module wh_rob
   assign trig_o = trig_cfg;
 
   // ------------------------------------------------------------------------------------
-  // Outputs
+  // Commit broadcast: the retirements decided in cycle C, registered, reach the units in
+  // C+1 together with the flush and redirect of that decision. The register also holds what
+  // the trace and the counters take from the retirement, so that both see the cycle the
+  // units see: the load-store unit presents the memory write of the oldest store it has not
+  // yet marked committed, which in C+1 is the store retiring in this broadcast.
   // ------------------------------------------------------------------------------------
-  always_comb begin
-    for (int k = 0; k < CommitWidth; k++) begin
-      commit_o.valid[k]    = retire[k];
-      commit_o.rd_valid[k] = head_entry[k].rd_valid;
-      commit_o.rd[k]       = head_entry[k].rd;
-      commit_o.rd_preg[k]  = head_entry[k].rd_preg;
-      commit_o.old_preg[k] = head_entry[k].old_preg;
-      commit_o.has_ckpt[k] = head_entry[k].has_ckpt;
-      commit_o.ckpt[k]     = head_entry[k].ckpt;
-      commit_o.is_load[k]  = head_entry[k].is_load;
-      commit_o.is_store[k] = head_entry[k].is_store;
-      commit_o.ftq_idx[k]  = head_entry[k].ftq_idx;
+  logic     [CommitWidth-1:0]       bc_valid_q;
+  logic     [CommitWidth-1:0]       bc_rd_valid_q;
+  areg_t    [CommitWidth-1:0]       bc_rd_q;
+  preg_t    [CommitWidth-1:0]       bc_rd_preg_q;
+  preg_t    [CommitWidth-1:0]       bc_old_preg_q;
+  logic     [CommitWidth-1:0]       bc_has_ckpt_q;
+  ckpt_t    [CommitWidth-1:0]       bc_ckpt_q;
+  logic     [CommitWidth-1:0]       bc_is_load_q;
+  logic     [CommitWidth-1:0]       bc_is_store_q;
+  ftq_idx_t [CommitWidth-1:0]       bc_ftq_idx_q;
+  logic     [CommitWidth-1:0]       bc_taken_q;  // branch direction, for the trace
+  logic     [CommitWidth-1:0]       bc_cond_q;  // a conditional branch, for the trace
+  xlen_t    [CommitWidth-1:0]       bc_pc_q;
+  logic     [CommitWidth-1:0][31:0] bc_instr_q;
+  logic     [CommitWidth-1:0]       bc_rvc_q;
+  rob_id_t  [CommitWidth-1:0]       bc_id_q;  // ROB identifiers of the slots
+  logic                             bc_trap_q;
+  logic                             bc_interrupt_q;
+  logic     [            4:0]       bc_cause_q;
+  xlen_t                            bc_tval_q;
+  xlen_t                            bc_trap_pc_q;
+  priv_e                            bc_priv_q;
+  logic                             bc_exception_q;  // EV_EXCEPTION of the decision
+  logic                             bc_irq_taken_q;  // EV_INTERRUPT of the decision
+  logic                             bc_record;
+  logic                             trace_trap;
+  logic                             trace_interrupt;
+  logic     [            4:0]       trace_cause;
+  xlen_t                            trace_tval;
+
+  // Trace of a trap: an exception or interrupt, an exception in debug mode (cause and tval
+  // as for a trap, no CSR updated), or a debug-mode entry shown as an interrupt with cause
+  // TraceDebugCause + dcsr.cause and tval 0.
+  assign trace_trap      = trap || debug_exc || debug_entry;
+  assign trace_interrupt = trap_interrupt || debug_entry;
+  assign trace_cause     = debug_entry ? (TraceDebugCause + 5'(debug_cause)) : trap_cause;
+  assign trace_tval      = debug_entry ? '0 : trap_tval;
+  assign bc_record       = (retire != '0) || trace_trap;
+
+  function automatic logic is_cond_branch(fu_e fu, op_e op);
+    return (fu == FU_BRU) && (op inside {OP_BEQ, OP_BNE, OP_BLT, OP_BGE, OP_BLTU, OP_BGEU});
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      bc_valid_q     <= '0;
+      bc_count_q     <= '0;
+      bc_trap_q      <= 1'b0;
+      bc_exception_q <= 1'b0;
+      bc_irq_taken_q <= 1'b0;
+    end else begin
+      bc_valid_q     <= retire;
+      bc_count_q     <= commit_count;
+      bc_trap_q      <= trace_trap;
+      bc_exception_q <= (trap && !trap_interrupt) || debug_exc;
+      bc_irq_taken_q <= trap && trap_interrupt;
     end
-    // The entry of SFENCE.VMA carries its rs1 and rs2 registers (see rename).
-    prf_o.addr[0] = head_entry[0].rd_preg;
-    prf_o.addr[1] = head_entry[0].old_preg;
-    commit_o.head_id = head_id[0];
-    commit_o.head_valid = occupied && !head_hold;
   end
+
+  // Slot fields: the head entries of every cycle the ROB holds an instruction, retiring or
+  // not (the units qualify them with valid; the top-down accounting reads slot 0 of a head
+  // that did not retire).
+  always_ff @(posedge clk_i) begin
+    if (occupied) begin
+      for (int k = 0; k < CommitWidth; k++) begin
+        bc_rd_valid_q[k] <= head_entry[k].rd_valid;
+        bc_rd_q[k]       <= head_entry[k].rd;
+        bc_rd_preg_q[k]  <= head_entry[k].rd_preg;
+        bc_old_preg_q[k] <= head_entry[k].old_preg;
+        bc_has_ckpt_q[k] <= head_entry[k].has_ckpt;
+        bc_ckpt_q[k]     <= head_entry[k].ckpt;
+        bc_is_load_q[k]  <= head_entry[k].is_load;
+        bc_is_store_q[k] <= head_entry[k].is_store;
+        bc_ftq_idx_q[k]  <= head_entry[k].ftq_idx;
+        bc_taken_q[k]    <= head_taken[k];
+        bc_cond_q[k]     <= is_cond_branch(head_entry[k].fu, head_entry[k].op);
+        bc_pc_q[k]       <= head_entry[k].pc;
+        bc_instr_q[k]    <= head_entry[k].instr;
+        bc_rvc_q[k]      <= head_entry[k].is_rvc;
+      end
+      bc_id_q <= head_id;
+    end
+  end
+
+  // Trap fields of the trace: written in every cycle that retires or traps.
+  always_ff @(posedge clk_i) begin
+    if (bc_record) begin
+      bc_interrupt_q <= trace_interrupt;
+      bc_cause_q     <= trace_cause;
+      bc_tval_q      <= trace_tval;
+      bc_trap_pc_q   <= trap_epc;
+      bc_priv_q      <= priv;
+    end
+  end
+
+  assign commit_o.valid      = bc_valid_q;
+  assign commit_o.rd_valid   = bc_rd_valid_q;
+  assign commit_o.rd         = bc_rd_q;
+  assign commit_o.rd_preg    = bc_rd_preg_q;
+  assign commit_o.old_preg   = bc_old_preg_q;
+  assign commit_o.has_ckpt   = bc_has_ckpt_q;
+  assign commit_o.ckpt       = bc_ckpt_q;
+  assign commit_o.is_load    = bc_is_load_q;
+  assign commit_o.is_store   = bc_is_store_q;
+  assign commit_o.ftq_idx    = bc_ftq_idx_q;
+
+  // The entry of SFENCE.VMA carries its rs1 and rs2 registers (see rename).
+  assign prf_o.addr[0]       = head_entry[0].rd_preg;
+  assign prf_o.addr[1]       = head_entry[0].old_preg;
+
+  // Head: the oldest instruction at the end of the previous cycle, from flops (the occupancy
+  // and the trigger mark of the head entry are registered in wh_rob_core).
+  assign commit_o.head_id    = head_id[0];
+  assign commit_o.head_valid = occupied && !head_hold;
 
   // A head instruction that the decision flushes before it executes (a trigger mark, an
   // icount fire, the end of a step) is hidden from the load-store unit, which would otherwise
   // start it as a head operation before the registered flush reaches it. The three signals
   // come from flops.
-  assign head_hold = head_trig[0] || icount_fire || step_done;
+  assign head_hold           = head_trig[0] || icount_fire || step_done;
 
   // Flush and redirect broadcast: the decision of cycle C reaches the units from flops in
   // C+1. In C the ROB has already dropped the entries in flight, so nothing retires, and no
@@ -426,42 +527,38 @@ module wh_rob
   logic unused_br_redirect;
   assign unused_br_redirect = ^{br_redirect_i.pc, br_redirect_i.ftq_idx, br_redirect_i.kind};
 
-  // Trace of a trap: an exception or interrupt, an exception in debug mode (cause and tval
-  // as for a trap, no CSR updated), or a debug-mode entry shown as an interrupt with cause
-  // TraceDebugCause + dcsr.cause and tval 0.
-  logic        trace_trap;
-  logic        trace_interrupt;
-  logic  [4:0] trace_cause;
-  xlen_t       trace_tval;
-
-  assign trace_trap      = trap || debug_exc || debug_entry;
-  assign trace_interrupt = trap_interrupt || debug_entry;
-  assign trace_cause     = debug_entry ? (TraceDebugCause + 5'(debug_cause)) : trap_cause;
-  assign trace_tval      = debug_entry ? '0 : trap_tval;
-
+  // Commit trace, registered from the broadcast: it shows in C+2 what retired or trapped in C.
   wh_rob_trace i_trace (
-      .clk_i       (clk_i),
-      .rst_i       (rst_i),
-      .retire_i    (retire),
-      .head_id_i   (head_id),
-      .head_entry_i(head_entry),
-      .head_taken_i(head_taken),
-      .trap_i      (trace_trap),
-      .interrupt_i (trace_interrupt),
-      .cause_i     (trace_cause),
-      .tval_i      (trace_tval),
-      .trap_pc_i   (trap_epc),
-      .priv_i      (priv),
-      .store_i     (store_i),
-      .trace_o     (trace_o)
+      .clk_i      (clk_i),
+      .rst_i      (rst_i),
+      .retire_i   (bc_valid_q),
+      .id_i       (bc_id_q),
+      .pc_i       (bc_pc_q),
+      .instr_i    (bc_instr_q),
+      .rvc_i      (bc_rvc_q),
+      .cond_i     (bc_cond_q),
+      .taken_i    (bc_taken_q),
+      .rd_valid_i (bc_rd_valid_q),
+      .rd_i       (bc_rd_q),
+      .is_store_i (bc_is_store_q),
+      .trap_i     (bc_trap_q),
+      .interrupt_i(bc_interrupt_q),
+      .cause_i    (bc_cause_q),
+      .tval_i     (bc_tval_q),
+      .trap_pc_i  (bc_trap_pc_q),
+      .priv_i     (bc_priv_q),
+      .store_i    (store_i),
+      .trace_o    (trace_o)
   );
 
+  // Events of retirements and traps are taken from the broadcast register, a cycle after the
+  // decision; the monitor registers them again at its input.
   always_comb begin
     perf_o.inc               = '0;
     perf_o.inc[EV_CYCLES]    = 3'd1;
-    perf_o.inc[EV_INSTRET]   = commit_count;
-    perf_o.inc[EV_EXCEPTION] = 3'((trap && !trap_interrupt) || debug_exc);
-    perf_o.inc[EV_INTERRUPT] = 3'(trap && trap_interrupt);
+    perf_o.inc[EV_INSTRET]   = bc_count_q;
+    perf_o.inc[EV_EXCEPTION] = 3'(bc_exception_q);
+    perf_o.inc[EV_INTERRUPT] = 3'(bc_irq_taken_q);
   end
 
 endmodule

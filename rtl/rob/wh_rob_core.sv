@@ -379,6 +379,9 @@ module wh_rob_core
   // ------------------------------------------------------------------------------------
   // Head slots
   // ------------------------------------------------------------------------------------
+  logic occupied_q;
+  logic head_trig_q;
+
   assign head_cause_o = head_entry_o[0].exc_valid ? head_entry_o[0].exc_cause : rec_cause_q;
   assign head_tval_o  = rec_tval_q;
 
@@ -396,11 +399,24 @@ module wh_rob_core
       head_refetch_o[j] = rec_hit && rec_refetch_q && !rec_after_q && !head_entry_o[j].exc_valid;
       head_after_o[j]   = rec_hit && rec_refetch_q && rec_after_q && !head_entry_o[j].exc_valid;
       head_taken_o[j]   = taken_q[id.idx];
-      head_trig_o[j]    = trig_q[id.idx];
+      head_trig_o[j]    = (j == 0) ? head_trig_q : trig_q[id.idx];
     end
     head_trig_debug_o = trig_debug_q[head_q.idx];
   end
 
-  assign occupied_o = (count_q != '0);
+  // The occupancy and the trigger mark of slot 0 are registered from the next state, so that
+  // commit_o.head_valid, which the units compare with their head operations, comes from
+  // flops (the same values as count_q != 0 and trig_q at head_q).
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      occupied_q  <= 1'b0;
+      head_trig_q <= 1'b0;
+    end else begin
+      occupied_q  <= (count_d != '0);
+      head_trig_q <= trig_d[head_d.idx];
+    end
+  end
+
+  assign occupied_o = occupied_q;
 
 endmodule

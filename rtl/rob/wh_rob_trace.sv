@@ -1,7 +1,9 @@
-// Commit trace register: one retirement group a cycle, registered, so trace_o shows in cycle
-// C+1 what retired (or trapped) in cycle C. Slot fields come from the head entries (the
-// destination register's number, not its value), the memory write from the LSU's oldest
-// uncommitted store when it belongs to the retiring store.
+// Commit trace register: one retirement group a cycle, registered from the commit broadcast,
+// so trace_o shows in cycle C+2 what retired (or trapped) in cycle C (the broadcast of C+1 is
+// its input). Slot fields come from the retiring entries (the destination register's number,
+// not its value), the memory write from the LSU's oldest store not yet marked committed: in
+// the broadcast cycle that is the store of the broadcast, as the LSU marks it at the end of
+// that cycle.
 // itype of a conditional branch: taken (5) or not taken (4) from the entry's direction bit (the
 // prediction, corrected by the branch unit's kill), in every slot. trap_pc is the pc the trap
 // saves (a WFI woken by an interrupt retires first: its successor).
@@ -11,11 +13,17 @@ module wh_rob_trace
 (
     input logic clk_i,
     input logic rst_i,
-    // Retirement of this cycle
+    // Commit broadcast of this cycle (the retirements decided in the previous one)
     input logic [CommitWidth-1:0] retire_i,
-    input rob_id_t [CommitWidth-1:0] head_id_i,
-    input rob_alloc_t [CommitWidth-1:0] head_entry_i,
-    input logic [CommitWidth-1:0] head_taken_i,  // direction of a branch in the slot
+    input rob_id_t [CommitWidth-1:0] id_i,  // ROB identifiers of the slots
+    input xlen_t [CommitWidth-1:0] pc_i,
+    input logic [CommitWidth-1:0][31:0] instr_i,
+    input logic [CommitWidth-1:0] rvc_i,
+    input logic [CommitWidth-1:0] cond_i,  // a conditional branch
+    input logic [CommitWidth-1:0] taken_i,  // ... and its direction
+    input logic [CommitWidth-1:0] rd_valid_i,
+    input areg_t [CommitWidth-1:0] rd_i,
+    input logic [CommitWidth-1:0] is_store_i,
     input logic trap_i,
     input logic interrupt_i,
     input logic [4:0] cause_i,
@@ -35,10 +43,6 @@ module wh_rob_trace
     $error("wh_rob_trace: the trace names at most four slots");
   end
 
-  function automatic logic is_cond_branch(fu_e fu, op_e op);
-    return (fu == FU_BRU) && (op inside {OP_BEQ, OP_BNE, OP_BLT, OP_BGE, OP_BLTU, OP_BGEU});
-  endfunction
-
   logic [CommitWidth-1:0][3:0] itype;
   logic                        mem_valid;
   logic [   SlotBits-1:0]      mem_slot;
@@ -47,8 +51,8 @@ module wh_rob_trace
   always_comb begin
     for (int j = 0; j < CommitWidth; j++) begin
       itype[j] = ItypeNone;
-      if (is_cond_branch(head_entry_i[j].fu, head_entry_i[j].op)) begin
-        itype[j] = head_taken_i[j] ? ItypeTaken : ItypeNotTaken;
+      if (cond_i[j]) begin
+        itype[j] = taken_i[j] ? ItypeTaken : ItypeNotTaken;
       end
     end
   end
@@ -59,8 +63,7 @@ module wh_rob_trace
     count     = '0;
     for (int j = 0; j < CommitWidth; j++) begin
       count = count + 3'(retire_i[j]);
-      if (retire_i[j] && head_entry_i[j].is_store && store_i.valid &&
-          (store_i.rob_id == head_id_i[j])) begin
+      if (retire_i[j] && is_store_i[j] && store_i.valid && (store_i.rob_id == id_i[j])) begin
         mem_valid = 1'b1;
         mem_slot  = SlotBits'(j);
       end
@@ -94,12 +97,12 @@ module wh_rob_trace
       trace_o.mem_data  <= store_i.data;
       trace_o.mem_size  <= store_i.size;
       for (int j = 0; j < CommitWidth; j++) begin
-        trace_o.slot_pc[j]       <= head_entry_i[j].pc;
-        trace_o.slot_instr[j]    <= head_entry_i[j].instr;
-        trace_o.slot_rvc[j]      <= head_entry_i[j].is_rvc;
+        trace_o.slot_pc[j]       <= pc_i[j];
+        trace_o.slot_instr[j]    <= instr_i[j];
+        trace_o.slot_rvc[j]      <= rvc_i[j];
         trace_o.slot_itype[j]    <= itype[j];
-        trace_o.slot_rd_valid[j] <= head_entry_i[j].rd_valid;
-        trace_o.slot_rd[j]       <= head_entry_i[j].rd;
+        trace_o.slot_rd_valid[j] <= rd_valid_i[j];
+        trace_o.slot_rd[j]       <= rd_i[j];
       end
     end
   end

@@ -8,8 +8,9 @@
 // block retires nothing). cause, tval, priv and context (satp.ASID) are one per cycle.
 // Debug mode: priv 4; a debug-mode entry is an interrupt with cause 16 + dcsr.cause (as on
 // the commit trace), DRET an xRET. An idle cycle has iretire = 0 and itype = 0 everywhere.
-// Latency: from the commit trace register (one cycle after retirement) to the port's
-// registers, so the port shows in C+2 what retired in C. No handshake (the port cannot stall).
+// Latency: from the commit trace register (two cycles after the commit decision) to the
+// port's registers, so the port shows in C+3 what retired in C. No handshake (the port
+// cannot stall).
 module wh_etrace
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -48,21 +49,28 @@ module wh_etrace
   end
 
   // ------------------------------------------------------------------------------------
-  // State aligned with the commit trace register (sampled in the retirement cycle)
+  // State aligned with the commit trace register: sampled in the commit decision's cycle
+  // (asid_d1, debug_d1), and again when the trace register loads from the commit broadcast
+  // one cycle later, so a satp write retires with the old ASID and DRET in debug mode.
   // ------------------------------------------------------------------------------------
+  logic [ContextWidth-1:0] asid_d1;
   logic [ContextWidth-1:0] asid_q;
+  logic                    debug_d1;
   logic                    debug_q;
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
-      debug_q <= 1'b0;
+      debug_d1 <= 1'b0;
+      debug_q  <= 1'b0;
     end else begin
-      debug_q <= debug_mode_i;
+      debug_d1 <= debug_mode_i;
+      debug_q  <= debug_d1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    asid_q <= asid_i;
+    asid_d1 <= asid_i;
+    asid_q  <= asid_d1;
   end
 
   // ------------------------------------------------------------------------------------

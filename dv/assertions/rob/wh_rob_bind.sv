@@ -31,7 +31,9 @@ module wh_rob_bind;
       .step_one(step_one),
       .sfence(sfence),
       .head_trig(head_trig),
-      .alloc_trig(alloc_trig)
+      .alloc_trig(alloc_trig),
+      .bcast_valid(commit_o.valid),
+      .bcast_head_valid(commit_o.head_valid)
   );
 
 endmodule

@@ -7,7 +7,9 @@
 // happens only outside debug mode, no interrupt is taken in debug mode, DRET retires only in
 // debug mode, at most one instruction retires a cycle while single-stepping; triggers: an
 // entry marked by an execute trigger never retires, no entry is marked in debug mode, and a
-// marked slot 0 at the head is taken at once (trap or debug entry, with a flush).
+// marked slot 0 at the head is taken at once (trap or debug entry, with a flush); commit
+// broadcast: commit_o carries in C+1 the retirements decided in C, with the flush of that
+// decision, and no head operation is offered in the broadcast cycle of a flush.
 module wh_rob_chk
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -33,7 +35,9 @@ module wh_rob_chk
     input logic                         step_one,
     input logic                         sfence,
     input logic       [CommitWidth-1:0] head_trig,
-    input trig_hit_t  [DecodeWidth-1:0] alloc_trig
+    input trig_hit_t  [DecodeWidth-1:0] alloc_trig,
+    input logic       [CommitWidth-1:0] bcast_valid,
+    input logic                         bcast_head_valid
 );
 
   function automatic logic contiguous(logic [CommitWidth-1:0] v);
@@ -67,6 +71,14 @@ module wh_rob_chk
   // In the broadcast cycle the ROB is empty and nothing retires.
   RobNothingAfterFlush_A :
   assert property (@(posedge clk_i) disable iff (rst_i) flush_bcast |-> (head_valid == '0));
+  logic [CommitWidth-1:0] retire_q;  // the retirements of the previous cycle
+  always_ff @(posedge clk_i) begin
+    retire_q <= rst_i ? '0 : retire;
+  end
+  RobBcastRetire_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) bcast_valid == retire_q);
+  RobBcastNoHeadOnFlush_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) flush_bcast |-> !bcast_head_valid);
   RobAllocWhenReady_A :
   assert property (@(posedge clk_i) disable iff (rst_i) (alloc_valid != '0) |-> alloc_ready);
   RobTrapRetiresNothing_A :

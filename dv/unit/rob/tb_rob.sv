@@ -73,7 +73,7 @@ module tb_rob;
       .clk_i   (clk),
       .rst_i   (rst),
       .csr_i   (hpm),
-      .events_i(pf)
+      .events_i(pf.inc)
   );
 
   initial begin
@@ -96,7 +96,7 @@ module tb_rob;
     logic       taken;      // branch direction: the prediction, or the kill's direction
   } minst_t;
 
-  minst_t      q          [$];
+  minst_t      q            [$];
   int unsigned errors;
   int unsigned cycle;
   int unsigned n_retired;
@@ -104,9 +104,16 @@ module tb_rob;
   int unsigned n_checks;
   int unsigned n_resets;
   xlen_t       pc_next;
-  rob_id_t     retired_ids[$];
-  xlen_t       flush_pc   [$];
+  rob_id_t     retired_ids  [$];
+  xlen_t       flush_pc     [$];
   int unsigned step_start;
+  int unsigned clk_count;
+
+  // The cycle of the last counter write the CSR file applied.
+  int unsigned hpm_wr_cycle;
+  always @(negedge clk) begin
+    if (hpm.wr_valid && (hpm.wr_addr[11:5] == CSR_MCYCLE[11:5])) hpm_wr_cycle = clk_count;
+  end
 
   function automatic void fail(string msg);
     errors++;
@@ -193,12 +200,33 @@ module tb_rob;
   endfunction
 
   // Monitor: retirements and flushes, checked against the model queue; the registered trace of
-  // the previous cycle's retirements is checked first.
+  // the previous cycle's retirements is checked first. The commit broadcast shows in cycle C+1
+  // the retirements decided in C, whose first slot was the head that commit_o.head_id named in
+  // C (the head at the end of C-1); a flush follows its last retirements in the same cycle.
+  rob_id_t     bc_head_id;
+  logic        bc_after_flush;  // the previous cycle broadcast a flush
+  int unsigned n_flush_with_commit;  // flushes broadcast with retirements of their decision
+
   always @(negedge clk) begin
     if (rst) begin
       itype_q.delete();
+      bc_head_id     = '0;
+      bc_after_flush = 1'b0;
     end else begin
-      logic store_seen;
+      int unsigned n_bc;
+      logic        store_seen;
+      rob_id_t     want_head;
+      n_bc = 0;
+      for (int k = 0; k < CW; k++) n_bc += int'(cm.valid[k]);
+      // The head names the oldest instruction at the end of the previous cycle: the head of
+      // the previous cycle after the retirements broadcast now.
+      want_head = id_add(bc_head_id, n_bc);
+      if (cm.head_id != want_head)
+        fail($sformatf("head_id %0d, expected %0d", cm.head_id, want_head));
+      // In the cycle a flush is broadcast the ROB is empty, so the next broadcast is empty.
+      if (bc_after_flush && n_bc != 0) fail("retirement broadcast in the cycle after a flush");
+      if (fl.flush_all && n_bc != 0) n_flush_with_commit++;
+      bc_after_flush = fl.flush_all;
       if (tr.valid) begin
         for (int k = 0; k < CW; k++) begin
           if (tr.slot_valid[k]) begin
@@ -219,7 +247,7 @@ module tb_rob;
       for (int k = 0; k < CW; k++) begin
         if (cm.valid[k]) begin
           rob_id_t id;
-          id = id_add(cm.head_id, k);
+          id = id_add(bc_head_id, k);
           if (k > 0 && !cm.valid[k-1]) fail("retirement slots not contiguous");
           if (q.size() == 0) begin
             fail("retirement with an empty model");
@@ -245,6 +273,7 @@ module tb_rob;
         if (!rdr.valid) fail("flush without a redirect");
         q.delete();
       end
+      bc_head_id = cm.head_id;
     end
   end
 
@@ -400,15 +429,20 @@ module tb_rob;
     nflush  = flush_pc.size();
     flushed = 1'b0;
     pc      = '0;
+    // The flush is broadcast the cycle after the decision, when the ROB is already empty; the
+    // trace shows a decision one cycle after its broadcast, so settling ends a cycle later.
     for (w = 0; w < Watchdog; w++) begin
-      // The flush is broadcast the cycle after the decision, when the ROB is already empty.
       if (flush_pc.size() != nflush || fl.flush_all) begin
         flushed = 1'b1;
         pc      = fl.flush_all ? rdr.pc : flush_pc[$];
         next_cycle();
+        next_cycle();
         return;
       end
-      if (q.size() == 0 && !cm.head_valid) return;
+      if (q.size() == 0 && !cm.head_valid) begin
+        next_cycle();
+        return;
+      end
       next_cycle();
     end
     fail("settle timed out");
@@ -601,6 +635,7 @@ module tb_rob;
     alloc(e, ids);
     complete(ids[0], 1'b0, EXC_ILLEGAL_INSTR, '0, 1'b0);
     next_cycle();
+    next_cycle();  // the retirement is broadcast the cycle after the decision
     expect_eq("pair head retired alone", 64'(retired_ids[$] == ids[0]), 1);
     sys.irq_m_timer = 1'b1;
     settle(f, pc);
@@ -802,6 +837,30 @@ module tb_rob;
     expect_eq("mhpmcounter3 counts the retirements", rv, 64'(n_retired) - cyc);
     rd(CSR_MHPMEVENT3);
     expect_eq("mhpmevent3 reads back", rv, 64'(EV_INSTRET));
+
+    // Reads with pending increments (the performance monitor's page): a read in cycle R
+    // counts every event reported up to R-1; a write of a programmable counter in cycle W
+    // replaces the events reported in W-1..W+1, a write of mcycle the increment of W. So
+    // mhpmcounter3 counting EV_CYCLES reads the value written plus R-W-2 from R = W+2 on, and
+    // mcycle the value written plus R-W-1.
+    csr_write(CSR_MHPMEVENT3, 64'(EV_CYCLES));
+    csr_write(CSR_MHPMCOUNTER3, 64'd1000);
+    for (int k = 0; k < 6; k++) begin
+      rd(CSR_MHPMCOUNTER3);
+      expect_eq($sformatf(
+                "mhpmcounter3 (cycles) %0d cycles after its write", clk_count - hpm_wr_cycle), rv,
+                64'd1000 + 64'(clk_count - hpm_wr_cycle - 2));
+      @(posedge clk);
+      #1;
+    end
+    csr_write(CSR_MCYCLE, 64'd5000);
+    for (int k = 0; k < 6; k++) begin
+      rd(CSR_MCYCLE);
+      expect_eq($sformatf("mcycle %0d cycles after its write", clk_count - hpm_wr_cycle), rv,
+                64'd5000 + 64'(clk_count - hpm_wr_cycle - 1));
+      @(posedge clk);
+      #1;
+    end
   endtask
 
   // ------------------------------------------------------------------------------------
@@ -817,7 +876,6 @@ module tb_rob;
              (a >= CSR_MHPMCOUNTER3 && a <= 12'hB1F));
   endfunction
 
-  int unsigned        clk_count;
   int unsigned        sfence_cycle;
   int unsigned        sfence_pulses;
   int unsigned        flush_cycle;
@@ -827,6 +885,7 @@ module tb_rob;
   logic        [15:0] sfence_as;
 
   always @(posedge clk) clk_count++;
+
   always @(negedge clk) begin
     if (!rst && ctrl.sfence_vma) begin
       sfence_cycle  = clk_count;
@@ -1078,18 +1137,19 @@ module tb_rob;
     int unsigned seed;
     seed = 32'h5eed_00b0;
     void'($urandom(seed));
-    errors         = 0;
-    cycle          = 0;
-    n_retired      = 0;
-    n_kills        = 0;
-    n_checks       = 0;
-    n_resets       = 0;
-    n_fence_pulses = 0;
-    n_trace_traps  = 0;
-    n_taken_last   = 0;
-    sfence_pulses  = 0;
-    clk_count      = 0;
-    pc_next        = 64'h8000_0000;
+    errors              = 0;
+    cycle               = 0;
+    n_retired           = 0;
+    n_kills             = 0;
+    n_checks            = 0;
+    n_resets            = 0;
+    n_fence_pulses      = 0;
+    n_trace_traps       = 0;
+    n_taken_last        = 0;
+    n_flush_with_commit = 0;
+    sfence_pulses       = 0;
+    clk_count           = 0;
+    pc_next             = 64'h8000_0000;
     idle_inputs();
     sys.irq_m_ext   = 1'b0;
     sys.irq_m_timer = 1'b0;
@@ -1112,6 +1172,7 @@ module tb_rob;
     trig_phase();
     if (n_fence_pulses != 4) fail($sformatf("%0d fence_i pulses, expected 4", n_fence_pulses));
     if (n_taken_last < 20) fail($sformatf("%0d taken branches in a last slot", n_taken_last));
+    if (n_flush_with_commit == 0) fail("no flush broadcast with the retirements of its decision");
     if (errors == 0 && n_retired > 10000 && n_kills > 50 && n_resets == 1) begin
       $display("PASS rob retired %0d kills %0d directed checks %0d", n_retired, n_kills, n_checks);
       $finish;

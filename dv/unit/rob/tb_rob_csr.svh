@@ -21,14 +21,20 @@ int unsigned cnt_list[] = '{0, 1, 2, 3, 10, 31};
 int unsigned prio_order[] = '{11, 3, 7, 9, 1, 5, 13, 24};
 
 // Retirements per privilege, counted by the bench from the commit port and the privilege
-// output (the reference for the counters' mode filters).
+// output (the reference for the counters' mode filters). The commit port shows a retirement
+// the cycle after its decision, when an xRET's new privilege is already out: each retirement
+// is counted in the privilege of the cycle before the broadcast.
 int unsigned n_ret_priv[4];
+
+priv_e priv_prev;
+
 always @(negedge clk) begin
   if (!rst) begin
     for (int k = 0; k < CW; k++) begin
-      if (cm.valid[k]) n_ret_priv[int'(ctrl.priv)]++;
+      if (cm.valid[k]) n_ret_priv[int'(priv_prev)]++;
     end
   end
+  priv_prev = ctrl.priv;
 end
 
 initial begin

@@ -310,6 +310,7 @@ task automatic debug_phase();
   alloc(e, ids);
   complete(ids[0], 1'b0, EXC_ILLEGAL_INSTR, '0, 1'b0);
   next_cycle();
+  next_cycle();  // the retirement is broadcast the cycle after the decision
   expect_eq("pair head retired before the halt", 64'(retired_ids[$] == ids[0]), 1);
   pulse_debug_req();
   settle(f, pc);
