@@ -36,15 +36,19 @@ count an instruction as they did when the counter added events in their own cycl
 
 ``mcycle`` adds 1 each cycle, unless inhibited, one cycle after it; ``minstret`` adds
 ``instret`` (registered, gated by the previous cycle's inhibit bit). A read returns the register
-plus every pending increment (the registered one and the one being registered, for a
-programmable counter), so a read in cycle R counts every event reported up to R-1: software
-sees each event in the cycle after its unit reports it, as when the counters added the events
-of a cycle in the next. A write in cycle W replaces: for ``mcycle`` the increment of W; for
-``minstret`` the retirements decided in W (the writing instruction's own); for a programmable
-counter the events reported in W-1, W and W+1 (its own retirement is reported in W+1), so an
-hpm counter counting ``EV_CYCLES`` reads the value written plus R-W-2, ``mcycle`` the value
-written plus R-W-1. A counter that wraps sets its OF bit, and raises the overflow interrupt,
-two cycles after the events that wrapped it (``mcycle`` and ``minstret`` have no OF bit). A
+plus its pending (registered) increment, the sum the counter is loaded with, computed before
+the address selects a counter, so no event logic is on the read path: a programmable counter
+read in cycle R counts every event reported up to R-2 (the events of R-1 are still in the
+input register), ``minstret`` every retirement decided up to R-2 and ``mcycle`` every cycle up
+to R-1. Each event is counted once; a CSR instruction reads the counters at least three cycles
+after the last older retirement (it is selected when the registered head names it and reads
+in execute), so ``minstret`` and a counter of ``EV_INSTRET`` count every older instruction. A
+write in cycle W replaces: for ``mcycle`` the increment of W; for ``minstret`` the retirements
+decided in W (the writing instruction's own); for a programmable counter the events reported
+in W-1, W and W+1 (its own retirement is reported in W+1). So an hpm counter counting
+``EV_CYCLES`` reads the value written plus R-W-3 (from R = W+3), ``mcycle`` the value written
+plus R-W-1 (``make test-rob`` checks both). A counter that wraps sets its OF bit, and raises
+the overflow interrupt, two cycles after the events that wrapped it (``mcycle`` and ``minstret`` have no OF bit). A
 selector written with a value that names no event is stored as 0 (counts nothing). The monitor
 answers for the machine counters (0xB00..0xB1F), the user aliases (0xC00..0xC1F except
 ``time``, which the CSR file answers from the platform) and the selectors (0x323..0x33F);
@@ -58,8 +62,8 @@ Structures
 ----------
 
 Ten 64-bit counters and eight 7-bit selectors with their OF, MINH, SINH and UINH bits in
-flops, one 64-bit incrementer per counter; one 64-bit adder for reads (the pending increments
-of the counter read); the input register, 12 vectors of 60 3-bit increments (2,160 flops; the
+flops, one 64-bit incrementer per counter (its sum is also the value read); the input
+register, 12 vectors of 60 3-bit increments (2,160 flops; the
 bits of events a unit does not own are constant zero and are removed by synthesis where the
 unit's outputs are known), the previous two cycles' ``mcountinhibit`` and privilege, and a
 3-bit increment register per programmable counter. The same in both configurations. Counter-overflow

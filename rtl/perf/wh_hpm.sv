@@ -8,12 +8,12 @@
 // adds it in C+2. minstret takes csr_i.instret (the commit broadcast's retirements, gated
 // likewise) registered; mcycle one a cycle. Read: csr_i.rd_addr is answered in the same cycle
 // for the machine counters (0xB00..0xB1F), their user aliases (0xC00..0xC1F without time) and
-// the selectors (0x323..0x33F): the register plus every pending increment, so a read in cycle
-// R counts every event reported up to R-1; counters and selectors beyond the implemented ones
-// read zero. Write: applied at the end of the cycle W of wr_valid; it replaces the increments
-// of W (mcycle), of the retirements of W (minstret), and of the events reported in W-1..W+1
-// (programmable counters). A counter that wraps to zero sets its selector's OF bit (two cycles
-// after its events); if OF was clear, csr_i.ovf_set requests LCOFIP in the same cycle.
+// the selectors (0x323..0x33F), counters as the register plus its pending increment: events
+// reported up to R-2 for a read in cycle R (mcycle: the cycles up to R-1); counters and
+// selectors beyond the implemented ones read zero. Write: applied at the end of the cycle W
+// of wr_valid; it replaces the increments of W (mcycle), of the retirements of W (minstret),
+// and of the events reported in W-1..W+1 (programmable counters). A counter that wraps sets
+// its OF bit two cycles after its events, and csr_i.ovf_set (LCOFIP) if OF was clear.
 module wh_hpm
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -108,37 +108,30 @@ module wh_hpm
                       ((csr_i.rd_addr[11:5] == CSR_CYCLE[11:5]) && (idx != 5'd1));
   assign is_event = (csr_i.rd_addr[11:5] == CSR_MCOUNTINHIBIT[11:5]) && (idx >= 5'd3);
 
-  // A counter read adds its pending increments to the register after the counter is
-  // selected, so one adder serves every counter.
-  xlen_t                        rd_base;
-  logic  [            3:0]      rd_pend;
-  logic  [HpmCounters-1:0][2:0] inc_d;  // increments registered at the end of this cycle
-  logic  [HpmCounters-1:0][2:0] inc_q;  // increments added at the end of this cycle
-  logic                         cycle_inc_q;  // pending increments of mcycle and minstret
-  logic  [            2:0]      instret_inc_q;
-
-  xlen_t                        rd_sel;
+  // A read returns the register plus its registered increment (the sum the counter is
+  // loaded with), computed for every counter before the address selects one, so the read
+  // path holds no event logic; events still in the input register are seen a cycle later.
+  logic [HpmCounters-1:0][2:0] inc_d;  // increments registered at the end of this cycle
+  logic [HpmCounters-1:0][2:0] inc_q;  // increments added at the end of this cycle
+  logic                        cycle_inc_q;  // pending increments of mcycle and minstret
+  logic [            2:0]      instret_inc_q;
 
   always_comb begin
-    csr_i.rd_hit = is_event || (is_counter && (idx != 5'd1));
-    rd_base      = '0;
-    rd_pend      = '0;
-    rd_sel       = '0;
-    if (idx == 5'd0) begin
-      rd_base = mcycle_q;
-      rd_pend = 4'(cycle_inc_q);
-    end else if (idx == 5'd2) begin
-      rd_base = minstret_q;
-      rd_pend = 4'(instret_inc_q);
+    csr_i.rd_hit  = is_event || (is_counter && (idx != 5'd1));
+    csr_i.rd_data = '0;
+    if (is_counter) begin
+      if (idx == 5'd0) begin
+        csr_i.rd_data = mcycle;
+      end else if (idx == 5'd2) begin
+        csr_i.rd_data = minstret;
+      end
     end
     for (int i = 0; i < HpmCounters; i++) begin
       if (idx == 5'(FirstHpm + i)) begin
-        rd_base = counter_q[i];
-        rd_pend = 4'(inc_q[i]) + 4'(inc_d[i]);
-        rd_sel  = selector(i);
+        if (is_counter) csr_i.rd_data = counter[i];
+        if (is_event) csr_i.rd_data = selector(i);
       end
     end
-    csr_i.rd_data = is_event ? rd_sel : is_counter ? rd_base + 64'(rd_pend) : '0;
   end
 
   // ------------------------------------------------------------------------------------

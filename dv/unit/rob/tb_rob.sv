@@ -838,18 +838,20 @@ module tb_rob;
     rd(CSR_MHPMEVENT3);
     expect_eq("mhpmevent3 reads back", rv, 64'(EV_INSTRET));
 
-    // Reads with pending increments (the performance monitor's page): a read in cycle R
-    // counts every event reported up to R-1; a write of a programmable counter in cycle W
-    // replaces the events reported in W-1..W+1, a write of mcycle the increment of W. So
-    // mhpmcounter3 counting EV_CYCLES reads the value written plus R-W-2 from R = W+2 on, and
-    // mcycle the value written plus R-W-1.
+    // Reads with pending increments (the performance monitor's page): a programmable
+    // counter read in cycle R counts every event reported up to R-2, and a write of it in
+    // cycle W replaces the events reported in W-1..W+1; mcycle read in R counts every cycle
+    // up to R-1, and a write of it replaces the increment of W. So mhpmcounter3 counting
+    // EV_CYCLES reads the value written plus R-W-3 (at least 0), and mcycle the value written
+    // plus R-W-1.
     csr_write(CSR_MHPMEVENT3, 64'(EV_CYCLES));
     csr_write(CSR_MHPMCOUNTER3, 64'd1000);
     for (int k = 0; k < 6; k++) begin
+      int unsigned after;
+      after = clk_count - hpm_wr_cycle;
       rd(CSR_MHPMCOUNTER3);
-      expect_eq($sformatf(
-                "mhpmcounter3 (cycles) %0d cycles after its write", clk_count - hpm_wr_cycle), rv,
-                64'd1000 + 64'(clk_count - hpm_wr_cycle - 2));
+      expect_eq($sformatf("mhpmcounter3 (cycles) %0d cycles after its write", after), rv,
+                64'd1000 + ((after >= 3) ? 64'(after - 3) : 64'd0));
       @(posedge clk);
       #1;
     end
