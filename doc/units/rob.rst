@@ -342,6 +342,18 @@ while a clean is outstanding; the directed FENCE.I case checks that the restart 
 after the done of its clean, and a second FENCE.I right behind it waits for the clean of the
 first one's retirement (four pulses in all).
 
+Commit broadcast (the monitor of ``tb_rob.sv``, every cycle of every phase): the retirements
+of a broadcast are the instructions from the head that ``commit_o.head_id`` named in the
+previous cycle, and ``head_id`` is that head moved past them; nothing is broadcast in the
+cycle after a flush broadcast (the ROB was empty); a flush broadcast together with the
+retirements of its decision is required at least once (a serialising CSR write, a WFI woken
+by an interrupt). The bound checker asserts that ``commit_o.valid`` is the previous cycle's
+retirement and that no head is offered in the cycle of a flush broadcast. Counter reads with
+pending increments (directed phase): ``mhpmcounter3`` counting ``EV_CYCLES`` and ``mcycle``
+read in each of six consecutive cycles after a write of each, against the read and write
+rules of the performance monitor's page; the mode filters' retirements are counted by the
+bench in the privilege of the decision cycle.
+
 Ordering cases (``order_phase`` in ``tb_rob.sv``): a WFI woken by a machine timer interrupt
 in M (pending before and raised while it waits) and by a delegated supervisor external
 interrupt in S (the WFI retires, its successor does not, ``mepc``/``sepc`` and the trace's

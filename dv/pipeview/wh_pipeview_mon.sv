@@ -175,13 +175,17 @@ module wh_pipeview_mon
     return id;
   endfunction
 
+  // The commit broadcast shows the retirements decided in the previous cycle, from the head
+  // the commit port named then.
+  rob_id_t commit_head_prev;
+
   // Retirements of this cycle and flushes (a full flush after this cycle's retirements).
   function automatic void do_commit_and_kill();
     foreach (retire_q[i]) close_record(retire_q[i], 0, "");
     retire_q.delete();
     for (int k = 0; k < CommitWidth; k++) begin
       if (commit_valid_i[k]) begin
-        int unsigned idx = rob_idx(commit_head_id_i, k);
+        int unsigned idx = rob_idx(commit_head_prev, k);
         if (rob_map[idx] == NoRecord) begin
           anomaly($sformatf("retirement of ROB %0d without a record", idx));
         end else begin
@@ -350,6 +354,7 @@ module wh_pipeview_mon
       prev_kill      = br_kill_i || flush_all_i;
       cycle++;
     end
+    commit_head_prev = commit_head_id_i;
   end
 
   // Instructions still in flight when the run ends are closed as flushed.
