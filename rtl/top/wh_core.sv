@@ -218,18 +218,18 @@ module wh_core
   // Signals of the shared definitions that their units do not drive yet, held at their
   // inactive values: no MOP lookup (decode looks the table up itself), no pair attach, no
   // branch masks (every unit kills by the ROB-identifier compare).
-  assign mop_lookup.req            = 1'b0;
-  assign mop_lookup.blk_pc         = '0;
-  assign mop_lookup.hit            = 1'b0;
-  assign mop_lookup.ptrs           = '0;
-  assign dispatch.attach_valid     = '0;
-  assign dispatch.attach_tail      = '0;
+  assign mop_lookup.req        = 1'b0;
+  assign mop_lookup.blk_pc     = '0;
+  assign mop_lookup.hit        = 1'b0;
+  assign mop_lookup.ptrs       = '0;
+  assign dispatch.attach_valid = '0;
+  assign dispatch.attach_tail  = '0;
   assign dispatch.attach_src_valid = '0;
   assign dispatch.attach_src_tag   = '0;
   assign dispatch.attach_src_ready = '0;
-  assign lsq_alloc.br_mask         = '0;
-  assign flush.kill_mask           = '0;
-  assign flush.resolve_mask        = '0;
+  assign lsq_alloc.br_mask     = '0;
+  assign flush.kill_mask       = '0;
+  assign flush.resolve_mask    = '0;
   wh_mem_if dbg_sba ();  // debug module system bus access
   wh_bus_err_if dcache_bus_err ();  // data cache to bus interface (merged there with its own)
   wh_bus_err_if bus_err ();  // bus interface to the CSR file (bus-error record)
