@@ -16,84 +16,87 @@ module wh_fetch
   import wh_cfg_pkg::*;
   import wh_fetch_pkg::*;
 (
-    input logic                 clk_i,
-    input logic                 rst_i,
-    input wh_pkg::xlen_t        boot_addr_i,        // reset PC
-          wh_fetch_if.fetch     fetch_o,            // to decode
-          wh_icache_if.fetch    icache_o,           // block requests
-          wh_tlb_if.req         itlb_o,             // block address translation
-          wh_redirect_if.fetch  br_redirect_i,      // branch mispredict (execute)
-          wh_redirect_if.fetch  dec_redirect_i,     // decode correction
-          wh_redirect_if.fetch  commit_redirect_i,  // trap, xRET, serialise (highest priority)
-          wh_bp_update_if.fetch bp_update_i,        // predictor training
-          wh_commit_if.sink     commit_i,           // frees FTQ entries
-          wh_perf_if.source     perf_o              // fetch bubbles, FTQ full, mispredict kinds
+    input logic                  clk_i,
+    input logic                  rst_i,
+    input wh_pkg::xlen_t         boot_addr_i,        // reset PC
+          wh_fetch_if.fetch      fetch_o,            // to decode
+          wh_icache_if.fetch     icache_o,           // block requests
+          wh_tlb_if.req          itlb_o,             // block address translation
+          wh_redirect_if.fetch   br_redirect_i,      // branch mispredict (execute)
+          wh_redirect_if.fetch   dec_redirect_i,     // decode correction
+          wh_redirect_if.fetch   commit_redirect_i,  // trap, xRET, serialise (highest priority)
+          wh_bp_update_if.fetch  bp_update_i,        // predictor training
+          wh_commit_if.sink      commit_i,           // frees FTQ entries
+          wh_mop_lookup_if.fetch mop_o,              // MOP pointer table lookup (F1, F2)
+          wh_perf_if.source      perf_o              // fetch bubbles, FTQ full, mispredict kinds
 );
 
-  redirect_t                     redirect;
-  logic                          redirect_inv;
-  logic                          self_valid;
-  xlen_t                         self_pc;
-  ftq_idx_t                      self_idx;
+  redirect_t                      redirect;
+  logic                           redirect_inv;
+  logic                           self_valid;
+  xlen_t                          self_pc;
+  ftq_idx_t                       self_idx;
 
   // FTQ connections
-  logic                          alloc_req;
-  logic                          s0_direct;
-  xlen_t                         s0_direct_pc;
-  xlen_t                         p1_seq_pc;
-  logic                          p1_seq_ok;
-  ftq_start_t                    alloc_rec;
-  logic                          alloc;
-  ftq_idx_t                      alloc_idx;
-  logic                          pred_we;
-  ftq_idx_t                      pred_idx;
-  ftq_pred_t                     pred;
-  logic                          dec_we;
-  ftq_idx_t                      dec_idx;
-  ftq_decode_t                   dec;
-  logic                          if_valid;
-  logic                          if_bypass;
-  logic                          if_guess;
-  ftq_idx_t                      if_idx;
-  xlen_t                         if_pc;
-  logic                          if_adv;
-  ftq_start_t                    ra_start;
-  ftq_pred_t                     ra_pred;
-  ftq_start_t                    rr_start;
-  ftq_pred_t                     rr_pred;
-  ftq_decode_t                   rr_dec;
-  ftq_start_t                    ru_start;
-  ftq_pred_t                     ru_pred;
-  ftq_decode_t                   ru_dec;
-  ftq_ptr_t                      ru_ptr;
-  ftq_ptr_t                      ftq_head;
-  ftq_ptr_t                      ftq_head_next;
-  ftq_ptr_t                      ftq_bp;
-  ftq_ptr_t                      redir_ptr;
-  logic                          ftq_full;
+  logic                           alloc_req;
+  logic                           s0_direct;
+  xlen_t                          s0_direct_pc;
+  xlen_t                          p1_seq_pc;
+  logic                           p1_seq_ok;
+  ftq_start_t                     alloc_rec;
+  logic                           alloc;
+  ftq_idx_t                       alloc_idx;
+  logic                           pred_we;
+  ftq_idx_t                       pred_idx;
+  ftq_pred_t                      pred;
+  logic                           dec_we;
+  ftq_idx_t                       dec_idx;
+  ftq_decode_t                    dec;
+  logic                           if_valid;
+  logic                           if_bypass;
+  logic                           if_guess;
+  ftq_idx_t                       if_idx;
+  xlen_t                          if_pc;
+  logic                           if_adv;
+  ftq_start_t                     ra_start;
+  ftq_pred_t                      ra_pred;
+  ftq_start_t                     rr_start;
+  ftq_pred_t                      rr_pred;
+  ftq_decode_t                    rr_dec;
+  ftq_start_t                     ru_start;
+  ftq_pred_t                      ru_pred;
+  ftq_decode_t                    ru_dec;
+  ftq_ptr_t                       ru_ptr;
+  ftq_ptr_t                       ftq_head;
+  ftq_ptr_t                       ftq_head_next;
+  ftq_ptr_t                       ftq_bp;
+  ftq_ptr_t                       redir_ptr;
+  logic                           ftq_full;
 
   // Training writes
-  logic                          trn_btb_we;
-  btb_set_t                      trn_btb_set;
-  btb_way_t                      trn_btb_way;
-  btb_entry_t                    trn_btb_entry;
-  logic                          trn_bht_we;
-  logic        [BhtRowWidth-1:0] trn_bht_row;
-  slot_t                         trn_bht_slot;
-  logic                          trn_bht_taken;
-  logic                          upd_pred_here;
-  logic                          last_valid;
-  ftq_idx_t                      last_idx;
-  ord_t                          last_ord;
+  logic                           trn_btb_we;
+  btb_set_t                       trn_btb_set;
+  btb_way_t                       trn_btb_way;
+  btb_entry_t                     trn_btb_entry;
+  logic                           trn_bht_we;
+  logic        [ BhtRowWidth-1:0] trn_bht_row;
+  slot_t                          trn_bht_slot;
+  logic                           trn_bht_taken;
+  logic                           upd_pred_here;
+  logic                           last_valid;
+  ftq_idx_t                       last_idx;
+  ord_t                           last_ord;
 
   // Block queue head
-  logic                          bq_valid;
-  logic        [          127:0] bq_data;
-  logic                          bq_fault;
-  exc_cause_e                    bq_cause;
-  ftq_idx_t                      bq_idx;
-  logic                          bq_pop;
-  logic                          bubble;
+  logic                           bq_valid;
+  logic        [           127:0] bq_data;
+  logic                           bq_fault;
+  exc_cause_e                     bq_cause;
+  ftq_idx_t                       bq_idx;
+  logic                           bq_mop_hit;
+  mop_ptr_t    [FetchParcels-1:0] bq_mop_ptrs;
+  logic                           bq_pop;
+  logic                           bubble;
 
   // ---------------------------------------------------------------------------------------
   // Redirect priority
@@ -251,49 +254,54 @@ module wh_fetch
   );
 
   wh_fetch_ifu u_ifu (
-      .clk_i      (clk_i),
-      .rst_i      (rst_i),
-      .redirect_i (redirect.valid),
-      .req_hold_i (commit_redirect_i.valid),
-      .if_valid_i (if_valid),
-      .if_bypass_i(if_bypass),
-      .if_guess_i (if_guess),
-      .seq_pc_i   (p1_seq_pc),
-      .guess_ok_i (p1_seq_ok),
-      .if_idx_i   (if_idx),
-      .if_pc_i    (if_pc),
-      .s0_pc_i    (s0_direct_pc),
-      .if_adv_o   (if_adv),
-      .itlb_o     (itlb_o),
-      .icache_o   (icache_o),
-      .bq_valid_o (bq_valid),
-      .bq_data_o  (bq_data),
-      .bq_fault_o (bq_fault),
-      .bq_cause_o (bq_cause),
-      .bq_idx_o   (bq_idx),
-      .bq_pop_i   (bq_pop)
+      .clk_i        (clk_i),
+      .rst_i        (rst_i),
+      .redirect_i   (redirect.valid),
+      .req_hold_i   (commit_redirect_i.valid),
+      .if_valid_i   (if_valid),
+      .if_bypass_i  (if_bypass),
+      .if_guess_i   (if_guess),
+      .seq_pc_i     (p1_seq_pc),
+      .guess_ok_i   (p1_seq_ok),
+      .if_idx_i     (if_idx),
+      .if_pc_i      (if_pc),
+      .s0_pc_i      (s0_direct_pc),
+      .if_adv_o     (if_adv),
+      .itlb_o       (itlb_o),
+      .icache_o     (icache_o),
+      .mop_o        (mop_o),
+      .bq_valid_o   (bq_valid),
+      .bq_data_o    (bq_data),
+      .bq_fault_o   (bq_fault),
+      .bq_cause_o   (bq_cause),
+      .bq_idx_o     (bq_idx),
+      .bq_mop_hit_o (bq_mop_hit),
+      .bq_mop_ptrs_o(bq_mop_ptrs),
+      .bq_pop_i     (bq_pop)
   );
 
   wh_fetch_align u_align (
-      .clk_i       (clk_i),
-      .rst_i       (rst_i),
-      .redirect_i  (redirect),
-      .bq_valid_i  (bq_valid),
-      .bq_data_i   (bq_data),
-      .bq_fault_i  (bq_fault),
-      .bq_cause_i  (bq_cause),
-      .bq_idx_i    (bq_idx),
-      .bq_pop_o    (bq_pop),
-      .ra_start_i  (ra_start),
-      .ra_pred_i   (ra_pred),
-      .dec_we_o    (dec_we),
-      .dec_idx_o   (dec_idx),
-      .dec_o       (dec),
-      .self_valid_o(self_valid),
-      .self_pc_o   (self_pc),
-      .self_idx_o  (self_idx),
-      .fetch_o     (fetch_o),
-      .bubble_o    (bubble)
+      .clk_i        (clk_i),
+      .rst_i        (rst_i),
+      .redirect_i   (redirect),
+      .bq_valid_i   (bq_valid),
+      .bq_data_i    (bq_data),
+      .bq_fault_i   (bq_fault),
+      .bq_cause_i   (bq_cause),
+      .bq_idx_i     (bq_idx),
+      .bq_mop_hit_i (bq_mop_hit),
+      .bq_mop_ptrs_i(bq_mop_ptrs),
+      .bq_pop_o     (bq_pop),
+      .ra_start_i   (ra_start),
+      .ra_pred_i    (ra_pred),
+      .dec_we_o     (dec_we),
+      .dec_idx_o    (dec_idx),
+      .dec_o        (dec),
+      .self_valid_o (self_valid),
+      .self_pc_o    (self_pc),
+      .self_idx_o   (self_idx),
+      .fetch_o      (fetch_o),
+      .bubble_o     (bubble)
   );
 
   // ---------------------------------------------------------------------------------------

@@ -15,29 +15,31 @@ module wh_fetch_align
   import wh_cfg_pkg::*;
   import wh_fetch_pkg::*;
 (
-    input  logic                     clk_i,
-    input  logic                     rst_i,
-    input  redirect_t                redirect_i,
+    input  logic                                clk_i,
+    input  logic                                rst_i,
+    input  redirect_t                           redirect_i,
     // Block queue head and its FTQ entry
-    input  logic                     bq_valid_i,
-    input  logic             [127:0] bq_data_i,
-    input  logic                     bq_fault_i,
-    input  exc_cause_e               bq_cause_i,
-    input  ftq_idx_t                 bq_idx_i,
-    output logic                     bq_pop_o,
-    input  ftq_start_t               ra_start_i,
-    input  ftq_pred_t                ra_pred_i,
+    input  logic                                bq_valid_i,
+    input  logic             [           127:0] bq_data_i,
+    input  logic                                bq_fault_i,
+    input  exc_cause_e                          bq_cause_i,
+    input  ftq_idx_t                            bq_idx_i,
+    input  logic                                bq_mop_hit_i,   // the MOP table held the block
+    input  mop_ptr_t         [FetchParcels-1:0] bq_mop_ptrs_i,  // its pointer per parcel
+    output logic                                bq_pop_o,
+    input  ftq_start_t                          ra_start_i,
+    input  ftq_pred_t                           ra_pred_i,
     // Pre-decode record
-    output logic                     dec_we_o,
-    output ftq_idx_t                 dec_idx_o,
-    output ftq_decode_t              dec_o,
+    output logic                                dec_we_o,
+    output ftq_idx_t                            dec_idx_o,
+    output ftq_decode_t                         dec_o,
     // Self-redirect
-    output logic                     self_valid_o,
-    output xlen_t                    self_pc_o,
-    output ftq_idx_t                 self_idx_o,
+    output logic                                self_valid_o,
+    output xlen_t                               self_pc_o,
+    output ftq_idx_t                            self_idx_o,
     // Decode
-           wh_fetch_if.fetch         fetch_o,
-    output logic                     bubble_o
+           wh_fetch_if.fetch                    fetch_o,
+    output logic                                bubble_o
 );
 
   localparam int unsigned WinSize = FetchParcels + 1;  // saved half + the block's parcels
@@ -53,6 +55,7 @@ module wh_fetch_align
   logic half_valid_q;
   logic [15:0] half_q;
   xlen_t half_pc_q;
+  mop_ptr_t half_mop_q;  // MOP pointer of the saved half's parcel (the instruction starts there)
   logic stopped_q;
   logic self_q;
   xlen_t self_pc_q;
@@ -66,6 +69,7 @@ module wh_fetch_align
 
   // Cut of this cycle
   logic [WinSize-1:0][15:0] win;
+  mop_ptr_t [WinSize-1:0] win_mop;  // MOP pointer of each window parcel, 0 without a hit
   xlen_t base;
   pos_t first;
   pos_t last;
@@ -114,11 +118,17 @@ module wh_fetch_align
   // Window and cut
   // ---------------------------------------------------------------------------------------
   always_comb begin
-    win[0] = half_q;
+    win[0]     = half_q;
+    win_mop[0] = half_mop_q;
     for (int k = 0; k < FetchParcels; k++) begin
-      win[k+1] = bq_data_i[16*k+:16];
+      win[k+1]     = bq_data_i[16*k+:16];
+      win_mop[k+1] = bq_mop_hit_i ? bq_mop_ptrs_i[k] : '0;
     end
   end
+
+  function automatic mop_ptr_t win_mop_at(mop_ptr_t [WinSize-1:0] w, pos_t k);
+    return (k < pos_t'(WinSize)) ? w[k] : '0;
+  endfunction
 
   assign base = {ra_start_i.pc[XLEN-1:BlockOffWidth], {BlockOffWidth{1'b0}}};
   assign first = !fresh_q ? pos_q : (half_valid_q ? '0 :
@@ -189,7 +199,7 @@ module wh_fetch_align
       cut_slot[i].exc_cause = EXC_INSTR_ACCESS;
       cut_slot[i].exc_upper = 1'b0;
       cut_slot[i].ftq_idx = bq_idx_i;
-      cut_slot[i].mop_ptr = '0;
+      cut_slot[i].mop_ptr = win_mop_at(win_mop, cut_st[i]);
       if ((e == last) && ra_pred_i.taken) begin
         cut_slot[i].pred_kind   = ra_pred_i.kind;
         cut_slot[i].pred_taken  = 1'b1;
@@ -212,6 +222,7 @@ module wh_fetch_align
         cut_slot[i].pred_kind   = BR_NONE;
         cut_slot[i].pred_taken  = 1'b0;
         cut_slot[i].pred_target = '0;
+        cut_slot[i].mop_ptr     = '0;
       end
     end
   end
@@ -270,8 +281,9 @@ module wh_fetch_align
 
   always_ff @(posedge clk_i) begin
     if (adv && straddle) begin
-      half_q    <= win[WinSize-1];
-      half_pc_q <= base + xlen_t'(FetchBlockBytes) - xlen_t'(2);
+      half_q     <= win[WinSize-1];
+      half_pc_q  <= base + xlen_t'(FetchBlockBytes) - xlen_t'(2);
+      half_mop_q <= win_mop[WinSize-1];
     end
   end
 

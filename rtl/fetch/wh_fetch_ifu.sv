@@ -14,6 +14,11 @@
 // access) stops requests and, once the older responses are in, puts a fault block in the
 // queue; a response with resp_fault is queued as a fault block and also stops requests. Both
 // last until the next redirect.
+// MOP pointers: a request accepted in F0 is held in the F1 flop (block address and its place
+// among the requests in flight); from that flop fetch asks the MOP pointer table for the
+// block (wh_mop_lookup_if, request in F1), captures hit and pointers in F2 into the place of
+// the request, and queues them with the block's response (the response may arrive in F2
+// itself, then the lookup result is taken directly).
 module wh_fetch_ifu
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -21,75 +26,95 @@ module wh_fetch_ifu
 #(
     parameter int unsigned BqDepth = 4
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_i,
+    input logic clk_i,
+    input logic rst_i,
     // Redirect (kill)
-    input  logic                      redirect_i,
-    input  logic                      req_hold_i,   // no request this cycle (commit redirect)
+    input logic redirect_i,
+    input logic req_hold_i,  // no request this cycle (commit redirect)
     // FTQ fetch pointer
-    input  logic                      if_valid_i,
-    input  logic                      if_bypass_i,
-    input  logic                      if_guess_i,   // fetch pointer is this cycle's P1 entry
-    input  xlen_t                     seq_pc_i,     // guessed PC: the P1 block's fall-through
-    input  logic                      guess_ok_i,   // late: the guess is this cycle's P0 PC
-    input  ftq_idx_t                  if_idx_i,
-    input  xlen_t                     if_pc_i,
-    input  xlen_t                     s0_pc_i,      // P0 PC from a register (bypass)
-    output logic                      if_adv_o,
+    input logic if_valid_i,
+    input logic if_bypass_i,
+    input logic if_guess_i,  // fetch pointer is this cycle's P1 entry
+    input xlen_t seq_pc_i,  // guessed PC: the P1 block's fall-through
+    input logic guess_ok_i,  // late: the guess is this cycle's P0 PC
+    input ftq_idx_t if_idx_i,
+    input xlen_t if_pc_i,
+    input xlen_t s0_pc_i,  // P0 PC from a register (bypass)
+    output logic if_adv_o,
     // Translation and I-cache
-           wh_tlb_if.req              itlb_o,
-           wh_icache_if.fetch         icache_o,
+    wh_tlb_if.req itlb_o,
+    wh_icache_if.fetch icache_o,
+    wh_mop_lookup_if.fetch mop_o,
     // Block queue head
-    output logic                      bq_valid_o,
-    output logic              [127:0] bq_data_o,
-    output logic                      bq_fault_o,
-    output exc_cause_e                bq_cause_o,
-    output ftq_idx_t                  bq_idx_o,
-    input  logic                      bq_pop_i
+    output logic bq_valid_o,
+    output logic [127:0] bq_data_o,
+    output logic bq_fault_o,
+    output exc_cause_e bq_cause_o,
+    output ftq_idx_t bq_idx_o,
+    output logic bq_mop_hit_o,
+    output mop_ptr_t [FetchParcels-1:0] bq_mop_ptrs_o,
+    input logic bq_pop_i
 );
 
   localparam int unsigned BqPtrWidth = $clog2(BqDepth);
 
   typedef logic [BqPtrWidth:0] bq_cnt_t;
 
+  typedef logic [BqPtrWidth-1:0] bq_ptr_t;
+  typedef mop_ptr_t [FetchParcels-1:0] mop_ptrs_t;
+
   typedef struct packed {
     logic [127:0] data;
     logic         fault;
     exc_cause_e   cause;
     ftq_idx_t     idx;
+    logic         mop_hit;
+    mop_ptrs_t    mop_ptrs;
   } block_t;
 
   if ((BqDepth & (BqDepth - 1)) != 0 || BqDepth < 2) begin : gen_depth_check
     $error("wh_fetch_ifu: BqDepth must be a power of two, at least 2");
   end
 
-  block_t                    bq_q                                                [BqDepth];
-  logic     [BqPtrWidth-1:0] bq_head_q;
-  logic     [BqPtrWidth-1:0] bq_tail_q;
-  bq_cnt_t                   bq_count_q;
-  bq_cnt_t                   inflight_q;
-  logic     [   BqDepth-1:0] drop_q;  // per request in flight: drop its response
-  logic     [BqPtrWidth-1:0] drop_rd_q;
-  logic     [BqPtrWidth-1:0] drop_wr_q;
-  ftq_idx_t                  resp_idx_q;
-  logic                      stop_q;
+  block_t                     bq_q                                                [BqDepth];
+  logic      [BqPtrWidth-1:0] bq_head_q;
+  logic      [BqPtrWidth-1:0] bq_tail_q;
+  bq_cnt_t                    bq_count_q;
+  bq_cnt_t                    inflight_q;
+  logic      [   BqDepth-1:0] drop_q;  // per request in flight: drop its response
+  logic      [BqPtrWidth-1:0] drop_rd_q;
+  logic      [BqPtrWidth-1:0] drop_wr_q;
+  ftq_idx_t                   resp_idx_q;
+  logic                       stop_q;
+  // MOP lookup: F1 and F2 stages of the request accepted in F0, and the lookup result of
+  // every request in flight, by its place in request order (as the drop marks).
+  logic                       f1_valid_q;
+  xlen_t                      f1_pc_q;
+  bq_ptr_t                    f1_slot_q;
+  logic                       f2_valid_q;
+  bq_ptr_t                    f2_slot_q;
+  logic      [   BqDepth-1:0] mop_hit_q;
+  mop_ptrs_t                  mop_ptrs_q                                          [BqDepth];
+  logic                       mop_f2_now;
+  logic                       resp_mop_hit;
+  mop_ptrs_t                  resp_mop_ptrs;
 
-  bq_cnt_t                   bq_count_eff;
-  bq_cnt_t                   inflight_eff;
-  ftq_idx_t                  resp_idx_eff;
-  logic                      cand;
-  xlen_t                     cand_pc;
-  logic                      tlb_fault;
-  logic                      fetch_uncached;
-  logic                      req_fire;
-  logic                      fault_push;
-  logic                      resp_arrive;
-  logic                      resp_push;
-  logic                      guess_fire;
-  logic                      guess;
-  logic                      bq_push;
-  logic                      bq_pop;
-  block_t                    push_blk;
+  bq_cnt_t                    bq_count_eff;
+  bq_cnt_t                    inflight_eff;
+  ftq_idx_t                   resp_idx_eff;
+  logic                       cand;
+  xlen_t                      cand_pc;
+  logic                       tlb_fault;
+  logic                       fetch_uncached;
+  logic                       req_fire;
+  logic                       fault_push;
+  logic                       resp_arrive;
+  logic                       resp_push;
+  logic                       guess_fire;
+  logic                       guess;
+  logic                       bq_push;
+  logic                       bq_pop;
+  block_t                     push_blk;
 
   // State after this cycle's redirect: nothing in flight, queue empty.
   assign bq_count_eff = redirect_i ? '0 : bq_count_q;
@@ -153,13 +178,17 @@ module wh_fetch_ifu
   always_comb begin
     push_blk.idx = resp_idx_eff;
     if (fault_push) begin
-      push_blk.data  = '0;
-      push_blk.fault = 1'b1;
-      push_blk.cause = itlb_o.resp_page_fault ? EXC_INSTR_PAGE_FAULT : EXC_INSTR_ACCESS;
+      push_blk.data     = '0;
+      push_blk.fault    = 1'b1;
+      push_blk.cause    = itlb_o.resp_page_fault ? EXC_INSTR_PAGE_FAULT : EXC_INSTR_ACCESS;
+      push_blk.mop_hit  = 1'b0;
+      push_blk.mop_ptrs = '0;
     end else begin
-      push_blk.data  = icache_o.resp_data;
-      push_blk.fault = icache_o.resp_fault;
-      push_blk.cause = EXC_INSTR_ACCESS;
+      push_blk.data     = icache_o.resp_data;
+      push_blk.fault    = icache_o.resp_fault;
+      push_blk.cause    = EXC_INSTR_ACCESS;
+      push_blk.mop_hit  = resp_mop_hit && !icache_o.resp_fault;
+      push_blk.mop_ptrs = resp_mop_ptrs;
     end
   end
 
@@ -217,11 +246,56 @@ module wh_fetch_ifu
     end
   end
 
+  // ---------------------------------------------------------------------------------------
+  // MOP pointer lookup (F1 request from a flop, F2 capture)
+  // ---------------------------------------------------------------------------------------
+  // The request of a redirect cycle is the first of the new path and is kept; older ones in
+  // F1 are dropped by the redirect (their place in flight is reused).
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      f1_valid_q <= 1'b0;
+      f2_valid_q <= 1'b0;
+    end else begin
+      f1_valid_q <= req_fire;
+      f2_valid_q <= f1_valid_q && !redirect_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_fire) begin
+      f1_pc_q   <= cand_pc;
+      f1_slot_q <= redirect_i ? '0 : drop_wr_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (f1_valid_q) begin
+      f2_slot_q <= f1_slot_q;
+    end
+  end
+
+  assign mop_o.req    = f1_valid_q;
+  assign mop_o.blk_pc = f1_pc_q;
+
+  always_ff @(posedge clk_i) begin
+    if (f2_valid_q) begin
+      mop_hit_q[f2_slot_q]  <= mop_o.hit;
+      mop_ptrs_q[f2_slot_q] <= mop_o.ptrs;
+    end
+  end
+
+  // The response of the request in F2 arrives with its own lookup result.
+  assign mop_f2_now    = f2_valid_q && (f2_slot_q == drop_rd_q);
+  assign resp_mop_hit  = mop_f2_now ? mop_o.hit : mop_hit_q[drop_rd_q];
+  assign resp_mop_ptrs = mop_f2_now ? mop_o.ptrs : mop_ptrs_q[drop_rd_q];
+
   assign bq_valid_o = (bq_count_q != '0);
   assign bq_data_o  = bq_q[bq_head_q].data;
   assign bq_fault_o = bq_q[bq_head_q].fault;
   assign bq_cause_o = bq_q[bq_head_q].cause;
   assign bq_idx_o   = bq_q[bq_head_q].idx;
+  assign bq_mop_hit_o  = bq_q[bq_head_q].mop_hit;
+  assign bq_mop_ptrs_o = bq_q[bq_head_q].mop_ptrs;
 
   logic unused_ifu;
   assign unused_ifu = ^{

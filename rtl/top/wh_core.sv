@@ -218,8 +218,6 @@ module wh_core
   // Signals of the shared definitions that their units do not drive yet, held at their
   // inactive values: no MOP lookup (decode looks the table up itself), no pair attach, no
   // branch masks (every unit kills by the ROB-identifier compare).
-  assign mop_lookup.req        = 1'b0;
-  assign mop_lookup.blk_pc     = '0;
   assign mop_lookup.hit        = 1'b0;
   assign mop_lookup.ptrs       = '0;
   assign dispatch.attach_valid = '0;
@@ -294,6 +292,7 @@ module wh_core
       .commit_redirect_i(commit_redirect),
       .bp_update_i      (bp_update),
       .commit_i         (commit),
+      .mop_o            (mop_lookup),
       .perf_o           (fetch_perf)
   );
 

@@ -24,6 +24,7 @@ module wh_fetch_bind;
       .ic_req_ready  (icache_o.req_ready),
       .ic_kill       (icache_o.kill),
       .ic_resp_valid (icache_o.resp_valid),
+      .mop_req       (mop_o.req),
       .inflight_q    (u_ifu.inflight_q),
       .bq_count_q    (u_ifu.bq_count_q),
       .drop_rd_q     (u_ifu.drop_rd_q),

@@ -1,7 +1,7 @@
 // Checker for wh_fetch, bound by module type: the decode handshake (contiguous valid bits, an
 // offered group holds until taken or flushed), the FTQ pointer order and the liveness of the
 // entries that redirects, training and commit name, the I-cache request credits, no request
-// in a commit redirect's cycle,
+// in a commit redirect's cycle, the MOP lookup one cycle after each request,
 // the drop marks of guessed requests (one per request in flight), and the block queue and
 // fetch buffer occupancy.
 module wh_fetch_chk
@@ -36,6 +36,7 @@ module wh_fetch_chk
     input logic                                ic_req_ready,
     input logic                                ic_kill,
     input logic                                ic_resp_valid,
+    input logic                                mop_req,
     input logic        [    $clog2(BqDepth):0] inflight_q,
     input logic        [    $clog2(BqDepth):0] bq_count_q,
     input logic        [  $clog2(BqDepth)-1:0] drop_rd_q,
@@ -114,6 +115,12 @@ module wh_fetch_chk
   )'(drop_wr_q - drop_rd_q) == $clog2(
       BqDepth
   )'(inflight_q));
+  // The MOP lookup of a block is made from the F1 flop, the cycle after its I-cache request.
+  MopLookupAfterRequest_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) (ic_req_valid && ic_req_ready) |=> mop_req);
+  MopLookupOnlyAfterRequest_A :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+    (!(ic_req_valid && ic_req_ready)) |=> !mop_req);
   BlockQueuePopValid_A :
   assert property (@(posedge clk_i) disable iff (rst_i) bq_pop |-> bq_valid);
   FetchBufferInRange_A :

@@ -12,6 +12,10 @@
 // leaf calls two deep: every return predicted), +coroutine (coroutine swaps: every return
 // predicted), +long_loop (a long loop in flight many times over: one miss per exit), +conflict
 // (more branches in one BTB set than it has ways).
+// MOP pointer lookup: a table model answers each lookup the cycle after it (from the block
+// address: some blocks are never held, some always, some miss at random as after an
+// invalidation), and every correct-path slot must carry the pointer of the parcel it starts
+// at (0 without a hit); each lookup must come the cycle after its block's I-cache request.
 module tb_fetch;
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -93,6 +97,7 @@ module tb_fetch;
   wh_bp_update_if upd_if ();
   wh_commit_if commit_if ();
   wh_perf_if perf_if ();
+  wh_mop_lookup_if mop_if ();
 
   wh_fetch_bind u_bind ();
 
@@ -108,6 +113,7 @@ module tb_fetch;
       .commit_redirect_i(com_if),
       .bp_update_i      (upd_if),
       .commit_i         (commit_if),
+      .mop_o            (mop_if),
       .perf_o           (perf_if)
   );
 
@@ -172,6 +178,77 @@ module tb_fetch;
   longint unsigned half_cycle = 0;  // cycle at which the second half started
   int unsigned n_patched = 0;
   int unsigned n_self = 0;
+
+  // MOP pointer table model. A block is never held (class 0), held with a random miss per
+  // lookup (class 1, as a lookup racing an invalidation), or always held (classes 2, 3). Its
+  // pointer at parcel k is a fixed function of the block and k.
+  int unsigned n_mop_exact = 0;  // slots whose expected pointer is exact and non-zero
+  int unsigned n_mop_straddle = 0;  // of them, 32-bit instructions starting in parcel 7
+  int unsigned n_mop_lookups = 0;
+  bit mop_req_q = 1'b0;  // the lookup of the previous cycle, answered in this one
+  xlen_t mop_pc_q;
+  bit ic_fire_prev = 1'b0;  // an I-cache request was accepted in the previous cycle
+  longint unsigned ic_fire_addr_prev;
+
+  function automatic int unsigned mop_hash(longint unsigned blk, int unsigned k);
+    int unsigned h = int'(blk[31:0]) * 32'h9e37_79b1 + k * 32'h85eb_ca6b;
+    h ^= h >> 15;
+    h *= 32'hc2b2_ae35;
+    h ^= h >> 13;
+    return h;
+  endfunction
+
+  function automatic int unsigned mop_class(longint unsigned pc);
+    return mop_hash(pc >> 4, 99) % 4;
+  endfunction
+
+  function automatic mop_ptr_t mop_value(longint unsigned pc);
+    return mop_ptr_t'(mop_hash(pc >> 4, int'(pc[3:1])));
+  endfunction
+
+  // Called at the start of each cycle, when the DUT's flops hold that cycle's state: the
+  // lookup is made from the F1 flop, the cycle after its block's I-cache request.
+  task automatic mop_sample();
+    if (mop_if.req != ic_fire_prev) begin
+      fail($sformatf(
+           "MOP lookup %0d, I-cache request in the previous cycle %0d", mop_if.req, ic_fire_prev));
+    end else if (mop_if.req && ((mop_if.blk_pc >> 4) != (ic_fire_addr_prev >> 4))) begin
+      fail($sformatf("MOP lookup of %h for the request of %h", mop_if.blk_pc, ic_fire_addr_prev));
+    end
+    if (mop_if.req) n_mop_lookups++;
+    ic_fire_prev = 1'b0;
+  endtask
+
+  // Answer, the cycle after the request; without one the outputs carry noise.
+  task automatic mop_model();
+    // mop_req_q/mop_pc_q hold the lookup of the previous cycle here.
+    for (int k = 0; k < FetchParcels; k++) begin
+      mop_if.ptrs[k] = mop_req_q ? mop_value({mop_pc_q[63:4], 4'h0} + 2 * k) :
+          mop_ptr_t'(rnd(1 << $bits(mop_ptr_t)));
+    end
+    if (!mop_req_q) mop_if.hit = rnd(2) == 0;
+    else if (mop_class(mop_pc_q) == 0) mop_if.hit = 1'b0;
+    else if (mop_class(mop_pc_q) == 1) mop_if.hit = rnd(3) != 0;
+    else mop_if.hit = 1'b1;
+  endtask
+
+  // The slot's pointer: that of the parcel it starts at when the lookup hit, else 0.
+  task automatic check_mop(fetch_slot_t s, bit is32);
+    mop_ptr_t exp = mop_value(s.pc);
+    int unsigned cls = mop_class(s.pc);
+    if (cls == 0 && s.mop_ptr != '0) begin
+      fail($sformatf("pc %h: MOP pointer %h from a block the table does not hold", s.pc, s.mop_ptr
+           ));
+    end else if (cls == 1 && s.mop_ptr != '0 && s.mop_ptr != exp) begin
+      fail($sformatf("pc %h: MOP pointer %h, expected %h or 0", s.pc, s.mop_ptr, exp));
+    end else if (cls >= 2 && s.mop_ptr != exp) begin
+      fail($sformatf("pc %h: MOP pointer %h, expected %h", s.pc, s.mop_ptr, exp));
+    end
+    if (cls >= 2 && exp != '0) begin
+      n_mop_exact++;
+      if (is32 && s.pc[3:1] == 3'd7) n_mop_straddle++;
+    end
+  endtask
 
   // Self-redirects of the aligner (stale BTB slot inside a 32-bit instruction), for coverage.
   always @(posedge clk) begin
@@ -256,6 +333,7 @@ module tb_fetch;
     if (s.instr != exp_instr || s.is_rvc != !is32) begin
       fail($sformatf("pc %h: instr %h rvc %0d, expected %h", s.pc, s.instr, s.is_rvc, exp_instr));
     end
+    check_mop(s, is32);
     model.step(s.pc, next, kind, taken, target, ok);
     if (!ok) fail("return with an empty call stack (bench program)");
     pred_next = s.pred_taken ? s.pred_target : s.pc + (is32 ? 4 : 2);
@@ -419,8 +497,10 @@ module tb_fetch;
     if (ic_if.req_valid && ic_if.req_ready) begin
       icreq_t r;
       if (ic_if.req_paddr[3:0] != 0) fail("unaligned I-cache request");
+      ic_fire_prev = 1'b1;
+      ic_fire_addr_prev = {24'h0, ic_if.req_paddr};
       r.addr = {24'h0, ic_if.req_paddr};
-      r.due  = cycle + 2;
+      r.due = cycle + 2;
       if (ic_last_due + 1 > r.due) r.due = ic_last_due + 1;
       if (!stream && rnd(10) == 0) r.due += 3 + rnd(18);
       r.fault = !loop_only && !stream && !directed && (rnd(400) == 0);
@@ -496,8 +576,20 @@ module tb_fetch;
     return worst;
   endfunction
 
+  // Every run must have checked exact pointers; the random program also at straddles.
+  function automatic bit mop_report(bit need_straddle);
+    $display("  MOP lookups %0d; slots with an exact pointer %0d (straddling %0d)", n_mop_lookups,
+             n_mop_exact, n_mop_straddle);
+    if (n_mop_exact == 0 || (need_straddle && n_mop_straddle == 0)) begin
+      $display("  MOP pointers not exercised");
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   task automatic report();
     bit ok = (errors == 0);
+    if (!directed) ok &= mop_report(!stream && !loop_only);
     $display("  program %0d bytes; most control-flow instructions in one BTB set: %0d (ways %0d)",
              prog.here() - fetch_program::Base, btb_set_load(), BtbWays);
     foreach (n_exec[c]) begin
@@ -631,7 +723,7 @@ module tb_fetch;
   // its hysteresis while many iterations are in flight); a set with more branches than ways
   // keeps the instruction stream correct and its replacements are exercised.
   task automatic report_directed();
-    bit ok = (errors == 0);
+    bit ok = (errors == 0) && mop_report(1'b0);
     $display("  wrong-path resolutions sent %0d; predictions of their targets %0d", n_wrong_sent,
              n_wrong_pred);
     if (n_wrong_pred != 0) ok = 0;
@@ -700,12 +792,18 @@ module tb_fetch;
     commit_if.valid      = '0;
     commit_if.ftq_idx    = '0;
     commit_if.head_valid = 1'b0;
+    mop_if.hit           = 1'b0;
+    mop_if.ptrs          = '0;
     repeat (4) @(negedge clk);
     rst = 1'b0;
     forever begin
       bit redirected;
       @(negedge clk);
       cycle++;
+      mop_model();
+      mop_req_q = mop_if.req;
+      mop_pc_q  = mop_if.blk_pc;
+      mop_sample();
       drive_inputs(redirected);
       #1;
       icache_model();
@@ -751,6 +849,8 @@ module tb_fetch;
         cmt_q.delete();
         ic_q.delete();
         ic_last_due = 0;
+        ic_fire_prev = 1'b0;
+        mop_req_q = 1'b0;
         last_progress = cycle;
         entered_by_jump = 1'b1;
       end
