@@ -1,14 +1,17 @@
 // Fetch unit: decoupled branch prediction (wh_fetch_bpu) into the fetch target queue
 // (wh_fetch_ftq), I-cache requests in FTQ order (wh_fetch_ifu), and the aligner with the fetch
 // buffer (wh_fetch_align) feeding decode.
-// Latency: a redirect in cycle X requests its block from the I-cache in X (response X+2); its
-// instructions are offered to decode from X+4; the next block (its fall-through, guessed before
-// the prediction) is requested in X+1. Prediction makes one block per cycle.
+// Latency: a redirect in cycle X requests its block from the I-cache in X (F0; response X+2,
+// F2), the aligner cuts it in X+3 (F3) and decode reads it from the fetch buffer in X+4 (D1);
+// the next block (its fall-through, guessed before the prediction) is requested in X+1.
+// Prediction makes one block per cycle. MOP pointers: each block's lookup is made in F1 from
+// the I-cache request's flop and its result captured in F2 (wh_fetch_ifu).
 // Redirects: commit > branch > decode > self-redirect (a stale BTB slot found by the
 // aligner), one per cycle; each kills the I-cache requests in flight and restarts prediction
 // from the named FTQ entry. A commit redirect (trap, xRET, serialising instruction, refetch)
-// sends its first ITLB and I-cache request in the cycle after the redirect, when the CSR file
-// already holds the new privilege and satp; other redirects request in their own cycle.
+// empties fetch in its cycle and is registered; the registered copy restarts fetch in the
+// next cycle, when the CSR file holds the new privilege and satp. Other redirects request in
+// their own cycle.
 // Training: one bp_update a cycle is held until its branch retires (wh_fetch_train); commit_i
 // frees FTQ entries older than the youngest retiring instruction's.
 module wh_fetch
@@ -72,6 +75,8 @@ module wh_fetch
   ftq_ptr_t                       ftq_bp;
   ftq_ptr_t                       redir_ptr;
   logic                           ftq_full;
+  ftq_idx_t                       ftq_last;
+  logic                           redirect_ok;
 
   // Training writes
   logic                           trn_btb_we;
@@ -113,17 +118,66 @@ module wh_fetch
     return r;
   endfunction
 
+  // A commit redirect (trap, xRET, serialising instruction, refetch) comes with the
+  // flush_all of the whole core, from flops of the ROB, and fans out to every state flop of
+  // fetch. In its cycle it only empties fetch (com_flush: the outermost term of each flop's
+  // next state, no request, no allocation, no aligner cut) and is registered here; in the next
+  // cycle the registered copy restarts prediction and fetch as the highest-priority redirect,
+  // and its first request is translated with the privilege and satp the CSR file holds by
+  // then. No redirect of execute or decode can follow it in that cycle: the flush removed
+  // every instruction that could send one.
+  logic     com_flush;
+  logic     com_q;
+  xlen_t    com_pc_q;
+  ftq_idx_t com_idx_q;
+  logic     com_taken_q;
+  br_kind_e com_kind_q;
+  logic     com_empty_q;  // taken with an empty ROB: the entry index is stale
+
+  assign com_flush = commit_redirect_i.valid;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      com_q <= 1'b0;
+    end else begin
+      com_q <= com_flush;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (com_flush) begin
+      com_pc_q    <= commit_redirect_i.pc;
+      com_idx_q   <= commit_redirect_i.ftq_idx;
+      com_taken_q <= commit_redirect_i.taken;
+      com_kind_q  <= commit_redirect_i.kind;
+      com_empty_q <= !commit_i.head_valid;
+    end
+  end
+
+  // A redirect allocates the FTQ entry after the one it names, which fails only when the FTQ
+  // is full and it names the youngest entry: found per source from registered state, then
+  // selected with the redirect.
+  function automatic logic fits(ftq_idx_t idx, logic full, ftq_idx_t last);
+    return !(full && (idx == last));
+  endfunction
+
+  always_comb begin
+    if (com_q) begin
+      redirect_ok = com_empty_q || fits(com_idx_q, ftq_full, ftq_last);
+    end else if (br_redirect_i.valid) begin
+      redirect_ok = fits(br_redirect_i.ftq_idx, ftq_full, ftq_last);
+    end else if (dec_redirect_i.valid) begin
+      redirect_ok = fits(dec_redirect_i.ftq_idx, ftq_full, ftq_last);
+    end else begin
+      redirect_ok = fits(self_idx, ftq_full, ftq_last);
+    end
+  end
+
   always_comb begin
     redirect     = '0;
     redirect_inv = 1'b0;
-    if (commit_redirect_i.valid) begin
-      redirect = to_redirect(
-        commit_redirect_i.pc,
-        commit_redirect_i.ftq_idx,
-        commit_redirect_i.taken,
-        commit_redirect_i.kind,
-        1'b0
-      );
+    if (com_q) begin
+      redirect = to_redirect(com_pc_q, com_idx_q, com_taken_q, com_kind_q, 1'b0);
     end else if (br_redirect_i.valid) begin
       redirect = to_redirect(br_redirect_i.pc, br_redirect_i.ftq_idx, br_redirect_i.taken,
                              br_redirect_i.kind, 1'b0);
@@ -145,6 +199,7 @@ module wh_fetch
       .clk_i          (clk_i),
       .rst_i          (rst_i),
       .boot_addr_i    (boot_addr_i),
+      .flush_i        (com_flush),
       .redirect_i     (redirect),
       .redirect_inv_i (redirect_inv),
       .rr_start_i     (rr_start),
@@ -174,6 +229,7 @@ module wh_fetch
   wh_fetch_ftq u_ftq (
       .clk_i          (clk_i),
       .rst_i          (rst_i),
+      .flush_i        (com_flush),
       .alloc_req_i    (alloc_req),
       .bypass_ok_i    (s0_direct),
       .alloc_rec_i    (alloc_rec),
@@ -187,7 +243,8 @@ module wh_fetch
       .dec_i          (dec),
       .redirect_i     (redirect.valid),
       .redirect_idx_i (redirect.ftq_idx),
-      .redirect_head_i(commit_redirect_i.valid && !commit_i.head_valid),
+      .redirect_head_i(com_q && com_empty_q),
+      .redirect_ok_i  (redirect_ok),
       .commit_valid_i (commit_i.valid),
       .commit_idx_i   (commit_i.ftq_idx),
       .last_valid_i   (last_valid),
@@ -215,7 +272,8 @@ module wh_fetch
       .head_next_o    (ftq_head_next),
       .bp_o           (ftq_bp),
       .redir_ptr_o    (redir_ptr),
-      .full_o         (ftq_full)
+      .full_o         (ftq_full),
+      .last_idx_o     (ftq_last)
   );
 
   wh_fetch_train u_train (
@@ -237,7 +295,7 @@ module wh_fetch
       .bp_i            (ftq_bp),
       .redirect_i      (redirect.valid),
       .redir_ptr_i     (redir_ptr),
-      .commit_flush_i  (commit_redirect_i.valid),
+      .commit_flush_i  (com_flush),
       .commit_valid_i  (commit_i.valid),
       .commit_idx_i    (commit_i.ftq_idx),
       .btb_we_o        (trn_btb_we),
@@ -256,8 +314,10 @@ module wh_fetch
   wh_fetch_ifu u_ifu (
       .clk_i        (clk_i),
       .rst_i        (rst_i),
+      .flush_i      (com_flush),
       .redirect_i   (redirect.valid),
-      .req_hold_i   (commit_redirect_i.valid),
+      .redirect_ok_i(redirect_ok),
+      .redirect_pc_i(redirect.pc),
       .if_valid_i   (if_valid),
       .if_bypass_i  (if_bypass),
       .if_guess_i   (if_guess),
@@ -265,7 +325,7 @@ module wh_fetch
       .guess_ok_i   (p1_seq_ok),
       .if_idx_i     (if_idx),
       .if_pc_i      (if_pc),
-      .s0_pc_i      (s0_direct_pc),
+      .pend_pc_i    (s0_direct_pc),
       .if_adv_o     (if_adv),
       .itlb_o       (itlb_o),
       .icache_o     (icache_o),
@@ -283,6 +343,7 @@ module wh_fetch
   wh_fetch_align u_align (
       .clk_i        (clk_i),
       .rst_i        (rst_i),
+      .flush_i      (com_flush),
       .redirect_i   (redirect),
       .bq_valid_i   (bq_valid),
       .bq_data_i    (bq_data),

@@ -3,12 +3,13 @@
 // previous block) to its end slot, marks the instruction at a taken slot with the
 // prediction, records a pre-decode of what it delivered in the FTQ, and writes the fetch
 // buffer, whose first FetchWidth entries are offered to decode (wh_fetch_if).
-// Timing: a block at the queue head is cut in the cycle it is there, if the buffer has room
-// for AlignWidth more; its instructions are offered from the next cycle, or in the same cycle
-// when the buffer is empty (bypass). Decode takes the
-// offered group when ready. A redirect empties the buffer and drops the offered group, except
-// the self-redirect, which keeps it. A taken slot inside a 32-bit instruction (stale BTB
-// entry) stops the aligner and raises a self-redirect to that instruction in the next cycle.
+// Timing (stage F3): a block at the queue head is cut in the cycle it is there, if the buffer
+// has room for AlignWidth more; its instructions are offered to decode from the fetch
+// buffer's flops in the next cycle (D1), so no cut logic lies in front of decode. Decode takes
+// the offered group when ready. A redirect empties the buffer and drops the offered group,
+// except the self-redirect, which keeps it; a commit redirect (flush_i) empties everything.
+// A taken slot inside a 32-bit instruction (stale BTB entry) stops the aligner and raises a
+// self-redirect to that instruction in the next cycle.
 // After a fault slot nothing is delivered until a redirect.
 module wh_fetch_align
   import wh_pkg::*;
@@ -17,6 +18,7 @@ module wh_fetch_align
 (
     input  logic                                clk_i,
     input  logic                                rst_i,
+    input  logic                                flush_i,        // commit redirect
     input  redirect_t                           redirect_i,
     // Block queue head and its FTQ entry
     input  logic                                bq_valid_i,
@@ -89,10 +91,7 @@ module wh_fetch_align
   logic bad_slot;
   ibuf_cnt_t push_n;
   ibuf_cnt_t pop_n;
-  logic bypass;  // buffer empty: the cut goes to decode directly
-  ibuf_cnt_t byp_take;  // slots decode takes from the bypass
   ibuf_cnt_t wr_n;  // slots written into the buffer
-  fetch_slot_t [AlignWidth-1:0] wr_slot;
 
   function automatic logic [15:0] win_at(logic [WinSize-1:0][15:0] w, pos_t k);
     return (k < pos_t'(WinSize)) ? w[k] : 16'h0;
@@ -231,7 +230,7 @@ module wh_fetch_align
   // Advance
   // ---------------------------------------------------------------------------------------
   assign flush_all = redirect_i.valid && !redirect_i.keep_ibuf;
-  assign adv = bq_valid_i && !stopped_q && !redirect_i.valid &&
+  assign adv = bq_valid_i && !stopped_q && !redirect_i.valid && !flush_i &&
                ((ibuf_cnt_t'(IbufEntries) - ibuf_cnt_q) >= ibuf_cnt_t'(AlignWidth));
   assign bq_pop_o = adv && (bq_fault_i || block_done || straddle);
 
@@ -257,7 +256,7 @@ module wh_fetch_align
       self_q       <= 1'b0;
     end else begin
       self_q <= 1'b0;
-      if (redirect_i.valid) begin
+      if (redirect_i.valid || flush_i) begin
         fresh_q      <= 1'b1;
         half_valid_q <= 1'b0;
         stopped_q    <= 1'b0;
@@ -323,16 +322,6 @@ module wh_fetch_align
   // ---------------------------------------------------------------------------------------
   // Fetch buffer
   // ---------------------------------------------------------------------------------------
-  // With the buffer empty, the cut of this cycle is offered to decode directly (a redirect
-  // reaches decode a cycle earlier); what decode does not take this cycle enters the buffer.
-  always_comb begin
-    bypass   = adv && (ibuf_cnt_q == '0);
-    byp_take = '0;
-    if (bypass && fetch_o.ready) begin
-      byp_take = (push_n > ibuf_cnt_t'(FetchWidth)) ? ibuf_cnt_t'(FetchWidth) : push_n;
-    end
-  end
-
   always_comb begin
     pop_n = 0;
     if (fetch_o.ready && !flush_all) begin
@@ -340,29 +329,18 @@ module wh_fetch_align
     end
   end
 
-  assign wr_n = push_n - byp_take;
-
-  always_comb begin
-    for (int i = 0; i < AlignWidth; i++) begin
-      wr_slot[i] = cut_slot[i];
-      for (int t = 1; t <= FetchWidth; t++) begin
-        if ((byp_take == ibuf_cnt_t'(t)) && (i + t < AlignWidth)) begin
-          wr_slot[i] = cut_slot[i+t];
-        end
-      end
-    end
-  end
+  assign wr_n = push_n;
 
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < AlignWidth; i++) begin
       if (ibuf_cnt_t'(i) < wr_n) begin
-        ibuf_q[ibuf_wr_q+IbufPtrWidth'(i)] <= wr_slot[i];
+        ibuf_q[ibuf_wr_q+IbufPtrWidth'(i)] <= cut_slot[i];
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rst_i || flush_all) begin
+    if (rst_i || flush_i || flush_all) begin
       ibuf_rd_q  <= '0;
       ibuf_wr_q  <= '0;
       ibuf_cnt_q <= '0;
@@ -375,13 +353,8 @@ module wh_fetch_align
 
   always_comb begin
     for (int i = 0; i < FetchWidth; i++) begin
-      if (bypass) begin
-        fetch_o.valid[i] = (ibuf_cnt_t'(i) < push_n);
-        fetch_o.slot[i]  = cut_slot[i];
-      end else begin
-        fetch_o.valid[i] = (ibuf_cnt_t'(i) < ibuf_cnt_q);
-        fetch_o.slot[i]  = ibuf_q[ibuf_rd_q+IbufPtrWidth'(i)];
-      end
+      fetch_o.valid[i] = (ibuf_cnt_t'(i) < ibuf_cnt_q);
+      fetch_o.slot[i]  = ibuf_q[ibuf_rd_q+IbufPtrWidth'(i)];
     end
   end
 

@@ -17,6 +17,7 @@ module wh_fetch_bpu
     input logic clk_i,
     input logic rst_i,
     input xlen_t boot_addr_i,
+    input logic flush_i,  // commit redirect: nothing predicted, its registered copy follows
     // Redirect and the FTQ entry it names
     input redirect_t redirect_i,
     input logic redirect_inv_i,  // the entry's taken prediction was wrong: drop its way
@@ -24,9 +25,9 @@ module wh_fetch_bpu
     input ftq_pred_t rr_pred_i,
     input ftq_decode_t rr_dec_i,
     // FTQ allocation (P0) and prediction record (P1)
-    output logic alloc_req_o,
-    output logic s0_direct_o,  // the P0 PC comes from a register, not from P1
-    output xlen_t s0_direct_pc_o,  // that PC (valid with s0_direct_o)
+    output logic alloc_req_o,  // a P0 PC besides a redirect's (P1 or pending)
+    output logic s0_direct_o,  // without a redirect, the P0 PC is the pending register
+    output xlen_t s0_direct_pc_o,  // the pending PC
     output xlen_t p1_seq_pc_o,  // fall-through block of the P1 block (a register + 16)
     output logic p1_seq_ok_o,  // late: P1 predicts no taken branch, so P0 = that PC
     output ftq_start_t alloc_rec_o,
@@ -154,7 +155,7 @@ module wh_fetch_bpu
   // One history bit per block that holds a predicted branch in range.
   assign p1_ghist   = |(hit_slots & range_mask) ? {ghist_q[GhistWidth-2:0], p1_taken} : ghist_q;
 
-  assign pred_we_o  = p1_valid_q && !redirect_i.valid;
+  assign pred_we_o  = p1_valid_q && !redirect_i.valid && !flush_i;
   assign pred_idx_o = p1_idx_q;
   always_comb begin
     pred_o           = '0;
@@ -211,11 +212,12 @@ module wh_fetch_bpu
     end
   end
 
-  assign alloc_req_o           = s0_valid;
-  assign s0_direct_o           = redirect_i.valid || !p1_valid_q;
-  // A separate select for the I-cache bypass, so no path runs from the P1 prediction into
-  // the ITLB and the I-cache request.
-  assign s0_direct_pc_o        = redirect_i.valid ? redirect_i.pc : pend_pc_q;
+  assign alloc_req_o           = p1_valid_q || pend_valid_q;
+  assign s0_direct_o           = !p1_valid_q;
+  // The pending register feeds the I-cache bypass directly, so no path runs from the P1
+  // prediction into the ITLB and the I-cache request (the request side takes a redirect PC
+  // first).
+  assign s0_direct_pc_o        = pend_pc_q;
   // The fall-through block of P1, from the P1 register alone: fetch may request it in this
   // cycle before the prediction is known and keep the response only if p1_seq_ok_o.
   assign p1_seq_pc_o           = p1_base + xlen_t'(FetchBlockBytes);
@@ -232,6 +234,9 @@ module wh_fetch_bpu
       p1_valid_q   <= 1'b0;
       pend_valid_q <= 1'b1;
       ghist_q      <= '0;
+    end else if (flush_i) begin
+      p1_valid_q   <= 1'b0;
+      pend_valid_q <= 1'b0;
     end else begin
       p1_valid_q   <= alloc_i;
       pend_valid_q <= s0_valid && !alloc_i;

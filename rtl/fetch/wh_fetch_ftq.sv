@@ -4,12 +4,13 @@
 // Timing: an entry is allocated and its start record written in P0 (alloc_o); its prediction
 // is written in P1; the aligner ORs in its pre-decode. A redirect from entry X keeps X and
 // moves both the prediction and fetch pointers to X+1 in the same cycle, so the allocation of
-// that cycle is X+1 (X is taken as the head if it names no live entry). if_bypass_o says the
-// fetch pointer is the entry allocated this cycle (its PC is the P0 PC, not yet stored); it is
-// offered only when bypass_ok_i says that PC comes from a register (a redirect or the pending
-// PC), not from this cycle's prediction; otherwise if_guess_o says fetch may request that
-// entry at its guessed fall-through PC (wh_fetch_ifu). Commit moves the head to the entry of
-// its youngest retiring instruction. Reads are combinational.
+// that cycle is X+1 (X is taken as the head if it names no live entry). A commit redirect
+// (flush_i) holds the pointers and allocates nothing; its registered copy redirects in the
+// next cycle. Without a redirect, if_bypass_o says the fetch pointer is the entry allocated
+// this cycle from the pending PC, if_guess_o that it is allocated from this cycle's P1
+// prediction (fetch may request its guessed fall-through PC, wh_fetch_ifu); if_pc_o is the
+// registered PC of a stored entry at the fetch pointer. Commit moves the head to the entry
+// of its youngest retiring instruction. Reads are combinational.
 module wh_fetch_ftq
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -17,8 +18,9 @@ module wh_fetch_ftq
 (
     input  logic                          clk_i,
     input  logic                          rst_i,
+    input  logic                          flush_i,          // commit redirect: hold
     // Allocation (P0)
-    input  logic                          alloc_req_i,
+    input  logic                          alloc_req_i,      // a P0 PC besides a redirect's
     input  ftq_start_t                    alloc_rec_i,
     input  logic                          bypass_ok_i,
     output logic                          alloc_o,
@@ -35,6 +37,7 @@ module wh_fetch_ftq
     input  logic                          redirect_i,
     input  ftq_idx_t                      redirect_idx_i,
     input  logic                          redirect_head_i,  // restart after the head
+    input  logic                          redirect_ok_i,    // the redirect's block fits
     // Commit
     input  logic        [CommitWidth-1:0] commit_valid_i,
     input  ftq_idx_t    [CommitWidth-1:0] commit_idx_i,
@@ -42,11 +45,12 @@ module wh_fetch_ftq
     input  ftq_idx_t                      last_idx_i,       // entry of the last one retired
     input  ord_t                          last_ord_i,       // its ordinal in the entry
     // Fetch side
+    // Without a redirect (which the request side takes first), from registered state:
     output logic                          if_valid_o,       // stored entry at the fetch pointer
     output logic                          if_bypass_o,      // fetch pointer is this allocation
     output logic                          if_guess_o,       // same, PC from this cycle's P1
-    output ftq_idx_t                      if_idx_o,
-    output xlen_t                         if_pc_o,
+    output ftq_idx_t                      if_idx_o,         // entry requested (redirect too)
+    output xlen_t                         if_pc_o,          // PC of the stored entry (a flop)
     input  logic                          if_adv_i,         // entry at the fetch pointer requested
     // Read ports: aligner, redirect repair, training
     input  ftq_idx_t                      ra_idx_i,
@@ -66,7 +70,8 @@ module wh_fetch_ftq
     output ftq_ptr_t                      head_next_o,      // after this cycle's commit
     output ftq_ptr_t                      bp_o,             // next entry to allocate
     output ftq_ptr_t                      redir_ptr_o,      // first entry a redirect discards
-    output logic                          full_o
+    output logic                          full_o,           // every entry live
+    output ftq_idx_t                      last_idx_o        // youngest entry
 );
 
   ftq_start_t                  start_q    [FtqEntries];
@@ -87,7 +92,9 @@ module wh_fetch_ftq
 
   localparam int unsigned PredAhead = (FtqEntries > 8) ? 8 : FtqEntries;
 
-  logic [FtqIdxWidth:0] ahead;
+  logic  [FtqIdxWidth:0] ahead;
+  logic                  alloc_nr;  // allocation without a redirect
+  xlen_t                 if_pc_q;
 
   if ((FtqEntries & (FtqEntries - 1)) != 0 || FtqEntries < 4) begin : gen_size_check
     $error("wh_fetch_ftq: FtqEntries must be a power of two, at least 4");
@@ -118,16 +125,39 @@ module wh_fetch_ftq
   // between fetch and commit (the window), while a predictor far ahead would only run
   // further down wrong paths, whose calls and returns overwrite return stack entries that
   // the top-entry checkpoint cannot restore.
-  assign count = bp_eff - head_q;
-  assign ahead = bp_eff - if_eff;
-  assign alloc_o = alloc_req_i && (count != (FtqIdxWidth + 1)'(FtqEntries)) &&
-                   (ahead < (FtqIdxWidth + 1)'(PredAhead));
+  // Without a redirect the counts come from the registered pointers. A redirect discards the
+  // entries after the one it names and allocates the next, which fails only when the FTQ is
+  // full and it names the youngest entry: redirect_ok_i, found by the unit top per source
+  // from registered state (full_o, last_idx_o), so the request of a redirect cycle
+  // depends on no pointer arithmetic.
+  assign count = bp_q - head_q;
+  assign ahead = bp_q - if_q;
+  assign alloc_nr = alloc_req_i && (count != (FtqIdxWidth + 1)'(FtqEntries)) &&
+                    (ahead < (FtqIdxWidth + 1)'(PredAhead));
+  assign alloc_o = !flush_i && (redirect_i ? redirect_ok_i : alloc_nr);
   assign alloc_idx_o = bp_eff.idx;
-  assign if_valid_o = (if_eff != bp_eff);
-  assign if_bypass_o = (if_eff == bp_eff) && alloc_o && bypass_ok_i;
-  assign if_guess_o = (if_eff == bp_eff) && alloc_o && !bypass_ok_i;
+  assign if_valid_o = (if_q != bp_q);
+  assign if_bypass_o = (if_q == bp_q) && alloc_nr && bypass_ok_i;
+  assign if_guess_o = (if_q == bp_q) && alloc_nr && !bypass_ok_i;
   assign if_idx_o = if_eff.idx;
-  assign if_pc_o = start_q[if_eff.idx].pc;
+  assign if_pc_o = if_pc_q;
+
+  // PC of the entry at the fetch pointer, registered: the entry allocated in this cycle (its
+  // P0 PC), the next stored entry when the fetch pointer advances, else unchanged. After a
+  // redirect whose block was requested, the fetch pointer equals the prediction pointer and
+  // the value is not used.
+  ftq_idx_t if_next_idx;
+  xlen_t    if_pc_adv;
+  xlen_t    if_pc_hold;
+  assign if_next_idx = if_q.idx + 1'b1;
+  assign if_pc_adv   = (ftq_ptr_inc(if_eff) == bp_eff) ? alloc_rec_i.pc : start_q[if_next_idx].pc;
+  assign if_pc_hold  = (if_eff == bp_eff) ? alloc_rec_i.pc : if_pc_q;
+
+  always_ff @(posedge clk_i) begin
+    if (if_adv_i || alloc_o) begin
+      if_pc_q <= if_adv_i ? if_pc_adv : if_pc_hold;
+    end
+  end
 
   // Head: the youngest retiring instruction's entry; every older entry is free. The head entry
   // is freed too once the aligner has closed it and its last delivered instruction retired
@@ -155,6 +185,9 @@ module wh_fetch_ftq
       head_q <= '0;
       bp_q   <= '0;
       if_q   <= '0;
+    end else if (flush_i) begin
+      // The registered commit redirect moves both pointers in the next cycle.
+      head_q <= head_d;
     end else begin
       head_q <= head_d;
       bp_q   <= alloc_o ? ftq_ptr_inc(bp_eff) : bp_eff;
@@ -206,6 +239,7 @@ module wh_fetch_ftq
   assign head_next_o = head_d;
   assign bp_o        = bp_q;
   assign redir_ptr_o = redir_ptr;
-  assign full_o      = (bp_q - head_q) == (FtqIdxWidth + 1)'(FtqEntries);
+  assign full_o      = (count == (FtqIdxWidth + 1)'(FtqEntries));
+  assign last_idx_o  = bp_q.idx - 1'b1;
 
 endmodule

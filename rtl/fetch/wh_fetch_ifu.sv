@@ -1,24 +1,20 @@
-// Instruction fetch request side: translates the block at the FTQ fetch pointer (or the block
-// being predicted this cycle, when fetch has caught up) through the ITLB, requests it from the
+// Instruction fetch request side (F0): translates the block at the FTQ fetch pointer (or the
+// one predicted this cycle, when fetch has caught up) through the ITLB, requests it from the
 // I-cache, and collects the responses in order in a block queue read by the aligner.
 // Handshakes: a request is made only when the block queue has room for it and for every
-// response still in flight, since the I-cache cannot be stalled on its response side. A
-// redirect kills the requests in flight and empties the queue; the request of the redirect
-// cycle is the first of the new path, except after a commit redirect (req_hold_i), whose new
-// privilege and satp the ITLB sees only from the next cycle: then no request that cycle.
-// When fetch has caught up and this cycle's entry takes its
-// PC from the P1 prediction, the P1 block's fall-through block, if in the same I-cache line, is
-// requested at once (a guess): the fetch pointer moves on only if P1 predicts no taken branch
-// (guess_ok_i, late in the cycle, into registers only); otherwise the response is dropped when
-// it arrives and the entry is requested from the FTQ in the next cycle. An ITLB fault (page or
-// access) stops requests and, once the older responses are in, puts a fault block in the
-// queue; a response with resp_fault is queued as a fault block and also stops requests. Both
-// last until the next redirect.
-// MOP pointers: a request accepted in F0 is held in the F1 flop (block address and its place
-// among the requests in flight); from that flop fetch asks the MOP pointer table for the
-// block (wh_mop_lookup_if, request in F1), captures hit and pointers in F2 into the place of
-// the request, and queues them with the block's response (the response may arrive in F2
-// itself, then the lookup result is taken directly).
+// response in flight (the I-cache has no response back-pressure). A redirect kills the
+// requests in flight and empties the queue; its own request is the first of the new path. A
+// commit redirect (flush_i) empties everything and makes no request: its registered copy
+// redirects in the next cycle, under the new privilege and satp.
+// Caught up with a P1 prediction, fetch requests the P1 block's fall-through (same I-cache
+// line) as a guess: the fetch pointer moves on only if P1 predicts no taken branch
+// (guess_ok_i, late, into registers only); otherwise the response is dropped on arrival and
+// the entry is requested in the next cycle. An ITLB fault stops requests and, once the older
+// responses are in, queues a fault block; a response with resp_fault is queued as a fault
+// block and also stops requests, until the next redirect.
+// MOP pointers: the accepted request's block address is held in the F1 flop, which makes the
+// MOP table lookup (wh_mop_lookup_if); hit and pointers are captured in F2 by the request's
+// place in flight and queued with its response (taken directly when that arrives in F2).
 module wh_fetch_ifu
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -28,9 +24,11 @@ module wh_fetch_ifu
 ) (
     input logic clk_i,
     input logic rst_i,
-    // Redirect (kill)
+    // Commit redirect (empties everything, no request) and other redirects (kill)
+    input logic flush_i,
     input logic redirect_i,
-    input logic req_hold_i,  // no request this cycle (commit redirect)
+    input logic redirect_ok_i,  // its FTQ entry is allocated
+    input xlen_t redirect_pc_i,
     // FTQ fetch pointer
     input logic if_valid_i,
     input logic if_bypass_i,
@@ -39,7 +37,7 @@ module wh_fetch_ifu
     input logic guess_ok_i,  // late: the guess is this cycle's P0 PC
     input ftq_idx_t if_idx_i,
     input xlen_t if_pc_i,
-    input xlen_t s0_pc_i,  // P0 PC from a register (bypass)
+    input xlen_t pend_pc_i,  // P0 PC from the pending register (bypass)
     output logic if_adv_o,
     // Translation and I-cache
     wh_tlb_if.req itlb_o,
@@ -126,13 +124,20 @@ module wh_fetch_ifu
   // ---------------------------------------------------------------------------------------
   // Request
   // ---------------------------------------------------------------------------------------
-  // A guess stays in the line of the block before it, so a wrong one never starts a refill.
-  assign guess = if_guess_i && (seq_pc_i[$clog2(LineBytes)-1:BlockOffWidth] != '0);
-  assign cand = !req_hold_i && !(stop_q && !redirect_i) && (if_valid_i || if_bypass_i || guess) &&
-                ((bq_count_eff + inflight_eff) < bq_cnt_t'(BqDepth));
+  // A redirect requests its own PC when its FTQ entry is allocated (redirect_ok_i); the request
+  // address is the redirect PC or, without a redirect, a choice among registers (pending PC,
+  // guessed fall-through, the registered PC of the entry at the fetch pointer), so no pointer
+  // arithmetic lies between the redirect and the ITLB. A guess stays in the line of the block
+  // before it, so a wrong one never starts a refill.
+  assign guess = !redirect_i && if_guess_i && (seq_pc_i[$clog2(LineBytes)-1:BlockOffWidth] != '0);
+  assign cand_nr = !stop_q && (if_valid_i || if_bypass_i || guess) &&
+                   ((bq_count_q + inflight_q) < bq_cnt_t'(BqDepth));
+  assign cand = !flush_i && (redirect_i ? redirect_ok_i : cand_nr);
   always_comb begin
-    if (if_bypass_i) begin
-      cand_pc = s0_pc_i;
+    if (redirect_i) begin
+      cand_pc = redirect_pc_i;
+    end else if (if_bypass_i) begin
+      cand_pc = pend_pc_i;
     end else if (guess) begin
       cand_pc = seq_pc_i;
     end else begin
@@ -158,7 +163,7 @@ module wh_fetch_ifu
   assign icache_o.req_paddr = {
     itlb_o.resp_paddr[PAddrWidth-1:BlockOffWidth], {BlockOffWidth{1'b0}}
   };
-  assign icache_o.kill = redirect_i;
+  assign icache_o.kill = redirect_i || flush_i;
   assign req_fire = icache_o.req_valid && icache_o.req_ready;
 
   // The fault block waits for every older response, so the queue stays in program order. A
@@ -199,7 +204,7 @@ module wh_fetch_ifu
   end
 
   always_ff @(posedge clk_i) begin
-    if (rst_i) begin
+    if (rst_i || flush_i) begin
       bq_head_q  <= '0;
       bq_tail_q  <= '0;
       bq_count_q <= '0;
@@ -234,7 +239,7 @@ module wh_fetch_ifu
   end
 
   always_ff @(posedge clk_i) begin
-    if (rst_i) begin
+    if (rst_i || flush_i) begin
       drop_rd_q <= '0;
       drop_wr_q <= '0;
     end else if (redirect_i) begin
@@ -252,7 +257,7 @@ module wh_fetch_ifu
   // The request of a redirect cycle is the first of the new path and is kept; older ones in
   // F1 are dropped by the redirect (their place in flight is reused).
   always_ff @(posedge clk_i) begin
-    if (rst_i) begin
+    if (rst_i || flush_i) begin
       f1_valid_q <= 1'b0;
       f2_valid_q <= 1'b0;
     end else begin

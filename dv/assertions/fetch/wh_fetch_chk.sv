@@ -61,7 +61,7 @@ module wh_fetch_chk
   for (genvar i = 0; i < FetchWidth; i++) begin : gen_hold
     FetchGroupHeld_A :
     assert property (@(posedge clk_i) disable iff (rst_i)
-      (fetch_valid[i] && !fetch_ready && !(redirect.valid && !redirect.keep_ibuf)) |=>
+      (fetch_valid[i] && !fetch_ready && !(redirect.valid && !redirect.keep_ibuf) && !com_valid) |=>
       (fetch_valid[i] && (fetch_slot[i] == $past(
         fetch_slot[i]
     ))));

@@ -703,9 +703,10 @@ module tb_fetch;
       ok = 0;
       $display("  a redirect source was not exercised");
     end
-    if (min_redir_lat != 3) begin
+    // Stage map: the redirect in F0, F1, F2, the cut in F3, decode (D1) four cycles later.
+    if (min_redir_lat != 4) begin
       ok = 0;
-      $display("  redirect-to-decode latency %0d, specified 3", min_redir_lat);
+      $display("  redirect-to-decode latency %0d, specified 4", min_redir_lat);
     end
     if (ok)
       $display(
