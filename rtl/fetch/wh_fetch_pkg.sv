@@ -23,6 +23,9 @@ package wh_fetch_pkg;
   localparam int unsigned BhtRows = BhtEntries / FetchParcels;
   localparam int unsigned BhtRowWidth = $clog2(BhtRows);
   localparam int unsigned GhistWidth = BhtRowWidth;
+  // Rows packed in one counter RAM word: 128 words of 64 bits (fakeregfile_128x64) from 512
+  // rows, 32 words of 32 bits (within fakeregfile_32x46) from fewer.
+  localparam int unsigned BhtRowsPerWord = (BhtRows >= 512) ? BhtRows / 128 : BhtRows / 32;
 
   localparam int unsigned RasPtrWidth = $clog2(RasEntries);
   localparam int unsigned RasCntWidth = RasPtrWidth + 1;
