@@ -27,13 +27,16 @@ module wh_fetch_btb
     input  btb_way_t                 inv_way_i
 );
 
-  logic     [    BtbSets-1:0][BtbWays-1:0] valid_q;
-  btb_set_t                                rd_set;
-  btb_set_t                                lk_set_q;
-  logic     [BtbTagWidth-1:0]              lk_tag_q;
+  logic     [BtbSets-1:0][BtbWays-1:0] valid_q;
+  btb_set_t                            rd_set;
+  btb_set_t                            lk_set_q;
+  btb_tag_t                            lk_tag_q;
 
   if ((BtbSets & (BtbSets - 1)) != 0) begin : gen_sets_check
     $error("wh_fetch_btb: BtbEntries / BtbWays must be a power of two");
+  end
+  if ($bits(btb_entry_t) != BtbEntryBits || BtbTagWidth < 8) begin : gen_entry_check
+    $error("wh_fetch_btb: an entry must fill one 64-bit word with a tag of 8 bits or more");
   end
 
   assign rd_set = rd_pc_i[BlockOffWidth+:BtbSetWidth];
@@ -41,7 +44,7 @@ module wh_fetch_btb
   always_ff @(posedge clk_i) begin
     if (rd_en_i) begin
       lk_set_q <= rd_set;
-      lk_tag_q <= rd_pc_i[VaddrBits-1-:BtbTagWidth];
+      lk_tag_q <= btb_tag(rd_pc_i);
     end
   end
 

@@ -16,8 +16,15 @@ package wh_fetch_pkg;
   localparam int unsigned BtbSets = BtbEntries / BtbWays;
   localparam int unsigned BtbSetWidth = $clog2(BtbSets);
   localparam int unsigned BtbWayWidth = (BtbWays > 1) ? $clog2(BtbWays) : 1;
-  localparam int unsigned BtbTagWidth = VaddrBits - BlockOffWidth - BtbSetWidth;
   localparam int unsigned BtbTargetWidth = VaddrBits - 1;  // target bits [38:1]
+  // An entry is one 64-bit RAM word (fakeregfile_128x64 at vision-host): a partial tag fills
+  // what kind, end slot and target leave. A false match only mispredicts; decode or the
+  // branch unit corrects it.
+  localparam int unsigned BtbEntryBits = 64;
+  localparam int unsigned BtbTagWidth = BtbEntryBits - $bits(
+      br_kind_e
+  ) - SlotWidth - BtbTargetWidth;
+  localparam int unsigned BtbTagLsb = BlockOffWidth + BtbSetWidth;
 
   // Direction counters: BhtEntries 2-bit counters as rows of FetchParcels.
   localparam int unsigned BhtRows = BhtEntries / FetchParcels;
@@ -47,6 +54,7 @@ package wh_fetch_pkg;
   typedef logic [RasCntWidth-1:0] ras_cnt_t;
   typedef logic [OrdWidth-1:0] ord_t;
   typedef logic [BtbWayWidth-1:0] btb_way_t;
+  typedef logic [BtbTagWidth-1:0] btb_tag_t;
   typedef logic [BtbSetWidth-1:0] btb_set_t;
   typedef logic [1:0] bht_ctr_t;
 
@@ -58,7 +66,7 @@ package wh_fetch_pkg;
 
   // One BTB entry as stored in the RAM (the valid bit is a flop).
   typedef struct packed {
-    logic [BtbTagWidth-1:0]    tag;
+    btb_tag_t                  tag;
     br_kind_e                  kind;
     slot_t                     slot;
     logic [BtbTargetWidth-1:0] target;
@@ -123,6 +131,17 @@ package wh_fetch_pkg;
     br_kind_e kind;
     logic     keep_ibuf;  // self-redirect: instructions already buffered are older and stay
   } redirect_t;
+
+  // Partial BTB tag of a block: the address bits above the set index, with the bits beyond the
+  // tag width folded in by XOR, over the 39-bit virtual address.
+  function automatic logic [BtbTagWidth-1:0] btb_tag(xlen_t pc);
+    logic [BtbTagWidth-1:0] t;
+    t = '0;
+    for (int unsigned i = BtbTagLsb; i < VaddrBits; i++) begin
+      t[(i-BtbTagLsb)%BtbTagWidth] ^= pc[i];
+    end
+    return t;
+  endfunction
 
   function automatic xlen_t sext_vaddr(logic [VaddrBits-1:0] va);
     return {{(XLEN - VaddrBits) {va[VaddrBits-1]}}, va};

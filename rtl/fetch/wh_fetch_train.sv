@@ -174,7 +174,7 @@ module wh_fetch_train
     new_rec.set          = ru_start_i.pc[BlockOffWidth+:BtbSetWidth];
     new_rec.same         = |upd_same;
     new_rec.way_match    = ru_pred_i.way_match;
-    new_rec.entry.tag    = ru_start_i.pc[VaddrBits-1-:BtbTagWidth];
+    new_rec.entry.tag    = btb_tag(ru_start_i.pc);
     new_rec.entry.kind   = upd_kind_i;
     new_rec.entry.slot   = upd_slot;
     new_rec.entry.target = upd_target_i[VaddrBits-1:1];
