@@ -31,7 +31,8 @@ Modules
                        training copy of each bank for the read-modify-write update.
 ``wh_fetch_ras``       Circular return address stack with a depth count.
 ``wh_fetch_ftq``       FTQ storage and its head, prediction and fetch pointers.
-``wh_fetch_ifu``       I-cache request side: ITLB, request credits, block queue.
+``wh_fetch_ifu``       I-cache request side: ITLB, request credits, MOP pointer lookup, block
+                       queue.
 ``wh_fetch_align``     Parcel aligner and the fetch buffer feeding ``wh_fetch_if``.
 =====================  =======================================================================
 
@@ -43,10 +44,13 @@ Interfaces
 * ``wh_icache_if.fetch`` (``icache_o``): one 16-byte block request a cycle; ``kill`` on every
   redirect cancels the requests made before that cycle (the request made in the redirect cycle
   itself is the first of the new path and is kept).
+* ``wh_mop_lookup_if.fetch`` (``mop_o``): the MOP pointer table lookup of every block
+  requested from the I-cache (MOP pointers, below): ``req`` and ``blk_pc`` in F1 from the F1
+  flop, ``hit`` and ``ptrs`` taken in F2.
 * ``wh_tlb_if.req`` (``itlb_o``): translation of the block address in the request cycle (F0);
   a miss holds the request and it is retried every cycle until a hit.
 * ``wh_redirect_if.fetch``: ``commit_redirect_i`` > ``br_redirect_i`` > ``dec_redirect_i``
-  when several arrive in one cycle.
+  when several arrive in one cycle. All three arrive from flops of their sources.
 * ``wh_bp_update_if.fetch`` (``bp_update_i``): one resolved control-flow instruction a cycle,
   held until it retires (Training, below). In a branch redirect's cycle the branch unit sends
   the mispredicted branch itself, which the mispredict events use.
@@ -64,16 +68,22 @@ Interfaces
 Commit redirects and the privilege of the first fetch
 ------------------------------------------------------
 
-A commit redirect (trap, xRET, serialising instruction, refetch) changes the privilege or
-``satp`` in the same cycle as it redirects fetch: the CSR file holds the new values from the
-next cycle. Fetch therefore makes no ITLB or I-cache request in the cycle of a commit redirect;
-the new path's first request leaves in the cycle after it, from the FTQ entry allocated in the
-redirect cycle, and is translated with the privilege and translation in effect for the
-instruction fetched. Branch and decode redirects keep the privilege and request in their own
-cycle. A commit redirect therefore reaches decode one cycle later than the others (4 cycles
-from the redirect to decode instead of 3). So every request fetch makes is translated with the
-privilege and ``satp`` of the instructions it fetches, and the ITLB's answer, a fault
-included, holds from the request's first cycle: no request needs a second look.
+A commit redirect (trap, xRET, serialising instruction, refetch) arrives with the core's
+``flush_all``, from flops of the ROB, and changes the privilege or ``satp`` in the same cycle:
+the CSR file holds the new values from the next cycle. In its own cycle the commit redirect
+therefore only empties fetch: it is the outermost term of the next state of every state flop
+it touches (the block queue and its credits, the MOP lookup stages, the aligner and the fetch
+buffer, the P1 and pending PC valid bits, the training module's ordinal state), and it gates
+the FTQ allocation, the prediction write, the aligner's cut and the ITLB and I-cache request,
+one or two levels in all. Fetch registers it, and in the next cycle the registered copy is the
+highest-priority redirect: it moves the FTQ pointers, repairs history and return stack, and
+requests its block, translated with the privilege and translation in effect for the
+instruction fetched. No branch or decode redirect can come in that cycle (the flush removed
+every instruction that could send one). A commit redirect therefore reaches decode one cycle
+later than the others (5 cycles from the redirect to decode instead of 4). So every request
+fetch makes is translated with the privilege and ``satp`` of the instructions it fetches, and
+the ITLB's answer, a fault included, holds from the request's first cycle: no request needs a
+second look.
 
 Pipeline and timing
 -------------------
@@ -81,29 +91,45 @@ Pipeline and timing
 ============  ===============================================================================
 P0 / F0       Next-PC select: redirect, pending block, or the P1 prediction of the previous
               block. BTB and BHT read addresses from it; FTQ entry allocated and its start
-              state (PC, global history, return stack pointers) written. If the fetch
-              side has caught up with prediction and the PC comes from a register (a redirect
-              or the pending PC), the same PC is translated and requested from the I-cache in
-              this cycle (bypass, through its own select of those two registers).
+              state (PC, global history, return stack pointers) written. The I-cache request
+              of this cycle (ITLB in the same cycle) is, in this order: the redirect PC; the
+              pending PC when fetch has caught up with prediction (bypass); the P1 block's
+              fall-through guess; the registered PC of the stored entry at the fetch pointer.
 P1            BTB and BHT data for the block: hit ways, first taken slot, target (the return
               stack top for a return). The prediction record is written into the FTQ; global
               history and return stack are updated; the next block's PC feeds P0 in this same
               cycle (one block per cycle, no bubble on a taken prediction).
-F1, F2        I-cache array read and hit/way select (``wh_icache``); response in F2 = T+2.
-F3            The response sits in the block queue; the aligner cuts up to ``AlignWidth``
-              instructions from the head block into the fetch buffer. With the buffer empty
-              the cut is offered to decode in the same cycle (bypass): decode takes up to
-              ``FetchWidth`` of it, the rest enters the buffer.
-D1            Decode reads the fetch buffer (or the bypassed cut) through ``wh_fetch_if``.
+F1            I-cache array read (``wh_icache``); the F1 flop of the request (block address)
+              makes the MOP pointer table lookup.
+F2            I-cache hit and way select, response T+2 into the block queue; the MOP lookup's
+              hit and pointers are captured for the request.
+F3            The aligner cuts up to ``AlignWidth`` instructions from the head block of the
+              block queue into the fetch buffer; each slot takes the MOP pointer of its parcel.
+D1            Decode reads the first ``FetchWidth`` entries of the fetch buffer, from flops,
+              through ``wh_fetch_if``.
 ============  ===============================================================================
 
-A redirect in cycle X requests the new block from the I-cache in X; the response enters the
-block queue in X+2, and the aligner cuts it in X+3 and, the fetch buffer being empty after the
-redirect, offers it to decode in the same cycle.
+A branch or decode redirect in cycle X requests the new block from the I-cache in X (F0); the
+response enters the block queue in X+2 (F2), the aligner cuts it in X+3 (F3) and decode reads
+it from the fetch buffer in X+4 (D1), as the architecture's stage map gives it (kill and
+redirect in S+3, D1 in S+7). An earlier version offered the aligner's cut to decode in the
+same cycle when the fetch buffer was empty (X+3); that put the cut logic, decode and the MOP
+formation check in one cycle and is removed.
+
+Redirect timing. Every redirect arrives from a flop of its source. The request address of a
+redirect cycle is the redirect PC itself, through the redirect priority mux and the request
+mux: no FTQ read or pointer arithmetic lies between the redirect and the ITLB. Without a
+redirect the request is chosen among registers (the FTQ and pending state of the previous
+cycle), and the PC of a stored entry comes from ``if_pc_q``, a register the FTQ loads with the
+PC of the entry the fetch pointer will name (the block allocated in that cycle, or the next
+stored entry when the pointer advances), so the 64:1 FTQ read is off the request path too. A
+redirect allocates the entry after the one it names, which fails only when the FTQ is full and
+it names the youngest entry; fetch finds this per source from the registered pointers and
+selects it with the redirect (then the PC waits in the pending register, as before).
 
 The I-cache request comes from the FTQ entry at the fetch pointer when that entry was
-allocated in an earlier cycle, and from the P0 PC (bypass) when the fetch pointer equals the
-entry being allocated and that PC comes from a register. A P0 PC computed by this cycle's P1
+allocated in an earlier cycle, and from the pending PC (bypass) when the fetch pointer equals
+the entry being allocated from that register. A P0 PC computed by this cycle's P1
 prediction is not bypassed: that would put the ITLB and the I-cache request behind the BTB
 compare and target select in one cycle. Instead, when the fetch pointer equals an entry whose
 PC comes from P1, ``wh_fetch_ifu`` requests the P1 block's fall-through block (the P1 PC
@@ -117,6 +143,30 @@ block a cycle one entry behind prediction). A guess whose translation faults is 
 A request, guess or not, is made only when the block queue has room for every response in
 flight (credits), because the I-cache has no response back-pressure; a discarded guess holds a
 credit until its response arrives.
+
+MOP pointers
+------------
+
+Decode's macro-op pairing takes a MOP pointer per instruction from the MOP pointer table,
+which records one pointer per 16-bit parcel of a fetch block (``wh_mop_lookup_if``). Fetch
+makes the lookup a stage before its blocks reach decode, so decode receives the pointers
+registered with the instructions. A request accepted by the I-cache in F0 moves into the F1
+flop (block virtual address and the request's place among the requests in flight); from that
+flop fetch sends ``req`` with ``blk_pc`` in F1, in the cycle of the I-cache array read. The
+table answers in F2 with ``hit`` and ``ptrs``; fetch writes them into a per-request store (one
+place per request in flight, the same ring as the drop marks), and when the block's I-cache
+response arrives it is queued with them (an F2 response, the earliest, takes the lookup result
+directly). A redirect drops the lookup in F1 together with the requests it kills; the request
+of the redirect cycle keeps its lookup. Fault blocks and blocks answered with ``resp_fault``
+carry no pointers.
+
+The aligner gives each slot the pointer of the parcel it starts at when the block's lookup hit
+(``fetch_slot_t.mop_ptr``), else 0 (no pair). A 32-bit instruction that starts in parcel 7 and
+ends in the next block takes the pointer of parcel 7 of its first block, saved with its lower
+half, though it carries the later block's FTQ entry. A pointer read before an invalidation of
+the table never reaches decode after it: the table makes a response in flight miss (the
+interface's rule), and FENCE.I restarts fetch through a commit redirect, which empties every
+block and pointer held in fetch.
 
 Structures and sizes
 --------------------
@@ -133,12 +183,12 @@ Structures and sizes
    * - BTB entries / ways (sets)
      - 512 / 4 (128)
      - 64 / 2 (32)
-   * - BTB entry in RAM: tag, kind, end slot, target bits [38:1]
-     - 28 + 3 + 3 + 38 bits
-     - 30 + 3 + 3 + 38 bits
-   * - Direction counters (banks x rows), global history bits
-     - 8 x 512, 9
-     - 8 x 64, 6
+   * - BTB entry in RAM (one 64-bit word): partial tag, kind, end slot, target bits [38:1]
+     - 20 + 3 + 3 + 38 bits
+     - 20 + 3 + 3 + 38 bits
+   * - Direction counters (rows x counters), RAM words (rows a word), global history bits
+     - 512 x 8, 128 x 64 bits (4), 9
+     - 64 x 8, 32 x 32 bits (2), 6
    * - Return stack entries
      - 16
      - 8
@@ -146,8 +196,12 @@ Structures and sizes
      - 4 / 8 / 16
      - 4 / 4 / 8
 
-The BTB is indexed by the block address bits above the 16-byte offset and tagged with the
-remaining bits of a 39-bit virtual address. Each entry records one control-flow instruction of
+The BTB is indexed by the block address bits above the 16-byte offset and tagged with a
+20-bit partial tag: the block address bits above the set index, the bits of the 39-bit
+virtual address beyond the tag's width folded in by XOR, so that an entry fills one 64-bit RAM
+word. Two blocks with the same set and partial tag share entries; a false match only
+mispredicts (decode redirects a taken prediction on a non-branch and drops the way, the branch
+unit corrects a wrong target or direction). Each entry records one control-flow instruction of
 the block: its kind (``br_kind_e``), its target and its *end slot*, the parcel that holds its
 last 16 bits. A 32-bit branch that starts in parcel 7 is therefore recorded in the next block
 with end slot 0, which is where fetch must stop and turn. A lookup hits a way when the entry is
@@ -155,8 +209,10 @@ valid, the tag matches and the end slot is at or after the block's start offset.
 may hit one block (one branch each).
 
 Direction prediction is gshare: the row index is the block address bits [4+H-1:4] XOR the
-global history (H bits); each row holds eight 2-bit counters, one per parcel, stored in eight
-banks so a training write touches one counter. A conditional hit is taken when its counter's
+global history (H bits); each row holds eight 2-bit counters, one per parcel. Rows are packed
+into RAM words (four rows, 64 bits, at vision-host; two rows, 32 bits, at bringup-min): the
+lookup reads the word and selects its row from the registered low row bits, and a training
+update rewrites the whole word by read-modify-write (Training, below). A conditional hit is taken when its counter's
 upper bit is set; jumps, calls, returns and indirect jumps are always taken. The block ends at
 the first taken slot; without one it falls through to the next block.
 
@@ -233,11 +289,11 @@ all confirmed and train in the following cycles.
 A taken branch writes the BTB way that already matched it, or else a way that matched nothing
 in the block (round-robin), or else the round-robin way; a not-taken conditional branch without
 an entry allocates none. A conditional branch updates its counter by read-modify-write: the
-counter is read from a training copy of the banks in the cycle the record trains, incremented
-or decremented with saturation in the next, and written into both copies; an update of the same
-counter in that next cycle takes the value just written. So every instance of a branch counts,
+counter's word is read from a training copy of the table in the cycle the record trains, the
+counter incremented or decremented with saturation in the next, and the word written into both
+copies; an update of the same word in that next cycle takes the word just written. So every instance of a branch counts,
 however many were in flight when they were predicted. After reset the counters are swept to
-weakly not-taken (one row per cycle); until the sweep ends, conditional hits are predicted not
+weakly not-taken (one word per cycle); until the sweep ends, conditional hits are predicted not
 taken and training writes to the counters are dropped.
 
 Alignment
@@ -279,10 +335,12 @@ half, the instruction's PC + 2; decode carries the bit in the micro-op to the RO
 Flush behaviour
 ---------------
 
-Any external redirect kills the I-cache requests in flight, empties the block queue, the fetch
-buffer and the saved half, drops the group on ``wh_fetch_if`` in that cycle, discards the P1
-prediction, restores history and return stack from the FTQ entry and starts P0 at the new PC.
-The self-redirect does the same except that the fetch buffer is kept.
+Any external redirect kills the I-cache requests in flight, empties the block queue, the MOP
+lookup stages, the fetch buffer and the saved half, drops the group on ``wh_fetch_if`` in that
+cycle, discards the P1 prediction, restores history and return stack from the FTQ entry and
+starts P0 at the new PC. The self-redirect does the same except that the fetch buffer is kept.
+A commit redirect does the emptying in its own cycle and the rest in the next (Commit
+redirects, above).
 
 Measured supply on the core
 ---------------------------
@@ -362,8 +420,14 @@ then point into 32-bit instructions or at non-branches), and once the unit is re
 traffic. It checks that loop, always-taken, never-taken, jump and return mispredictions stay
 within bounds in the second half, that returns predicted from the stack are right, that each
 alignment case, fault, redirect source and the self-redirect occurred, and that the first
-instruction after a redirect is offered to decode 3 cycles after it (measured: 3, through the
-aligner bypass). A second run
+instruction after a redirect is offered to decode 4 cycles after it (the stage map's F0 to D1;
+measured: 4). A MOP table model answers every lookup the cycle after it from the block address
+(blocks never held, always held, or held with a random miss per lookup as after an
+invalidation); the bench checks that each lookup comes the cycle after its block's I-cache
+request and names that block, and that every correct-path slot carries the pointer of the
+parcel it starts at (0 without a hit), a 32-bit instruction across two blocks included (each
+run reports the slots checked exactly; a copy of the unit without the F2 pass-through of the
+lookup result failed at once). A second run
 (``+loop_only``) checks that a five-trip loop is predicted exactly by the global history
 (measured: no misprediction in the second half). A third (``+stream``) measures the bandwidth on
 3,000 straight instructions of mixed encodings closed by a jump, with decode always ready: at

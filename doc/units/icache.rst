@@ -105,6 +105,24 @@ Structures and sizes
      - one line, 64 bytes of flops
      - same
 
+Arrays and macros. The ASAP7 RAM wrapper (``wh_ram_1p`` in ``rtl/common/asap7/``) tiles each
+array from the one-port macro of lowest cost (``wh_asap7_pkg``); the shapes above tile as
+follows. The mapping as it stands keeps arrays of 4,096 bits or less in flops; for those the
+table names the macro the same cost rule picks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - vision-host
+     - bringup-min
+   * - Data, per way and 16-byte bank
+     - 128 x 128 bits: 2 x ``fakeram7_128x64`` (full), 32 macros in all
+     - 32 x 128 bits (4,096, flops): 3 x ``fakeram_32x46`` (93 % used)
+   * - Tag, per way
+     - 128 x 27 bits (3,456, flops): 2 x ``fakeram7_64x28`` (96 % used)
+     - 32 x 29 bits (928, flops): 1 x ``fakeram_32x46`` (63 % used)
+
 Replacement: an invalid way if the set has one, else the tree pseudo-LRU way of the set
 (``IcacheWays`` - 1 bits a set; a hit, a refill start and a buffer copy each mark their way
 used). The victim's valid bit is cleared when its refill starts, so a line partly overwritten
@@ -137,6 +155,10 @@ Not built yet
 * Critical-word-first forwarding: a demand miss is answered by the replay, two cycles after the
   last beat.
 * Hit under miss: requests behind a miss wait.
+* Fewer, larger data macros: one RAM per way addressed by set and bank (vision-host 512 x 128
+  bits, two ``fakeram_256x128``, 8 macros in all) needs the refill's beat writes, the prefetch
+  buffer copy (today all four banks of a way in one cycle) and the lookups of an orphaned
+  refill's period to share one port per way; not built.
 * A sequential stream through the bench's slow memory takes 1,169 cycles for 64 lines against
   1,125 with the demand refill and its prefetch running side by side: the stream prefetch reads
   the line after a buffer hit only once the buffer has been copied.
