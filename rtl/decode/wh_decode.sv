@@ -1,6 +1,6 @@
-// Decode unit: stage D1 between fetch and rename, with the MOP pointer table lookup, the MOP
-// formation check of the group, the group cut and, off the critical path, the MOP detector
-// that trains the table.
+// Decode unit: stage D1 between fetch and rename, with the MOP formation check of the group,
+// the group cut, the MOP pointer table (looked up by fetch) and, off the critical path, the
+// MOP detector that trains the table.
 // Latency: one stage. The D1 group is the held slots followed by the fetch group being taken
 // (wh_decode_hold); the slots that leave are written into the decode_o register, which holds
 // them until decode_o.ready (valid/ready on the whole group). A cut (a head whose tail falls
@@ -11,25 +11,24 @@
 // when that slot leaves: registered, and a one-cycle pulse on redirect_o in the next cycle; the
 // fetch group of that cycle is not taken. br_kill or flush_all clears the register, the held
 // slots, the pending redirect and the detector, and the fetch group of that cycle is not taken.
-// MOP table: read in the cycle before a fetch group arrives at a predicted block address (see
-// the unit specification; after a redirect from execute or commit, the block fetch restarts
-// at); ctrl_i.fence_i invalidates it, ctrl_i.grouping_off stops pairing and training. Events
-// are registered except EV_DECODE_REDIRECT, counted with the pulse.
+// MOP table: served to fetch (mop_lookup_i: request in t, response in t+1), which carries each
+// slot's pointer in fetch_slot_t.mop_ptr; trained by the detector; ctrl_i.fence_i invalidates
+// it, ctrl_i.grouping_off stops pairing and training. Events are registered except
+// EV_DECODE_REDIRECT, counted with the pulse.
 module wh_decode
   import wh_cfg_pkg::*;
   import wh_pkg::*;
   import wh_decode_pkg::*;
 (
-    input logic                 clk_i,
-    input logic                 rst_i,
-          wh_fetch_if.decode    fetch_i,            // group from fetch
-          wh_decode_if.decode   decode_o,           // decoded group to rename
-          wh_redirect_if.source redirect_o,         // decode correction of a fetch prediction
-          wh_flush_if.sink      flush_i,            // br_kill or flush_all: drop everything held
-          wh_redirect_if.sink   br_redirect_i,      // execute's redirect: where fetch restarts
-          wh_redirect_if.sink   commit_redirect_i,  // commit's redirect (wins over execute's)
-          wh_ctrl_if.sink       ctrl_i,             // grouping_off, fence_i (MOP table invalidate)
-          wh_perf_if.source     perf_o              // redirect and MOP refusal events
+    input logic                      clk_i,
+    input logic                      rst_i,
+          wh_fetch_if.decode         fetch_i,       // group from fetch
+          wh_decode_if.decode        decode_o,      // decoded group to rename
+          wh_redirect_if.source      redirect_o,    // decode correction of a fetch prediction
+          wh_flush_if.sink           flush_i,       // br_kill or flush_all: drop everything held
+          wh_mop_lookup_if.mop_table mop_lookup_i,  // fetch's MOP pointer table lookups
+          wh_ctrl_if.sink            ctrl_i,        // grouping_off, fence_i (MOP table invalidate)
+          wh_perf_if.source          perf_o         // redirect and MOP refusal events
 );
 
   localparam int unsigned Slots = DecodeWidth;
@@ -83,6 +82,7 @@ module wh_decode
     logic               base_illegal;
 
     assign fs = grp_slot[s];
+    assign grp_ptr[s] = fs.mop_ptr;
 
     // The BTB's kind is not needed: decode classifies the instruction itself.
     logic unused_pred_kind;
@@ -224,96 +224,23 @@ module wh_decode
   assign redir_send = redir && (cut == '0);
 
   // ---------------------------------------------------------------------------------------
-  // MOP table lookup for the next fetch group, at the block expected to follow
+  // MOP pointer table: looked up by fetch, trained by the detector
   // ---------------------------------------------------------------------------------------
-  blk_t             fetch_next_blk;  // block after the last slot of the fetch group
-  blk_t [Slots-1:0] fetch_fall_blk;
-  blk_t             expect_blk_q;
-  blk_t             lookup_blk;
+  logic      det_wr;
+  blk_t      det_wr_blk;
+  mop_ptrs_t det_wr_ptrs;
 
-  // Block of each fetch slot's fall-through address: the next block when the instruction ends
-  // at the block's last byte.
-  always_comb begin
-    for (int unsigned s = 0; s < Slots; s++) begin
-      logic carry;
-      carry = fetch_i.slot[s].pc[BlkOffsetWidth-1:0] >=
-              (fetch_i.slot[s].is_rvc ? BlkOffsetWidth'(FetchBlockBytes - 2) :
-                                        BlkOffsetWidth'(FetchBlockBytes - 4));
-      fetch_fall_blk[s] = blk_t'(fetch_i.slot[s].pc[BlkLsb+:BlkWidth] + BlkWidth'(carry));
-    end
-  end
-
-  // Fetch's own prediction is followed: a decode redirect sets the lookup when it is sent.
-  always_comb begin
-    fetch_next_blk = fetch_fall_blk[0];
-    for (int unsigned s = 0; s < Slots; s++) begin
-      if (fetch_i.valid[s]) begin
-        if (fetch_i.slot[s].pred_taken) begin
-          fetch_next_blk = blk_t'(fetch_i.slot[s].pred_target[BlkLsb+:BlkWidth]);
-        end else begin
-          fetch_next_blk = fetch_fall_blk[s];
-        end
-      end
-    end
-  end
-
-  // A redirect from execute or commit restarts fetch at its pc: the first group after it is
-  // in that block, and the lookup waits there for it.
-  logic restart;
-  blk_t restart_blk;
-
-  assign restart = br_redirect_i.valid || commit_redirect_i.valid;
-  assign restart_blk = commit_redirect_i.valid ? blk_t'(commit_redirect_i.pc[BlkLsb+:BlkWidth]) :
-                                                blk_t'(br_redirect_i.pc[BlkLsb+:BlkWidth]);
-
-  always_comb begin
-    if (restart) begin
-      lookup_blk = restart_blk;
-    end else if (in_fire && redir_send) begin
-      lookup_blk = blk_t'(redir_pc[BlkLsb+:BlkWidth]);
-    end else if (fetch_take) begin
-      lookup_blk = fetch_next_blk;
-    end else if (fetch_i.valid[0]) begin
-      lookup_blk = blk_t'(fetch_i.slot[0].pc[BlkLsb+:BlkWidth]);
-    end else begin
-      lookup_blk = expect_blk_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (restart || (in_fire && redir_send) || fetch_take) begin
-      expect_blk_q <= lookup_blk;
-    end
-  end
-
-  blk_t      [Slots-1:0] slot_blk;
-  parcel_t   [Slots-1:0] slot_parcel;
-  mop_ptr_t  [Slots-1:0] fetch_ptr;
-  logic                  det_wr;
-  blk_t                  det_wr_blk;
-  mop_ptrs_t             det_wr_ptrs;
-
-  always_comb begin
-    for (int unsigned s = 0; s < Slots; s++) begin
-      slot_blk[s]    = blk_t'(fetch_i.slot[s].pc[BlkLsb+:BlkWidth]);
-      slot_parcel[s] = fetch_i.slot[s].pc[ParcelLsb+:ParcelIdxWidth];
-    end
-  end
-
-  wh_mop_table #(
-      .Slots(Slots)
-  ) i_mop_table (
-      .clk_i        (clk_i),
-      .rst_i        (rst_i),
-      .lookup_i     (1'b1),
-      .lookup_blk_i (lookup_blk),
-      .slot_blk_i   (slot_blk),
-      .slot_parcel_i(slot_parcel),
-      .slot_ptr_o   (fetch_ptr),
-      .wr_i         (det_wr),
-      .wr_blk_i     (det_wr_blk),
-      .wr_ptrs_i    (det_wr_ptrs),
-      .inval_i      (ctrl_i.fence_i)
+  wh_mop_table i_mop_table (
+      .clk_i    (clk_i),
+      .rst_i    (rst_i),
+      .req_i    (mop_lookup_i.req),
+      .blk_pc_i (mop_lookup_i.blk_pc),
+      .hit_o    (mop_lookup_i.hit),
+      .ptrs_o   (mop_lookup_i.ptrs),
+      .wr_i     (det_wr),
+      .wr_blk_i (det_wr_blk),
+      .wr_ptrs_i(det_wr_ptrs),
+      .inval_i  (ctrl_i.fence_i)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -327,11 +254,9 @@ module wh_decode
       .clear_i      (kill),
       .fetch_valid_i(fetch_i.valid),
       .fetch_slot_i (fetch_i.slot),
-      .fetch_ptr_i  (fetch_ptr),
       .fetch_take_i (fetch_take),
       .grp_valid_o  (grp_valid),
       .grp_slot_o   (grp_slot),
-      .grp_ptr_o    (grp_ptr),
       .fire_i       (in_fire),
       .cut_i        (cut),
       .drop_i       (redir_send),

@@ -1,5 +1,5 @@
 // Decode input hold: the instructions fetch delivered that have not yet left decode, in program
-// order, with the MOP pointers read for them. The D1 group is the first Slots of the held slots
+// order, each with the MOP pointer fetch gave it. The D1 group is the first Slots of the held slots
 // followed by the fetch group being taken (visible stream); the slots of that stream that do
 // not leave in the cycle's group (beyond the group, or from a cut head on) are held.
 // Latency: the held slots are registered; the group of a cycle is a select of held and fetch
@@ -18,15 +18,13 @@ module wh_decode_hold
     input  logic                    clk_i,
     input  logic                    rst_i,
     input  logic                    clear_i,
-    // Fetch group of this cycle, with its pointers from the MOP table
+    // Fetch group of this cycle
     input  logic        [Slots-1:0] fetch_valid_i,
     input  fetch_slot_t [Slots-1:0] fetch_slot_i,
-    input  mop_ptr_t    [Slots-1:0] fetch_ptr_i,
     input  logic                    fetch_take_i,
     // Group of this cycle, to decode
     output logic        [Slots-1:0] grp_valid_o,
     output fetch_slot_t [Slots-1:0] grp_slot_o,
-    output mop_ptr_t    [Slots-1:0] grp_ptr_o,
     // Outcome of the group
     input  logic                    fire_i,
     input  logic        [Slots-1:0] cut_i,
@@ -45,14 +43,12 @@ module wh_decode_hold
   typedef logic [CntWidth-1:0] cnt_t;
 
   fetch_slot_t [HoldSlots-1:0] hold_slot_q;
-  mop_ptr_t    [HoldSlots-1:0] hold_ptr_q;
   cnt_t                        hold_cnt_q;
   cnt_t                        hold_cnt_d;
 
   // Visible stream: held slots, then the fetch group being taken.
   logic        [ VisSlots-1:0] vis_valid;
   fetch_slot_t [ VisSlots-1:0] vis_slot;
-  mop_ptr_t    [ VisSlots-1:0] vis_ptr;
   cnt_t                        fetch_cnt;
   cnt_t                        vis_cnt;
 
@@ -68,17 +64,14 @@ module wh_decode_hold
     for (int unsigned j = 0; j < VisSlots; j++) begin
       vis_valid[j] = 1'b0;
       vis_slot[j]  = fetch_slot_i[0];
-      vis_ptr[j]   = '0;
       if (j < HoldSlots && cnt_t'(j) < hold_cnt_q) begin
         vis_valid[j] = 1'b1;
         vis_slot[j]  = hold_slot_q[j];
-        vis_ptr[j]   = hold_ptr_q[j];
       end else begin
         for (int unsigned f = 0; f < Slots; f++) begin
           if (cnt_t'(j) == hold_cnt_q + cnt_t'(f)) begin
             vis_valid[j] = fetch_valid_i[f] && fetch_take_i;
             vis_slot[j]  = fetch_slot_i[f];
-            vis_ptr[j]   = fetch_ptr_i[f];
           end
         end
       end
@@ -91,7 +84,6 @@ module wh_decode_hold
 
   assign grp_valid_o      = vis_valid[Slots-1:0];
   assign grp_slot_o       = vis_slot[Slots-1:0];
-  assign grp_ptr_o        = vis_ptr[Slots-1:0];
   assign full_o           = hold_cnt_q >= cnt_t'(Slots);
 
   // Slots that stay: from the cut slot on, else from the end of the group.
@@ -128,16 +120,13 @@ module wh_decode_hold
   // Held data: the visible stream shifted by the slots that leave. The shift select comes
   // from the cut, late in D1; the data inputs are early (registers and fetch slots).
   fetch_slot_t [HoldSlots-1:0] hold_slot_d;
-  mop_ptr_t    [HoldSlots-1:0] hold_ptr_d;
 
   always_comb begin
     for (int unsigned i = 0; i < HoldSlots; i++) begin
       hold_slot_d[i] = vis_slot[VisSlots-1];
-      hold_ptr_d[i]  = vis_ptr[VisSlots-1];
       for (int unsigned c = 1; c <= Slots; c++) begin
         if (c + i < VisSlots && leave_cnt == cnt_t'(c)) begin
           hold_slot_d[i] = vis_slot[c+i];
-          hold_ptr_d[i]  = vis_ptr[c+i];
         end
       end
     end
@@ -146,7 +135,6 @@ module wh_decode_hold
   always_ff @(posedge clk_i) begin
     if (fire_i) begin
       hold_slot_q <= hold_slot_d;
-      hold_ptr_q  <= hold_ptr_d;
     end
   end
 

@@ -1,33 +1,30 @@
 // Decode-unit definitions: MOP pointer table geometry and the record the MOP detector keeps
 // for each decoded instruction.
 //
-// The table has two banks selected by bit 0 of the fetch-block address, so one lookup returns
-// a block and its sequential successor. Only the block-address bits that select and tag an
-// entry are carried (blk_t); a false match on the untracked bits only makes formation check a
-// pointer that its re-verification then rejects or accepts on its own merits.
+// The table has one entry per indexed fetch block, read for one block a cycle. Only the
+// block-address bits that select and tag an entry are carried (blk_t); a false match on the
+// untracked bits only makes formation check a pointer that its re-verification then rejects or
+// accepts on its own merits.
 package wh_decode_pkg;
 
   import wh_cfg_pkg::*;
   import wh_pkg::*;
 
-  localparam int unsigned MopBanks = 2;
-  localparam int unsigned MopBankEntries = MopTableEntries / MopBanks;
-  localparam int unsigned MopIdxWidth = $clog2(MopBankEntries);
+  localparam int unsigned MopIdxWidth = $clog2(MopTableEntries);
   localparam int unsigned MopTagWidth = 10;
   localparam int unsigned MopPtrWidth = $bits(mop_ptr_t);
   localparam int unsigned ParcelIdxWidth = $clog2(FetchParcels);
   localparam int unsigned BlkOffsetWidth = $clog2(FetchBlockBytes);
-  // Tracked block-address bits: bank, index, tag (from the least significant end).
-  localparam int unsigned BlkWidth = 1 + MopIdxWidth + MopTagWidth;
+  // Tracked block-address bits: index, tag (from the least significant end).
+  localparam int unsigned BlkWidth = MopIdxWidth + MopTagWidth;
   localparam int unsigned MopEntryWidth = MopTagWidth + FetchParcels * MopPtrWidth;
   // Distance to a producer inside the scope: 1..MopScope-1, zero for none.
   localparam int unsigned DistWidth = MopOffsetWidth;
 
-  // Tracked block-address bits, least significant first: bank, index, partial tag.
+  // Tracked block-address bits, least significant first: index, partial tag.
   typedef struct packed {
     logic [MopTagWidth-1:0] tag;
     logic [MopIdxWidth-1:0] idx;
-    logic                   bank;
   } blk_t;
 
   typedef logic [ParcelIdxWidth-1:0] parcel_t;

@@ -220,8 +220,6 @@ module wh_core
   // branch masks (every unit kills by the ROB-identifier compare).
   assign mop_lookup.req        = 1'b0;
   assign mop_lookup.blk_pc     = '0;
-  assign mop_lookup.hit        = 1'b0;
-  assign mop_lookup.ptrs       = '0;
   assign dispatch.attach_valid = '0;
   assign dispatch.attach_tail  = '0;
   assign dispatch.attach_src_valid = '0;
@@ -313,8 +311,7 @@ module wh_core
       .decode_o         (decode_rename),
       .redirect_o       (dec_redirect),
       .flush_i          (flush),
-      .br_redirect_i    (br_redirect),
-      .commit_redirect_i(commit_redirect),
+      .mop_lookup_i     (mop_lookup),
       .ctrl_i           (ctrl),
       .perf_o           (decode_perf)
   );

@@ -25,22 +25,20 @@ module tb;
   wh_decode_if decode_if ();
   wh_redirect_if redirect_if ();
   wh_flush_if flush_if ();
-  wh_redirect_if br_restart_if ();  // execute's and commit's redirects of fetch
-  wh_redirect_if commit_restart_if ();
+  wh_mop_lookup_if lookup_if ();  // driven by the bench as fetch drives it
   wh_ctrl_if ctrl_if ();
   wh_perf_if perf_if ();
 
   wh_decode u_dut (
-      .clk_i            (clk),
-      .rst_i            (rst),
-      .fetch_i          (fetch_if),
-      .decode_o         (decode_if),
-      .redirect_o       (redirect_if),
-      .flush_i          (flush_if),
-      .br_redirect_i    (br_restart_if),
-      .commit_redirect_i(commit_restart_if),
-      .ctrl_i           (ctrl_if),
-      .perf_o           (perf_if)
+      .clk_i       (clk),
+      .rst_i       (rst),
+      .fetch_i     (fetch_if),
+      .decode_o    (decode_if),
+      .redirect_o  (redirect_if),
+      .flush_i     (flush_if),
+      .mop_lookup_i(lookup_if),
+      .ctrl_i      (ctrl_if),
+      .perf_o      (perf_if)
   );
 
   initial begin
@@ -103,11 +101,17 @@ module tb;
   br_kind_e redir_kind;
   ftq_idx_t redir_ftq;
 
-  // Lookup issued in the previous cycle, for the group decoded in this cycle.
-  blk_t look_blk;
-  bit look_hit[2];
-  mop_ptrs_t look_ptrs[2];
-  blk_t expect_blk;
+  // Lookup requested in the previous cycle: its expected response from the table mirror.
+  bit look_pending;
+  bit look_exp_hit;
+  mop_ptrs_t look_exp_ptrs;
+  int lookups_checked;
+  int lookup_hits;
+  int lookup_fence_misses;  // a hit turned into a miss by FENCE.I in the response cycle
+  int lookup_new_hits;  // hits on an entry written in the cycle before the request
+  bit look_new;  // the pending lookup reads the entry written in the cycle before it
+  blk_t last_wr_blk;
+  bit last_wr_vld;
 
   // Fetch driver.
   bit phase_prog;
@@ -201,12 +205,43 @@ module tb;
     end
   endfunction
 
+  // Pointers as fetch gives them: the table's entry for each slot's block, looked up before the
+  // group reaches decode (the mirror as it stands), the pointer of the slot's parcel; in the
+  // random-word phase now and then an arbitrary pointer (an aliased or stale entry).
   function automatic void new_group();
     if (phase_prog) begin
       prog.next_group(grp_valid, grp_slot, $urandom_range(W, 1));
     end else begin
       random_group();
     end
+    for (int s = 0; s < W; s++) begin
+      mop_ptrs_t p;
+      grp_slot[s].mop_ptr = '0;
+      if (grp_valid[s] && mm.table_read(tb_mop_model::blk_of(grp_slot[s].pc), p)) begin
+        grp_slot[s].mop_ptr = p[grp_slot[s].pc[3:1]];
+      end
+      if (grp_valid[s] && !phase_prog && $urandom_range(19) == 0) begin
+        grp_slot[s].mop_ptr = mop_ptr_t'($urandom());
+      end
+    end
+  endfunction
+
+  // Address of a lookup request: a block of the program or of the random stream, an alias of
+  // one (same index, another tag), the block written in this cycle or the one before.
+  function automatic xlen_t lookup_pc();
+    int    r;
+    xlen_t pc;
+    r = $urandom_range(99);
+    pc = phase_prog ? prog.insts[$urandom_range(prog.insts.size()-1)].pc :
+        rand_pc + 64'($urandom_range(3) * FetchBlockBytes);
+    if (r < 25 && exp_wr.size() != 0) begin
+      pc = xlen_t'(exp_wr[0].blk) << BlkLsb;
+    end else if (r < 40 && last_wr_vld) begin
+      pc = xlen_t'(last_wr_blk) << BlkLsb;
+    end else if (r < 55) begin
+      pc += 64'($urandom_range(3, 1) * MopTableEntries * FetchBlockBytes);
+    end
+    return {pc[XLEN-1:BlkLsb], 4'($urandom())};
   endfunction
 
   // ---------------------------------------------------------------------------------------
@@ -228,17 +263,10 @@ module tb;
     if (take) begin
       for (int s = 0; s < W; s++) begin
         held_t e;
-        blk_t  b;
         if (!grp_valid[s]) break;
-        // Pointers from the lookup issued in the previous cycle.
+        // Each slot brings the pointer fetch looked up for it.
         e.slot = grp_slot[s];
-        e.ptr  = '0;
-        b      = tb_mop_model::blk_of(grp_slot[s].pc);
-        for (int k = 0; k < 2; k++) begin
-          blk_t lb;
-          lb = k ? blk_t'(look_blk + 1'b1) : look_blk;
-          if (b == lb && look_hit[k]) e.ptr = look_ptrs[k][grp_slot[s].pc[3:1]];
-        end
+        e.ptr  = grp_slot[s].mop_ptr;
         vis.push_back(e);
       end
     end
@@ -299,15 +327,6 @@ module tb;
     if (hold_q.size() > max_held) max_held = hold_q.size();
   endfunction
 
-  // Block expected after the fetch group, by fetch's prediction.
-  function automatic blk_t fetch_next_blk();
-    int l;
-    l = 0;
-    for (int s = 0; s < W; s++) if (grp_valid[s]) l = s;
-    if (grp_slot[l].pred_taken) return tb_mop_model::blk_of(grp_slot[l].pred_target);
-    return tb_mop_model::blk_of(grp_slot[l].pc + (grp_slot[l].is_rvc ? 2 : 4));
-  endfunction
-
   // ---------------------------------------------------------------------------------------
   // One cycle: drive at the falling edge, check and update the models before the rising edge
   // ---------------------------------------------------------------------------------------
@@ -357,10 +376,8 @@ module tb;
     flush_if.br_rob_id = '0;
     flush_if.br_ckpt   = '0;
     flush_if.flush_all = do_flush_all;
-    br_restart_if.valid = do_kill;
-    br_restart_if.pc = restart_pc;
-    commit_restart_if.valid = do_flush_all;
-    commit_restart_if.pc = restart_pc;
+    lookup_if.req = ($urandom_range(9) != 0);
+    lookup_if.blk_pc = lookup_pc();
     ctrl_if.fence_i    = do_fence;
     ctrl_if.grouping_off = grouping_off_req;
     #1;
@@ -373,6 +390,25 @@ module tb;
     grp_fire = adv && !kill && (hold_q.size() != 0 || in_fire);
     if (fetch_if.ready !== (adv && hold_q.size() < W)) begin
       fail($sformatf("fetch ready %b with %0d slots held", fetch_if.ready, hold_q.size()));
+    end
+
+    // Lookup response to the request of the previous cycle; FENCE.I now makes it a miss.
+    begin
+      bit eh;
+      eh = look_pending && look_exp_hit && !do_fence;
+      if (lookup_if.hit !== eh || lookup_if.ptrs !== (eh ? look_exp_ptrs : '0)) begin
+        fail($sformatf(
+             "MOP lookup hit %b ptrs %h, expected %b %h",
+             lookup_if.hit,
+             lookup_if.ptrs,
+             eh,
+             eh ? look_exp_ptrs : '0
+             ));
+      end
+      if (look_pending) lookups_checked++;
+      if (eh) lookup_hits++;
+      if (eh && look_new) lookup_new_hits++;
+      if (look_pending && look_exp_hit && do_fence) lookup_fence_misses++;
     end
 
     // Redirect pulse.
@@ -480,20 +516,12 @@ module tb;
       redir_ftq     = rftq;
     end
 
-    // Lookup for the next cycle, from the table as it is before this cycle's write.
-    begin
-      blk_t lb;
-      if (kill) lb = tb_mop_model::blk_of(restart_pc);
-      else if (redir) lb = tb_mop_model::blk_of(rpc);
-      else if (in_fire) lb = fetch_next_blk();
-      else if (fetch_if.valid[0]) lb = tb_mop_model::blk_of(fetch_if.slot[0].pc);
-      else lb = expect_blk;
-      if (kill || redir || in_fire) expect_blk = lb;
-      look_blk = lb;
-      for (int k = 0; k < 2; k++) begin
-        look_hit[k] = mm.table_read(k ? blk_t'(lb + 1'b1) : lb, look_ptrs[k]) && !do_fence;
-      end
-    end
+    // Lookup requested now: the table as it is before this cycle's write; FENCE.I now makes
+    // it a miss.
+    look_pending = lookup_if.req;
+    look_new = last_wr_vld && tb_mop_model::blk_of(lookup_if.blk_pc) == last_wr_blk;
+    look_exp_hit = lookup_if.req && !do_fence &&
+        mm.table_read(tb_mop_model::blk_of(lookup_if.blk_pc), look_exp_ptrs);
 
     // Table write of this cycle.
     if (exp_wr.size() != 0 && exp_wr[0].cycle == cycle) begin
@@ -511,8 +539,12 @@ module tb;
              ));
       end
       mm.table_write(w.blk, w.ptrs);
-    end else if (u_dut.det_wr === 1'b1) begin
-      fail($sformatf("unexpected MOP table write blk %h", u_dut.det_wr_blk));
+      last_wr_vld = 1;
+      last_wr_blk = w.blk;
+    end else begin
+      last_wr_vld = 0;
+      if (u_dut.det_wr === 1'b1)
+        fail($sformatf("unexpected MOP table write blk %h", u_dut.det_wr_blk));
     end
     if (do_fence) mm.table_invalidate();
 
@@ -548,8 +580,8 @@ module tb;
     decode_if.ready = 1'b0;
     flush_if.br_kill = 1'b0;
     flush_if.flush_all = 1'b0;
-    br_restart_if.valid = 1'b0;
-    commit_restart_if.valid = 1'b0;
+    lookup_if.req = 1'b0;
+    lookup_if.blk_pc = '0;
     ctrl_if.fence_i = 1'b0;
     repeat (3) @(posedge clk);
     @(negedge clk);
@@ -561,9 +593,9 @@ module tb;
     exp_wr.delete();
     redir_pending = 0;
     hold_q.delete();
-    look_hit[0] = 0;
-    look_hit[1] = 0;
-    grp_pending = 0;
+    look_pending = 0;
+    last_wr_vld  = 0;
+    grp_pending  = 0;
   endtask
 
   // Reset in the middle of traffic: fetch keeps offering groups, events keep being summed (the
@@ -573,8 +605,7 @@ module tb;
       @(negedge clk);
       cycle++;
       rst = 1'b1;
-      br_restart_if.valid = 1'b0;
-      commit_restart_if.valid = 1'b0;
+      lookup_if.req = 1'b0;
       if (!grp_pending) new_group();
       grp_pending = 1;
       fetch_if.valid = grp_valid;
@@ -595,9 +626,9 @@ module tb;
     exp_wr.delete();
     redir_pending = 0;
     hold_q.delete();
-    look_hit[0] = 0;
-    look_hit[1] = 0;
-    grp_pending = 0;
+    look_pending = 0;
+    last_wr_vld  = 0;
+    grp_pending  = 0;
     if (phase_prog) prog.idx = 0;
   endtask
 
@@ -637,7 +668,7 @@ module tb;
         end
         1, 3: prog.mutate($urandom_range(8, 2));
         default: begin
-          b = prog.base + 64'(MopBankEntries * MopBanks * FetchBlockBytes);
+          b = prog.base + 64'(MopTableEntries * FetchBlockBytes);
           prog.build(b, $urandom_range(40, 8), $urandom_range(6, 3));
         end
       endcase
@@ -702,6 +733,10 @@ module tb;
     pairs_seen = 0;
     paired_uops = 0;
     redirects_expected = 0;
+    lookups_checked = 0;
+    lookup_hits = 0;
+    lookup_new_hits = 0;
+    lookup_fence_misses = 0;
     cuts = 0;
     max_held = 0;
     illegal_seen = 0;
@@ -735,6 +770,12 @@ module tb;
     check_totals();
     // Cover point: a second entry finished in one cycle was written from the buffer.
     if (mm.n_buffered == 0) fail("no MOP table write from the detector's write buffer");
+    $display(
+        "decode: %0d MOP lookups checked, %0d hits, %0d on an entry written the cycle before, %0d turned into misses by FENCE.I",
+        lookups_checked, lookup_hits, lookup_new_hits, lookup_fence_misses);
+    if (lookup_hits < 1000 || lookup_new_hits == 0 || lookup_fence_misses == 0) begin
+      fail("MOP lookup cases not exercised");
+    end
     $display("decode: %0d MOP table writes from the detector's write buffer", mm.n_buffered);
     if (errors == 0) begin
       $display("PASS decode W=%0d groups=%0d uops=%0d pairs=%0d redirects=%0d illegal=%0d rvc=%0d",

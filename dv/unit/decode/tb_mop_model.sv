@@ -30,7 +30,7 @@ class tb_mop_model;
   mop_ptrs_t buf_ptrs;
   int n_buffered;  // entries written from the buffer (cover point)
 
-  // Table mirror, keyed by {bank, index}.
+  // Table mirror, keyed by index.
   entry_t table_q[int];
 
   // Refusal totals.
@@ -262,7 +262,7 @@ class tb_mop_model;
   // Table mirror
   // ---------------------------------------------------------------------------------------
   static function int key_of(blk_t b);
-    return int'({b.idx, b.bank});
+    return int'(b.idx);
   endfunction
 
   function void table_write(blk_t b, mop_ptrs_t ptrs);
