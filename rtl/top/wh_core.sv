@@ -216,10 +216,8 @@ module wh_core
   wh_mem_if dcache_biu ();  // data cache port after the debug-region router
 
   // Signals of the shared definitions that their units do not drive yet, held at their
-  // inactive values: no MOP lookup (decode looks the table up itself), no pair attach, no
-  // branch masks (every unit kills by the ROB-identifier compare).
-  assign mop_lookup.hit        = 1'b0;
-  assign mop_lookup.ptrs       = '0;
+  // inactive values: no pair attach, no branch masks (every unit kills by the ROB-identifier
+  // compare).
   assign dispatch.attach_valid = '0;
   assign dispatch.attach_tail  = '0;
   assign dispatch.attach_src_valid = '0;
@@ -312,8 +310,7 @@ module wh_core
       .decode_o         (decode_rename),
       .redirect_o       (dec_redirect),
       .flush_i          (flush),
-      .br_redirect_i    (br_redirect),
-      .commit_redirect_i(commit_redirect),
+      .mop_lookup_i     (mop_lookup),
       .ctrl_i           (ctrl),
       .perf_o           (decode_perf)
   );
