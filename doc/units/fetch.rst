@@ -239,6 +239,31 @@ only slots above the checkpointed top, which are free again after the repair, or
 two returns, the two checkpointed entries; only a wrong path that returns three levels up
 before calling again corrupts an older entry.
 
+Arrays and macros
+-----------------
+
+The predictor's arrays are shaped for the ASAP7 RAM wrappers (``wh_ram_2p``, mapped in
+``rtl/common/asap7/``), which tile an array from the macro of lowest cost (``wh_asap7_pkg``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - vision-host: shape, macro
+     - bringup-min: shape, macro
+   * - BTB, one ``wh_ram_2p`` per way
+     - 4 x (128 x 64 bits), one ``fakeregfile_128x64`` each (full)
+     - 2 x (32 x 64 bits), two ``fakeregfile_32x46`` columns each (70 % used)
+   * - Direction counters, prediction and training copies
+     - 2 x (128 x 64 bits), one ``fakeregfile_128x64`` each (full)
+     - 2 x (32 x 32 bits), one ``fakeregfile_32x46`` each (70 % used)
+
+An array of 4,096 bits or less (all of bringup-min's) takes a macro only when the tiling uses
+at least 60 % of the bits it allocates, and stays in flops otherwise. Before these shapes, the
+BTB entry was 72 bits (two 64-bit macro columns, 56 % used) and the counters were sixteen
+banks of 2-bit words (a 2-bit word in a 64-bit macro uses 3 %). The FTQ, block queue, fetch
+buffer, return stack and training records stay in flops (several read ports, or small).
+
 FTQ
 ---
 
@@ -390,8 +415,14 @@ Not built yet
 * When fetch has caught up with prediction and P1 predicts a taken branch, the fall-through
   guess is dropped and the target block is requested a cycle later (a bubble); a guess of the
   taken target would put the BTB compare and target select in front of the ITLB request.
-* The aligner bypass puts the cut logic in front of decode in one cycle; its timing has not
-  been checked by synthesis.
+* The direction counters' row address still takes the global history updated by the P1
+  block's outcome in the same cycle (not lagged). A one-block lag (the row of block n read with
+  the history before block n-1) was built and removed: it raised the unit bench's loop
+  misprediction rate at bringup-min from 0.333 to 0.391, over its bound of 0.34.
+* The training records still find a record whose entry commit frees by comparing FTQ
+  pointers with the head after this cycle's commit (one compare per record), not from a
+  count; the FTQ head itself moves by pointer.
+* None of this unit's changes for the stage map has been through synthesis yet.
 * The return stack loses entries when calls nest deeper than ``RasEntries``, or when a wrong
   path returns three levels up and then calls.
 * Training takes one branch a cycle from the branch unit's single ``bp_update``; resolutions

@@ -107,8 +107,8 @@ Structures and sizes
 
 Arrays and macros. The ASAP7 RAM wrapper (``wh_ram_1p`` in ``rtl/common/asap7/``) tiles each
 array from the one-port macro of lowest cost (``wh_asap7_pkg``); the shapes above tile as
-follows. The mapping as it stands keeps arrays of 4,096 bits or less in flops; for those the
-table names the macro the same cost rule picks.
+follows. An array of 4,096 bits or less takes a macro only when the tiling uses at least 60 %
+of the bits it allocates, which every I-cache array does.
 
 .. list-table::
    :header-rows: 1
@@ -118,10 +118,10 @@ table names the macro the same cost rule picks.
      - bringup-min
    * - Data, per way and 16-byte bank
      - 128 x 128 bits: 2 x ``fakeram7_128x64`` (full), 32 macros in all
-     - 32 x 128 bits (4,096, flops): 3 x ``fakeram_32x46`` (93 % used)
+     - 32 x 128 bits (4,096): 3 x ``fakeram_32x46`` (93 % used)
    * - Tag, per way
-     - 128 x 27 bits (3,456, flops): 2 x ``fakeram7_64x28`` (96 % used)
-     - 32 x 29 bits (928, flops): 1 x ``fakeram_32x46`` (63 % used)
+     - 128 x 27 bits (3,456): 2 x ``fakeram7_64x28`` (96 % used)
+     - 32 x 29 bits (928): 1 x ``fakeram_32x46`` (63 % used)
 
 Replacement: an invalid way if the set has one, else the tree pseudo-LRU way of the set
 (``IcacheWays`` - 1 bits a set; a hit, a refill start and a buffer copy each mark their way
