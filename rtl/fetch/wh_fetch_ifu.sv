@@ -74,45 +74,46 @@ module wh_fetch_ifu
     $error("wh_fetch_ifu: BqDepth must be a power of two, at least 2");
   end
 
-  block_t                     bq_q                                                [BqDepth];
-  logic      [BqPtrWidth-1:0] bq_head_q;
-  logic      [BqPtrWidth-1:0] bq_tail_q;
-  bq_cnt_t                    bq_count_q;
-  bq_cnt_t                    inflight_q;
-  logic      [   BqDepth-1:0] drop_q;  // per request in flight: drop its response
-  logic      [BqPtrWidth-1:0] drop_rd_q;
-  logic      [BqPtrWidth-1:0] drop_wr_q;
-  ftq_idx_t                   resp_idx_q;
-  logic                       stop_q;
+  block_t bq_q[BqDepth];
+  logic [BqPtrWidth-1:0] bq_head_q;
+  logic [BqPtrWidth-1:0] bq_tail_q;
+  bq_cnt_t bq_count_q;
+  bq_cnt_t inflight_q;
+  logic [BqDepth-1:0] drop_q;  // per request in flight: drop its response
+  logic [BqPtrWidth-1:0] drop_rd_q;
+  logic [BqPtrWidth-1:0] drop_wr_q;
+  ftq_idx_t resp_idx_q;
+  logic stop_q;
   // MOP lookup: F1 and F2 stages of the request accepted in F0, and the lookup result of
   // every request in flight, by its place in request order (as the drop marks).
-  logic                       f1_valid_q;
-  xlen_t                      f1_pc_q;
-  bq_ptr_t                    f1_slot_q;
-  logic                       f2_valid_q;
-  bq_ptr_t                    f2_slot_q;
-  logic      [   BqDepth-1:0] mop_hit_q;
-  mop_ptrs_t                  mop_ptrs_q                                          [BqDepth];
-  logic                       mop_f2_now;
-  logic                       resp_mop_hit;
-  mop_ptrs_t                  resp_mop_ptrs;
+  logic f1_valid_q;
+  xlen_t f1_pc_q;
+  bq_ptr_t f1_slot_q;
+  logic f2_valid_q;
+  bq_ptr_t f2_slot_q;
+  logic [BqDepth-1:0] mop_hit_q;
+  mop_ptrs_t mop_ptrs_q[BqDepth];
+  logic mop_f2_now;
+  logic resp_mop_hit;
+  mop_ptrs_t resp_mop_ptrs;
 
-  bq_cnt_t                    bq_count_eff;
-  bq_cnt_t                    inflight_eff;
-  ftq_idx_t                   resp_idx_eff;
-  logic                       cand;
-  xlen_t                      cand_pc;
-  logic                       tlb_fault;
-  logic                       fetch_uncached;
-  logic                       req_fire;
-  logic                       fault_push;
-  logic                       resp_arrive;
-  logic                       resp_push;
-  logic                       guess_fire;
-  logic                       guess;
-  logic                       bq_push;
-  logic                       bq_pop;
-  block_t                     push_blk;
+  bq_cnt_t bq_count_eff;
+  bq_cnt_t inflight_eff;
+  ftq_idx_t resp_idx_eff;
+  logic cand;
+  logic cand_nr;  // request without a redirect, from registered state
+  xlen_t cand_pc;
+  logic tlb_fault;
+  logic fetch_uncached;
+  logic req_fire;
+  logic fault_push;
+  logic resp_arrive;
+  logic resp_push;
+  logic guess_fire;
+  logic guess;
+  logic bq_push;
+  logic bq_pop;
+  block_t push_blk;
 
   // State after this cycle's redirect: nothing in flight, queue empty.
   assign bq_count_eff = redirect_i ? '0 : bq_count_q;
