@@ -2,9 +2,11 @@
 // back-pressure, random latency, interleaved bursts of different tags and bus errors on a
 // fixed set of lines. A directed phase measures the hit latency and back-to-back hit
 // throughput; a random phase mixes hits, misses, sequential streams (prefetch), kills and
-// code changes with fence_i. Every response is checked in order against the model: data of
-// the requested block, or resp_fault for a line whose refill reports an error. After a fence_i
-// only the new contents are accepted.
+// code changes with fence_i, and kill pairs as fetch makes them for a commit redirect (a kill
+// with no request, then a kill with the new path's first request, which must be answered).
+// Every response is checked in order against the model: data of the requested block, or
+// resp_fault for a line whose refill reports an error. After a fence_i only the new contents
+// are accepted.
 module tb_icache;
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -62,6 +64,10 @@ module tb_icache;
   int unsigned n_resp = 0;
   int unsigned n_fault = 0;
   int unsigned n_kill = 0;
+  // Fetch's commit redirect: a kill with no request, then the registered redirect's kill in
+  // the next cycle with the first request of the new path, which must be answered.
+  bit kill_pair_next = 1'b0;
+  int unsigned n_kill_pairs = 0;
   int unsigned n_fence = 0;
   int unsigned n_ar = 0;
   int unsigned min_lat = 1000;
@@ -210,8 +216,7 @@ module tb_icache;
   task automatic cycle_random(bit allow_kill_fence);
     bit kill;
     ctrl_if.fence_i = 1'b0;
-    kill = allow_kill_fence && (rnd(60) == 0);
-    ic_if.kill = kill;
+    kill = allow_kill_fence && (kill_pair_next || (rnd(60) == 0));
     // Code change under fence.i: the lines being refilled or prefetched (their data was
     // read before the change), the lines requested, and a few others get a new generation,
     // and are requested again soon after.
@@ -229,7 +234,16 @@ module tb_icache;
       n_fence++;
     end
     if (!req_on || rnd(4) == 0) pick_request();
-    req_on          = (rnd(10) < 8);
+    req_on = (rnd(10) < 8);
+    if (kill_pair_next) begin
+      kill_pair_next = 1'b0;
+      req_on         = 1'b1;
+      n_kill_pairs++;
+    end else if (kill && rnd(2) == 0) begin
+      kill_pair_next = 1'b1;
+      req_on         = 1'b0;
+    end
+    ic_if.kill      = kill;
     ic_if.req_valid = req_on;
     ic_if.req_paddr = req_addr[PAddrWidth-1:0];
     // AR back-pressure: random, with occasional long stalls.
@@ -446,7 +460,8 @@ module tb_icache;
     end
     $display("  random: %0d responses, %0d faults, %0d slow, %0d kills, %0d fences, %0d AR",
              n_resp, n_fault, misses, n_kill, n_fence, n_ar);
-    if (n_fault == 0 || n_kill == 0 || n_fence == 0 || !reset_done) begin
+    $display("  kill pairs (no request, then a kill with a request): %0d", n_kill_pairs);
+    if (n_fault == 0 || n_kill == 0 || n_fence == 0 || !reset_done || n_kill_pairs == 0) begin
       fail("a case was not exercised");
     end
     if (errors == 0) $display("PASS icache: %0d responses checked", n_resp);
