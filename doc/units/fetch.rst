@@ -452,8 +452,8 @@ traffic. It checks that loop, always-taken, never-taken, jump and return mispred
 within bounds in the second half, that returns predicted from the stack are right, that each
 alignment case, fault, redirect source and the self-redirect occurred, and that the first
 instruction after a redirect is offered to decode 4 cycles after it (the stage map's F0 to D1;
-measured: 4; a commit redirect, restarted from its registered copy, takes one cycle more, and
-the checker asserts that no request leaves in a commit redirect's cycle). A MOP table model answers every lookup the cycle after it from the block address
+measured: 4), and a commit redirect, restarted from its registered copy, 5 cycles (measured:
+5); the checker asserts that no request leaves in a commit redirect's cycle. A MOP table model answers every lookup the cycle after it from the block address
 (blocks never held, always held, or held with a random miss per lookup as after an
 invalidation); the bench checks that each lookup comes the cycle after its block's I-cache
 request and names that block, and that every correct-path slot carries the pointer of the

@@ -148,6 +148,8 @@ module tb_fetch;
   longint unsigned redir_cycle = 0;
   bit redir_watch = 1'b0;
   longint unsigned min_redir_lat = 1000;
+  redir_src_e redir_src_last;
+  longint unsigned min_com_lat = 1000;  // commit redirects alone
   // Statistics over the second half: [kind] counts and mispredictions
   int unsigned n_exec[string];
   int unsigned n_miss[string];
@@ -446,6 +448,7 @@ module tb_fetch;
       redirected = 1'b1;
       redir_cycle = cycle;
       redir_watch = 1'b1;
+      redir_src_last = pend.src;
     end
     // Training, one a cycle; a wrong-path resolution before the redirect takes the port.
     upd_if.valid = 1'b0;
@@ -704,6 +707,13 @@ module tb_fetch;
       $display("  a redirect source was not exercised");
     end
     // Stage map: the redirect in F0, F1, F2, the cut in F3, decode (D1) four cycles later.
+    // A commit redirect empties fetch in its cycle and restarts it from a registered copy in
+    // the next: one cycle more.
+    $display("  commit redirect to decode: %0d", min_com_lat);
+    if (min_com_lat != 5) begin
+      ok = 0;
+      $display("  commit-redirect-to-decode latency %0d, specified 5", min_com_lat);
+    end
     if (min_redir_lat != 4) begin
       ok = 0;
       $display("  redirect-to-decode latency %0d, specified 4", min_redir_lat);
@@ -815,8 +825,13 @@ module tb_fetch;
       #1;
       if (redir_watch && fetch_if.valid[0] && !redirected) begin
         // A translation fault is answered without the I-cache; it does not count.
-        if (!fetch_if.slot[0].exc_valid && cycle - redir_cycle < min_redir_lat) begin
+        if (!fetch_if.slot[0].exc_valid && redir_src_last != R_COM &&
+            cycle - redir_cycle < min_redir_lat) begin
           min_redir_lat = cycle - redir_cycle;
+        end
+        if (!fetch_if.slot[0].exc_valid && redir_src_last == R_COM &&
+            cycle - redir_cycle < min_com_lat) begin
+          min_com_lat = cycle - redir_cycle;
         end
         redir_watch = 1'b0;
       end
