@@ -274,7 +274,9 @@ aligner (which parcels start a 32-bit instruction, the end parcel of every instr
 delivered, whether the whole block has been cut, and the end slot of the first call in the
 block). Pointers carry a wrap bit: head (oldest live entry), prediction pointer (next entry to
 allocate) and fetch pointer (next entry to request). Commit moves the head to the ``ftq_idx``
-of its youngest retiring instruction, which frees every older entry. The head entry itself is
+of its youngest retiring instruction, which frees every older entry: the release is a pointer
+move (a select of the youngest valid slot and its wrap bit) from ``wh_commit_if``, which the
+ROB drives from flops one cycle after its commit decision; no ROB identifier is compared. The head entry itself is
 freed in the next cycle once the aligner has cut its whole block and the last retired
 instruction is its last delivered one (its ordinal, counted in retirement order, is one less
 than the number of delivered instructions); an entry cut short by a redirect is freed when a
