@@ -383,6 +383,19 @@ pseudo-LRU, take-over of orphaned refills) as well: sort 0.851, CRC 1.104, list 
 matrix multiply 2.756, geometric mean 1.347; ``make perf``'s mispredict estimate 12.97 cycles
 (14.17 before). The paragraph below was measured before these changes.
 
+The stage-map changes (MOP pointer lookup from fetch, commit redirect in two cycles, redirect
+requests from registers, no aligner bypass, the BTB and counter shapes), measured with ``make
+perf`` at vision-host on this unit merged with decode's side of the MOP lookup, against the
+figures the README gives for the tree before them (``make perf`` there too): kernel geometric
+mean 1.521 against 1.514 (sort 1.285 / 1.330, CRC 1.177 / 1.088, list walk 1.312 / 1.315,
+matrix multiply 2.698 / 2.757); mispredict resolution to correct-path issue 7.000 cycles on
+average against 5.988 (EV_MISP_RECOVERY, perf_recovery), and ``make perf``'s estimate 13.791
+against 12.889 (perf_mispred); one dependent add chain with grouping on 1.032 IPC (1.018). The
+added mispredict cycle is the aligner bypass removed for the stage map (decode reads a
+redirect's block in X+4, F0 to D1, instead of X+3); the stage map's own figure is 8 cycles, the
+requirement's 14. Which of the kernel changes come from decode's side has not been measured
+apart.
+
 Run at vision-host with the 100-cycle bench memory (``make run``), counting over the kernels'
 measured regions and, with a bound probe outside the repository, per cycle over the whole run.
 With 16 FTQ entries the FTQ is full in 46 % (sort) to 84 % (list) of the cycles: fetch is held
