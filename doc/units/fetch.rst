@@ -212,7 +212,8 @@ Direction prediction is gshare: the row index is the block address bits [4+H-1:4
 global history (H bits); each row holds eight 2-bit counters, one per parcel. Rows are packed
 into RAM words (four rows, 64 bits, at vision-host; two rows, 32 bits, at bringup-min): the
 lookup reads the word and selects its row from the registered low row bits, and a training
-update rewrites the whole word by read-modify-write (Training, below). A conditional hit is taken when its counter's
+update rewrites the whole word by read-modify-write (Training, below). A conditional hit is taken
+when its counter's
 upper bit is set; jumps, calls, returns and indirect jumps are always taken. The block ends at
 the first taken slot; without one it falls through to the next block.
 
@@ -276,7 +277,8 @@ block). Pointers carry a wrap bit: head (oldest live entry), prediction pointer 
 allocate) and fetch pointer (next entry to request). Commit moves the head to the ``ftq_idx``
 of its youngest retiring instruction, which frees every older entry: the release is a pointer
 move (a select of the youngest valid slot and its wrap bit) from ``wh_commit_if``, which the
-ROB drives from flops one cycle after its commit decision; no ROB identifier is compared. The head entry itself is
+ROB drives from flops one cycle after its commit decision; no ROB identifier is compared. The head
+entry itself is
 freed in the next cycle once the aligner has cut its whole block and the last retired
 instruction is its last delivered one (its ordinal, counted in retirement order, is one less
 than the number of delivered instructions); an entry cut short by a redirect is freed when a
@@ -318,7 +320,8 @@ in the block (round-robin), or else the round-robin way; a not-taken conditional
 an entry allocates none. A conditional branch updates its counter by read-modify-write: the
 counter's word is read from a training copy of the table in the cycle the record trains, the
 counter incremented or decremented with saturation in the next, and the word written into both
-copies; an update of the same word in that next cycle takes the word just written. So every instance of a branch counts,
+copies; an update of the same word in that next cycle takes the word just written. So every instance
+of a branch counts,
 however many were in flight when they were predicted. After reset the counters are swept to
 weakly not-taken (one word per cycle); until the sweep ends, conditional hits are predicted not
 taken and training writes to the counters are dropped.
@@ -468,7 +471,8 @@ within bounds in the second half, that returns predicted from the stack are righ
 alignment case, fault, redirect source and the self-redirect occurred, and that the first
 instruction after a redirect is offered to decode 4 cycles after it (the stage map's F0 to D1;
 measured: 4), and a commit redirect, restarted from its registered copy, 5 cycles (measured:
-5); the checker asserts that no request leaves in a commit redirect's cycle. A MOP table model answers every lookup the cycle after it from the block address
+5); the checker asserts that no request leaves in a commit redirect's cycle. A MOP table model
+answers every lookup the cycle after it from the block address
 (blocks never held, always held, or held with a random miss per lookup as after an
 invalidation); the bench checks that each lookup comes the cycle after its block's I-cache
 request and names that block, and that every correct-path slot carries the pointer of the
