@@ -3,41 +3,45 @@
 // previous block) to its end slot, marks the instruction at a taken slot with the
 // prediction, records a pre-decode of what it delivered in the FTQ, and writes the fetch
 // buffer, whose first FetchWidth entries are offered to decode (wh_fetch_if).
-// Timing: a block at the queue head is cut in the cycle it is there, if the buffer has room
-// for AlignWidth more; its instructions are offered from the next cycle, or in the same cycle
-// when the buffer is empty (bypass). Decode takes the
-// offered group when ready. A redirect empties the buffer and drops the offered group, except
-// the self-redirect, which keeps it. A taken slot inside a 32-bit instruction (stale BTB
-// entry) stops the aligner and raises a self-redirect to that instruction in the next cycle.
+// Timing (stage F3): a block at the queue head is cut in the cycle it is there, if the buffer
+// has room for AlignWidth more; its instructions are offered to decode from the fetch
+// buffer's flops in the next cycle (D1), so no cut logic lies in front of decode. Decode takes
+// the offered group when ready. A redirect empties the buffer and drops the offered group,
+// except the self-redirect, which keeps it; a commit redirect (flush_i) empties everything.
+// A taken slot inside a 32-bit instruction (stale BTB entry) stops the aligner and raises a
+// self-redirect to that instruction in the next cycle.
 // After a fault slot nothing is delivered until a redirect.
 module wh_fetch_align
   import wh_pkg::*;
   import wh_cfg_pkg::*;
   import wh_fetch_pkg::*;
 (
-    input  logic                     clk_i,
-    input  logic                     rst_i,
-    input  redirect_t                redirect_i,
+    input  logic                                clk_i,
+    input  logic                                rst_i,
+    input  logic                                flush_i,        // commit redirect
+    input  redirect_t                           redirect_i,
     // Block queue head and its FTQ entry
-    input  logic                     bq_valid_i,
-    input  logic             [127:0] bq_data_i,
-    input  logic                     bq_fault_i,
-    input  exc_cause_e               bq_cause_i,
-    input  ftq_idx_t                 bq_idx_i,
-    output logic                     bq_pop_o,
-    input  ftq_start_t               ra_start_i,
-    input  ftq_pred_t                ra_pred_i,
+    input  logic                                bq_valid_i,
+    input  logic             [           127:0] bq_data_i,
+    input  logic                                bq_fault_i,
+    input  exc_cause_e                          bq_cause_i,
+    input  ftq_idx_t                            bq_idx_i,
+    input  logic                                bq_mop_hit_i,   // the MOP table held the block
+    input  mop_ptr_t         [FetchParcels-1:0] bq_mop_ptrs_i,  // its pointer per parcel
+    output logic                                bq_pop_o,
+    input  ftq_start_t                          ra_start_i,
+    input  ftq_pred_t                           ra_pred_i,
     // Pre-decode record
-    output logic                     dec_we_o,
-    output ftq_idx_t                 dec_idx_o,
-    output ftq_decode_t              dec_o,
+    output logic                                dec_we_o,
+    output ftq_idx_t                            dec_idx_o,
+    output ftq_decode_t                         dec_o,
     // Self-redirect
-    output logic                     self_valid_o,
-    output xlen_t                    self_pc_o,
-    output ftq_idx_t                 self_idx_o,
+    output logic                                self_valid_o,
+    output xlen_t                               self_pc_o,
+    output ftq_idx_t                            self_idx_o,
     // Decode
-           wh_fetch_if.fetch         fetch_o,
-    output logic                     bubble_o
+           wh_fetch_if.fetch                    fetch_o,
+    output logic                                bubble_o
 );
 
   localparam int unsigned WinSize = FetchParcels + 1;  // saved half + the block's parcels
@@ -53,6 +57,7 @@ module wh_fetch_align
   logic half_valid_q;
   logic [15:0] half_q;
   xlen_t half_pc_q;
+  mop_ptr_t half_mop_q;  // MOP pointer of the saved half's parcel (the instruction starts there)
   logic stopped_q;
   logic self_q;
   xlen_t self_pc_q;
@@ -66,6 +71,7 @@ module wh_fetch_align
 
   // Cut of this cycle
   logic [WinSize-1:0][15:0] win;
+  mop_ptr_t [WinSize-1:0] win_mop;  // MOP pointer of each window parcel, 0 without a hit
   xlen_t base;
   pos_t first;
   pos_t last;
@@ -85,10 +91,7 @@ module wh_fetch_align
   logic bad_slot;
   ibuf_cnt_t push_n;
   ibuf_cnt_t pop_n;
-  logic bypass;  // buffer empty: the cut goes to decode directly
-  ibuf_cnt_t byp_take;  // slots decode takes from the bypass
   ibuf_cnt_t wr_n;  // slots written into the buffer
-  fetch_slot_t [AlignWidth-1:0] wr_slot;
 
   function automatic logic [15:0] win_at(logic [WinSize-1:0][15:0] w, pos_t k);
     return (k < pos_t'(WinSize)) ? w[k] : 16'h0;
@@ -114,11 +117,17 @@ module wh_fetch_align
   // Window and cut
   // ---------------------------------------------------------------------------------------
   always_comb begin
-    win[0] = half_q;
+    win[0]     = half_q;
+    win_mop[0] = half_mop_q;
     for (int k = 0; k < FetchParcels; k++) begin
-      win[k+1] = bq_data_i[16*k+:16];
+      win[k+1]     = bq_data_i[16*k+:16];
+      win_mop[k+1] = bq_mop_hit_i ? bq_mop_ptrs_i[k] : '0;
     end
   end
+
+  function automatic mop_ptr_t win_mop_at(mop_ptr_t [WinSize-1:0] w, pos_t k);
+    return (k < pos_t'(WinSize)) ? w[k] : '0;
+  endfunction
 
   assign base = {ra_start_i.pc[XLEN-1:BlockOffWidth], {BlockOffWidth{1'b0}}};
   assign first = !fresh_q ? pos_q : (half_valid_q ? '0 :
@@ -189,7 +198,7 @@ module wh_fetch_align
       cut_slot[i].exc_cause = EXC_INSTR_ACCESS;
       cut_slot[i].exc_upper = 1'b0;
       cut_slot[i].ftq_idx = bq_idx_i;
-      cut_slot[i].mop_ptr = '0;
+      cut_slot[i].mop_ptr = win_mop_at(win_mop, cut_st[i]);
       if ((e == last) && ra_pred_i.taken) begin
         cut_slot[i].pred_kind   = ra_pred_i.kind;
         cut_slot[i].pred_taken  = 1'b1;
@@ -212,6 +221,7 @@ module wh_fetch_align
         cut_slot[i].pred_kind   = BR_NONE;
         cut_slot[i].pred_taken  = 1'b0;
         cut_slot[i].pred_target = '0;
+        cut_slot[i].mop_ptr     = '0;
       end
     end
   end
@@ -220,7 +230,7 @@ module wh_fetch_align
   // Advance
   // ---------------------------------------------------------------------------------------
   assign flush_all = redirect_i.valid && !redirect_i.keep_ibuf;
-  assign adv = bq_valid_i && !stopped_q && !redirect_i.valid &&
+  assign adv = bq_valid_i && !stopped_q && !redirect_i.valid && !flush_i &&
                ((ibuf_cnt_t'(IbufEntries) - ibuf_cnt_q) >= ibuf_cnt_t'(AlignWidth));
   assign bq_pop_o = adv && (bq_fault_i || block_done || straddle);
 
@@ -246,7 +256,7 @@ module wh_fetch_align
       self_q       <= 1'b0;
     end else begin
       self_q <= 1'b0;
-      if (redirect_i.valid) begin
+      if (redirect_i.valid || flush_i) begin
         fresh_q      <= 1'b1;
         half_valid_q <= 1'b0;
         stopped_q    <= 1'b0;
@@ -270,8 +280,9 @@ module wh_fetch_align
 
   always_ff @(posedge clk_i) begin
     if (adv && straddle) begin
-      half_q    <= win[WinSize-1];
-      half_pc_q <= base + xlen_t'(FetchBlockBytes) - xlen_t'(2);
+      half_q     <= win[WinSize-1];
+      half_pc_q  <= base + xlen_t'(FetchBlockBytes) - xlen_t'(2);
+      half_mop_q <= win_mop[WinSize-1];
     end
   end
 
@@ -311,16 +322,6 @@ module wh_fetch_align
   // ---------------------------------------------------------------------------------------
   // Fetch buffer
   // ---------------------------------------------------------------------------------------
-  // With the buffer empty, the cut of this cycle is offered to decode directly (a redirect
-  // reaches decode a cycle earlier); what decode does not take this cycle enters the buffer.
-  always_comb begin
-    bypass   = adv && (ibuf_cnt_q == '0);
-    byp_take = '0;
-    if (bypass && fetch_o.ready) begin
-      byp_take = (push_n > ibuf_cnt_t'(FetchWidth)) ? ibuf_cnt_t'(FetchWidth) : push_n;
-    end
-  end
-
   always_comb begin
     pop_n = 0;
     if (fetch_o.ready && !flush_all) begin
@@ -328,29 +329,18 @@ module wh_fetch_align
     end
   end
 
-  assign wr_n = push_n - byp_take;
-
-  always_comb begin
-    for (int i = 0; i < AlignWidth; i++) begin
-      wr_slot[i] = cut_slot[i];
-      for (int t = 1; t <= FetchWidth; t++) begin
-        if ((byp_take == ibuf_cnt_t'(t)) && (i + t < AlignWidth)) begin
-          wr_slot[i] = cut_slot[i+t];
-        end
-      end
-    end
-  end
+  assign wr_n = push_n;
 
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < AlignWidth; i++) begin
       if (ibuf_cnt_t'(i) < wr_n) begin
-        ibuf_q[ibuf_wr_q+IbufPtrWidth'(i)] <= wr_slot[i];
+        ibuf_q[ibuf_wr_q+IbufPtrWidth'(i)] <= cut_slot[i];
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rst_i || flush_all) begin
+    if (rst_i || flush_i || flush_all) begin
       ibuf_rd_q  <= '0;
       ibuf_wr_q  <= '0;
       ibuf_cnt_q <= '0;
@@ -363,13 +353,8 @@ module wh_fetch_align
 
   always_comb begin
     for (int i = 0; i < FetchWidth; i++) begin
-      if (bypass) begin
-        fetch_o.valid[i] = (ibuf_cnt_t'(i) < push_n);
-        fetch_o.slot[i]  = cut_slot[i];
-      end else begin
-        fetch_o.valid[i] = (ibuf_cnt_t'(i) < ibuf_cnt_q);
-        fetch_o.slot[i]  = ibuf_q[ibuf_rd_q+IbufPtrWidth'(i)];
-      end
+      fetch_o.valid[i] = (ibuf_cnt_t'(i) < ibuf_cnt_q);
+      fetch_o.slot[i]  = ibuf_q[ibuf_rd_q+IbufPtrWidth'(i)];
     end
   end
 
