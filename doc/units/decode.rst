@@ -7,22 +7,24 @@ Function
 The decode unit takes up to ``FetchWidth`` instructions a cycle from fetch, expands compressed
 (RVC) instructions to their 32-bit equivalents, decodes RV64IMAC with Zicsr and Zifencei into
 ``wh_pkg::uop_t``, flags every reserved or unsupported encoding as an illegal instruction,
-corrects two kinds of fetch prediction that decode can see, and marks macro-op pairs inside the
-group from the MOP pointer table. Off the critical path, the MOP detector examines the decoded
-stream and trains the pointer table. The macro-op scheme as a whole is described in the
+corrects two kinds of fetch prediction that decode can see, and marks macro-op pairs from the
+MOP pointers fetch delivers with each slot: pairs inside the group, and pairs whose tail is in
+the next group. It holds the MOP pointer table, which fetch looks up one fetch block a cycle.
+Off the critical path, the MOP detector examines the decoded stream and trains the table. The macro-op scheme as a whole is described in the
 macro-op section of this documentation; this section covers what the decode unit builds.
 
 Modules
 -------
 
 =====================  =======================================================================
-``wh_decode``          Unit top: D1 stage, output register, redirect, lookup address, events.
+``wh_decode``          Unit top: D1 stage, output register, redirect, events.
 ``wh_decode_hold``     Held slots: the D1 group from held and fetch slots, the slots that stay.
 ``wh_decode_pkg``      Local types: detector record, tracked block-address bits, table sizes.
 ``wh_rvc_expand``      Combinational RVC to 32-bit expansion with reserved-encoding detection.
 ``wh_instr_decode``    Combinational 32-bit decoder producing the ``uop_t`` decode fields.
-``wh_mop_table``       MOP pointer table: two banks in ``wh_ram_2p``, valid bits in flops.
-``wh_mop_form``        Formation check of one group (pairs inside the group).
+``wh_mop_table``       MOP pointer table: one ``wh_ram_2p``, valid bits in flops; fetch's lookup.
+``wh_mop_form``        Formation check of one group (pairs inside the group), the group cut.
+``wh_mop_pend``        Heads pending across groups: their tails checked in the next group.
 ``wh_mop_detect``      Detector: dependence stage, evaluation window, block assembly.
 =====================  =======================================================================
 
@@ -33,6 +35,8 @@ Interfaces
 * ``wh_decode_if.decode`` (``decode_o``): the registered D1 output; valid/ready on the group.
 * ``wh_redirect_if.source`` (``redirect_o``): decode correction of a fetch prediction.
 * ``wh_flush_if.sink`` (``flush_i``): ``br_kill`` or ``flush_all`` drop everything decode holds.
+* ``wh_mop_lookup_if.mop_table`` (``mop_lookup_i``): fetch's lookups of the MOP table, request
+  in cycle t, ``hit`` and ``ptrs`` in t+1.
 * ``wh_ctrl_if.sink`` (``ctrl_i``): ``grouping_off`` and the ``fence_i`` invalidation pulse.
 * ``wh_perf_if.source`` (``perf_o``): ``EV_DECODE_REDIRECT``, ``EV_MOP_REFUSED``,
   ``EV_MOP_REF_CYCLE``, ``EV_MOP_REF_LASTARR``, ``EV_MOP_REF_SPLIT``; all other events are zero.
@@ -41,7 +45,7 @@ Pipeline and timing
 -------------------
 
 D1 is one stage. Its group is the first ``DecodeWidth`` instructions of the visible stream:
-the slots decode holds (in program order, with the MOP pointers read for them) followed by the
+the slots decode holds (in program order, each with the MOP pointer fetch gave it) followed by the
 group on ``fetch_i`` when it is taken. The group is expanded, decoded, checked for redirects
 and for pairs, and the slots that leave are written into the output register at the clock
 edge; the visible slots that do not leave (beyond the group, or from a cut head on) are held.
@@ -139,27 +143,34 @@ keeps are known early in D1.
 MOP pointer table
 -----------------
 
-* ``MopTableEntries`` entries (512 vision-host, 64 bringup-min) in two banks selected by bit 0
-  of the fetch-block address (``pc[4]``); each bank is a ``wh_ram_2p`` of
-  ``MopTableEntries / 2`` words of ``MopTagWidth + FetchParcels * 4`` bits (10-bit partial tag
-  and eight 4-bit ``mop_ptr_t``: 42 bits). Valid bits (one per entry) are flops.
-* Index: the block-address bits above the bank bit; tag: the next ``MopTagWidth`` bits. A false
-  tag match is harmless: formation re-verifies every pair.
-* Lookup: the RAM is synchronous, so the read for the fetch group on ``fetch_i`` in cycle t is
-  started in cycle t-1 from a predicted block address b, and both banks are read: one returns
-  block b, the other block b+1. The prediction is: if a decode redirect is sent with the group
-  of t-1, the block of its target; else if a fetch group is taken in t-1, the block of the
-  address that follows its last slot by fetch's prediction (the predicted target of a
-  predicted-taken slot, else the fall-through); else if a fetch group is waiting on
-  ``fetch_i``, that group's block; else the last prediction made. In cycle t a fetch slot whose
-  block is b or b+1 gets the pointer of its parcel (``pc[3:1]``) from that entry; other slots
-  get no pointer. The pointer stays with the slot while it is held. The first group after a
-  pipeline flush and a group that does not start where the previous one predicted therefore
-  see no pointers (lost pairing, not an error): decode does not see the redirect address of a
-  flush (``wh_flush_if`` carries none), so the read cannot start before the group arrives.
-* Write: the detector writes whole entries (tag and all eight pointers), one per cycle, through
-  the write port; a read and a write of the same word in a cycle return the old word.
-* ``ctrl_i.fence_i`` clears every valid bit.
+* ``MopTableEntries`` entries (512 vision-host, 64 bringup-min), one per indexed fetch block,
+  in one ``wh_ram_2p`` of ``MopTableEntries`` words of ``MopTagWidth + FetchParcels * 4`` bits
+  (10-bit partial tag and eight 4-bit ``mop_ptr_t``: 42 bits); one read (fetch's lookup) and
+  one training write a cycle. Valid bits (one per entry) are flops.
+* Index: the block-address bits above the 16-byte block offset (``pc[12:4]`` at vision-host);
+  tag: the next ``MopTagWidth`` bits. A false tag match is harmless: formation re-verifies
+  every pair.
+* Lookup (``wh_mop_lookup_if``, served to fetch): fetch sends ``req`` with an address of the
+  block (``blk_pc``) in cycle t, from the block-address flop of its I-cache read (stage F1);
+  the RAM is read in t, and in t+1 ``hit`` is the registered valid bit of the entry read and
+  the compare of its stored tag with the registered request tag, and ``ptrs`` the entry's
+  eight pointers (zero without a hit). Fetch captures them in F2, keeps them with the block
+  and gives each fetch slot the pointer of the parcel it starts at (``fetch_slot_t.mop_ptr``),
+  so decode receives pointers from a register and does no lookup of its own. Every block fetch
+  requests, the first after a flush included, is looked up.
+* Write: the detector writes whole entries (tag and all eight pointers), one per cycle,
+  through the write port. A request in the cycle of a write to the same entry reads the old
+  entry (the RAM returns the old word, and the valid bit read is the one before the write); a
+  request in the next cycle reads the new one.
+* ``ctrl_i.fence_i`` clears every valid bit, and a FENCE.I pulse in the request cycle or the
+  response cycle makes that response a miss, so no pointer read before the invalidation
+  reaches fetch after it.
+* Macro: at vision-host the array is 512 x 42 bits (21,504), over the flow's 4,096-bit flop
+  limit; the ASAP7 wrapper tiles it from four ``fakeregfile_128x64`` (1R1W), one per 128
+  words, 42 of the 64 bits used, with the wrapper's read-hold register after the row select.
+  At bringup-min it is 64 x 42 (2,688 bits), which the wrapper keeps in flops (the shape fits
+  one ``fakeregfile_64x64`` if the wrapper maps it to a macro). The ASAP7 synthesis of the
+  unit with the macros has not been run.
 
 MOP formation (D1)
 ------------------
@@ -167,11 +178,13 @@ MOP formation (D1)
 For each valid slot i in order whose pointer has a nonzero offset k, the checks below apply in
 this order; the pair (i, i+k) is formed when all hold:
 
-1. Slot i is a head candidate and not already the tail of an older pair; else the pointer is
+1. Slot i is a head candidate and not already the tail of an older pair (of this group, or of
+   a head of the previous group, see "Pairs across decode groups"); else the pointer is
    ignored (not counted).
-2. Slot i+k is a valid slot of this group (after the redirect drop); else the pair is refused
-   as ``MOP_REFUSE_SPLIT`` (counted in ``EV_MOP_REF_SPLIT`` and ``EV_MOP_REFUSED`` when slot i
-   leaves, see the group cut below).
+2. Slot i+k is a valid slot of this group (after the redirect drop); else, when slot i+k lies
+   beyond the valid slots, the head is cut (below) or left pending for the next group (see
+   "Pairs across decode groups"), and otherwise the pair is refused as ``MOP_REFUSE_SPLIT``
+   (counted in ``EV_MOP_REF_SPLIT`` and ``EV_MOP_REFUSED`` when slot i leaves).
 3. The slots between hold no conditional branch and no JALR, and exactly ``ctrl`` JALs; else
    refused as ``MOP_REFUSE_PATH`` (counted in ``EV_MOP_REFUSED``).
 4. Re-verification (the table may be stale): slot i+k is a tail candidate reading slot i's rd
@@ -188,11 +201,12 @@ is dropped by the redirect counts as split).
 
 Group cut: the oldest head i other than slot 0 refused under rule 2 because slot i+k is not a
 valid slot of the group (not because a redirect dropped it), with k < ``DecodeWidth``, and with
-no pair formed from an older head whose tail is at slot i or later, is a cut: only the slots
+no pair formed from an older head (of this group, or of the previous group's pending heads)
+whose tail is at slot i or later, is a cut: only the slots
 before i leave, and slot i leads the next group, where its tail fits (the held slots and the
 next fetch group fill that group). A head at slot 0 is never cut, so each head is cut at most
 once and every group sends at least one slot; if the tail is still not there in the next group
-(fetch bubble, taken branch between), the pair is refused as split then. The cut decision uses
+(fetch bubble, taken branch between), it is left pending or refused then. The cut decision uses
 only what the formation check computes (its split result, the offset, the pairs formed), after
 it in D1. Refusals are counted for the slots that leave only; the slots from the cut on are
 checked again in the next group. A decode redirect of the group is not sent when a cut is made
@@ -206,6 +220,49 @@ and nothing is counted.
 Rule 4 guarantees deadlock freedom even for stale pointers: the tail's sources are produced by
 the head or by instructions older than the head, so every wait edge between schedulable units
 points to a unit whose oldest instruction is older.
+
+Pairs across decode groups
+--------------------------
+
+A head that leaves with its group, whose tail lies beyond the valid slots of the group (rule
+2) and which is not cut, is pending when no decode redirect leaves with the group and the
+tail falls within the next group's slots: with n the number of slots that leave,
+i + k - n < ``DecodeWidth``. A pending head leaves marked ``mop_head`` with ``mop_offset`` = k,
+the instructions from head to tail (more than the slots left in its group). Otherwise the head
+is refused as split (a tail beyond the next group, or a group sent with a decode redirect),
+counted when it leaves, and not marked.
+
+``wh_mop_pend`` registers the pending heads when their group leaves (slot, i + k, rd and the
+pointer's control bit) together with the fields of the group's slots that left (rd, taken,
+checkpointed branch, serialising or excepting), and checks them against the next group that
+leaves decode, whatever the cycles between. The tail is the slot t = i + k - n of that group.
+In this order:
+
+1. Slot t is a valid slot of the group after the redirect drop; else refused as split.
+2. The path between (the slots after the head in its group, then the slots before t in this
+   group) holds no conditional branch or JALR and exactly ``ctrl`` taken transfers; else
+   refused as path (``EV_MOP_REFUSED``).
+3. The pairing rules hold on the same instructions (rule 4 above: t is a tail candidate
+   reading the head's rd, nothing between writes that rd or the tail's other source, nothing
+   between serialises or has an exception); else the pointer was stale: not formed, not
+   counted.
+
+When all hold, slot t leaves marked ``mop_tail``; it is then no head of its own, and no cut of
+the group falls at or before it. A head that is marked but whose tail is refused reaches rename
+as a pair head without a tail; rename then dispatches it as a single operation. A ``br_kill``,
+a ``flush_all`` and ``grouping_off`` drop the pending heads without a count; the next group that
+leaves replaces them with its own. A tail cannot be claimed by two pending heads, nor by a
+pending head and a head of its own group, by the argument of rule 4. Rename finds the tail at
+the same place: slot i + k - n of the next group it receives; it forms the pair when that group
+is in its first stage while the head's group is in its second, and otherwise renames both as
+single operations.
+
+Timing: the checks of the pending heads run from flops (the registered fields of the previous
+group) and the decoded uops of the group, in parallel with the pair checks inside the group;
+only their claims feed the in-group selection (a claimed slot is not a head) and the cut (no
+cut at or before a claimed tail). Whether a head of this group is pending depends on the
+number of slots that leave (after the cut) and feeds only the output register and the pending
+registers.
 
 MOP detector
 ------------
@@ -271,35 +328,40 @@ Performance events
                        later cycles, so the total is exact.
 ``EV_MOP_REF_CYCLE``   Detector refusals for a possible dependence cycle.
 ``EV_MOP_REF_LASTARR`` Detector refusals for a last-arriving operand.
-``EV_MOP_REF_SPLIT``   Formation refusals: tail outside the group, for heads that leave.
+``EV_MOP_REF_SPLIT``   Formation refusals: tail neither in the group nor pending in the next one,
+                       for heads that leave, and pending heads whose tail is not a slot of the
+                       next group. Up to ``2 * DecodeWidth`` a cycle, the excess carried.
 =====================  =======================================================================
 
 Detector refusals are counted each time a head passes the detector; formation refusals each
 time a group with such a pointer leaves decode (a head cut and sent with its tail in the next
-group is not counted). Pairs formed are counted by rename
+group is not counted), and for a pending head when the next group leaves. Pairs formed are counted by rename
 (``EV_MOP_PAIRED``). Stale pointers rejected by formation are not counted.
 
 Flush, fence and grouping
 --------------------------
 
-* ``br_kill`` / ``flush_all``: output register, pending redirect and detector window and
-  assembly are cleared (the next instructions do not follow the old ones). Heads within
+* ``br_kill`` / ``flush_all``: output register, pending redirect, pending heads and detector
+  window and assembly are cleared (the next instructions do not follow the old ones). Heads within
   ``MopScope - 1`` instructions of the flush are not trained.
 * ``fence_i``: table valid bits, detector state and the pending write are cleared.
-* ``grouping_off``: no pairs formed, no table writes, no refusals counted.
+* ``grouping_off``: no pairs formed, no heads left pending, no table writes, no refusals
+  counted.
 
 Structures per configuration
 ----------------------------
 
-=============================  ==================  =================
-Structure                      vision-host         bringup-min
-=============================  ==================  =================
-Decode slots                   4                   2
-Held slots (at most)           6                   2
-MOP table entries (banks)      512 (2 x 256)       64 (2 x 32)
-MOP table bits per bank        256 x 42            32 x 42
-Detector window records        11                  9
-=============================  ==================  =================
+=============================  ==========================  =================
+Structure                      vision-host                 bringup-min
+=============================  ==========================  =================
+Decode slots                   4                           2
+Held slots (at most)           6                           2
+Pending heads (at most)        4                           2
+MOP table entries              512                         64
+MOP table array                512 x 42                    64 x 42
+MOP table on ASAP7             4 x fakeregfile_128x64      flops
+Detector window records        11                          9
+=============================  ==========================  =================
 
 Verification
 ------------
@@ -310,17 +372,35 @@ started from random values, and one reset in the middle of traffic. The bench's 
 model recognises instructions by mask and match values and expands compressed instructions from
 the format tables; the stimulus draws every encoding class from templates, near misses (a fixed
 bit flipped), random 32-bit and 16-bit words, the all-zero parcel and fetch faults, with random
-fetch predictions, bubbles, rename backpressure, kills and fences. Its macro-op model searches
-the stream directly, mirrors the table and re-checks formation; loop programs with dependence
+fetch predictions, bubbles, rename backpressure, kills and fences. The bench plays fetch: each
+slot carries the pointer of its parcel from the table as the model mirrors it (in the
+random-word phase now and then an arbitrary pointer), and in nine cycles of ten it sends a
+lookup request on ``mop_lookup_i`` (a block of the program, an alias with the same index and
+another tag, the block being written in that cycle or written in the cycle before), whose
+response in the next cycle is compared with the mirror as it stood before that cycle's write,
+a FENCE.I in either cycle making it a miss. Its macro-op model searches
+the stream directly, mirrors the table and re-checks formation, pairs across groups included
+(a pending head is checked on the instruction stream: the instructions after it in its group
+and before the tail in the next); loop programs with dependence
 chains over small register pools are changed under the table (stale pointers), moved to an
 address with the same table index and another tag, and fetched across taken branches; a
-directed program removes and restores a jump under a pointer trained across it.
+directed program removes and restores a jump under a pointer trained across it; four
+interleaved dependent chains, trained across groups, get an instruction between heads and
+tails replaced now and then (CSR access, illegal word, a write of a source the tails read, a
+branch or a jump), so that the pointers in flight are stale for the pending-head checks.
 The bench models the held slots and the group cut from this specification and checks
 ``fetch_i.ready`` against the held count. Every output group, table write, redirect and event
-total is compared; the run fails if an instruction class, a refusal reason, pairing or the cut
-(fewer than 100 cuts) was never exercised, or if more slots were held than the capacity. In the
-chain of dependent adds 0.79 of the instructions leave paired at vision-host (0.68 before the
-cut) and 0.56 at bringup-min.
+total is compared; the run fails if an instruction class, a refusal reason, pairing, pairs
+across groups (fewer than 100), the cut (fewer than 100 cuts), lookup hits on an entry written
+the cycle before or turned into misses by FENCE.I were never exercised, or if more slots were
+held than the capacity. Measured by ``make test-decode`` (fixed seed, random group sizes of 1
+to ``DecodeWidth`` instructions): in one chain of dependent adds 0.92 of the instructions
+leave decode in a formed pair at both configurations (0.79 at vision-host with pairs inside a
+group only); in four interleaved chains 0.64 at vision-host, and none at bringup-min, where
+every tail lies beyond the next group.
+
+A planted fault in a copy (a serialising instruction between a pending head and its tail
+ignored) passed the bench before the stale-chain phase was added, and fails it now.
 
 Timing estimate
 ---------------
@@ -332,17 +412,21 @@ as black boxes, a 2.5 ns clock and 100 ps input delay on the fetch slots. Worst 
 kept slots -> output register; the formation check (expansion, decode, pair checks, claims) is
 next. That run predates the held slots, which add a select of held and fetch slots (by a
 registered count) ahead of expansion and the cut's gating of the output valid bits and of the
-held-slot shift after formation; it has not been repeated. A real synthesis with the wrapper's
+held-slot shift after formation; it has not been repeated. The table lookup has since moved to
+fetch (no block-address prediction in D1), and the pending-head checks were added in parallel
+with the in-group pair checks; no timing run covers them. A real synthesis with the wrapper's
 RAM macros is still to be run.
 
 Not built yet
 -------------
 
-* Pairs whose offset is ``DecodeWidth`` or more: never formed (always split), as a cut cannot
-  bring them into one group; at bringup-min only offset 1 can form.
-* Pointers for the first group after a flush: decode does not see the flush's redirect
-  address; a small flop table of restart blocks read in D1, or the redirect address on
-  ``wh_flush_if``, would serve it.
+* Pairs whose tail lies beyond the next decode group: refused as split (at bringup-min any
+  offset past the next group's two slots).
+* A head whose pointer reaches a slot that a decode redirect drops is refused as split, even
+  when a cut in the same group keeps that slot for the next group.
+* Pending heads found to be refused in the next group still reach rename marked ``mop_head``
+  (rename issues them as single operations); the checks that need only the head's own group
+  are not made early to leave them unmarked.
 * Deleting pointers on observed last-arriving operands at execute (the reference filters at
   execution time; here the filter is static, at detection).
 * Training of heads cut off by a flush; merging partial passes through a block.

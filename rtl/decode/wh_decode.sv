@@ -4,13 +4,14 @@
 // Latency: one stage. The D1 group is the held slots followed by the fetch group being taken
 // (wh_decode_hold); the slots that leave are written into the decode_o register, which holds
 // them until decode_o.ready (valid/ready on the whole group). A cut (a head whose tail falls
-// beyond the group) sends only the slots before the head and holds the rest. fetch_i.ready is
+// beyond the group) sends only the slots before the head and holds the rest; a head whose tail
+// is in the next group leaves pending (wh_mop_pend), its tail marked there. fetch_i.ready is
 // high when that register is empty or being taken, no decode redirect is being sent and fewer
 // than a group of slots are held.
 // Redirect: decided in D1 for the oldest slot that needs it (younger slots are dropped), sent
 // when that slot leaves: registered, and a one-cycle pulse on redirect_o in the next cycle; the
 // fetch group of that cycle is not taken. br_kill or flush_all clears the register, the held
-// slots, the pending redirect and the detector, and the fetch group of that cycle is not taken.
+// slots, the pending redirect and heads and the detector; the fetch group then is not taken.
 // MOP table: served to fetch (mop_lookup_i: request in t, response in t+1), which carries each
 // slot's pointer in fetch_slot_t.mop_ptr; trained by the detector; ctrl_i.fence_i invalidates
 // it, ctrl_i.grouping_off stops pairing and training. Events are registered except
@@ -271,6 +272,15 @@ module wh_decode
   logic [Slots-1:0]                     mop_tail;
   logic [Slots-1:0]                     refuse_split;
   logic [Slots-1:0]                     refuse_path;
+  logic [Slots-1:0]                     beyond;
+  logic [Slots-1:0]                     pend_claim;
+  logic [Slots-1:0]                     pend_reach;
+  logic [Slots-1:0]                     pend_head;
+  logic [Slots-1:0]                     res_split;
+  logic [Slots-1:0]                     res_path;
+  logic [Slots-1:0]                     leave_slot;
+
+  assign leave_slot = grp_valid & keep & leave;
 
   wh_mop_form #(
       .Slots(Slots)
@@ -280,12 +290,38 @@ module wh_decode
       .uop_i         (dec_uop),
       .ptr_i         (grp_ptr),
       .grouping_off_i(ctrl_i.grouping_off),
+      .pend_claim_i  (pend_claim),
+      .pend_reach_i  (pend_reach),
       .mop_head_o    (mop_head),
       .mop_offset_o  (mop_offset),
       .mop_tail_o    (mop_tail),
       .refuse_split_o(refuse_split),
       .refuse_path_o (refuse_path),
+      .beyond_o      (beyond),
       .cut_o         (cut)
+  );
+
+  // Heads whose tail is in the next group that leaves decode.
+  wh_mop_pend #(
+      .Slots(Slots)
+  ) i_mop_pend (
+      .clk_i         (clk_i),
+      .rst_i         (rst_i),
+      .clear_i       (kill),
+      .valid_i       (grp_valid),
+      .keep_i        (keep),
+      .uop_i         (dec_uop),
+      .ptr_i         (grp_ptr),
+      .grouping_off_i(ctrl_i.grouping_off),
+      .claim_o       (pend_claim),
+      .reach_o       (pend_reach),
+      .fire_i        (in_fire),
+      .leave_i       (leave_slot),
+      .redir_i       (redir_send),
+      .beyond_i      (beyond),
+      .pend_o        (pend_head),
+      .res_split_o   (res_split),
+      .res_path_o    (res_path)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -305,8 +341,8 @@ module wh_decode
     if (in_fire) begin
       for (int unsigned s = 0; s < Slots; s++) begin
         out_uop_q[s]            <= fix_uop[s];
-        out_uop_q[s].mop_head   <= mop_head[s];
-        out_uop_q[s].mop_offset <= mop_offset[s];
+        out_uop_q[s].mop_head   <= mop_head[s] || pend_head[s];
+        out_uop_q[s].mop_offset <= pend_head[s] ? grp_ptr[s].offset : mop_offset[s];
         out_uop_q[s].mop_tail   <= mop_tail[s];
       end
     end
@@ -373,49 +409,74 @@ module wh_decode
   // ---------------------------------------------------------------------------------------
   // Performance events
   // ---------------------------------------------------------------------------------------
-  localparam int unsigned PendWidth = 4;
+  // Formation refusals of a cycle: the heads of the group that leaves (split, path) and the
+  // pending heads of the previous group that this group refuses (split, path).
+  localparam int unsigned RefCntWidth = $clog2(2 * Slots + 1);
+  localparam int unsigned CarryWidth = 4;
+  localparam int unsigned SumWidth = CarryWidth + 2;
 
-  logic [          2:0] split_cnt_q;
-  logic [          2:0] path_cnt_q;
-  logic [          2:0] split_cnt_d;
-  logic [          2:0] path_cnt_d;
-  logic [PendWidth-1:0] refused_pend_q;
-  logic [PendWidth-1:0] refused_pend_d;
-  logic [  PendWidth:0] refused_total;
-  logic [          2:0] refused_out;
+  typedef logic [RefCntWidth-1:0] ref_cnt_t;
+  typedef logic [CarryWidth-1:0] carry_t;
+  typedef logic [SumWidth-1:0] sum_t;
+
+  ref_cnt_t split_cnt_q;
+  ref_cnt_t path_cnt_q;
+  ref_cnt_t split_cnt_d;
+  ref_cnt_t path_cnt_d;
 
   always_comb begin
     split_cnt_d = '0;
     path_cnt_d  = '0;
     for (int unsigned s = 0; s < Slots; s++) begin
-      split_cnt_d = split_cnt_d + 3'(refuse_split[s] && leave[s] && in_fire);
-      path_cnt_d  = path_cnt_d + 3'(refuse_path[s] && leave[s] && in_fire);
+      split_cnt_d = split_cnt_d + ref_cnt_t'(refuse_split[s] && leave[s] && !pend_head[s]);
+      split_cnt_d = split_cnt_d + ref_cnt_t'(res_split[s]);
+      path_cnt_d  = path_cnt_d + ref_cnt_t'(refuse_path[s] && leave[s]);
+      path_cnt_d  = path_cnt_d + ref_cnt_t'(res_path[s]);
+    end
+    if (!in_fire) begin
+      split_cnt_d = '0;
+      path_cnt_d  = '0;
     end
   end
 
-  // EV_MOP_REFUSED can exceed the 3-bit increment in one cycle (formation and detector);
-  // the excess is carried into later cycles.
+  // EV_MOP_REFUSED and EV_MOP_REF_SPLIT can exceed the 3-bit increment in one cycle; the
+  // excess is carried into later cycles (saturating, far beyond what a program sustains).
+  function automatic logic [2:0] inc_part(sum_t total);
+    return (total > sum_t'(7)) ? 3'd7 : total[2:0];
+  endfunction
+
+  function automatic carry_t carry_part(sum_t total);
+    sum_t rest;
+    rest = total - sum_t'(inc_part(total));
+    return (rest > sum_t'({CarryWidth{1'b1}})) ? '1 : carry_t'(rest);
+  endfunction
+
+  carry_t       refused_carry_q;
+  carry_t       split_carry_q;
+  sum_t         refused_total;
+  sum_t         split_total;
+  logic   [2:0] refused_out;
+  logic   [2:0] split_out;
+
   always_comb begin
-    refused_total = (PendWidth+1)'(refused_pend_q) + (PendWidth+1)'(split_cnt_q) +
-                    (PendWidth+1)'(path_cnt_q) + (PendWidth+1)'(det_ref_cycle) +
-                    (PendWidth+1)'(det_ref_lastarr) + (PendWidth+1)'(det_ref_path);
-    refused_out = (refused_total > 7) ? 3'd7 : refused_total[2:0];
-    if (refused_total - (PendWidth + 1)'(refused_out) > (PendWidth + 1)'({PendWidth{1'b1}})) begin
-      refused_pend_d = '1;
-    end else begin
-      refused_pend_d = PendWidth'(refused_total - (PendWidth + 1)'(refused_out));
-    end
+    refused_total = sum_t'(refused_carry_q) + sum_t'(split_cnt_q) + sum_t'(path_cnt_q) +
+                    sum_t'(det_ref_cycle) + sum_t'(det_ref_lastarr) + sum_t'(det_ref_path);
+    split_total = sum_t'(split_carry_q) + sum_t'(split_cnt_q);
+    refused_out = inc_part(refused_total);
+    split_out = inc_part(split_total);
   end
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
-      split_cnt_q    <= '0;
-      path_cnt_q     <= '0;
-      refused_pend_q <= '0;
+      split_cnt_q     <= '0;
+      path_cnt_q      <= '0;
+      refused_carry_q <= '0;
+      split_carry_q   <= '0;
     end else begin
-      split_cnt_q    <= split_cnt_d;
-      path_cnt_q     <= path_cnt_d;
-      refused_pend_q <= refused_pend_d;
+      split_cnt_q     <= split_cnt_d;
+      path_cnt_q      <= path_cnt_d;
+      refused_carry_q <= carry_part(refused_total);
+      split_carry_q   <= carry_part(split_total);
     end
   end
 
@@ -425,7 +486,7 @@ module wh_decode
     perf_o.inc[EV_MOP_REFUSED]     = refused_out;
     perf_o.inc[EV_MOP_REF_CYCLE]   = det_ref_cycle;
     perf_o.inc[EV_MOP_REF_LASTARR] = det_ref_lastarr;
-    perf_o.inc[EV_MOP_REF_SPLIT]   = split_cnt_q;
+    perf_o.inc[EV_MOP_REF_SPLIT]   = split_out;
   end
 
 endmodule

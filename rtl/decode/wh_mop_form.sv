@@ -7,7 +7,10 @@
 // reported per slot: split (tail outside the group) and path (control bit mismatch).
 // Group cut: cut_o marks the oldest head (not slot 0) refused as split because its tail lies
 // beyond the valid slots, whose offset fits a group, and over which no formed pair reaches; the
-// caller sends only the slots older than it and decodes the head again at slot 0.
+// caller sends only the slots older than it and decodes the head again at slot 0. beyond_o marks
+// every head whose tail lies beyond the valid slots (the caller may leave it pending for the
+// next group); pend_claim_i are the tails of the previous group's pending heads, which are
+// neither heads here nor cut off.
 // Timing: the check runs on the group as fetch delivered it (valid_i, uops before decode's
 // prediction corrections); keep_i, the slots left after a decode redirect, arrives late and only
 // gates the results: a pair whose tail is dropped becomes a split refusal.
@@ -22,11 +25,14 @@ module wh_mop_form
     input  uop_t     [Slots-1:0]                     uop_i,
     input  mop_ptr_t [Slots-1:0]                     ptr_i,
     input  logic                                     grouping_off_i,
+    input  logic     [Slots-1:0]                     pend_claim_i,
+    input  logic     [Slots-1:0]                     pend_reach_i,
     output logic     [Slots-1:0]                     mop_head_o,
     output logic     [Slots-1:0][MopOffsetWidth-1:0] mop_offset_o,
     output logic     [Slots-1:0]                     mop_tail_o,
     output logic     [Slots-1:0]                     refuse_split_o,
     output logic     [Slots-1:0]                     refuse_path_o,
+    output logic     [Slots-1:0]                     beyond_o,
     output logic     [Slots-1:0]                     cut_o
 );
 
@@ -99,14 +105,15 @@ module wh_mop_form
     logic [Slots-1:0] claimed;
     logic [Slots-1:0] reach;
     logic             cut_found;
-    claimed        = '0;
-    reach          = '0;
+    claimed        = pend_claim_i;
+    reach          = pend_reach_i;
     cut_found      = 1'b0;
     mop_head_o     = '0;
     mop_offset_o   = '0;
     mop_tail_o     = '0;
     refuse_split_o = '0;
     refuse_path_o  = '0;
+    beyond_o       = '0;
     cut_o          = '0;
     for (int unsigned h = 0; h < Slots; h++) begin
       int unsigned t;
@@ -115,6 +122,7 @@ module wh_mop_form
           head_cand[h]) begin
         if (t >= Slots || !valid_i[t]) begin
           refuse_split_o[h] = 1'b1;
+          beyond_o[h]       = 1'b1;
           // The head and its tail fit one group when the head leads it.
           if (h != 0 && int'(ptr_i[h].offset) < Slots && !reach[h] && !cut_found) begin
             cut_o[h]  = 1'b1;
@@ -124,7 +132,7 @@ module wh_mop_form
           // Tail dropped by a decode redirect. The claim below cannot matter: every slot it
           // could affect is dropped too.
           refuse_split_o[h] = 1'b1;
-          claimed[t]        = path_ok[h][t] && pair_ok[h][t];
+          claimed[t]        = claimed[t] || (path_ok[h][t] && pair_ok[h][t]);
         end else if (!path_ok[h][t]) begin
           refuse_path_o[h] = 1'b1;
         end else if (pair_ok[h][t]) begin

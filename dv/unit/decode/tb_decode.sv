@@ -87,8 +87,9 @@ module tb;
   int groups_checked;
   int uops_checked;
   int pairs_seen;
-  int paired_uops;  // uops checked with mop_head or mop_tail
+  int paired_uops;  // uops checked that are the head or the tail of a formed pair
   real chain_share;  // share of paired uops in the chain phase
+  real chains4_share;  // the same with four interleaved chains
   int redirects_expected;
   int illegal_seen;
   int rvc_seen;
@@ -308,7 +309,7 @@ module tb;
       n++;
       if (redir) break;
     end
-    mm.form(us, n, n_vis, ptrs, ctrl_if.grouping_off, us, n_split, n_path, cut);
+    mm.form(us, n, n_vis, ptrs, ctrl_if.grouping_off, redir, us, n_split, n_path, cut);
     mm.n_split += n_split;
     mm.n_form_path += n_path;
     if (cut >= 0) begin
@@ -468,8 +469,12 @@ module tb;
             end
             uops_checked++;
             dm.note_checked(e.u[s]);
-            if (e.u[s].mop_head) pairs_seen++;
-            if (e.u[s].mop_head || e.u[s].mop_tail) paired_uops++;
+            // A pair is counted at its tail (a head whose tail is in the next group may still
+            // be refused there).
+            if (e.u[s].mop_tail) begin
+              pairs_seen++;
+              paired_uops += 2;
+            end
             if (e.u[s].exc_valid) illegal_seen++;
             if (e.u[s].is_rvc) rvc_seen++;
           end
@@ -505,7 +510,10 @@ module tb;
     // Group leaving decode.
     redir_pending = 0;
     redir = 0;
-    if (kill) hold_q.delete();
+    if (kill) begin
+      hold_q.delete();
+      mm.pend_clear();
+    end
     if (grp_fire) begin
       expect_group(in_fire, g, redir, rpc, rtaken, rkind, rftq);
       exp_q.push_back(g);
@@ -593,6 +601,7 @@ module tb;
     exp_wr.delete();
     redir_pending = 0;
     hold_q.delete();
+    mm.pend_clear();
     look_pending = 0;
     last_wr_vld  = 0;
     grp_pending  = 0;
@@ -626,6 +635,7 @@ module tb;
     exp_wr.delete();
     redir_pending = 0;
     hold_q.delete();
+    mm.pend_clear();
     look_pending = 0;
     last_wr_vld  = 0;
     grp_pending  = 0;
@@ -707,14 +717,14 @@ module tb;
     end
   endtask
 
-  // Directed: a chain of dependent adds under random fetch group boundaries. Reports the share
-  // of the chain's instructions that leave decode in a pair.
-  task automatic phase_chain(int cycles);
+  // Directed: `chains` interleaved chains of dependent adds under random fetch group
+  // boundaries. Returns the share of the instructions that leave decode in a pair.
+  task automatic phase_chain(int chains, int cycles, output real share);
     int paired0;
     int uops0;
     phase_prog = 1;
     grouping_off_req = 1'b0;
-    prog.build_chain(64'h8000_8000, 12);
+    prog.build_chain(64'h8000_8000 + 64'(chains * 'h400), chains, 12);
     paired0 = paired_uops;
     uops0   = uops_checked;
     for (int i = 0; i < cycles; i++) begin
@@ -722,7 +732,33 @@ module tb;
       bubble_pct = 0;
       run_cycle(1, 0, 0, 0);
     end
-    chain_share = real'(paired_uops - paired0) / real'(uops_checked - uops0);
+    share = real'(paired_uops - paired0) / real'(uops_checked - uops0);
+  endtask
+
+  // Directed: four interleaved chains trained across decode groups, then an instruction
+  // between heads and tails replaced by one that the trained pointers may not span (the
+  // pointers in the table and in flight are stale for a pass), and restored.
+  task automatic phase_stale_chain(int rounds);
+    phase_prog = 1;
+    grouping_off_req = 1'b0;
+    prog.build_chain(64'h8000_c000, 4, 6);
+    for (int r = 0; r < rounds; r++) begin
+      int             i;
+      tb_prog::inst_t old;
+      for (int c = 0; c < 40; c++) begin
+        ready_pct  = 100;
+        bubble_pct = 0;
+        run_cycle(1, 0, 0, 0);
+      end
+      i   = $urandom_range(prog.insts.size() - 3, 1);
+      old = prog.stale_inst(i);
+      for (int c = 0; c < 30; c++) begin
+        ready_pct  = 100;
+        bubble_pct = 0;
+        run_cycle(1, 0, 0, 0);
+      end
+      prog.restore_inst(i, old);
+    end
   endtask
 
   initial begin
@@ -765,14 +801,18 @@ module tb;
     drain();
     phase_path_case(10);
     drain();
-    phase_chain(3000);
+    phase_chain(1, 3000, chain_share);
+    drain();
+    phase_chain(4, 3000, chains4_share);
+    drain();
+    phase_stale_chain(150);
     drain();
     check_totals();
     // Cover point: a second entry finished in one cycle was written from the buffer.
     if (mm.n_buffered == 0) fail("no MOP table write from the detector's write buffer");
-    $display(
-        "decode: %0d MOP lookups checked, %0d hits, %0d on an entry written the cycle before, %0d turned into misses by FENCE.I",
-        lookups_checked, lookup_hits, lookup_new_hits, lookup_fence_misses);
+    $display("decode: %0d MOP lookups checked, %0d hits, %0d on an entry written %s",
+             lookups_checked, lookup_hits, lookup_new_hits,
+             $sformatf("the cycle before, %0d turned into misses by FENCE.I", lookup_fence_misses));
     if (lookup_hits < 1000 || lookup_new_hits == 0 || lookup_fence_misses == 0) begin
       fail("MOP lookup cases not exercised");
     end
@@ -811,6 +851,10 @@ module tb;
     end
     $display("decode: dependent-add chain: %0.2f of the instructions leave decode paired",
              chain_share);
+    $display("decode: four interleaved chains: %0.2f of the instructions leave decode paired",
+             chains4_share);
+    $display("decode: %0d pairs formed with a head of the previous group", mm.n_xgroup);
+    if (mm.n_xgroup < 100) fail("too few pairs across decode groups");
     $display("decode: %0d groups cut before a head, at most %0d slots held", cuts, max_held);
     if (cuts < 100) fail("too few group cuts");
     if (max_held > 2 * W - 2) fail("more slots held than the hold capacity");

@@ -53,6 +53,7 @@ class tb_mop_model;
     n_pairs_formed = 0;
     n_pairs_trained = 0;
     n_buffered = 0;
+    n_xgroup = 0;
     foreach (n_trained_at[i]) n_trained_at[i] = 0;
   endfunction
 
@@ -287,22 +288,68 @@ class tb_mop_model;
   endfunction
 
   // ---------------------------------------------------------------------------------------
-  // Formation of one group: n_vis slots visible to decode, n of them kept after the redirect
-  // drop. Returns in cut the slot from which the group stays in decode (-1: none): the oldest
-  // head other than slot 0 whose tail lies beyond the visible slots, whose offset fits a group,
-  // and that no formed pair spans. Refusals are counted only for heads that leave.
+  // Formation. A pair is checked on the instruction stream: the head, the instructions between
+  // it and the tail in program order, and the tail.
   // ---------------------------------------------------------------------------------------
+  typedef struct {
+    uop_t     head;
+    mop_ptr_t ptr;
+    int       tpos;        // slot of the tail in the next group
+    uop_t     between[$];  // instructions after the head in its own group
+  } pend_t;
+
+  pend_t pend_q[$];  // heads of the last group that left, whose tail is in the next group
+  int n_xgroup;  // pairs formed with a pending head
+
+  function void pend_clear();
+    pend_q.delete();
+  endfunction
+
+  // Path and pairing rules of the pair (hu, tu) with the instructions between.
+  static function void check_pair(uop_t hu, uop_t tu, mop_ptr_t ptr, uop_t between[$],
+                                  output bit path_bad, output bit ok);
+    int n_taken;
+    bit ckpt;
+    n_taken = 0;
+    ckpt    = 0;
+    ok      = tail_reads(tu, hu.rd);
+    foreach (between[i]) begin
+      uop_t mu;
+      mu = between[i];
+      if (is_taken(mu)) n_taken++;
+      if (mu.fu == FU_BRU && mu.op != OP_JAL) ckpt = 1;
+      if (is_brk(mu)) ok = 0;
+      if (writes(mu, hu.rd)) ok = 0;
+      if (tu.rs1_valid && tu.rs1 != hu.rd && writes(mu, tu.rs1)) ok = 0;
+      if (tu.rs2_valid && tu.rs2 != hu.rd && writes(mu, tu.rs2)) ok = 0;
+    end
+    path_bad = ckpt || n_taken > 1 || (n_taken == 1) != ptr.ctrl;
+  endfunction
+
+  // Formation of one group that leaves decode: n_vis slots visible, n of them kept after the
+  // redirect drop, `redir` when a decode redirect was found. First the pending heads of the
+  // previous group find their tails here; then the pairs inside the group, oldest head first.
+  // Returns in cut the slot from which the group stays in decode (-1: none): the oldest head
+  // other than slot 0 whose tail lies beyond the visible slots, whose offset fits a group, and
+  // that no formed pair spans. A head that leaves with its tail past the slots that leave is
+  // pending when no redirect is sent and the tail is within the next group's slots; else it
+  // is refused as split. Refusals are counted only for heads that leave.
   function void form(input uop_t us_in[DecodeWidth], input int n, input int n_vis,
-                     input mop_ptr_t ptrs[DecodeWidth], input bit grouping_off,
+                     input mop_ptr_t ptrs[DecodeWidth], input bit grouping_off, input bit redir,
                      output uop_t us[DecodeWidth], output int n_split_g, output int n_path_g,
                      output int cut);
-    bit claimed[DecodeWidth];
-    bit split[DecodeWidth];
-    bit path[DecodeWidth];
+    bit    claimed                                                    [DecodeWidth];
+    bit    split                                                      [DecodeWidth];
+    bit    path                                                       [DecodeWidth];
+    int    reach;  // last slot claimed by a pending head, -1 for none
+    int    n_leave;
+    bit    redir_sent;
+    pend_t next_q                                                     [          $];
     us = us_in;
     n_split_g = 0;
     n_path_g = 0;
     cut = -1;
+    reach = -1;
     for (int i = 0; i < DecodeWidth; i++) begin
       claimed[i] = 0;
       split[i] = 0;
@@ -311,40 +358,54 @@ class tb_mop_model;
       us[i].mop_offset = 0;
       us[i].mop_tail = 0;
     end
-    if (grouping_off) return;
+    if (grouping_off) begin
+      pend_q.delete();
+      return;
+    end
+    foreach (pend_q[i]) begin
+      int   r;
+      uop_t between  [$];
+      bit   path_bad;
+      bit   ok;
+      r = pend_q[i].tpos;
+      if (r >= n) begin
+        n_split_g++;
+        continue;
+      end
+      between = pend_q[i].between;
+      for (int m = 0; m < r; m++) between.push_back(us[m]);
+      check_pair(pend_q[i].head, us[r], pend_q[i].ptr, between, path_bad, ok);
+      if (path_bad) begin
+        n_path_g++;
+      end else if (ok && !claimed[r]) begin
+        us[r].mop_tail = 1;
+        claimed[r] = 1;
+        if (r > reach) reach = r;
+        n_xgroup++;
+      end
+    end
     for (int h = 0; h < n; h++) begin
-      int t;
+      int   t;
+      uop_t between  [$];
+      bit   path_bad;
+      bit   ok;
       if (ptrs[h].offset == 0 || claimed[h] || !is_head_cand(us[h])) continue;
       t = h + int'(ptrs[h].offset);
       if (t >= n) begin
         split[h] = 1;
         continue;
       end
-      begin
-        int n_taken;
-        bit ckpt;
-        bit ok;
-        n_taken = 0;
-        ckpt    = 0;
-        ok      = tail_reads(us[t], us[h].rd);
-        for (int m = h + 1; m < t; m++) begin
-          if (is_taken(us[m])) n_taken++;
-          if (us[m].fu == FU_BRU && us[m].op != OP_JAL) ckpt = 1;
-          if (is_brk(us[m])) ok = 0;
-          if (writes(us[m], us[h].rd)) ok = 0;
-          if (us[t].rs1_valid && us[t].rs1 != us[h].rd && writes(us[m], us[t].rs1)) ok = 0;
-          if (us[t].rs2_valid && us[t].rs2 != us[h].rd && writes(us[m], us[t].rs2)) ok = 0;
-        end
-        if (ckpt || n_taken > 1 || (n_taken == 1) != ptrs[h].ctrl) begin
-          path[h] = 1;
-          continue;
-        end
-        if (ok && !claimed[t]) begin
-          us[h].mop_head   = 1;
-          us[h].mop_offset = MopOffsetWidth'(t - h);
-          us[t].mop_tail   = 1;
-          claimed[t]       = 1;
-        end
+      for (int m = h + 1; m < t; m++) between.push_back(us[m]);
+      check_pair(us[h], us[t], ptrs[h], between, path_bad, ok);
+      if (path_bad) begin
+        path[h] = 1;
+        continue;
+      end
+      if (ok && !claimed[t]) begin
+        us[h].mop_head   = 1;
+        us[h].mop_offset = MopOffsetWidth'(t - h);
+        us[t].mop_tail   = 1;
+        claimed[t]       = 1;
       end
     end
     // Cut: a split head whose tail is not visible (not one dropped by a redirect).
@@ -353,22 +414,36 @@ class tb_mop_model;
       int t;
       t = h + int'(ptrs[h].offset);
       if (!split[h] || t < n_vis || int'(ptrs[h].offset) >= DecodeWidth) continue;
-      spanned = 0;
+      spanned = (reach >= h);
       for (int p = 0; p < h; p++) begin
         if (us[p].mop_head && p + int'(us[p].mop_offset) >= h) spanned = 1;
       end
       if (!spanned) cut = h;
     end
+    n_leave    = (cut >= 0) ? cut : n;
+    redir_sent = redir && cut < 0;
     for (int h = 0; h < n; h++) begin
-      if (cut >= 0 && h >= cut) begin
+      int t;
+      t = h + int'(ptrs[h].offset);
+      if (h >= n_leave) begin
         us[h].mop_head   = 0;
         us[h].mop_offset = 0;
         us[h].mop_tail   = 0;
+      end else if (split[h] && t >= n_vis && !redir_sent && t - n_leave < DecodeWidth) begin
+        pend_t e;
+        e.head = us[h];
+        e.ptr  = ptrs[h];
+        e.tpos = t - n_leave;
+        for (int m = h + 1; m < n_leave; m++) e.between.push_back(us[m]);
+        next_q.push_back(e);
+        us[h].mop_head   = 1;
+        us[h].mop_offset = ptrs[h].offset;
       end else begin
         n_split_g += int'(split[h]);
         n_path_g += int'(path[h]);
       end
     end
+    pend_q = next_q;
   endfunction
 
 endclass

@@ -162,21 +162,61 @@ class tb_prog;
     idx = 0;
   endfunction
 
-  // Directed program: a loop of n dependent adds (add x1, x1, x2), every one a candidate head
-  // and tail, closed by a jump.
-  function void build_chain(xlen_t b, int n);
+  // Directed program: a loop of `chains` interleaved chains of n dependent adds each
+  // (add xc, xc, x8 for chain c = 1..chains), every one a candidate head and tail, closed by a
+  // jump. The tail of each head lies `chains` instructions after it.
+  function void build_chain(xlen_t b, int chains, int n);
     base = b;
-    reg_pool = 2;
+    reg_pool = chains;
     insts.delete();
-    for (int i = 0; i < n; i++) begin
+    for (int i = 0; i < n * chains; i++) begin
+      bit [4:0] c;
+      c = 5'(i % chains + 1);
       insts.push_back('{default: 0});
-      insts[i].bits = r_type(7'h00, 5'd2, 5'd1, 3'b000, 5'd1, 7'h33);
+      insts[i].bits = r_type(7'h00, 5'd8, c, 3'b000, c, 7'h33);
     end
     insts.push_back('{default: 0});
-    insts[n].is_jal = 1;
-    insts[n].target = 0;
+    insts[n*chains].is_jal = 1;
+    insts[n*chains].target = 0;
     place();
     idx = 0;
+  endfunction
+
+  // Stale pointers between pairs: replaces instruction i of the program (not its closing
+  // jump) by one that no pair may span or that breaks the pairs trained across it: a CSR
+  // access (serialising), an illegal word (exception), a write of a register the chains read
+  // (x8, or another chain's register), a conditional branch to the next instruction, or a jump
+  // to the next instruction. Returns the replaced instruction for restore_inst.
+  function inst_t stale_inst(int i);
+    inst_t old;
+    inst_t e;
+    old = insts[i];
+    e   = '{default: 0};
+    case ($urandom_range(
+        5
+    ))
+      0: e.bits = {12'h340, 5'd8, 3'b010, 5'd0, 7'h73};  // csrrs x0, mscratch, x8
+      1: e.bits = 32'h0000_0000;  // illegal
+      2: e.bits = i_type(12'd3, 5'd0, 3'b000, 5'd8, 7'h13);  // addi x8, x0, 3
+      3: e.bits = i_type(12'd1, 5'd0, 3'b000, 5'($urandom_range(reg_pool, 1)), 7'h13);
+      4: begin
+        e.is_branch = 1;
+        e.target    = i + 1;
+        e.dir       = $urandom_range(1);
+      end
+      default: begin
+        e.is_jal = 1;
+        e.target = i + 1;
+      end
+    endcase
+    insts[i] = e;
+    place();
+    return old;
+  endfunction
+
+  function void restore_inst(int i, inst_t old);
+    insts[i] = old;
+    place();
   endfunction
 
   // Turns the directed program's jump into an ALU instruction, or back.
