@@ -216,10 +216,8 @@ module wh_core
   wh_mem_if dcache_biu ();  // data cache port after the debug-region router
 
   // Signals of the shared definitions that their units do not drive yet, held at their
-  // inactive values: no MOP lookup (decode looks the table up itself), no pair attach, no
-  // branch masks (every unit kills by the ROB-identifier compare).
-  assign mop_lookup.req        = 1'b0;
-  assign mop_lookup.blk_pc     = '0;
+  // inactive values: no pair attach, no branch masks (every unit kills by the ROB-identifier
+  // compare).
   assign dispatch.attach_valid = '0;
   assign dispatch.attach_tail  = '0;
   assign dispatch.attach_src_valid = '0;
@@ -292,6 +290,7 @@ module wh_core
       .commit_redirect_i(commit_redirect),
       .bp_update_i      (bp_update),
       .commit_i         (commit),
+      .mop_o            (mop_lookup),
       .perf_o           (fetch_perf)
   );
 
