@@ -119,6 +119,15 @@ Because the tail's sources come only from the head or from instructions older th
 every wait between schedulable units points to a unit whose oldest instruction is older, so
 grouping cannot deadlock, whatever the table holds.
 
+Decode's part, as built: fetch looks the pointer table up for every fetch block it requests
+(one block a cycle, in the stage after the block's address) and delivers each instruction with
+the pointer of its parcel, so decode reads no table in its own stage. A head whose tail lies
+past the instructions its group sends, within the next group, leaves decode marked as a head
+with its offset in instructions; decode checks the tail in the next group that leaves (the
+slot, the predicted path over both groups, the rules above) and marks it there, or refuses
+the head (split or path); a tail beyond the next group is refused as split. The decode unit's
+section, "Pairs across decode groups", gives the rules.
+
 Dependence conversion at rename
 -------------------------------
 
