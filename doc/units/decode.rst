@@ -253,9 +253,8 @@ as a pair head without a tail; rename then dispatches it as a single operation. 
 a ``flush_all`` and ``grouping_off`` drop the pending heads without a count; the next group that
 leaves replaces them with its own. A tail cannot be claimed by two pending heads, nor by a
 pending head and a head of its own group, by the argument of rule 4. Rename finds the tail at
-the same place: slot i + k - n of the next group it receives; it forms the pair when that group
-is in its first stage while the head's group is in its second, and otherwise renames both as
-single operations.
+the same place, slot i + k - n of the next group it receives (n being the number of valid uops
+of the head's group); the rename unit's section says when it forms the pair.
 
 Timing: the checks of the pending heads run from flops (the registered fields of the previous
 group) and the decoded uops of the group, in parallel with the pair checks inside the group;
