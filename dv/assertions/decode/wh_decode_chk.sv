@@ -58,6 +58,30 @@ module wh_decode_chk
     end
   end
 
+  // Cover: heads leaving with their tail in the next group, and tails marked there (counted
+  // for the groups rename takes over the whole run, resets included; reported at the end).
+  logic            [DecodeWidth-1:0] xgroup_tail;
+  longint unsigned                   n_pend_heads = 0;
+  longint unsigned                   n_xgroup_tails = 0;
+
+  always_comb begin
+    for (int unsigned s = 0; s < DecodeWidth; s++) begin
+      xgroup_tail[s] = dec_valid_i[s] && dec_uop_i[s].mop_tail && (names_tail[s] == '0);
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (!rst_i && (dec_valid_i != '0) && dec_ready_i && !kill_i) begin
+      n_pend_heads   <= n_pend_heads + longint'($countones(next_named));
+      n_xgroup_tails <= n_xgroup_tails + longint'($countones(xgroup_tail));
+    end
+  end
+
+  final begin
+    $display("wh_decode_chk: %0d heads left decode with their tail in the next group, %0d %s",
+             n_pend_heads, n_xgroup_tails, "tails marked there");
+  end
+
   // Groups reach rename in order; a kill drops the group and any pending head.
   always_ff @(posedge clk_i) begin
     if (rst_i || kill_i) begin

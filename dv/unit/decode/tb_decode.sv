@@ -88,6 +88,7 @@ module tb;
   int uops_checked;
   int pairs_seen;
   int paired_uops;  // uops checked that are the head or the tail of a formed pair
+  int xgroup_seen;  // tails checked whose head was in the previous group
   real chain_share;  // share of paired uops in the chain phase
   real chains4_share;  // the same with four interleaved chains
   int redirects_expected;
@@ -472,8 +473,14 @@ module tb;
             // A pair is counted at its tail (a head whose tail is in the next group may still
             // be refused there).
             if (e.u[s].mop_tail) begin
+              bit in_group;
+              in_group = 0;
+              for (int h = 0; h < s; h++) begin
+                if (e.u[h].mop_head && h + int'(e.u[h].mop_offset) == s) in_group = 1;
+              end
               pairs_seen++;
               paired_uops += 2;
+              if (!in_group) xgroup_seen++;
             end
             if (e.u[s].exc_valid) illegal_seen++;
             if (e.u[s].is_rvc) rvc_seen++;
@@ -768,6 +775,7 @@ module tb;
     uops_checked = 0;
     pairs_seen = 0;
     paired_uops = 0;
+    xgroup_seen = 0;
     redirects_expected = 0;
     lookups_checked = 0;
     lookup_hits = 0;
@@ -853,8 +861,9 @@ module tb;
              chain_share);
     $display("decode: four interleaved chains: %0.2f of the instructions leave decode paired",
              chains4_share);
-    $display("decode: %0d pairs formed with a head of the previous group", mm.n_xgroup);
-    if (mm.n_xgroup < 100) fail("too few pairs across decode groups");
+    $display("decode: %0d pairs formed with a head of the previous group, %0d reached rename",
+             mm.n_xgroup, xgroup_seen);
+    if (xgroup_seen < 100) fail("too few pairs across decode groups");
     $display("decode: %0d groups cut before a head, at most %0d slots held", cuts, max_held);
     if (cuts < 100) fail("too few group cuts");
     if (max_held > 2 * W - 2) fail("more slots held than the hold capacity");
