@@ -88,6 +88,199 @@ Constraints
   no meaning. The report's ``clock crossings`` section shows that OpenSTA times these paths
   against the max delay (``path delay`` group).
 
+Arrays and memory macros
+========================
+
+Every RAM of the design sits behind the wrappers ``wh_ram_1p`` (one port: one read or one
+write a cycle) and ``wh_ram_2p`` (1R1W: one read and one write a cycle). Simulation uses the
+behavioural wrappers in ``rtl/common/``; synthesis uses the ASAP7 mapping in
+``rtl/common/asap7/``, which chooses at elaboration, from the array's width, depth and port
+kind alone, between flip-flops and a tiling of one of the platform's macros
+(``wh_asap7_pkg::best_macro``). Both have the same ports and timing: read data in the cycle
+after the read, held until the next read.
+
+Macros of the platform
+----------------------
+
+.. list-table:: ASAP7 memory macros (words x bits), area from the platform's library
+   :header-rows: 1
+
+   * - Kind
+     - Macros
+   * - one port, no write mask (``fakeram7_*``, ``fakeram_*``)
+     - 128x64 (344 um2), 2048x39, 256x256, 256x32, 256x34, 64x21 (56), 64x25 (67),
+       64x256 (1,517), 64x28 (75), 256x128 (1,376), 256x64 (688), 32x46 (62), 512x8 (172),
+       64x20 (54), 64x22 (59)
+   * - 1R1W, bit write mask (``fakeregfile_*``)
+     - 128x64 (275 um2), 32x46 (82), 64x64 (229)
+
+Every macro's read data leave it 218 ps after the clock edge (slow corner, the library's
+single characterization), and its inputs set up 50 ps before the edge. Logic after a macro
+read therefore has about 200 ps less than after a flop: the wrapper adds the row select of a
+tiling of several rows and the hold multiplexer (below), about four levels. A flop array of
+the same shape costs about 0.72 um2 a bit (a 64 x 64 flop bank took 2,960 um2 at bringup-min)
+against 0.06 um2 a bit for fakeregfile_64x64.
+
+Mapping rules
+-------------
+
+1. Candidates. A one-port array may use every one-port macro and, with one address on both
+   ports, every 1R1W macro; a 1R1W array only the 1R1W macros. The one-port macros come
+   first: a tie goes to them.
+2. Tiling. Columns of macros side by side cover the width (the last one padded), rows of
+   macros cover the depth; the upper address bits select the row. Cost of a tiling: the bits
+   it allocates plus 4,096 bits for each macro; the cheapest wins, the fewer macros on a tie.
+3. Arrays over 4,096 bits always map (the flow refuses a larger flop array): the cheapest
+   tiling, whatever its use of the allocated bits.
+4. Arrays of 4,096 bits and less map when a tiling uses at least 60 % of the bits it
+   allocates (the cheapest such tiling); otherwise they stay in flip-flops. In practice:
+   a depth of 32 (fakeram_32x46, fakeregfile_32x46) or 64 (fakeram_64x20/22,
+   fakeram7_64x21/25/28, fakeregfile_64x64), a width that fills 60 % of a whole number of
+   macro columns, and at least 768 bits (60 % of fakeram_64x20).
+5. The wrapper keeps a hold register of the array's width after the macros (a macro changes
+   its output on a write and leaves it undefined while disabled), so every mapped array has
+   the behavioural wrapper's read-hold semantics.
+6. No write mask is offered: the wrappers write whole words. A field that must be updated
+   alone (a 2-bit counter in a wide word) stays a narrow array, which no macro fits.
+
+Choosing a shape: keep a bank's depth at 32, 64, 128 or 256 words and its width at (or just
+below) a multiple of 46, 64, 22/25/28, 128 or 256 bits; a one-port array has more shapes to
+choose from than a 1R1W one. Arrays of fewer than 768 bits, and arrays of 2-bit or
+8-bit fields, stay in flip-flops.
+
+Arrays of both configurations
+-----------------------------
+
+Per array: how many instances, words x bits of one instance, ports, and the macro tiling of
+one instance (columns x rows). The shapes were read from the elaborated design
+(Yosys ``read_slang`` of each configuration); the mapping is that of the rules above.
+
+.. list-table:: vision-host
+   :header-rows: 1
+
+   * - Array (unit)
+     - Instances x shape
+     - Ports
+     - Maps to
+     - Macros
+   * - data-cache data banks (``u_dcache``)
+     - 8 x 512 x 64
+     - 1
+     - fakeram_256x64, 1 x 2
+     - 16
+   * - data-cache tags, one row of all ways (``u_dcache``, both load pipes and the store path)
+     - 3 x 64 x 224
+     - 1
+     - fakeram7_64x256, 1 x 1 (88 %)
+     - 3
+   * - instruction-cache data (``u_icache``)
+     - 16 x 128 x 128
+     - 1
+     - fakeram7_128x64, 2 x 1
+     - 32
+   * - instruction-cache tags (``u_icache``)
+     - 4 x 128 x 27
+     - 1
+     - fakeram7_64x28, 1 x 2 (96 %)
+     - 8
+   * - BTB ways (``u_fetch``)
+     - 4 x 128 x 72
+     - 1R1W
+     - fakeregfile_128x64, 2 x 1 (56 %)
+     - 8
+   * - direction counters (``u_fetch``, prediction and training copies)
+     - 16 x 512 x 2
+     - 1R1W
+     - flip-flops (no 2-bit macro)
+     - 0
+   * - MOP pointer table (``u_decode``)
+     - 2 x 256 x 42
+     - 1R1W
+     - fakeregfile_128x64, 1 x 2 (66 %)
+     - 4
+   * - L2 TLB ways (``u_mmu``)
+     - 4 x 256 x 85
+     - 1
+     - fakeram_256x128, 1 x 1 (66 %)
+     - 4
+   * - ROB banks (``u_rob``)
+     - 4 x 32 x 150
+     - 1R1W
+     - fakeregfile_32x46, 4 x 1 (82 %)
+     - 16
+   * - store-set table (``u_lsu``)
+     - 4 x 1024 x 6
+     - 1R1W
+     - fakeregfile_128x64, 1 x 8 (9 %)
+     - 32
+
+.. list-table:: bringup-min
+   :header-rows: 1
+
+   * - Array (unit)
+     - Instances x shape
+     - Ports
+     - Maps to
+     - Macros
+   * - data-cache data banks (``u_dcache``)
+     - 8 x 64 x 64
+     - 1
+     - fakeregfile_64x64 with one address, 1 x 1
+     - 8
+   * - data-cache tags (``u_dcache``)
+     - 3 x 32 x 58
+     - 1
+     - fakeram_32x46, 2 x 1 (63 %)
+     - 6
+   * - instruction-cache data (``u_icache``)
+     - 8 x 32 x 128
+     - 1
+     - fakeram_32x46, 3 x 1 (93 %)
+     - 24
+   * - instruction-cache tags (``u_icache``)
+     - 2 x 32 x 29
+     - 1
+     - fakeram_32x46, 1 x 1 (63 %)
+     - 2
+   * - BTB ways (``u_fetch``)
+     - 2 x 32 x 74
+     - 1R1W
+     - fakeregfile_32x46, 2 x 1 (80 %)
+     - 4
+   * - direction counters (``u_fetch``)
+     - 16 x 64 x 2
+     - 1R1W
+     - flip-flops
+     - 0
+   * - MOP pointer table (``u_decode``)
+     - 2 x 32 x 42
+     - 1R1W
+     - fakeregfile_32x46, 1 x 1 (91 %)
+     - 2
+   * - L2 TLB ways (``u_mmu``)
+     - 4 x 8 x 85
+     - 1
+     - flip-flops (8 of 32 words)
+     - 0
+   * - ROB banks (``u_rob``)
+     - 2 x 12 x 143
+     - 1R1W
+     - flip-flops (12 of 32 words)
+     - 0
+   * - store-set table (``u_lsu``)
+     - 2 x 64 x 4
+     - 1R1W
+     - flip-flops
+     - 0
+
+Not behind the wrappers, and so flip-flops in both configurations: the L1 instruction and
+data TLBs (fully associative, every entry compared in one cycle), the L2 TLB's valid and
+global bits (cleared at once by SFENCE.VMA), the register file and the scheduler's issue
+queue and payload (many ports), the fetch target queue (four combinational reads) and the
+small FIFOs. Shapes that would map with a small change: the vision-host BTB at 64 bits a way
+(one fakeregfile_128x64 instead of two at 56 %), and the store-set table packed into 64-bit
+words (one read gives ten or more entries) instead of 6-bit ones.
+
 Results
 =======
 
