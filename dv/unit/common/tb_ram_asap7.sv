@@ -1,19 +1,34 @@
-// Unit test of the ASAP7 RAM mappings and the macro models: one shape kept in flops and four
-// tiled from macros (several rows, several columns, a depth that is not a multiple of the
-// macro depth).
+// Unit test of the ASAP7 RAM mappings and the macro models: one shape kept in flops, two of at
+// most 4,096 bits on macros (one exact fit, one-port on a 1R1W macro; one of two columns) and
+// four larger ones (several rows, several columns, a depth that is not a multiple of the macro
+// depth).
 module tb_ram_asap7;
 
   localparam int unsigned Cycles = 20000;
 
   logic clk;
-  int   errors[5];
+  int   errors[7];
 
   tb_ram_asap7_harness #(
-      .Width(64),
-      .Depth(64)
+      .Width(143),
+      .Depth(12)
   ) i_flops (
       .clk_i   (clk),
       .errors_o(errors[0])
+  );
+  tb_ram_asap7_harness #(
+      .Width(64),
+      .Depth(64)
+  ) i_small_exact (
+      .clk_i   (clk),
+      .errors_o(errors[5])
+  );
+  tb_ram_asap7_harness #(
+      .Width(58),
+      .Depth(32)
+  ) i_small_cols (
+      .clk_i   (clk),
+      .errors_o(errors[6])
   );
   tb_ram_asap7_harness #(
       .Width(100),
@@ -55,7 +70,7 @@ module tb_ram_asap7;
     total = 0;
     foreach (errors[i]) total += errors[i];
     if (total == 0) begin
-      $display("PASS common_ram_asap7 shapes 5");
+      $display("PASS common_ram_asap7 shapes 7");
       $finish;
     end else begin
       $display("FAIL common_ram_asap7 errors %0d", total);

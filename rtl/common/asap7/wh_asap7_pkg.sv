@@ -3,6 +3,9 @@
 // the addressed word on every enabled cycle. The 1R1W macros (fakeregfile_*) have separate
 // read and write ports and a write mask. wh_ram_1p and wh_ram_2p tile an array from the macro
 // with the lowest tiling cost: allocated bits plus a charge per macro (fewest macros on a tie).
+// A one-port array may also use a 1R1W macro with one address on both ports. Arrays over
+// FlopArrayMaxBits always map; smaller ones map only onto a tiling that uses at least
+// MinUsePercent of the bits it allocates, and stay in flops otherwise.
 package wh_asap7_pkg;
 
   localparam int unsigned NumMacros1p = 15;
@@ -82,14 +85,6 @@ package wh_asap7_pkg;
     return ceil_div(width, macro_width) * ceil_div(depth, macro_depth);
   endfunction
 
-  function automatic int unsigned macro_depth(bit two_port, int unsigned idx);
-    return two_port ? macro2p_depth(idx) : macro1p_depth(idx);
-  endfunction
-
-  function automatic int unsigned macro_width(bit two_port, int unsigned idx);
-    return two_port ? macro2p_width(idx) : macro1p_width(idx);
-  endfunction
-
   // Cost of a tiling: the bits it allocates plus a fixed charge per macro for the periphery
   // and placement overhead, so that a few large macros win over many small ones.
   localparam longint unsigned MacroOverheadBits = 4096;
@@ -100,30 +95,59 @@ package wh_asap7_pkg;
         longint'(tiled_count(width, depth, macro_width, macro_depth)) * MacroOverheadBits;
   endfunction
 
-  // The macro of the single-port (two_port clear) or 1R1W list with the lowest tiling cost for
-  // a width x depth array, the fewest macros on a tie.
+  // Arrays up to this many bits may stay in flops; larger ones always map onto macros.
+  localparam int unsigned FlopArrayMaxBits = 4096;
+  // An array of at most FlopArrayMaxBits maps only onto a tiling that uses this share of the
+  // bits it allocates.
+  localparam int unsigned MinUsePercent = 60;
+
+  // Combined candidate list: the single-port macros (0 .. NumMacros1p-1), then the 1R1W
+  // macros. NoMacro stands for flops.
+  localparam int unsigned NumMacros = NumMacros1p + NumMacros2p;
+  localparam int unsigned NoMacro = NumMacros;
+
+  function automatic bit is_regfile(int unsigned idx);
+    return idx >= NumMacros1p;
+  endfunction
+
+  function automatic int unsigned cand_depth(int unsigned idx);
+    return is_regfile(idx) ? macro2p_depth(idx - NumMacros1p) : macro1p_depth(idx);
+  endfunction
+
+  function automatic int unsigned cand_width(int unsigned idx);
+    return is_regfile(idx) ? macro2p_width(idx - NumMacros1p) : macro1p_width(idx);
+  endfunction
+
+  function automatic bit dense_tiling(int unsigned width, int unsigned depth,
+                                      int unsigned macro_width, int unsigned macro_depth);
+    return longint'(width) * longint'(depth) * 100 >=
+        tiled_bits(width, depth, macro_width, macro_depth) * longint'(MinUsePercent);
+  endfunction
+
+  // The candidate with the lowest tiling cost for a width x depth array (the fewest macros on
+  // a tie, the earlier candidate on a full tie), or NoMacro when the array stays in flops. A
+  // 1R1W array (two_port set) takes only 1R1W macros.
   function automatic int unsigned best_macro(bit two_port, int unsigned width, int unsigned depth);
-    int unsigned best = 0;
-    int unsigned num = two_port ? NumMacros2p : NumMacros1p;
-    for (int unsigned i = 1; i < num; i++) begin
-      int unsigned     wi = macro_width(two_port, i);
-      int unsigned     di = macro_depth(two_port, i);
-      int unsigned     wb = macro_width(two_port, best);
-      int unsigned     db = macro_depth(two_port, best);
+    int unsigned best = NoMacro;
+    for (int unsigned i = two_port ? NumMacros1p : 0; i < NumMacros; i++) begin
+      int unsigned wi = cand_width(i);
+      int unsigned di = cand_depth(i);
       longint unsigned cost_i = tiled_cost(width, depth, wi, di);
-      longint unsigned cost_best = tiled_cost(width, depth, wb, db);
-      if ((cost_i < cost_best) || ((cost_i == cost_best) && (tiled_count(
-              width, depth, wi, di
-          ) < tiled_count(
-              width, depth, wb, db
-          )))) begin
-        best = i;
+      int unsigned count_i = tiled_count(width, depth, wi, di);
+      bit allowed = (width * depth > FlopArrayMaxBits) || dense_tiling(width, depth, wi, di);
+      if (allowed) begin
+        if (best == NoMacro) begin
+          best = i;
+        end else begin
+          longint unsigned cost_best = tiled_cost(width, depth, cand_width(best), cand_depth(best));
+          int unsigned count_best = tiled_count(width, depth, cand_width(best), cand_depth(best));
+          if ((cost_i < cost_best) || ((cost_i == cost_best) && (count_i < count_best))) begin
+            best = i;
+          end
+        end
       end
     end
     return best;
   endfunction
-
-  // Arrays up to this many bits stay in flops.
-  localparam int unsigned FlopArrayMaxBits = 4096;
 
 endpackage

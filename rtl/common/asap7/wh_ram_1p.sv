@@ -1,9 +1,10 @@
 // Synchronous single-port RAM, ASAP7 mapping (same ports and timing as the behavioural model).
 // Latency: read data appear in the cycle after en_i with we_i low and hold until the next
-// read. Arrays up to 4,096 bits are flops. Larger ones are tiled from the single-port macro
-// chosen by wh_asap7_pkg::best_macro: the upper address bits select a row of macros, the
-// columns share the row's address, and a hold register keeps the last read word because a
-// macro changes its output on a write and leaves it undefined while disabled.
+// read. wh_asap7_pkg::best_macro chooses flops or a macro: a single-port macro, or a 1R1W
+// macro with the one address on both ports (read enabled on reads, write on writes). The
+// upper address bits select a row of macros, the columns share the row's address, and a hold
+// register keeps the last read word because a macro changes its output on a write and leaves
+// it undefined while disabled.
 module wh_ram_1p #(
     parameter  int unsigned Width     = 32,
     parameter  int unsigned Depth     = 64,
@@ -23,7 +24,9 @@ module wh_ram_1p #(
     $error("wh_ram_1p: Width must be at least 1 and Depth at least 2");
   end
 
-  if (Width * Depth <= FlopArrayMaxBits) begin : gen_flops
+  localparam int unsigned Macro = best_macro(1'b0, Width, Depth);
+
+  if (Macro == NoMacro) begin : gen_flops
     logic [Width-1:0] mem_q[Depth];
 
     always_ff @(posedge clk_i) begin
@@ -38,9 +41,8 @@ module wh_ram_1p #(
       end
     end
   end else begin : gen_macros
-    localparam int unsigned Macro = best_macro(1'b0, Width, Depth);
-    localparam int unsigned MacroWidth = macro1p_width(Macro);
-    localparam int unsigned MacroDepth = macro1p_depth(Macro);
+    localparam int unsigned MacroWidth = cand_width(Macro);
+    localparam int unsigned MacroDepth = cand_depth(Macro);
     localparam int unsigned MacroAddrW = $clog2(MacroDepth);
     localparam int unsigned Rows = ceil_div(Depth, MacroDepth);
     localparam int unsigned Cols = ceil_div(Width, MacroWidth);
@@ -64,16 +66,30 @@ module wh_ram_1p #(
       logic row_ce;
       assign row_ce = en_i && (row == RowWidth'(r));
       for (genvar c = 0; c < Cols; c++) begin : gen_col
-        wh_asap7_sram_1p #(
-            .MacroIdx(Macro)
-        ) i_sram (
-            .clk_i  (clk_i),
-            .ce_i   (row_ce),
-            .we_i   (we_i),
-            .addr_i (macro_addr),
-            .wdata_i(wdata_pad[c*MacroWidth+:MacroWidth]),
-            .rdata_o(row_rdata[r][c*MacroWidth+:MacroWidth])
-        );
+        if (is_regfile(Macro)) begin : gen_regfile
+          wh_asap7_regfile_2p #(
+              .MacroIdx(Macro - NumMacros1p)
+          ) i_regfile (
+              .clk_i  (clk_i),
+              .re_i   (row_ce && !we_i),
+              .raddr_i(macro_addr),
+              .rdata_o(row_rdata[r][c*MacroWidth+:MacroWidth]),
+              .we_i   (row_ce && we_i),
+              .waddr_i(macro_addr),
+              .wdata_i(wdata_pad[c*MacroWidth+:MacroWidth])
+          );
+        end else begin : gen_sram
+          wh_asap7_sram_1p #(
+              .MacroIdx(Macro)
+          ) i_sram (
+              .clk_i  (clk_i),
+              .ce_i   (row_ce),
+              .we_i   (we_i),
+              .addr_i (macro_addr),
+              .wdata_i(wdata_pad[c*MacroWidth+:MacroWidth]),
+              .rdata_o(row_rdata[r][c*MacroWidth+:MacroWidth])
+          );
+        end
       end
     end
 

@@ -1,9 +1,8 @@
 // Synchronous 1R1W RAM, ASAP7 mapping (same ports and timing as the behavioural model).
 // Latency: read data appear in the cycle after re_i and hold until the next read; a read and
-// a write of the same address in one cycle return the old contents. Arrays up to 4,096 bits
-// are flops. Larger ones are tiled from the 1R1W macro chosen by
-// wh_asap7_pkg::best_macro: the upper address bits select a row of macros for each port,
-// and a hold register keeps the last read word.
+// a write of the same address in one cycle return the old contents. wh_asap7_pkg::best_macro
+// chooses flops or a tiling of a 1R1W macro: the upper address bits select a row of macros
+// for each port, and a hold register keeps the last read word.
 module wh_ram_2p #(
     parameter  int unsigned Width     = 32,
     parameter  int unsigned Depth     = 64,
@@ -26,7 +25,9 @@ module wh_ram_2p #(
     $error("wh_ram_2p: Width must be at least 1 and Depth at least 2");
   end
 
-  if (Width * Depth <= FlopArrayMaxBits) begin : gen_flops
+  localparam int unsigned Macro = best_macro(1'b1, Width, Depth);
+
+  if (Macro == NoMacro) begin : gen_flops
     logic [Width-1:0] mem_q[Depth];
 
     always_ff @(posedge clk_i) begin
@@ -41,9 +42,8 @@ module wh_ram_2p #(
       end
     end
   end else begin : gen_macros
-    localparam int unsigned Macro = best_macro(1'b1, Width, Depth);
-    localparam int unsigned MacroWidth = macro2p_width(Macro);
-    localparam int unsigned MacroDepth = macro2p_depth(Macro);
+    localparam int unsigned MacroWidth = cand_width(Macro);
+    localparam int unsigned MacroDepth = cand_depth(Macro);
     localparam int unsigned MacroAddrW = $clog2(MacroDepth);
     localparam int unsigned Rows = ceil_div(Depth, MacroDepth);
     localparam int unsigned Cols = ceil_div(Width, MacroWidth);
@@ -71,7 +71,7 @@ module wh_ram_2p #(
       assign row_we = we_i && (write_row == RowWidth'(r));
       for (genvar c = 0; c < Cols; c++) begin : gen_col
         wh_asap7_regfile_2p #(
-            .MacroIdx(Macro)
+            .MacroIdx(Macro - NumMacros1p)
         ) i_regfile (
             .clk_i  (clk_i),
             .re_i   (row_re),
