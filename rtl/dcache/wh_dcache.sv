@@ -229,6 +229,8 @@ module wh_dcache
   logic          [                7:0]                  ar_len_q;
   // Stream prefetcher
   logic          [              P-1:0]                  pf_pipe;
+  logic          [              P-1:0]                  pf_take;
+  logic          [              P-1:0]                  pipe_busy;
   paddr_t                                               pf_paddr;
   logic          [              P-1:0]                  pf_s1;
   logic          [              P-1:0]                  pf_resp;
@@ -271,17 +273,21 @@ module wh_dcache
   assign ptw_on0 = ptw_i.req_valid && !ptw_hold && ld1_i.req_valid && !ld0_i.req_valid;
   assign ptw_refused = ptw_i.req_valid && (ptw_hold || (ld1_i.req_valid && ld0_i.req_valid));
 
-  assign pipe_req[0] = ld0_i.req_valid || ptw_on0 || pf_pipe[0];
-  assign pipe_paddr[0] = ld0_i.req_valid ? ld0_i.req_paddr :
-                         (pf_pipe[0] ? pf_paddr : ptw_i.req_paddr);
+  // Pipe priority: the load port, then the walker, then the prefetch offered from the
+  // prefetcher's registered state; an offer that finds its pipe taken is lost, which the
+  // prefetcher learns from pf_take in the next cycle.
+  assign pipe_busy[0] = ld0_i.req_valid || ptw_on0;
+  assign pipe_busy[1] = ld1_i.req_valid || ptw_on1;
+  assign pf_take = pf_pipe & ~pipe_busy;
+  assign pipe_req[0] = pipe_busy[0] || pf_pipe[0];
+  assign pipe_paddr[0] = ld0_i.req_valid ? ld0_i.req_paddr : (ptw_on0 ? ptw_i.req_paddr : pf_paddr);
   assign pipe_src[0] = !ld0_i.req_valid;
-  assign pipe_req[1] = ld1_i.req_valid || ptw_on1 || pf_pipe[1];
-  assign pipe_paddr[1] = ld1_i.req_valid ? ld1_i.req_paddr :
-                         (pf_pipe[1] ? pf_paddr : ptw_i.req_paddr);
+  assign pipe_req[1] = pipe_busy[1] || pf_pipe[1];
+  assign pipe_paddr[1] = ld1_i.req_valid ? ld1_i.req_paddr : (ptw_on1 ? ptw_i.req_paddr : pf_paddr);
   assign pipe_src[1] = !ld1_i.req_valid;
 
-  // Same bank, different 8-byte word
-  assign conflict = pipe_req[0] && pipe_req[1] &&
+  // Same bank, different 8-byte word, between two reads that need data (a prefetch needs none)
+  assign conflict = pipe_busy[0] && pipe_busy[1] &&
       (pipe_paddr[0][DcWordBits+:DcBankBits] == pipe_paddr[1][DcWordBits+:DcBankBits]) &&
       (pipe_paddr[0][PAddrWidth-1:DcWordBits] != pipe_paddr[1][PAddrWidth-1:DcWordBits]);
 
@@ -343,8 +349,8 @@ module wh_dcache
         end
       end
     end
-    assign s1_read[p] = s1_valid[p] && s1_hit[p] && !s1_early_nack[p] && !s1_bank_busy[p] &&
-                        !s1_hz[p];
+    assign s1_read[p] = s1_valid[p] && !pf_s1[p] && s1_hit[p] && !s1_early_nack[p] &&
+                        !s1_bank_busy[p] && !s1_hz[p];
     assign lk_valid[p] = s1_valid[p] && !s1_hit[p] && !s1_early_nack[p] && !ins_busy &&
                          !s1_err[p] && !s1_hz[p];
     assign lk_line[p] = s1_paddr[p][PAddrWidth-1:DcOffsetBits];
@@ -576,10 +582,12 @@ module wh_dcache
     logic p0_owns;
     logic p1_owns;
 
-    assign st_owns   = st_bank_busy[b];
+    assign st_owns = st_bank_busy[b];
     assign st_writes = st_bank_we && (st_bank_wr == dc_bank_t'(b));
-    assign p0_owns   = s1_valid[0] && (s1_paddr[0][DcWordBits+:DcBankBits] == dc_bank_t'(b));
-    assign p1_owns   = s1_valid[1] && (s1_paddr[1][DcWordBits+:DcBankBits] == dc_bank_t'(b));
+    assign p0_owns   = s1_valid[0] && !pf_s1[0] &&
+                       (s1_paddr[0][DcWordBits+:DcBankBits] == dc_bank_t'(b));
+    assign p1_owns   = s1_valid[1] && !pf_s1[1] &&
+                       (s1_paddr[1][DcWordBits+:DcBankBits] == dc_bank_t'(b));
 
     always_comb begin
       bank_we[b]    = 1'b0;
@@ -696,13 +704,12 @@ module wh_dcache
   ) u_prefetch (
       .clk_i      (clk_i),
       .rst_i      (rst_i),
-      .ld_req_i   ({ld1_i.req_valid, ld0_i.req_valid}),
-      .ld_paddr_i ({ld1_i.req_paddr, ld0_i.req_paddr}),
-      .ptw_req_i  (ptw_i.req_valid),
+      .pipe_busy_i(pipe_busy),
       .room_i     (mshr_room),
       .cross_ok_i (ctrl_i.ld_st_priv == PRIV_M),
       .pf_pipe_o  (pf_pipe),
       .pf_paddr_o (pf_paddr),
+      .pf_take_i  (pf_take),
       .pf_s1_o    (pf_s1),
       .s1_demand_i(pf_demand),
       .s1_miss_i  (pf_miss),

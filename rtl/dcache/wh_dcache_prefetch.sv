@@ -1,23 +1,22 @@
 // Stream prefetcher of the L1 data cache: Streams independent ascending or descending streams
-// inside 4 KiB pages, trained by the load pipes and the store pipeline.
-//
-// Training, in the lookup cycle of the load pipes (T+1) and of the store pipeline's L stage:
-// a load miss outside every stream whose line follows or precedes one of the last TrainDepth
-// such misses in its page starts a stream there (in the slot of the stream started longest
-// ago); a stream that has requested the last line of its page continues on a demand miss to
-// the first line of the next one, or, while accesses are untranslated (cross_ok_i), starts
-// the next page's stream at once. Demand loads and stores, hits included, ahead of a stream's
-// furthest demand line move it forward. Store misses start no stream: their MSHRs hold the
-// read until the line is written whole (write validate, wh_dcache_mshr). Each stream asks for
-// the lines up to Distance beyond its furthest demand line (never past the page), the
-// streams in turn, one request a cycle, while the MSHR file has room for a prefetch (room_i).
-// Issue, cycle T: pipe 1 when load port 1 and the walker are idle, else pipe 0 when load port 0
-// and the walker are idle (pf_pipe_o); the word is in a bank the other pipe does not address,
-// so a prefetch never causes a bank conflict. T+1: looked up like a load; a hit or a live MSHR
-// drops it, a miss allocates an MSHR (the MSHR file keeps one for demand misses), a refusal
-// rewinds its stream to that line. The response in T+2 (pf_resp_o) goes to no port.
-// Events (ev_*, also kept in two counters the unit bench reads): prefetches that allocated an
-// MSHR, and demand accesses that reached a line a stream had requested.
+// inside 4 KiB pages, trained by the load pipes and the store pipeline, from flops.
+// Training, from registered copies of the load pipes' lookup (T+1) and the store pipeline's L
+// stage, one cycle after them: a load miss outside every stream next to one of the last
+// TrainDepth such misses in its page starts a stream (in the slot started longest ago); a
+// stream that has requested its page's last line continues on a demand miss to the next
+// page's first line, or, while accesses are untranslated (cross_ok_i), starts that stream at
+// once. Demand loads and stores, hits included, ahead of a stream's furthest demand line move
+// it forward. Store misses start no stream (write validate, wh_dcache_mshr). Each stream asks
+// for the lines up to Distance beyond its furthest demand line, never past its page, the
+// streams in turn, one offer a cycle while the MSHR file has room (room_i).
+// Offer, cycle T, from registered state only: pipe 1 if it was free in T-1, else pipe 0 if it
+// was, else pipe 1 (pf_pipe_o). A demand load or walker read of T takes the pipe instead
+// (pf_take_i clear); T+1 sees the loss from flops and rewinds the stream to that line. Taken:
+// T+1 looked up like a load (no data bank read); a hit or a live MSHR drops it, a miss
+// allocates an MSHR (one stays for demand misses); the outcome, registered, rewinds a refused
+// prefetch in T+2. pf_resp_o marks the pipe's T+2 response, which goes to no port.
+// Events (ev_*, T+2, also kept in two counters the unit bench reads): prefetches that
+// allocated an MSHR, and demand accesses that reached a line a stream had requested.
 module wh_dcache_prefetch
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -27,15 +26,14 @@ module wh_dcache_prefetch
 ) (
     input  logic                            clk_i,
     input  logic                            rst_i,
-    // Requests of the ports in T
-    input  logic          [DcLoadPipes-1:0] ld_req_i,     // load port p requests
-    input  paddr_t        [DcLoadPipes-1:0] ld_paddr_i,
-    input  logic                            ptw_req_i,    // walker requests
+    // Pipe use in T: a demand load or walker read holds pipe p (registered here only)
+    input  logic          [DcLoadPipes-1:0] pipe_busy_i,
     input  logic                            room_i,       // a prefetch may allocate an MSHR
     input  logic                            cross_ok_i,   // untranslated: pages run on
-    // Prefetch request in T
-    output logic          [DcLoadPipes-1:0] pf_pipe_o,    // pipe p carries the prefetch
+    // Prefetch offer in T, and whether it took its pipe (registered here only)
+    output logic          [DcLoadPipes-1:0] pf_pipe_o,    // pipe p is offered the prefetch
     output paddr_t                          pf_paddr_o,
+    input  logic          [DcLoadPipes-1:0] pf_take_i,    // the offer on pipe p took the pipe
     // Lookup cycle T+1 of the pipes
     output logic          [DcLoadPipes-1:0] pf_s1_o,      // pipe p looks up a prefetch
     input  logic          [DcLoadPipes-1:0] s1_demand_i,  // pipe p looks up a demand load
@@ -131,11 +129,24 @@ module wh_dcache_prefetch
   page_t                                       new_page;
   logic                                        new_desc;
   idx_t                                        new_pos;
-  // Prefetch in the pipes
+  // Registered training inputs: lookups of the load pipes, then the store pipeline
+  logic          [   Sources-1:0]              tr_demand_q;
+  logic          [   Sources-1:0]              tr_miss_q;
+  dc_line_addr_t [   Sources-1:0]              tr_line_q;
+  logic          [         P-1:0]              s1_hit_q;
+  logic          [         P-1:0]              lk_ok_q;
+  logic          [         P-1:0]              lk_alloc_q;
+  // Prefetch in the pipes: the offer (T), the lookup (T+1), the registered outcome (T+2)
+  logic          [         P-1:0]              pipe_busy_q;
+  logic                                        offer;
+  logic                                        offered_q;
+  pos_t                                        off_pos_q;
+  sid_t                                        off_sid_q;
+  logic                                        pf_lost;
   logic          [         P-1:0]              pf_s1_q;
-  logic          [         P-1:0]              pf_resp_q;
-  pos_t                                        pf_s1_pos_q;
-  sid_t                                        pf_s1_sid_q;
+  logic          [         P-1:0]              pf_s2_q;
+  pos_t                                        pf_s2_pos_q;
+  sid_t                                        pf_s2_sid_q;
   logic                                        pf_retry;
   logic                                        issued;
   logic          [         P-1:0]              useful;
@@ -152,17 +163,34 @@ module wh_dcache_prefetch
     return (pg >= MemPageLo) && (pg < MemPageHi);
   endfunction
 
-  // Sources: the load pipes' lookups, then the store pipeline's
-  always_comb begin
-    for (int p = 0; p < P; p++) begin
-      src_demand[p] = s1_demand_i[p];
-      src_miss[p]   = s1_miss_i[p];
-      src_line[p]   = s1_line_i[p];
+  // Sources: the load pipes' lookups, then the store pipeline's, one cycle after them. The
+  // lookup outcome arrives late in its cycle (tag compare, MSHR match), so it is registered
+  // before it moves any stream.
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      tr_demand_q <= '0;
+      tr_miss_q   <= '0;
+      s1_hit_q    <= '0;
+      lk_ok_q     <= '0;
+      lk_alloc_q  <= '0;
+    end else begin
+      tr_demand_q <= {st_demand_i, s1_demand_i};
+      tr_miss_q   <= {st_miss_i, s1_miss_i};
+      s1_hit_q    <= s1_hit_i;
+      lk_ok_q     <= lk_ok_i;
+      lk_alloc_q  <= lk_alloc_i;
     end
-    src_demand[P] = st_demand_i;
-    src_miss[P]   = st_miss_i;
-    src_line[P]   = st_line_i;
   end
+
+  always_ff @(posedge clk_i) begin
+    if ((|s1_demand_i) || (|s1_miss_i) || st_demand_i || st_miss_i) begin
+      tr_line_q <= {st_line_i, s1_line_i};
+    end
+  end
+
+  assign src_demand = tr_demand_q;
+  assign src_miss   = tr_miss_q;
+  assign src_line   = tr_line_q;
 
   // Accesses against the streams
   always_comb begin
@@ -290,7 +318,7 @@ module wh_dcache_prefetch
       cand[s] = (Distance != 0) && st_valid_q[s] && !st_next_q[s][IdxBits] &&
                 ((st_next_q[s] - pos_t'(st_dem_q[s])) <= pos_t'(Distance));
     end
-    any_cand = (|cand) && room_i && !ptw_req_i;
+    any_cand = (|cand) && room_i;
     pick = rr_q;
     for (int k = Streams - 1; k >= 0; k--) begin
       if (cand[rr_q+sid_t'(k)]) begin
@@ -299,21 +327,26 @@ module wh_dcache_prefetch
     end
   end
 
-  assign pf_pipe_o[1] = any_cand && !ld_req_i[1];
-  assign pf_pipe_o[0] = any_cand && ld_req_i[1] && !ld_req_i[0];
+  // The pipe is chosen from its use in the previous cycle: a demand load or walker read of
+  // this cycle wins the pipe in wh_dcache, and the offer is then lost (pf_lost in T+1).
+  assign offer = any_cand;
+  assign pf_pipe_o[1] = offer && (!pipe_busy_q[1] || pipe_busy_q[0]);
+  assign pf_pipe_o[0] = offer && pipe_busy_q[1] && !pipe_busy_q[0];
   assign pf_idx = st_desc_q[pick] ? ~st_next_q[pick][IdxBits-1:0] : st_next_q[pick][IdxBits-1:0];
-  assign pf_bank = ld_req_i[0] ? (ld_paddr_i[0][DcWordBits+:DcBankBits] ^ dc_bank_t'(1)) :
-                                 (ld_paddr_i[1][DcWordBits+:DcBankBits] ^ dc_bank_t'(1));
+  // A prefetch reads no data bank and takes part in no bank-conflict check: word 0.
+  assign pf_bank = '0;
   assign pf_paddr_o = {st_page_q[pick], pf_idx, pf_bank, {DcWordBits{1'b0}}};
 
-  // Outcome in T+1: dropped (hit or merged), allocated, or refused (retry)
+  // T+1: an offer that did not take its pipe; T+2: the registered lookup outcome, dropped
+  // (hit or merged), allocated, or refused (retry)
+  assign pf_lost = offered_q && !(|pf_s1_q);
   always_comb begin
     pf_retry = 1'b0;
     issued   = 1'b0;
     for (int p = 0; p < P; p++) begin
-      if (pf_s1_q[p]) begin
-        pf_retry = !s1_hit_i[p] && !lk_ok_i[p];
-        issued   = lk_alloc_i[p];
+      if (pf_s2_q[p]) begin
+        pf_retry = !s1_hit_q[p] && !lk_ok_q[p];
+        issued   = lk_alloc_q[p];
       end
     end
   end
@@ -330,11 +363,14 @@ module wh_dcache_prefetch
       end
       st_valid_d[s] = st_valid_q[s];
       st_next_d[s]  = st_next_q[s];
-      if ((|pf_pipe_o) && (pick == sid_t'(s))) begin
+      if (offer && (pick == sid_t'(s))) begin
         st_next_d[s] = st_next_q[s] + 1'b1;
       end
-      if (pf_retry && (pf_s1_sid_q == sid_t'(s)) && (pf_s1_pos_q < st_next_d[s])) begin
-        st_next_d[s] = pf_s1_pos_q;
+      if (pf_lost && (off_sid_q == sid_t'(s)) && (off_pos_q < st_next_d[s])) begin
+        st_next_d[s] = off_pos_q;
+      end
+      if (pf_retry && (pf_s2_sid_q == sid_t'(s)) && (pf_s2_pos_q < st_next_d[s])) begin
+        st_next_d[s] = pf_s2_pos_q;
       end
       st_dem_d[s] = far;
       if (pos_t'(far) >= st_next_d[s]) begin
@@ -358,14 +394,18 @@ module wh_dcache_prefetch
       victim_q      <= '0;
       st_spawned_q  <= '0;
       rr_q          <= '0;
+      pipe_busy_q   <= '0;
+      offered_q     <= 1'b0;
       pf_s1_q       <= '0;
-      pf_resp_q     <= '0;
+      pf_s2_q       <= '0;
     end else begin
-      st_valid_q <= st_valid_d;
-      st_next_q  <= st_next_d;
-      st_dem_q   <= st_dem_d;
-      pf_s1_q    <= pf_pipe_o;
-      pf_resp_q  <= pf_s1_q;
+      st_valid_q  <= st_valid_d;
+      st_next_q   <= st_next_d;
+      st_dem_q    <= st_dem_d;
+      pipe_busy_q <= pipe_busy_i;
+      offered_q   <= offer;
+      pf_s1_q     <= pf_pipe_o & pf_take_i;
+      pf_s2_q     <= pf_s1_q;
       if (new_valid) begin
         victim_q <= new_slot + 1'b1;
       end
@@ -376,7 +416,7 @@ module wh_dcache_prefetch
           st_spawned_q[s] <= 1'b1;
         end
       end
-      if (|pf_pipe_o) begin
+      if (offer) begin
         rr_q <= pick + 1'b1;
       end
       // One training miss a cycle (the lowest load pipe), shifted in
@@ -419,9 +459,16 @@ module wh_dcache_prefetch
   end
 
   always_ff @(posedge clk_i) begin
-    if (|pf_pipe_o) begin
-      pf_s1_pos_q <= st_next_q[pick];
-      pf_s1_sid_q <= pick;
+    if (offer) begin
+      off_pos_q <= st_next_q[pick];
+      off_sid_q <= pick;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (|pf_s1_q) begin
+      pf_s2_pos_q <= off_pos_q;
+      pf_s2_sid_q <= off_sid_q;
     end
   end
 
@@ -437,7 +484,7 @@ module wh_dcache_prefetch
   end
 
   assign pf_s1_o = pf_s1_q;
-  assign pf_resp_o = pf_resp_q;
+  assign pf_resp_o = pf_s2_q;
 
   assign ev_issued_o = issued;
   assign ev_useful_o = useful;

@@ -6,7 +6,8 @@
 // refill read (AR of an MSHR tag) is never sent for a line that a write-back entry holds
 // until its B response, and a write-back burst (AW) is never sent for a line whose refill is
 // in flight. Store pipeline: its bank read and write never share a bank; store bytes merge
-// only into a live MSHR.
+// only into a live MSHR. Prefetch: offered on one pipe at most, it takes the pipe only when
+// no demand load or walker read wants it, and its lookup reads no data bank.
 module wh_dcache_chk
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -47,7 +48,13 @@ module wh_dcache_chk
     input dc_bank_t                                 st_bank_wr,
     input logic                                     mg_valid,
     input dc_mshr_id_t                              mg_mshr,
-    input logic          [                4:0]      st_state
+    input logic          [                4:0]      st_state,
+    // Prefetch offer (T) and lookup (T+1)
+    input logic          [    DcLoadPipes-1:0]      pf_pipe,
+    input logic          [    DcLoadPipes-1:0]      pf_take,
+    input logic          [    DcLoadPipes-1:0]      pipe_busy,
+    input logic          [    DcLoadPipes-1:0]      pf_s1,
+    input logic          [    DcLoadPipes-1:0]      s1_read
 );
 
   localparam logic [2:0] MshrFree = 3'd0;
@@ -129,6 +136,13 @@ module wh_dcache_chk
   DcMergeLive_A :
   assert property (@(posedge clk_i) disable iff (rst_i)
     mg_valid |-> (mshr_state[mg_mshr] != MshrFree));
+
+  DcPrefetchOneOffer_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) $onehot0(pf_pipe));
+  DcPrefetchTakesFree_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) (pf_take & ~(pf_pipe & ~pipe_busy)) == '0);
+  DcPrefetchNoData_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) (pf_s1 & s1_read) == '0);
 
   DcMshrLineUnique_A :
   assert property (@(posedge clk_i) disable iff (rst_i) !dup_line);
