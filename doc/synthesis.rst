@@ -273,6 +273,15 @@ one instance (columns x rows). The shapes were read from the elaborated design
      - flip-flops
      - 0
 
+How the mapping was checked: Yosys (``read_slang``) elaborated each configuration with the
+ASAP7 file list as ``syn/config.mk`` builds it and the macro models of
+``rtl/common/asap7/models/``, and listed every memory left after ``memory_collect`` with its
+hierarchy; the tables above are that list. The data cache was also elaborated alone (in a
+wrapper that only instantiates its interfaces, with the macros read from the platform's
+libraries as black boxes): bringup-min 8 fakeregfile_64x64 and 6 fakeram_32x46, vision-host
+16 fakeram_256x64 and 3 fakeram7_64x256, and no inferred memory left in either. No synthesis
+or timing run was made with this mapping; the results below predate it.
+
 Not behind the wrappers, and so flip-flops in both configurations: the L1 instruction and
 data TLBs (fully associative, every entry compared in one cycle), the L2 TLB's valid and
 global bits (cleared at once by SFENCE.VMA), the register file and the scheduler's issue
@@ -778,7 +787,8 @@ Changes proposed in the RTL
 From the first bringup-min run above. The interrupt inputs are synchronized since the second
 run; the commit and counter items are made in the third run's RTL (the counters register the
 selected increment per counter, and reads add the pending increment, so no lag is visible);
-the RAM wrapper item is not made (it belongs to the common cells). Left from the third run:
+the RAM wrapper item is made since (section "Arrays and memory macros"), with no synthesis
+run on it yet. Left from the third run:
 the front end's block queue to the MOP table lookup, the branch kill's fan-out and the flush
 consumers in fetch and the instruction cache (table above).
 
@@ -800,7 +810,9 @@ consumers in fetch and the instruction cache (table above).
   macro where the tiling wastes little, for example a 64 x 64 data-cache bank on one
   fakeregfile_64x64 used as a single port, a 32 x 128 instruction-cache bank on three
   fakeram_32x46; this would take about 480,000 cells out of bringup-min, which is far past the
-  40,000 cells that route whole. Not done: it needs a synthesis run to show its effect.
+  40,000 cells that route whole. Made since, by the rules of section "Arrays and memory
+  macros" (the instruction-cache bank on three fakeram_32x46, the data-cache bank on one
+  fakeregfile_64x64); its effect on cells and synthesis time is not yet measured.
 
 Register file and payload in a production version
 =================================================

@@ -76,20 +76,25 @@ have a synchronous read: data appear in the cycle after the request and hold unt
 read. Contents are not reset. The behavioural models are in ``rtl/common/``.
 
 For synthesis the file list ``rtl/common/asap7/common_asap7.f`` (used instead of
-``rtl/common/common.f``) replaces them by the ASAP7 mappings
-of the same names. An array of at most 4,096 bits stays in flops. A larger one is tiled from
-the platform's memory macros: ``wh_ram_1p`` from the single-port ``fakeram7_*`` and
-``fakeram_*`` macros, ``wh_ram_2p`` from the 1R1W ``fakeregfile_*`` macros. The macro is chosen
-at elaboration by the lowest cost for the requested shape: the bits the tiling allocates plus
-4,096 bits per macro for its periphery (fewest macros on a tie); the array is
+``rtl/common/common.f``) replaces them by the ASAP7 mappings of the same names, which choose
+at elaboration (``wh_asap7_pkg::best_macro``) between flops and a tiling of one of the
+platform's memory macros. Candidates: for ``wh_ram_1p`` the single-port ``fakeram7_*`` and
+``fakeram_*`` macros and, with one address on both ports (read enabled on reads, write on
+writes), the 1R1W ``fakeregfile_*`` macros; for ``wh_ram_2p`` the ``fakeregfile_*`` macros.
+The cost of a tiling is the bits it allocates plus 4,096 bits per macro for its periphery
+(fewest macros on a tie, then the single-port macro). An array over 4,096 bits always takes
+the cheapest tiling; an array of 4,096 bits or less takes the cheapest tiling that uses at
+least 60 % of the bits it allocates, and stays in flops when there is none. The array is
 ``ceil(Depth / MacroDepth)`` rows by ``ceil(Width / MacroWidth)`` columns, the upper
 address bits select the row, and ``wh_asap7_read_hold`` steers the read multiplexer by the
 row read last and keeps the word in a hold register until the next read
 (a macro changes its output on a write and leaves it undefined while disabled). Its two
 steering flops have no reset, since the wrappers have no reset port and the read data are
-undefined before the first read anyway. Shape large tables for the macros (for example a
-4096 x 2 predictor table as 128 words of 64 bits): a deep, narrow array tiles badly. The
-fakeram macros have no write mask and the wrappers need none.
+undefined before the first read anyway. The synthesis document, section "Arrays and memory
+macros", lists the rules with the shapes that map and every array of both configurations.
+Shape tables for the macros (for example a 4096 x 2 predictor table as 128 words of 64
+bits): a deep, narrow array tiles badly. The wrappers write whole words (the fakeram macros
+have no write mask; the fakeregfile mask is driven all ones).
 ``rtl/common/asap7/models/`` holds behavioural models of the macros used, for simulation of
 a netlist; they read before write, like the wrappers.
 
@@ -126,4 +131,11 @@ Tests
 flush against a queue model; ``wh_async_fifo`` with random valid/ready at three unrelated clock
 ratios (the data sequence and its order checked, and the throughput at the slower clock);
 ``wh_rr_arb`` against a pointer model (grant and fairness) and ``wh_age_matrix`` against a
-list of allocation order with random allocation and requests. Assertions are on.
+list of allocation order with random allocation and requests. Assertions are on. The ASAP7
+RAM mappings are built with the macro models (``tb_ram_asap7``) and checked against an array
+model of the wrapper specification under random reads and writes, a ``wh_ram_1p`` and a
+``wh_ram_2p`` of each shape: 12 x 143 (flops), 64 x 64 (fakeregfile_64x64; one-port on one
+address), 32 x 58 (two columns of fakeram_32x46 or fakeregfile_32x46), and four shapes over
+4,096 bits with several rows, several columns and a depth that is not a multiple of the macro
+depth. The bench does not check which mapping was chosen; the synthesis document lists the
+mapping as Yosys elaborated it.
