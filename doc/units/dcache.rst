@@ -12,8 +12,17 @@ Modules
 -------
 
 ``wh_dcache``
-  Top: load-port and page-walker mapping onto the two load pipes, data banks and their
-  arbitration, the store port's tag copy, the AR channel stage, events.
+  Top: the walkers' hold after SFENCE.VMA, the store port's tag copy, the MSHR and prefetch
+  views of the pipes, imprecise bus errors, events; it connects the modules below.
+``wh_dcache_load``
+  Load side: the load ports, the page walker and the prefetch mapped onto the two load pipes,
+  bank-conflict refusal, each pipe's lookup outcome, the responses and refill notifications
+  of the ports, the walkers' refill-error records.
+``wh_dcache_banks``
+  The eight data banks and their owner per cycle (install engine, store port, pipe 0,
+  pipe 1).
+``wh_dcache_ar``
+  The AR channel stage: one registered request, a device read before a line refill.
 ``wh_dcache_fill``
   The line-install engine with the valid, dirty and replacement state of every line, and the
   FENCE.I clean walk.
@@ -26,7 +35,8 @@ Modules
   capture.
 ``wh_dcache_prefetch``
   Stream prefetcher: four streams (two at bringup-min), trained by load misses and moved by
-  loads and stores, prefetch requests on idle load pipes.
+  loads and stores (from registered copies of the lookups), prefetch requests offered on a
+  load pipe chosen from registered state.
 ``wh_dcache_wbb``
   Write-back buffer and the AW/W/B engine, shared with device writes.
 ``wh_dcache_store``
@@ -214,7 +224,9 @@ Training and stream state
   its page continues in the next page (in its direction) on a demand miss to that page's first
   line, since the line before that miss was the stream's own. A page outside the cacheable
   region never starts a stream; the load ports carry only cacheable requests, and the region
-  is page aligned.
+  is page aligned. The lookups that train (hit, miss, line, and the MSHR file's answer) are
+  registered at the prefetcher's input and move the streams one cycle after the lookup, so
+  the tag compare and MSHR search of T+1 reach no stream state in their own cycle.
 
 Prefetch distance
   Each stream's next position is requested while it is at most ``Distance`` lines beyond its
@@ -232,19 +244,27 @@ Page end
   the demand stream finds its lines requested when it crosses the page.
 
 Issue and lookup
-  A prefetch (of the stream whose turn it is) is issued only while the MSHR file has room for
-  it (``room_o``: an MSHR free; two within 64 cycles of a store-port miss or of a demand
-  miss refused for want of an MSHR, or while a store waits for one) and the walker does not request. It takes load pipe 1 when load port 1 is idle in T, else
-  pipe 0 when load port 0 is idle; demand loads and the walker always go first. Its 8-byte
-  word is chosen in a bank the other pipe does not address, so it never causes a bank
-  conflict. The pipe treats it as a load: T+1 tag compare; a hit drops it, a miss merges into
-  a live MSHR (dropped) or allocates one. Near such misses (``pf_keep``) the MSHR file lets a
+  A prefetch (of the stream whose turn it is) is offered only while the MSHR file has room
+  for it (``room_o``: an MSHR free; two within 64 cycles of a store-port miss or of a demand
+  miss refused for want of an MSHR, or while a store waits for one). The offer and its pipe
+  are decided from registered state only, so the load requests of the cycle (which arrive at
+  the end of the address stage, after the adder, the TLB, PMP and the branch kill) reach no
+  prefetcher state: in T the prefetcher offers the line on load pipe 1 if pipe 1 had no
+  demand load or walker read in T-1, else on pipe 0 if pipe 0 had none, else on pipe 1. A
+  demand load or walker read of T takes the pipe instead (load port, then walker, then
+  prefetch); ``wh_dcache_load`` reports which offer took its pipe (``pf_take``), and the
+  prefetcher, having advanced its stream at the offer, sees the loss from a flop in T+1 and
+  rewinds the stream to that line. A prefetch reads no data bank, owns no bank and takes part
+  in no bank-conflict check (its address names word 0 of the line). The pipe treats it as a
+  load otherwise: T+1 tag compare; a hit drops it, a miss merges into a live MSHR (dropped)
+  or allocates one. Near such misses (``pf_keep``) the MSHR file lets a
   prefetch allocate only while two MSHRs are available at that point of its fixed-order
   allocation, so one MSHR stays for demand misses and stores; otherwise a prefetch may take the last one (at
   120 cycles a round trip a stream needs all eight), and a demand miss to another line waits
-  for the next install. A refused prefetch (tag write in T, install engine busy,
-  no MSHR) rewinds its stream to its line, which is requested again; a request issued in the
-  cycle after it then finds its line in an MSHR and is dropped. The T+2 response goes to no
+  for the next install. The lookup's outcome is registered and acted on in T+2: a refused
+  prefetch (tag write in T, install engine busy, no MSHR) rewinds its stream to its line,
+  which is requested again; a request issued in the cycles after it then finds its line in an
+  MSHR and is dropped. The T+2 response goes to no
   port (the walker's response routing skips it), and its lookup does not count in
   ``EV_DCACHE_MISS``.
 

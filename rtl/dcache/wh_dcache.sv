@@ -63,197 +63,162 @@ module wh_dcache
   // Declarations
   // ---------------------------------------------------------------------------------------
   // Load ports mapped onto the pipes
-  logic          [              P-1:0]                  pipe_req;
-  paddr_t        [              P-1:0]                  pipe_paddr;
-  logic          [              P-1:0]                  pipe_src;  // 1: the request is the walker's
-  logic          [              P-1:0]                  pipe_nack_t;  // refused in T
-  logic                                                 ptw_on0;
-  logic                                                 ptw_on1;
-  logic                                                 ptw_refused;
-  logic                                                 ptw_hold;
-  logic                                                 st_busy;
-  logic          [                1:0]                  ptw_refused_q;
-  logic                                                 conflict;
+  logic                                                ptw_hold;
+  logic                                                st_busy;
+  logic                                                conflict;
+  logic                                                ptw_bus_err;
   // Pipe lookup stage
-  logic          [              P-1:0]                  s1_valid;
-  paddr_t        [              P-1:0]                  s1_paddr;
-  logic          [              P-1:0]                  s1_src;
-  logic          [              P-1:0]                  s1_early_nack;
-  logic          [              P-1:0][ DcacheWays-1:0] s1_way_valid;
-  logic          [              P-1:0]                  s1_hit;
-  dc_way_t       [              P-1:0]                  s1_way;
-  logic          [              P-1:0]                  s1_kill;
-  logic          [              P-1:0]                  s1_nack;
-  logic          [              P-1:0]                  s1_bank_busy;
-  logic          [              P-1:0]                  s1_read;
-  // Pipe responses
-  logic          [              P-1:0]                  r_valid;
-  logic          [              P-1:0]                  r_src;
-  logic          [              P-1:0]                  r_hit;
-  logic          [              P-1:0]                  r_miss;
-  logic          [              P-1:0]                  r_nack;
-  logic          [              P-1:0]                  r_err;
-  dc_mshr_id_t   [              P-1:0]                  r_mshr;
-  dc_bank_t      [              P-1:0]                  r_bank;
-  logic          [              P-1:0][           63:0] r_data;
+  logic          [              P-1:0]                 s1_valid;
+  paddr_t        [              P-1:0]                 s1_paddr;
+  logic          [              P-1:0]                 s1_src;
+  logic          [              P-1:0]                 s1_early_nack;
+  logic          [              P-1:0]                 s1_hit;
+  dc_way_t       [              P-1:0]                 s1_way;
+  logic          [              P-1:0]                 s1_read;
   // Line state
-  logic          [         DcSets-1:0][ DcacheWays-1:0] valid_q;
-  // Walkers waiting on an MSHR, and the lines whose refill failed while one waited
-  logic          [    DcacheMshrs-1:0]                  ptw_wait_q;
-  logic          [    DcacheMshrs-1:0]                  ptw_err_q;
-  dc_line_addr_t [    DcacheMshrs-1:0]                  ptw_err_line_q;
-  logic          [              P-1:0]                  s1_ptw;  // the lookup is a walker read
-  logic          [              P-1:0]                  s1_err;
-  logic          [              P-1:0][DcacheMshrs-1:0] s1_err_hit;
-  logic                                                 refill_err;
-  logic                                                 st_err;
-  logic                                                 wb_err_hold_q;
-  paddr_t                                               wb_err_hold_addr_q;
-  logic                                                 wb_err_pend;
-  paddr_t                                               wb_err_addr;
-  logic                                                 wb_err;
-  dc_line_addr_t                                        wb_err_line;
+  logic          [         DcSets-1:0][DcacheWays-1:0] valid_q;
+  logic          [              P-1:0]                 s1_ptw;  // the lookup is a walker read
+  logic                                                refill_err;
+  logic                                                st_err;
+  logic                                                wb_err_hold_q;
+  paddr_t                                              wb_err_hold_addr_q;
+  logic                                                wb_err_pend;
+  paddr_t                                              wb_err_addr;
+  logic                                                wb_err;
+  dc_line_addr_t                                       wb_err_line;
   // Tag arrays
-  logic                                                 tag_we;
-  dc_set_t                                              tag_wset;
-  dc_tag_row_t                                          tag_wdata;
-  logic                                                 st_tag_en;
-  dc_set_t                                              st_tag_addr;
-  dc_tag_row_t                                          st_tag_rdata;
+  logic                                                tag_we;
+  dc_set_t                                             tag_wset;
+  dc_tag_row_t                                         tag_wdata;
+  logic                                                st_tag_en;
+  dc_set_t                                             st_tag_addr;
+  dc_tag_row_t                                         st_tag_rdata;
   // Data banks
-  logic          [        DcBanks-1:0]                  bank_en;
-  logic          [        DcBanks-1:0]                  bank_we;
-  dc_bank_addr_t [        DcBanks-1:0]                  bank_addr;
-  logic          [        DcBanks-1:0][           63:0] bank_wdata;
-  logic          [        DcBanks-1:0][           63:0] bank_rdata;
+  logic          [        DcBanks-1:0][          63:0] bank_rdata;
   // Store port
-  logic                                                 st_arr_busy;
-  logic                                                 st_tag_re;
-  dc_set_t                                              st_tag_set;
-  dc_set_t                                              st_set;
-  logic          [        DcBanks-1:0]                  st_bank_busy;
-  logic                                                 st_bank_re;
-  dc_bank_t                                             st_bank_rd;
-  dc_bank_addr_t                                        st_bank_raddr;
-  logic                                                 st_bank_we;
-  dc_bank_t                                             st_bank_wr;
-  dc_bank_addr_t                                        st_bank_waddr;
-  logic          [               63:0]                  st_bank_wdata;
-  logic                                                 st_dirty_we;
-  dc_set_t                                              st_dirty_set;
-  dc_way_t                                              st_dirty_way;
-  logic                                                 st_miss;
-  logic          [                2:0]                  st_hz_valid;
-  dc_line_addr_t [                2:0]                  st_hz_line;
-  logic          [              P-1:0]                  s1_hz;  // line of an unwritten store
-  logic                                                 sfence_hold_q;
-  logic                                                 mg_valid;
-  dc_mshr_id_t                                          mg_mshr;
-  dc_bank_t                                             mg_word;
-  logic          [               63:0]                  mg_data;
-  logic          [                7:0]                  mg_mask;
-  logic                                                 mshr_st_pend;
-  logic                                                 fill_dirty;
-  logic                                                 st_tr_valid;
-  logic          [   DcOffsetBits-1:0]                  fill_st_off;
-  logic                                                 st_lk_write;
-  logic                                                 st_lk_probe;
-  logic                                                 st_lk_priv;
-  logic                                                 st_dev_priv;
-  logic                                                 cbo_req;
-  dc_line_addr_t                                        cbo_line;
-  dc_way_t                                              cbo_way;
-  logic                                                 cbo_wb;
-  logic                                                 cbo_inv;
-  logic                                                 cbo_done;
-  logic          [                5:0]                  st_recent_q;  // since a keeping miss
-  logic                                                 demand_full;
-  logic                                                 pf_keep;
-  logic                                                 st_tr_miss;
-  dc_line_addr_t                                        st_tr_line;
-  logic                                                 dev_ar_valid;
-  logic                                                 dev_ar_taken;
-  logic                                                 dev_r_valid;
-  logic                                                 dev_aw_req;
-  logic                                                 dev_sent;
-  logic                                                 dev_b;
-  logic                                                 dev_b_err;
-  paddr_t                                               dev_paddr;
-  mem_size_e                                            dev_size;
-  logic          [               63:0]                  dev_wdata;
-  logic          [                7:0]                  dev_mask;
+  logic                                                st_arr_busy;
+  logic                                                st_tag_re;
+  dc_set_t                                             st_tag_set;
+  dc_set_t                                             st_set;
+  logic          [        DcBanks-1:0]                 st_bank_busy;
+  logic                                                st_bank_re;
+  dc_bank_t                                            st_bank_rd;
+  dc_bank_addr_t                                       st_bank_raddr;
+  logic                                                st_bank_we;
+  dc_bank_t                                            st_bank_wr;
+  dc_bank_addr_t                                       st_bank_waddr;
+  logic          [               63:0]                 st_bank_wdata;
+  logic                                                st_dirty_we;
+  dc_set_t                                             st_dirty_set;
+  dc_way_t                                             st_dirty_way;
+  logic                                                st_miss;
+  logic          [                2:0]                 st_hz_valid;
+  dc_line_addr_t [                2:0]                 st_hz_line;
+  logic                                                sfence_hold_q;
+  logic                                                mg_valid;
+  dc_mshr_id_t                                         mg_mshr;
+  dc_bank_t                                            mg_word;
+  logic          [               63:0]                 mg_data;
+  logic          [                7:0]                 mg_mask;
+  logic                                                mshr_st_pend;
+  logic                                                fill_dirty;
+  logic                                                st_tr_valid;
+  logic          [   DcOffsetBits-1:0]                 fill_st_off;
+  logic                                                st_lk_write;
+  logic                                                st_lk_probe;
+  logic                                                st_lk_priv;
+  logic                                                st_dev_priv;
+  logic                                                cbo_req;
+  dc_line_addr_t                                       cbo_line;
+  dc_way_t                                             cbo_way;
+  logic                                                cbo_wb;
+  logic                                                cbo_inv;
+  logic                                                cbo_done;
+  logic          [                5:0]                 st_recent_q;  // since a keeping miss
+  logic                                                demand_full;
+  logic                                                pf_keep;
+  logic                                                st_tr_miss;
+  dc_line_addr_t                                       st_tr_line;
+  logic                                                dev_ar_valid;
+  logic                                                dev_ar_taken;
+  logic                                                dev_r_valid;
+  logic                                                dev_aw_req;
+  logic                                                dev_sent;
+  logic                                                dev_b;
+  logic                                                dev_b_err;
+  paddr_t                                              dev_paddr;
+  mem_size_e                                           dev_size;
+  logic          [               63:0]                 dev_wdata;
+  logic          [                7:0]                 dev_mask;
   // MSHRs
-  logic          [      DcLookups-1:0]                  lk_valid;
-  dc_line_addr_t [      DcLookups-1:0]                  lk_line;
-  logic          [      DcLookups-1:0]                  lk_ok;
-  logic          [      DcLookups-1:0]                  lk_full;
-  dc_mshr_id_t   [      DcLookups-1:0]                  lk_mshr;
-  logic                                                 mshr_any_free;
-  logic                                                 mshr_store_wait;
-  logic                                                 mshr_ar_valid;
-  dc_line_addr_t                                        mshr_ar_line;
-  dc_mshr_id_t                                          mshr_ar_id;
-  logic                                                 mshr_ar_taken;
-  logic                                                 mshr_r_valid;
-  logic                                                 fill_valid;
-  dc_mshr_id_t                                          fill_mshr;
-  dc_mshr_id_t                                          fill_sel;
-  dc_line_addr_t                                        fill_line;
-  dc_line_t                                             fill_data;
-  logic                                                 fill_err;
-  logic                                                 fill_done;
+  logic          [      DcLookups-1:0]                 lk_valid;
+  dc_line_addr_t [      DcLookups-1:0]                 lk_line;
+  logic          [      DcLookups-1:0]                 lk_ok;
+  logic          [      DcLookups-1:0]                 lk_full;
+  dc_mshr_id_t   [      DcLookups-1:0]                 lk_mshr;
+  logic                                                mshr_any_free;
+  logic                                                mshr_store_wait;
+  logic                                                mshr_ar_valid;
+  dc_line_addr_t                                       mshr_ar_line;
+  dc_mshr_id_t                                         mshr_ar_id;
+  logic                                                mshr_ar_taken;
+  logic                                                mshr_r_valid;
+  logic                                                fill_valid;
+  dc_mshr_id_t                                         fill_mshr;
+  dc_mshr_id_t                                         fill_sel;
+  dc_line_addr_t                                       fill_line;
+  dc_line_t                                            fill_data;
+  logic                                                fill_err;
+  logic                                                fill_done;
   // Write-back buffer
-  logic                                                 wbb_push;
-  dc_line_addr_t                                        wbb_push_line;
-  dc_line_t                                             wbb_push_data;
-  logic                                                 wbb_free;
-  logic          [DcacheWbEntries-1:0]                  wbb_busy;
-  dc_line_addr_t [DcacheWbEntries-1:0]                  wbb_line;
+  logic                                                wbb_push;
+  dc_line_addr_t                                       wbb_push_line;
+  dc_line_t                                            wbb_push_data;
+  logic                                                wbb_free;
+  logic          [DcacheWbEntries-1:0]                 wbb_busy;
+  dc_line_addr_t [DcacheWbEntries-1:0]                 wbb_line;
   // Install engine
-  logic                                                 ins_busy;
-  logic                                                 ins_read;
-  logic                                                 ins_bank_we;
-  dc_set_t                                              ins_set;
-  dc_way_t                                              ins_way;
-  logic                                                 ins_block;
-  logic                                                 evict_valid;
-  dc_line_addr_t                                        evict_line;
-  logic                                                 refill_valid;
-  dc_mshr_id_t                                          refill_mshr;
-  logic                                                 clean_req;
-  logic                                                 clean_done;
+  logic                                                ins_busy;
+  logic                                                ins_read;
+  logic                                                ins_bank_we;
+  dc_set_t                                             ins_set;
+  dc_way_t                                             ins_way;
+  logic                                                ins_block;
+  logic                                                evict_valid;
+  dc_line_addr_t                                       evict_line;
+  logic                                                refill_valid;
+  dc_mshr_id_t                                         refill_mshr;
+  logic                                                clean_req;
+  logic                                                clean_done;
   // AR stage
-  logic                                                 ar_valid_q;
-  logic                                                 ar_load;
-  paddr_t                                               ar_addr_q;
-  logic          [                7:0]                  ar_len_q;
+  logic                                                ar_valid_q;
+  paddr_t                                              ar_addr_q;
+  logic          [                7:0]                 ar_len_q;
   // Stream prefetcher
-  logic          [              P-1:0]                  pf_pipe;
-  logic          [              P-1:0]                  pf_take;
-  logic          [              P-1:0]                  pipe_busy;
-  paddr_t                                               pf_paddr;
-  logic          [              P-1:0]                  pf_s1;
-  logic          [              P-1:0]                  pf_resp;
-  logic          [              P-1:0]                  pf_demand;
-  logic          [              P-1:0]                  pf_miss;
-  logic          [              P-1:0]                  pf_hit;
-  logic          [              P-1:0]                  lk_demand;  // pipe lookups that miss
-  logic          [              P-1:0]                  lk_alloc;
-  logic                                                 mshr_room;
-  logic                                                 pf_ev_issued;
-  logic          [              P-1:0]                  pf_ev_useful;
-  logic          [                2:0]                  ar_size_q;
-  logic                                                 ar_cacheable_q;
-  logic          [                3:0]                  ar_tag_q;
-  logic                                                 ar_priv_q;
-  logic                                                 mshr_ar_priv;
-  logic                                                 acc_priv;
-  logic                                                 dev_priv_q;
+  logic          [              P-1:0]                 pf_pipe;
+  logic          [              P-1:0]                 pf_take;
+  logic          [              P-1:0]                 pipe_busy;
+  paddr_t                                              pf_paddr;
+  logic          [              P-1:0]                 pf_s1;
+  logic          [              P-1:0]                 pf_resp;
+  logic          [              P-1:0]                 pf_demand;
+  logic          [              P-1:0]                 pf_miss;
+  logic          [              P-1:0]                 pf_hit;
+  logic          [              P-1:0]                 lk_demand;  // pipe lookups that miss
+  logic          [              P-1:0]                 lk_alloc;
+  logic                                                mshr_room;
+  logic                                                pf_ev_issued;
+  logic          [              P-1:0]                 pf_ev_useful;
+  logic          [                2:0]                 ar_size_q;
+  logic                                                ar_cacheable_q;
+  logic          [                3:0]                 ar_tag_q;
+  logic                                                ar_priv_q;
+  logic                                                mshr_ar_priv;
+  logic                                                acc_priv;
+  logic                                                dev_priv_q;
 
   // ---------------------------------------------------------------------------------------
-  // Load ports onto the pipes. The walker takes pipe 1 when load port 1 is idle, else pipe 0
-  // when load port 0 is idle, else it is refused. Pipe 1 is refused when both pipes address
-  // different words of one bank.
+  // Load side: the load ports, the walker and the prefetch on the two pipes (wh_dcache_load)
   // ---------------------------------------------------------------------------------------
   // After an SFENCE.VMA a walker read waits until the stores committed before it have left
   // the store queue and the store port (st_i.req_pending, st_busy), so the walk reads the page
@@ -269,181 +234,49 @@ module wh_dcache
       sfence_hold_q <= 1'b0;
     end
   end
-  assign ptw_on1 = ptw_i.req_valid && !ptw_hold && !ld1_i.req_valid;
-  assign ptw_on0 = ptw_i.req_valid && !ptw_hold && ld1_i.req_valid && !ld0_i.req_valid;
-  assign ptw_refused = ptw_i.req_valid && (ptw_hold || (ld1_i.req_valid && ld0_i.req_valid));
 
-  // Pipe priority: the load port, then the walker, then the prefetch offered from the
-  // prefetcher's registered state; an offer that finds its pipe taken is lost, which the
-  // prefetcher learns from pf_take in the next cycle.
-  assign pipe_busy[0] = ld0_i.req_valid || ptw_on0;
-  assign pipe_busy[1] = ld1_i.req_valid || ptw_on1;
-  assign pf_take = pf_pipe & ~pipe_busy;
-  assign pipe_req[0] = pipe_busy[0] || pf_pipe[0];
-  assign pipe_paddr[0] = ld0_i.req_valid ? ld0_i.req_paddr : (ptw_on0 ? ptw_i.req_paddr : pf_paddr);
-  assign pipe_src[0] = !ld0_i.req_valid;
-  assign pipe_req[1] = pipe_busy[1] || pf_pipe[1];
-  assign pipe_paddr[1] = ld1_i.req_valid ? ld1_i.req_paddr : (ptw_on1 ? ptw_i.req_paddr : pf_paddr);
-  assign pipe_src[1] = !ld1_i.req_valid;
-
-  // Same bank, different 8-byte word, between two reads that need data (a prefetch needs none)
-  assign conflict = pipe_busy[0] && pipe_busy[1] &&
-      (pipe_paddr[0][DcWordBits+:DcBankBits] == pipe_paddr[1][DcWordBits+:DcBankBits]) &&
-      (pipe_paddr[0][PAddrWidth-1:DcWordBits] != pipe_paddr[1][PAddrWidth-1:DcWordBits]);
-
-  // A tag write in T replaces the tag read of every pipe.
-  assign pipe_nack_t[0] = tag_we;
-  assign pipe_nack_t[1] = tag_we || conflict;
-
-  for (genvar p = 0; p < P; p++) begin : gen_pipe
-    wh_dcache_load_pipe u_pipe (
-        .clk_i          (clk_i),
-        .rst_i          (rst_i),
-        .req_valid_i    (pipe_req[p]),
-        .req_paddr_i    (pipe_paddr[p]),
-        .req_src_i      (pipe_src[p]),
-        .req_nack_i     (pipe_nack_t[p]),
-        .tag_we_i       (tag_we),
-        .tag_wset_i     (tag_wset),
-        .tag_wdata_i    (tag_wdata),
-        .s1_valid_o     (s1_valid[p]),
-        .s1_paddr_o     (s1_paddr[p]),
-        .s1_src_o       (s1_src[p]),
-        .s1_early_nack_o(s1_early_nack[p]),
-        .s1_way_valid_i (s1_way_valid[p]),
-        .s1_hit_o       (s1_hit[p]),
-        .s1_way_o       (s1_way[p]),
-        .s1_kill_i      (s1_kill[p]),
-        .s1_nack_i      (s1_nack[p]),
-        .s1_miss_i      (lk_ok[p]),
-        .s1_err_i       (s1_err[p]),
-        .s1_mshr_i      (lk_mshr[p]),
-        .resp_valid_o   (r_valid[p]),
-        .resp_src_o     (r_src[p]),
-        .resp_hit_o     (r_hit[p]),
-        .resp_miss_o    (r_miss[p]),
-        .resp_nack_o    (r_nack[p]),
-        .resp_err_o     (r_err[p]),
-        .resp_mshr_o    (r_mshr[p]),
-        .resp_bank_o    (r_bank[p])
-    );
-
-    // Lookup stage: outcome of the pipe in T+1
-    assign s1_way_valid[p] = valid_q[s1_paddr[p][DcOffsetBits+:DcIndexBits]];
-    // A walker retrying a line whose refill failed while it waited gets the error (a
-    // walk's bus error becomes the access fault of the original access in the MMU).
-    assign s1_ptw[p] = s1_valid[p] && s1_src[p] && !pf_s1[p];
-    for (genvar m = 0; m < DcacheMshrs; m++) begin : gen_err_hit
-      assign s1_err_hit[p][m] = s1_ptw[p] && !s1_early_nack[p] && ptw_err_q[m] &&
-                                (ptw_err_line_q[m] == s1_paddr[p][PAddrWidth-1:DcOffsetBits]);
-    end
-    assign s1_err[p] = |s1_err_hit[p];
-    assign s1_bank_busy[p] = ins_busy || st_bank_busy[s1_paddr[p][DcWordBits+:DcBankBits]];
-    // A store answered at acceptance but not yet in the arrays: loads and walker reads of its
-    // line are refused (prefetches need no data).
-    always_comb begin
-      s1_hz[p] = 1'b0;
-      for (int k = 0; k < 3; k++) begin
-        if (st_hz_valid[k] && (st_hz_line[k] == s1_paddr[p][PAddrWidth-1:DcOffsetBits])) begin
-          s1_hz[p] = !pf_s1[p];
-        end
-      end
-    end
-    assign s1_read[p] = s1_valid[p] && !pf_s1[p] && s1_hit[p] && !s1_early_nack[p] &&
-                        !s1_bank_busy[p] && !s1_hz[p];
-    assign lk_valid[p] = s1_valid[p] && !s1_hit[p] && !s1_early_nack[p] && !ins_busy &&
-                         !s1_err[p] && !s1_hz[p];
-    assign lk_line[p] = s1_paddr[p][PAddrWidth-1:DcOffsetBits];
-    assign s1_nack[p]      = s1_early_nack[p] || (!s1_err[p] && ((s1_hit[p] && s1_bank_busy[p]) ||
-                             (!s1_hit[p] && ins_busy) || lk_full[p] || s1_hz[p]));
-    assign r_data[p] = bank_rdata[r_bank[p]];
-  end
-
-  assign s1_kill[0] = s1_src[0] ? ptw_i.kill : ld0_i.kill;
-  assign s1_kill[1] = s1_src[1] ? ptw_i.kill : ld1_i.kill;
-
-  // Responses to the ports
-  assign ld0_i.resp_valid = r_valid[0] && !r_src[0];
-  assign ld0_i.resp_hit = r_hit[0];
-  assign ld0_i.resp_miss = r_miss[0];
-  assign ld0_i.resp_nack = r_nack[0];
-  assign ld0_i.resp_err = r_err[0];
-  assign ld0_i.resp_data = r_data[0];
-  assign ld0_i.resp_mshr = r_mshr[0];
-  assign ld1_i.resp_valid = r_valid[1] && !r_src[1];
-  assign ld1_i.resp_hit = r_hit[1];
-  assign ld1_i.resp_miss = r_miss[1];
-  assign ld1_i.resp_nack = r_nack[1];
-  assign ld1_i.resp_err = r_err[1];
-  assign ld1_i.resp_data = r_data[1];
-  assign ld1_i.resp_mshr = r_mshr[1];
-
-  always_comb begin
-    ptw_i.resp_valid = ptw_refused_q[1];
-    ptw_i.resp_hit   = 1'b0;
-    ptw_i.resp_miss  = 1'b0;
-    ptw_i.resp_nack  = ptw_refused_q[1];
-    ptw_i.resp_err   = 1'b0;
-    ptw_i.resp_data  = r_data[1];
-    ptw_i.resp_mshr  = r_mshr[1];
-    for (int p = 0; p < P; p++) begin
-      if (r_valid[p] && r_src[p] && !pf_resp[p]) begin
-        ptw_i.resp_valid = 1'b1;
-        ptw_i.resp_hit   = r_hit[p];
-        ptw_i.resp_miss  = r_miss[p];
-        ptw_i.resp_nack  = r_nack[p];
-        ptw_i.resp_err   = r_err[p];
-        ptw_i.resp_data  = r_data[p];
-        ptw_i.resp_mshr  = r_mshr[p];
-      end
-    end
-  end
-
-  assign ld0_i.refill_valid = refill_valid;
-  assign ld0_i.refill_mshr  = refill_mshr;
-  assign ld0_i.refill_err   = refill_err;
-  assign ld1_i.refill_valid = refill_valid;
-  assign ld1_i.refill_mshr  = refill_mshr;
-  assign ld1_i.refill_err   = refill_err;
-  assign ptw_i.refill_valid = refill_valid;
-  assign ptw_i.refill_mshr  = refill_mshr;
-  assign ptw_i.refill_err   = refill_err;
-
-  // Walker error records: a walker lookup that missed waits on its MSHR; when that refill
-  // fails, the line is recorded for the walker's retry, which takes the error and clears it.
-  // Walks are never abandoned (a stale walk still completes), so every record is consumed.
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      ptw_wait_q <= '0;
-      ptw_err_q  <= '0;
-    end else begin
-      for (int m = 0; m < DcacheMshrs; m++) begin
-        if (refill_valid && (refill_mshr == dc_mshr_id_t'(m))) begin
-          ptw_wait_q[m] <= 1'b0;
-          if (refill_err && ptw_wait_q[m]) begin
-            ptw_err_q[m] <= 1'b1;
-          end
-        end
-        for (int p = 0; p < P; p++) begin
-          if (s1_ptw[p] && lk_valid[p] && lk_ok[p] && !s1_kill[p] &&
-              (lk_mshr[p] == dc_mshr_id_t'(m))) begin
-            ptw_wait_q[m] <= 1'b1;
-          end
-          if (s1_err_hit[p][m] && !s1_kill[p]) begin
-            ptw_err_q[m] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int m = 0; m < DcacheMshrs; m++) begin
-      if (refill_valid && refill_err && (refill_mshr == dc_mshr_id_t'(m))) begin
-        ptw_err_line_q[m] <= fill_line;
-      end
-    end
-  end
+  wh_dcache_load u_load (
+      .clk_i          (clk_i),
+      .rst_i          (rst_i),
+      .ld0_i          (ld0_i),
+      .ld1_i          (ld1_i),
+      .ptw_i          (ptw_i),
+      .ptw_hold_i     (ptw_hold),
+      .pf_pipe_i      (pf_pipe),
+      .pf_paddr_i     (pf_paddr),
+      .pf_take_o      (pf_take),
+      .pipe_busy_o    (pipe_busy),
+      .pf_s1_i        (pf_s1),
+      .pf_resp_i      (pf_resp),
+      .tag_we_i       (tag_we),
+      .tag_wset_i     (tag_wset),
+      .tag_wdata_i    (tag_wdata),
+      .conflict_o     (conflict),
+      .valid_i        (valid_q),
+      .ins_busy_i     (ins_busy),
+      .st_bank_busy_i (st_bank_busy),
+      .st_hz_valid_i  (st_hz_valid),
+      .st_hz_line_i   (st_hz_line),
+      .s1_valid_o     (s1_valid),
+      .s1_paddr_o     (s1_paddr),
+      .s1_src_o       (s1_src),
+      .s1_early_nack_o(s1_early_nack),
+      .s1_hit_o       (s1_hit),
+      .s1_way_o       (s1_way),
+      .s1_read_o      (s1_read),
+      .s1_ptw_o       (s1_ptw),
+      .lk_valid_o     (lk_valid[P-1:0]),
+      .lk_line_o      (lk_line[P-1:0]),
+      .lk_ok_i        (lk_ok[P-1:0]),
+      .lk_full_i      (lk_full[P-1:0]),
+      .lk_mshr_i      (lk_mshr[P-1:0]),
+      .bank_rdata_i   (bank_rdata),
+      .refill_valid_i (refill_valid),
+      .refill_mshr_i  (refill_mshr),
+      .refill_err_i   (refill_err),
+      .fill_line_i    (fill_line),
+      .ptw_bus_err_o  (ptw_bus_err)
+  );
 
   // Imprecise errors: a refill that failed while its MSHR held the bytes of committed stores
   // (those stores are lost; the record takes the first one's address), a write-back with a
@@ -572,56 +405,30 @@ module wh_dcache
   );
 
   // ---------------------------------------------------------------------------------------
-  // Data banks. Owner per cycle: the install engine (all banks), else the store port (the
-  // banks it reserved: one read, one write), else load pipe 0, else load pipe 1. The
-  // multiplexer selects use registered state only; a pipe whose bank is taken is refused.
+  // Data banks (owner per cycle: install engine, store port, load pipe 0, load pipe 1)
   // ---------------------------------------------------------------------------------------
-  for (genvar b = 0; b < DcBanks; b++) begin : gen_bank
-    logic st_owns;
-    logic st_writes;
-    logic p0_owns;
-    logic p1_owns;
-
-    assign st_owns = st_bank_busy[b];
-    assign st_writes = st_bank_we && (st_bank_wr == dc_bank_t'(b));
-    assign p0_owns   = s1_valid[0] && !pf_s1[0] &&
-                       (s1_paddr[0][DcWordBits+:DcBankBits] == dc_bank_t'(b));
-    assign p1_owns   = s1_valid[1] && !pf_s1[1] &&
-                       (s1_paddr[1][DcWordBits+:DcBankBits] == dc_bank_t'(b));
-
-    always_comb begin
-      bank_we[b]    = 1'b0;
-      bank_wdata[b] = st_bank_wdata;
-      if (ins_busy) begin
-        bank_en[b]    = 1'b1;
-        bank_we[b]    = ins_bank_we;
-        bank_addr[b]  = {ins_set, ins_way};
-        bank_wdata[b] = fill_data[64*b+:64];
-      end else if (st_owns) begin
-        bank_en[b]   = st_writes || (st_bank_re && (st_bank_rd == dc_bank_t'(b)));
-        bank_we[b]   = st_writes;
-        bank_addr[b] = st_writes ? st_bank_waddr : st_bank_raddr;
-      end else if (p0_owns) begin
-        bank_en[b]   = s1_read[0] || (p1_owns && s1_read[1]);
-        bank_addr[b] = {s1_paddr[0][DcOffsetBits+:DcIndexBits], s1_way[0]};
-      end else begin
-        bank_en[b]   = p1_owns && s1_read[1];
-        bank_addr[b] = {s1_paddr[1][DcOffsetBits+:DcIndexBits], s1_way[1]};
-      end
-    end
-
-    wh_ram_1p #(
-        .Width(64),
-        .Depth(DcBankDepth)
-    ) u_bank (
-        .clk_i  (clk_i),
-        .en_i   (bank_en[b]),
-        .we_i   (bank_we[b]),
-        .addr_i (bank_addr[b]),
-        .wdata_i(bank_wdata[b]),
-        .rdata_o(bank_rdata[b])
-    );
-  end
+  wh_dcache_banks u_banks (
+      .clk_i          (clk_i),
+      .ins_busy_i     (ins_busy),
+      .ins_bank_we_i  (ins_bank_we),
+      .ins_set_i      (ins_set),
+      .ins_way_i      (ins_way),
+      .fill_data_i    (fill_data),
+      .st_bank_busy_i (st_bank_busy),
+      .st_bank_re_i   (st_bank_re),
+      .st_bank_rd_i   (st_bank_rd),
+      .st_bank_raddr_i(st_bank_raddr),
+      .st_bank_we_i   (st_bank_we),
+      .st_bank_wr_i   (st_bank_wr),
+      .st_bank_waddr_i(st_bank_waddr),
+      .st_bank_wdata_i(st_bank_wdata),
+      .s1_valid_i     (s1_valid),
+      .s1_pf_i        (pf_s1),
+      .s1_paddr_i     (s1_paddr),
+      .s1_way_i       (s1_way),
+      .s1_read_i      (s1_read),
+      .bank_rdata_o   (bank_rdata)
+  );
 
   // ---------------------------------------------------------------------------------------
   // MSHRs and write-back buffer
@@ -796,43 +603,36 @@ module wh_dcache
       .evict_line_o   (evict_line)
   );
 
-  assign tag_wset      = ins_set;
+  assign tag_wset     = ins_set;
 
   // The store port answers OP_FENCE_I in the cycle the clean completes.
-  assign clean_o.done  = clean_req && clean_done;
+  assign clean_o.done = clean_req && clean_done;
 
   // ---------------------------------------------------------------------------------------
   // AR stage: one registered request, device access first
   // ---------------------------------------------------------------------------------------
-  assign ar_load       = !ar_valid_q || mem_o.ar_ready;
-  assign dev_ar_taken  = ar_load && dev_ar_valid;
-  assign mshr_ar_taken = ar_load && !dev_ar_valid && mshr_ar_valid;
-
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      ar_valid_q <= 1'b0;
-    end else if (ar_load) begin
-      ar_valid_q <= dev_ar_valid || mshr_ar_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (dev_ar_taken) begin
-      ar_addr_q      <= dev_paddr;
-      ar_len_q       <= 8'd0;
-      ar_size_q      <= {1'b0, dev_size};
-      ar_cacheable_q <= 1'b0;
-      ar_tag_q       <= DcDeviceTag;
-      ar_priv_q      <= st_dev_priv;
-    end else if (mshr_ar_taken) begin
-      ar_addr_q      <= {mshr_ar_line, {DcOffsetBits{1'b0}}};
-      ar_len_q       <= DcLineLen;
-      ar_size_q      <= DcLineSize;
-      ar_cacheable_q <= 1'b1;
-      ar_tag_q       <= 4'(mshr_ar_id);
-      ar_priv_q      <= mshr_ar_priv;
-    end
-  end
+  wh_dcache_ar u_ar (
+      .clk_i          (clk_i),
+      .rst_i          (rst_i),
+      .dev_ar_valid_i (dev_ar_valid),
+      .dev_paddr_i    (dev_paddr),
+      .dev_size_i     (dev_size),
+      .dev_priv_i     (st_dev_priv),
+      .dev_ar_taken_o (dev_ar_taken),
+      .mshr_ar_valid_i(mshr_ar_valid),
+      .mshr_ar_line_i (mshr_ar_line),
+      .mshr_ar_id_i   (mshr_ar_id),
+      .mshr_ar_priv_i (mshr_ar_priv),
+      .mshr_ar_taken_o(mshr_ar_taken),
+      .ar_ready_i     (mem_o.ar_ready),
+      .ar_valid_o     (ar_valid_q),
+      .ar_addr_o      (ar_addr_q),
+      .ar_len_o       (ar_len_q),
+      .ar_size_o      (ar_size_q),
+      .ar_cacheable_o (ar_cacheable_q),
+      .ar_tag_o       (ar_tag_q),
+      .ar_priv_o      (ar_priv_q)
+  );
 
   assign mem_o.ar_valid     = ar_valid_q;
   assign mem_o.ar_addr      = ar_addr_q;
@@ -871,7 +671,7 @@ module wh_dcache
     perf_o.inc[EV_DC_PREFETCH_HIT] = 3'(pf_ev_useful[0]) + 3'(pf_ev_useful[1]);
     // Walker reads answered with a bus error (the precise faults of loads and stores are
     // counted by the load-store unit, the imprecise ones by the bus interface)
-    perf_o.inc[EV_BUS_ERROR] = 3'(ptw_i.resp_valid && ptw_i.resp_err);
+    perf_o.inc[EV_BUS_ERROR] = 3'(ptw_bus_err);
   end
 
   // Only the privilege of loads and stores is used here.
@@ -881,12 +681,5 @@ module wh_dcache
                          ctrl_i.sfence_vaddr, ctrl_i.sfence_use_asid, ctrl_i.sfence_asid,
                          ctrl_i.pmp_cfg, ctrl_i.pmp_addr, ctrl_i.menvcfg, ctrl_i.senvcfg};
 
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      ptw_refused_q <= '0;
-    end else begin
-      ptw_refused_q <= {ptw_refused_q[0], ptw_refused};
-    end
-  end
 
 endmodule
