@@ -167,10 +167,6 @@ module wh_dcache_store
   logic                           w_valid_q;
   word_addr_t                     w_word_q;
   dc_way_t                        w_way_q;
-  logic          [          63:0] w_wdata_q;
-  logic          [           7:0] w_mask_q;
-  logic                           w_fwd_q;  // old word from the write of the cycle before
-  logic          [          63:0] last_word_q;  // word written by W in the cycle before
   // Merge of store bytes into an MSHR, one cycle after the lookup
   logic                           mg_valid_q;
   dc_mshr_id_t                    mg_mshr_q;
@@ -216,23 +212,21 @@ module wh_dcache_store
   logic                           amo_writes;
   logic          [          63:0] amo_result;
   logic          [          63:0] mask_bits;
-  logic          [          63:0] w_mask_bits;
   logic                           resv_set;
   logic                           resv_clr;
   // L stage
   logic                           l_go;  // L looks up this cycle
-  logic                           l_fwd;  // L's word is the one W writes: forwarded, not read
   logic                           l_read;  // L needs the old word from its bank
   logic                           l_stall;  // that bank is written by W: read the tag again
   logic                           l_hit;
   logic                           l_miss;
   logic                           l_park;  // a miss without an MSHR
   logic                           l_merge;  // a miss merged into or allocated an MSHR
-  logic                           l_to_w;
   logic                           s_lookup;  // the serial engine looks up this cycle
   logic                           s_merge;
-  logic          [          63:0] w_old;
   logic          [          63:0] w_merged;
+  logic          [           1:0] l_hz_valid;
+  dc_line_addr_t [           1:0] l_hz_line;
 
   assign is_store   = (op_q == OP_STORE);
   assign is_sc      = (op_q == OP_SC);
@@ -245,8 +239,7 @@ module wh_dcache_store
 
   always_comb begin
     for (int i = 0; i < 8; i++) begin
-      mask_bits[8*i+:8]   = {8{mask_q[i]}};
-      w_mask_bits[8*i+:8] = {8{w_mask_q[i]}};
+      mask_bits[8*i+:8] = {8{mask_q[i]}};
     end
   end
 
@@ -322,68 +315,47 @@ module wh_dcache_store
   // (the merged word is forwarded); when W writes another word of the same bank, L reads its
   // tag again and looks up in the next cycle, when W is empty.
   // ---------------------------------------------------------------------------------------
-  assign l_go = l_valid_q && !l_reread_q && (state_q == ST_IDLE);
-  assign l_fwd = w_valid_q && (l_paddr_q[PAddrWidth-1:DcWordBits] == w_word_q);
-  assign l_read = !(&l_mask_q) && !l_fwd;
-  assign l_stall = l_go && l_read && w_valid_q &&
-                   (l_paddr_q[DcWordBits+:DcBankBits] == w_word_q[DcBankBits-1:0]);
-  assign l_hit = l_go && !l_stall && hit;
-  assign l_miss = l_go && !l_stall && !hit;
-  assign l_park = l_miss && lk_full_i;
-  assign l_merge = l_miss && lk_ok_i;
-  assign l_to_w = l_hit;
-
-  // W: the merged word, from the bank read in L or the word W wrote in the cycle before
-  assign w_old = w_fwd_q ? last_word_q : bank_rdata_i[w_word_q[DcBankBits-1:0]];
-  assign w_merged = (w_old & ~w_mask_bits) | (w_wdata_q & w_mask_bits);
+  wh_dcache_store_pipe u_pipe (
+      .clk_i        (clk_i),
+      .rst_i        (rst_i),
+      .accept_i     (accept_fast),
+      .req_paddr_i  (st_i.req_paddr),
+      .req_wdata_i  (st_i.req_wdata),
+      .req_mask_i   (st_i.req_mask),
+      .req_priv_i   (st_i.req_priv),
+      .serial_idle_i(state_q == ST_IDLE),
+      .ins_block_i  (ins_block_i),
+      .hit_i        (hit),
+      .hit_way_i    (hit_way),
+      .lk_ok_i      (lk_ok_i),
+      .lk_full_i    (lk_full_i),
+      .l_valid_o    (l_valid_q),
+      .l_reread_o   (l_reread_q),
+      .l_paddr_o    (l_paddr_q),
+      .l_wdata_o    (l_wdata_q),
+      .l_mask_o     (l_mask_q),
+      .l_priv_o     (l_priv_q),
+      .l_go_o       (l_go),
+      .l_read_o     (l_read),
+      .l_stall_o    (l_stall),
+      .l_hit_o      (l_hit),
+      .l_miss_o     (l_miss),
+      .l_park_o     (l_park),
+      .l_merge_o    (l_merge),
+      .bank_rdata_i (bank_rdata_i),
+      .w_valid_o    (w_valid_q),
+      .w_word_o     (w_word_q),
+      .w_way_o      (w_way_q),
+      .w_merged_o   (w_merged),
+      .hz_valid_o   (l_hz_valid),
+      .hz_line_o    (l_hz_line)
+  );
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
-      l_valid_q  <= 1'b0;
-      l_reread_q <= 1'b0;
-      w_valid_q  <= 1'b0;
       mg_valid_q <= 1'b0;
     end else begin
-      if (accept_fast) begin
-        l_valid_q  <= 1'b1;
-        // Behind a store that parks, the tag read of this cycle is not used
-        l_reread_q <= l_park;
-      end else if (l_go && !l_stall) begin
-        l_valid_q  <= 1'b0;
-        l_reread_q <= 1'b0;
-      end else if (l_stall || l_park) begin
-        l_reread_q <= 1'b1;
-      end else if (l_valid_q && l_reread_q && (state_q == ST_IDLE) && !ins_block_i) begin
-        l_reread_q <= 1'b0;
-      end
-      if (l_park) begin
-        // The parked store leaves L for the serial engine; L holds the store behind it.
-        l_valid_q <= accept_fast;
-      end
-      w_valid_q  <= l_to_w;
       mg_valid_q <= l_merge || s_merge || z_merge;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (accept_fast) begin
-      l_paddr_q <= st_i.req_paddr;
-      l_wdata_q <= st_i.req_wdata;
-      l_mask_q  <= st_i.req_mask;
-      l_priv_q  <= st_i.req_priv;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (l_to_w) begin
-      w_word_q  <= l_paddr_q[PAddrWidth-1:DcWordBits];
-      w_way_q   <= hit_way;
-      w_wdata_q <= l_wdata_q;
-      w_mask_q  <= l_mask_q;
-      w_fwd_q   <= l_fwd;
-    end
-    if (w_valid_q) begin
-      last_word_q <= w_merged;
     end
   end
 
@@ -411,10 +383,8 @@ module wh_dcache_store
   assign merge_mask_o = mg_mask_q;
 
   // Answered stores not yet in the arrays
-  assign hz_valid_o[0] = l_valid_q;
-  assign hz_line_o[0] = l_paddr_q[PAddrWidth-1:DcOffsetBits];
-  assign hz_valid_o[1] = w_valid_q;
-  assign hz_line_o[1] = w_word_q[WordAddrBits-1:DcBankBits];
+  assign hz_valid_o[1:0] = l_hz_valid;
+  assign hz_line_o[1:0] = l_hz_line;
   assign hz_valid_o[2] = quiet_q && (state_q != ST_IDLE);
   assign hz_line_o[2] = paddr_q[PAddrWidth-1:DcOffsetBits];
 
