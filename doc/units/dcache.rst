@@ -283,6 +283,17 @@ Counting
   prefetch MSHR still counts as a miss), ``EV_AXI_READ_BEAT`` / 4 counts every line read, and
   ``EV_MSHR_FULL`` shows the MSHRs kept busy.
 
+Timing
+  Every input that moves a stream is a flop of the prefetcher: the pipes' use and the taken
+  offer of the previous cycle, the registered lookups, the MSHR file's room (from its state)
+  and the privilege. The load request of the cycle only selects the pipe's input and
+  reaches ``pf_take``, which is registered. Yosys with ABC mapping the prefetcher alone onto
+  the ASAP7 RVT slow-corner cells (``abc -D 2500``, no wire load; an estimate, not the flow's
+  synthesis) gives a longest path of 24 cells, 1,594 ps, from the next-request position of a
+  stream through the issue choice and the rewinds to its next value; the same mapping of the
+  previous prefetcher gave 1,367 ps inside the module, to which the load request's arrival at
+  the end of the address stage was added.
+
 Write-back buffer
 -----------------
 
