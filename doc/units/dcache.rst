@@ -35,8 +35,8 @@ Modules
   capture.
 ``wh_dcache_prefetch``
   Stream prefetcher: four streams (two at bringup-min), trained by load misses and moved by
-  loads and stores (from registered copies of the lookups), prefetch requests offered on a
-  load pipe chosen from registered state.
+  loads and stores (from registered copies of the lookups), prefetch requests offered from
+  registered state to both load pipes, taken by an idle one.
 ``wh_dcache_wbb``
   Write-back buffer and the AW/W/B engine, shared with device writes.
 ``wh_dcache_store``
@@ -246,15 +246,16 @@ Page end
 Issue and lookup
   A prefetch (of the stream whose turn it is) is offered only while the MSHR file has room
   for it (``room_o``: an MSHR free; two within 64 cycles of a store-port miss or of a demand
-  miss refused for want of an MSHR, or while a store waits for one). The offer and its pipe
-  are decided from registered state only, so the load requests of the cycle (which arrive at
-  the end of the address stage, after the adder, the TLB, PMP and the branch kill) reach no
-  prefetcher state: in T the prefetcher offers the line on load pipe 1 if pipe 1 had no
-  demand load or walker read in T-1, else on pipe 0 if pipe 0 had none, else on pipe 1. A
-  demand load or walker read of T takes the pipe instead (load port, then walker, then
-  prefetch); ``wh_dcache_load`` reports which offer took its pipe (``pf_take``), and the
-  prefetcher, having advanced its stream at the offer, sees the loss from a flop in T+1 and
-  rewinds the stream to that line. A prefetch reads no data bank, owns no bank and takes part
+  miss refused for want of an MSHR, or while a store waits for one). The offer is decided
+  from registered state only, so the load requests of the cycle (which arrive at the end of
+  the address stage, after the adder, the TLB, PMP and the branch kill) reach no prefetcher
+  state: in T the prefetcher offers the line to both load pipes. Each pipe takes it when
+  neither its load port nor the walker wants that pipe (load port, then walker, then
+  prefetch); a pipe's take is two gates after those requests and goes only into the pipe's
+  request and a flop of the prefetcher (``pf_take``). The prefetcher advances its stream at
+  the offer, sees from that flop in T+1 whether any pipe took the line, and rewinds the stream
+  to it if none did. When both pipes take it, the second lookup merges into the MSHR the first
+  allocates. A prefetch reads no data bank, owns no bank and takes part
   in no bank-conflict check (its address names word 0 of the line). The pipe treats it as a
   load otherwise: T+1 tag compare; a hit drops it, a miss merges into a live MSHR (dropped)
   or allocates one. Near such misses (``pf_keep``) the MSHR file lets a
@@ -284,12 +285,12 @@ Counting
   ``EV_MSHR_FULL`` shows the MSHRs kept busy.
 
 Timing
-  Every input that moves a stream is a flop of the prefetcher: the pipes' use and the taken
-  offer of the previous cycle, the registered lookups, the MSHR file's room (from its state)
+  Every input that moves a stream is a flop of the prefetcher: the taken offer of the
+  previous cycle, the registered lookups, the MSHR file's room (from its state)
   and the privilege. The load request of the cycle only selects the pipe's input and
   reaches ``pf_take``, which is registered. Yosys with ABC mapping the prefetcher alone onto
   the ASAP7 RVT slow-corner cells (``abc -D 2500``, no wire load; an estimate, not the flow's
-  synthesis) gives a longest path of 24 cells, 1,594 ps, from the next-request position of a
+  synthesis) gives a longest path of 15 cells, 1,665 ps, from the next-request position of a
   stream through the issue choice and the rewinds to its next value; the same mapping of the
   previous prefetcher gave 1,367 ps inside the module, to which the load request's arrival at
   the end of the address stage was added.

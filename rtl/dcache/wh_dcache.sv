@@ -197,7 +197,6 @@ module wh_dcache
   // Stream prefetcher
   logic          [              P-1:0]                 pf_pipe;
   logic          [              P-1:0]                 pf_take;
-  logic          [              P-1:0]                 pipe_busy;
   paddr_t                                              pf_paddr;
   logic          [              P-1:0]                 pf_s1;
   logic          [              P-1:0]                 pf_resp;
@@ -245,7 +244,6 @@ module wh_dcache
       .pf_pipe_i      (pf_pipe),
       .pf_paddr_i     (pf_paddr),
       .pf_take_o      (pf_take),
-      .pipe_busy_o    (pipe_busy),
       .pf_s1_i        (pf_s1),
       .pf_resp_i      (pf_resp),
       .tag_we_i       (tag_we),
@@ -511,7 +509,6 @@ module wh_dcache
   ) u_prefetch (
       .clk_i      (clk_i),
       .rst_i      (rst_i),
-      .pipe_busy_i(pipe_busy),
       .room_i     (mshr_room),
       .cross_ok_i (ctrl_i.ld_st_priv == PRIV_M),
       .pf_pipe_o  (pf_pipe),

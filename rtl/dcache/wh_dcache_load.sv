@@ -3,8 +3,9 @@
 // ports, and the walkers' refill-error records.
 // Mapping, cycle T: load port p takes pipe p; the walker takes pipe 1 when load port 1 is
 // idle, else pipe 0 when load port 0 is idle, else it is refused (answered nack in T+2); a
-// prefetch offered on a pipe (pf_pipe_i, from the prefetcher's registered state) takes it
-// only when neither wants it (pf_take_o). Pipe 1 is refused when both pipes read different
+// prefetch offered to the pipes (pf_pipe_i, from the prefetcher's registered state) takes
+// each pipe that neither its load port nor the walker wants (pf_take_o, which the prefetcher
+// only registers). Pipe 1 is refused when both pipes read different
 // words of one bank, both pipes when the install engine writes the tags in T.
 // Lookup, T+1: hit, miss into an MSHR (lk_valid_o to the MSHR file, answered by lk_ok_i,
 // lk_full_i, lk_mshr_i in the same cycle), or nack (bank taken by the store port or the
@@ -27,7 +28,6 @@ module wh_dcache_load
     input logic [DcLoadPipes-1:0] pf_pipe_i,
     input paddr_t pf_paddr_i,
     output logic [DcLoadPipes-1:0] pf_take_o,
-    output logic [DcLoadPipes-1:0] pipe_busy_o,  // demand or walker
     input logic [DcLoadPipes-1:0] pf_s1_i,
     input logic [DcLoadPipes-1:0] pf_resp_i,
     // Tag copy writes of the install engine
@@ -73,6 +73,7 @@ module wh_dcache_load
     $error("wh_dcache_load: the port mapping is written for two load pipes");
   end
 
+  logic [P-1:0] pipe_busy;  // a demand load or walker read wants the pipe
   logic [P-1:0] pipe_req;
   paddr_t [P-1:0] pipe_paddr;
   logic [P-1:0] pipe_src;  // 1: the request is not a demand load
@@ -110,20 +111,20 @@ module wh_dcache_load
   // Pipe priority: the load port, then the walker, then the prefetch offered from the
   // prefetcher's registered state; an offer that finds its pipe taken is lost, which the
   // prefetcher learns from pf_take_o in the next cycle.
-  assign pipe_busy_o[0] = ld0_i.req_valid || ptw_on0;
-  assign pipe_busy_o[1] = ld1_i.req_valid || ptw_on1;
-  assign pf_take_o = pf_pipe_i & ~pipe_busy_o;
-  assign pipe_req[0] = pipe_busy_o[0] || pf_pipe_i[0];
+  assign pipe_busy[0] = ld0_i.req_valid || ptw_on0;
+  assign pipe_busy[1] = ld1_i.req_valid || ptw_on1;
+  assign pf_take_o = pf_pipe_i & ~pipe_busy;
+  assign pipe_req[0] = pipe_busy[0] || pf_pipe_i[0];
   assign pipe_paddr[0] = ld0_i.req_valid ? ld0_i.req_paddr :
                          (ptw_on0 ? ptw_i.req_paddr : pf_paddr_i);
   assign pipe_src[0] = !ld0_i.req_valid;
-  assign pipe_req[1] = pipe_busy_o[1] || pf_pipe_i[1];
+  assign pipe_req[1] = pipe_busy[1] || pf_pipe_i[1];
   assign pipe_paddr[1] = ld1_i.req_valid ? ld1_i.req_paddr :
                          (ptw_on1 ? ptw_i.req_paddr : pf_paddr_i);
   assign pipe_src[1] = !ld1_i.req_valid;
 
   // Same bank, different 8-byte word, between two reads that need data (a prefetch needs none)
-  assign conflict_o = pipe_busy_o[0] && pipe_busy_o[1] &&
+  assign conflict_o = pipe_busy[0] && pipe_busy[1] &&
       (pipe_paddr[0][DcWordBits+:DcBankBits] == pipe_paddr[1][DcWordBits+:DcBankBits]) &&
       (pipe_paddr[0][PAddrWidth-1:DcWordBits] != pipe_paddr[1][PAddrWidth-1:DcWordBits]);
 

@@ -9,12 +9,13 @@
 // it forward. Store misses start no stream (write validate, wh_dcache_mshr). Each stream asks
 // for the lines up to Distance beyond its furthest demand line, never past its page, the
 // streams in turn, one offer a cycle while the MSHR file has room (room_i).
-// Offer, cycle T, from registered state only: pipe 1 if it was free in T-1, else pipe 0 if it
-// was, else pipe 1 (pf_pipe_o). A demand load or walker read of T takes the pipe instead
-// (pf_take_i clear); T+1 sees the loss from flops and rewinds the stream to that line. Taken:
-// T+1 looked up like a load (no data bank read); a hit or a live MSHR drops it, a miss
-// allocates an MSHR (one stays for demand misses); the outcome, registered, rewinds a refused
-// prefetch in T+2. pf_resp_o marks the pipe's T+2 response, which goes to no port.
+// Offer, cycle T, from registered state only: the line is offered to every load pipe
+// (pf_pipe_o); each pipe takes it when no demand load or walker read of its own wants it
+// (pf_take_i, registered here only). T+1 sees from flops whether some pipe took it, and
+// rewinds the stream to that line if none did. Taken: T+1 looked up like a load (no data bank
+// read; a second pipe that took it merges into the first's MSHR); a hit or a live MSHR drops
+// it, a miss allocates an MSHR (one stays for demand misses); the outcome, registered,
+// rewinds a refused prefetch in T+2. pf_resp_o marks the pipes' T+2 responses (to no port).
 // Events (ev_*, T+2, also kept in two counters the unit bench reads): prefetches that
 // allocated an MSHR, and demand accesses that reached a line a stream had requested.
 module wh_dcache_prefetch
@@ -26,8 +27,6 @@ module wh_dcache_prefetch
 ) (
     input  logic                            clk_i,
     input  logic                            rst_i,
-    // Pipe use in T: a demand load or walker read holds pipe p (registered here only)
-    input  logic          [DcLoadPipes-1:0] pipe_busy_i,
     input  logic                            room_i,       // a prefetch may allocate an MSHR
     input  logic                            cross_ok_i,   // untranslated: pages run on
     // Prefetch offer in T, and whether it took its pipe (registered here only)
@@ -137,7 +136,6 @@ module wh_dcache_prefetch
   logic          [         P-1:0]              lk_ok_q;
   logic          [         P-1:0]              lk_alloc_q;
   // Prefetch in the pipes: the offer (T), the lookup (T+1), the registered outcome (T+2)
-  logic          [         P-1:0]              pipe_busy_q;
   logic                                        offer;
   logic                                        offered_q;
   pos_t                                        off_pos_q;
@@ -327,11 +325,11 @@ module wh_dcache_prefetch
     end
   end
 
-  // The pipe is chosen from its use in the previous cycle: a demand load or walker read of
-  // this cycle wins the pipe in wh_dcache, and the offer is then lost (pf_lost in T+1).
+  // The line is offered to every pipe; each pipe takes it when no demand load or walker read
+  // of its own wants it (wh_dcache_load), so no pipe's take depends on another pipe's
+  // request, and the outcome reaches the prefetcher only through flops (pf_lost in T+1).
   assign offer = any_cand;
-  assign pf_pipe_o[1] = offer && (!pipe_busy_q[1] || pipe_busy_q[0]);
-  assign pf_pipe_o[0] = offer && pipe_busy_q[1] && !pipe_busy_q[0];
+  assign pf_pipe_o = {P{offer}};
   assign pf_idx = st_desc_q[pick] ? ~st_next_q[pick][IdxBits-1:0] : st_next_q[pick][IdxBits-1:0];
   // A prefetch reads no data bank and takes part in no bank-conflict check: word 0.
   assign pf_bank = '0;
@@ -340,16 +338,10 @@ module wh_dcache_prefetch
   // T+1: an offer that did not take its pipe; T+2: the registered lookup outcome, dropped
   // (hit or merged), allocated, or refused (retry)
   assign pf_lost = offered_q && !(|pf_s1_q);
-  always_comb begin
-    pf_retry = 1'b0;
-    issued   = 1'b0;
-    for (int p = 0; p < P; p++) begin
-      if (pf_s2_q[p]) begin
-        pf_retry = !s1_hit_q[p] && !lk_ok_q[p];
-        issued   = lk_alloc_q[p];
-      end
-    end
-  end
+  // When both pipes took the offer, the second lookup of the line merges into the MSHR the
+  // first allocated: the prefetch is refused only when no pipe found or allocated the line.
+  assign pf_retry = (|pf_s2_q) && !(|(pf_s2_q & (s1_hit_q | lk_ok_q)));
+  assign issued = |(pf_s2_q & lk_alloc_q);
 
   // Stream next state: the demand advance, the issue, the retry, then a new stream
   always_comb begin
@@ -394,18 +386,16 @@ module wh_dcache_prefetch
       victim_q      <= '0;
       st_spawned_q  <= '0;
       rr_q          <= '0;
-      pipe_busy_q   <= '0;
       offered_q     <= 1'b0;
       pf_s1_q       <= '0;
       pf_s2_q       <= '0;
     end else begin
-      st_valid_q  <= st_valid_d;
-      st_next_q   <= st_next_d;
-      st_dem_q    <= st_dem_d;
-      pipe_busy_q <= pipe_busy_i;
-      offered_q   <= offer;
-      pf_s1_q     <= pf_pipe_o & pf_take_i;
-      pf_s2_q     <= pf_s1_q;
+      st_valid_q <= st_valid_d;
+      st_next_q  <= st_next_d;
+      st_dem_q   <= st_dem_d;
+      offered_q  <= offer;
+      pf_s1_q    <= pf_pipe_o & pf_take_i;
+      pf_s2_q    <= pf_s1_q;
       if (new_valid) begin
         victim_q <= new_slot + 1'b1;
       end

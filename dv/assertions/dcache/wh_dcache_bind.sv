@@ -34,7 +34,7 @@ bind wh_dcache wh_dcache_chk i_dcache_chk (
     .st_state     (u_store.state_q),
     .pf_pipe      (pf_pipe),
     .pf_take      (pf_take),
-    .pipe_busy    (pipe_busy),
+    .pipe_busy    (u_load.pipe_busy),
     .pf_s1        (pf_s1),
     .s1_read      (s1_read)
 );

@@ -6,8 +6,8 @@
 // refill read (AR of an MSHR tag) is never sent for a line that a write-back entry holds
 // until its B response, and a write-back burst (AW) is never sent for a line whose refill is
 // in flight. Store pipeline: its bank read and write never share a bank; store bytes merge
-// only into a live MSHR. Prefetch: offered on one pipe at most, it takes the pipe only when
-// no demand load or walker read wants it, and its lookup reads no data bank.
+// only into a live MSHR. Prefetch: offered to every pipe or none, it takes a pipe only when
+// no demand load or walker read wants that pipe, and its lookup reads no data bank.
 module wh_dcache_chk
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -137,8 +137,8 @@ module wh_dcache_chk
   assert property (@(posedge clk_i) disable iff (rst_i)
     mg_valid |-> (mshr_state[mg_mshr] != MshrFree));
 
-  DcPrefetchOneOffer_A :
-  assert property (@(posedge clk_i) disable iff (rst_i) $onehot0(pf_pipe));
+  DcPrefetchAllPipes_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) (pf_pipe == '0) || (&pf_pipe));
   DcPrefetchTakesFree_A :
   assert property (@(posedge clk_i) disable iff (rst_i) (pf_take & ~(pf_pipe & ~pipe_busy)) == '0);
   DcPrefetchNoData_A :
