@@ -40,9 +40,13 @@ Modules
 ``wh_dcache_wbb``
   Write-back buffer and the AW/W/B engine, shared with device writes.
 ``wh_dcache_store``
-  Store port: the store pipeline (committed stores one a cycle, read-modify-write, misses
-  into the MSHRs) and the serial engine (AMO, LR/SC reservation, walker A/D updates, device
-  loads and stores, FENCE.I clean, a store parked for want of an MSHR).
+  Store port: acceptance, the tag compare, the bank reservations, and the serial engine
+  (AMO, LR/SC reservation, walker A/D updates, device loads and stores, FENCE.I clean,
+  cache-block operations, a store parked for want of an MSHR).
+``wh_dcache_store_pipe``
+  The store pipeline of the store port: committed stores one a cycle through L (lookup, old
+  word read, miss into an MSHR) and W (merged word and dirty bit written), forwarding of the
+  word W writes, the lines of answered stores not yet written.
 ``wh_dcache_amo``
   The AMO arithmetic on one 8-byte word.
 ``wh_dcache_pkg``
@@ -530,7 +534,9 @@ zeros in memory after a flush.
 The bound checker (``dv/assertions/dcache``, in the unit bench and at the top level) holds
 the bus handshakes, the one-hot load responses and unique MSHR lines, and the refill hazard
 both ways: no refill read (AR of an MSHR tag) while a write-back entry holds its line until
-the B response, and no write-back burst (AW) for a line whose refill beats are in flight.
+the B response, and no write-back burst (AW) for a line whose refill beats are in flight. It
+also holds the prefetch offer: to every pipe or none, taken only by a pipe that no demand
+load or walker read wants, and never reading a data bank.
 Reads and writes of one line by different clients (an instruction fetch of a line the data
 cache writes back) are ordered by the bus interface unit and checked at the AXI port there.
 Measured by ``make test-dcache``, bytes per cycle:
@@ -544,20 +550,20 @@ Measured by ``make test-dcache``, bytes per cycle:
      - bringup-min on
      - bringup-min off
    * - Unbounded stream
-     - 4.51
      - 4.50
-     - 1.40
+     - 4.51
+     - 1.41
      - 1.39
    * - Windowed stream
-     - 4.16 (504 prefetches, 504 useful)
-     - 2.53
-     - 1.12 (506, 501)
+     - 3.95 (500 prefetches, 484 useful)
+     - 2.52
+     - 1.11 (506, 494)
      - 0.54
    * - Store stream
-     - 5.17
+     - 5.18
      - 4.92
+     - 4.68
      - 4.72
-     - 4.73
    * - 512 stores that hit, cycles
      - 513
      - 513
@@ -566,7 +572,11 @@ Measured by ``make test-dcache``, bytes per cycle:
 
 The windowed stream without the prefetcher matches the architecture's 2.5 bytes per cycle for
 32 loads in flight. With it the prefetcher takes every MSHR and the next page's stream starts
-before the demand reaches it (the bench runs in M mode). On the core (``make perf``'s runs,
+before the demand reaches it (the bench runs in M mode). Before the prefetcher took its offer and training
+from flops, the windowed stream ran at 4.16 (504, 504) at vision-host and 1.12 (506, 501) at
+bringup-min: the offer now waits a cycle to learn that its line was not taken, and the
+streams train a cycle after the lookups. With the offer on one pipe predicted idle from the
+previous cycle (a version not kept) the vision-host figure was 3.60 (454, 403). On the core (``make perf``'s runs,
 vision-host, 100-cycle memory): ``perf_stream`` (one load per line) 4.103 bytes per cycle,
 ``perf_stream_dense`` (every doubleword) 4.009, ``perf_stream2`` (two interleaved streams)
 4.058, ``perf_memset`` 4.925 (3584 dirty victims written back, no store refused for want of
@@ -587,6 +597,6 @@ Not built yet
 * Svpbmt NC pages go to the bus as device transfers (AxCACHE 0000, single beats), not as
   normal non-cacheable bufferable transfers (AxCACHE 0011): the translation reports only
   whether an access is cacheable.
-* ``wh_dcache_store`` (about 800 lines with the cache-block operations) and ``wh_dcache``
-  (about 890 lines) are past the house size for one module; the store pipeline and the
-  cache-block engine are not yet modules of their own.
+* ``wh_dcache_store`` keeps 655 lines that are neither comments nor blank (the serial engine
+  with the cache-block operations), past the house size of about 600; the cache-block engine
+  is not yet a module of its own. ``wh_dcache`` has 573 such lines.
