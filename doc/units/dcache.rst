@@ -12,8 +12,17 @@ Modules
 -------
 
 ``wh_dcache``
-  Top: load-port and page-walker mapping onto the two load pipes, data banks and their
-  arbitration, the store port's tag copy, the AR channel stage, events.
+  Top: the walkers' hold after SFENCE.VMA, the store port's tag copy, the MSHR and prefetch
+  views of the pipes, imprecise bus errors, events; it connects the modules below.
+``wh_dcache_load``
+  Load side: the load ports, the page walker and the prefetch mapped onto the two load pipes,
+  bank-conflict refusal, each pipe's lookup outcome, the responses and refill notifications
+  of the ports, the walkers' refill-error records.
+``wh_dcache_banks``
+  The eight data banks and their owner per cycle (install engine, store port, pipe 0,
+  pipe 1).
+``wh_dcache_ar``
+  The AR channel stage: one registered request, a device read before a line refill.
 ``wh_dcache_fill``
   The line-install engine with the valid, dirty and replacement state of every line, and the
   FENCE.I clean walk.
@@ -26,13 +35,18 @@ Modules
   capture.
 ``wh_dcache_prefetch``
   Stream prefetcher: four streams (two at bringup-min), trained by load misses and moved by
-  loads and stores, prefetch requests on idle load pipes.
+  loads and stores (from registered copies of the lookups), prefetch requests offered from
+  registered state to both load pipes, taken by an idle one.
 ``wh_dcache_wbb``
   Write-back buffer and the AW/W/B engine, shared with device writes.
 ``wh_dcache_store``
-  Store port: the store pipeline (committed stores one a cycle, read-modify-write, misses
-  into the MSHRs) and the serial engine (AMO, LR/SC reservation, walker A/D updates, device
-  loads and stores, FENCE.I clean, a store parked for want of an MSHR).
+  Store port: acceptance, the tag compare, the bank reservations, and the serial engine
+  (AMO, LR/SC reservation, walker A/D updates, device loads and stores, FENCE.I clean,
+  cache-block operations, a store parked for want of an MSHR).
+``wh_dcache_store_pipe``
+  The store pipeline of the store port: committed stores one a cycle through L (lookup, old
+  word read, miss into an MSHR) and W (merged word and dirty bit written), forwarding of the
+  word W writes, the lines of answered stores not yet written.
 ``wh_dcache_amo``
   The AMO arithmetic on one 8-byte word.
 ``wh_dcache_pkg``
@@ -214,7 +228,9 @@ Training and stream state
   its page continues in the next page (in its direction) on a demand miss to that page's first
   line, since the line before that miss was the stream's own. A page outside the cacheable
   region never starts a stream; the load ports carry only cacheable requests, and the region
-  is page aligned.
+  is page aligned. The lookups that train (hit, miss, line, and the MSHR file's answer) are
+  registered at the prefetcher's input and move the streams one cycle after the lookup, so
+  the tag compare and MSHR search of T+1 reach no stream state in their own cycle.
 
 Prefetch distance
   Each stream's next position is requested while it is at most ``Distance`` lines beyond its
@@ -232,19 +248,28 @@ Page end
   the demand stream finds its lines requested when it crosses the page.
 
 Issue and lookup
-  A prefetch (of the stream whose turn it is) is issued only while the MSHR file has room for
-  it (``room_o``: an MSHR free; two within 64 cycles of a store-port miss or of a demand
-  miss refused for want of an MSHR, or while a store waits for one) and the walker does not request. It takes load pipe 1 when load port 1 is idle in T, else
-  pipe 0 when load port 0 is idle; demand loads and the walker always go first. Its 8-byte
-  word is chosen in a bank the other pipe does not address, so it never causes a bank
-  conflict. The pipe treats it as a load: T+1 tag compare; a hit drops it, a miss merges into
-  a live MSHR (dropped) or allocates one. Near such misses (``pf_keep``) the MSHR file lets a
+  A prefetch (of the stream whose turn it is) is offered only while the MSHR file has room
+  for it (``room_o``: an MSHR free; two within 64 cycles of a store-port miss or of a demand
+  miss refused for want of an MSHR, or while a store waits for one). The offer is decided
+  from registered state only, so the load requests of the cycle (which arrive at the end of
+  the address stage, after the adder, the TLB, PMP and the branch kill) reach no prefetcher
+  state: in T the prefetcher offers the line to both load pipes. Each pipe takes it when
+  neither its load port nor the walker wants that pipe (load port, then walker, then
+  prefetch); a pipe's take is two gates after those requests and goes only into the pipe's
+  request and a flop of the prefetcher (``pf_take``). The prefetcher advances its stream at
+  the offer, sees from that flop in T+1 whether any pipe took the line, and rewinds the stream
+  to it if none did. When both pipes take it, the second lookup merges into the MSHR the first
+  allocates. A prefetch reads no data bank, owns no bank and takes part
+  in no bank-conflict check (its address names word 0 of the line). The pipe treats it as a
+  load otherwise: T+1 tag compare; a hit drops it, a miss merges into a live MSHR (dropped)
+  or allocates one. Near such misses (``pf_keep``) the MSHR file lets a
   prefetch allocate only while two MSHRs are available at that point of its fixed-order
   allocation, so one MSHR stays for demand misses and stores; otherwise a prefetch may take the last one (at
   120 cycles a round trip a stream needs all eight), and a demand miss to another line waits
-  for the next install. A refused prefetch (tag write in T, install engine busy,
-  no MSHR) rewinds its stream to its line, which is requested again; a request issued in the
-  cycle after it then finds its line in an MSHR and is dropped. The T+2 response goes to no
+  for the next install. The lookup's outcome is registered and acted on in T+2: a refused
+  prefetch (tag write in T, install engine busy, no MSHR) rewinds its stream to its line,
+  which is requested again; a request issued in the cycles after it then finds its line in an
+  MSHR and is dropped. The T+2 response goes to no
   port (the walker's response routing skips it), and its lookup does not count in
   ``EV_DCACHE_MISS``.
 
@@ -262,6 +287,17 @@ Counting
   bench reads. ``EV_DCACHE_MISS`` counts demand misses only (a demand load merging into a
   prefetch MSHR still counts as a miss), ``EV_AXI_READ_BEAT`` / 4 counts every line read, and
   ``EV_MSHR_FULL`` shows the MSHRs kept busy.
+
+Timing
+  Every input that moves a stream is a flop of the prefetcher: the taken offer of the
+  previous cycle, the registered lookups, the MSHR file's room (from its state)
+  and the privilege. The load request of the cycle only selects the pipe's input and
+  reaches ``pf_take``, which is registered. Yosys with ABC mapping the prefetcher alone onto
+  the ASAP7 RVT slow-corner cells (``abc -D 2500``, no wire load; an estimate, not the flow's
+  synthesis) gives a longest path of 15 cells, 1,665 ps, from the next-request position of a
+  stream through the issue choice and the rewinds to its next value; the same mapping of the
+  previous prefetcher gave 1,367 ps inside the module, to which the load request's arrival at
+  the end of the address stage was added.
 
 Write-back buffer
 -----------------
@@ -498,7 +534,9 @@ zeros in memory after a flush.
 The bound checker (``dv/assertions/dcache``, in the unit bench and at the top level) holds
 the bus handshakes, the one-hot load responses and unique MSHR lines, and the refill hazard
 both ways: no refill read (AR of an MSHR tag) while a write-back entry holds its line until
-the B response, and no write-back burst (AW) for a line whose refill beats are in flight.
+the B response, and no write-back burst (AW) for a line whose refill beats are in flight. It
+also holds the prefetch offer: to every pipe or none, taken only by a pipe that no demand
+load or walker read wants, and never reading a data bank.
 Reads and writes of one line by different clients (an instruction fetch of a line the data
 cache writes back) are ordered by the bus interface unit and checked at the AXI port there.
 Measured by ``make test-dcache``, bytes per cycle:
@@ -512,20 +550,20 @@ Measured by ``make test-dcache``, bytes per cycle:
      - bringup-min on
      - bringup-min off
    * - Unbounded stream
-     - 4.51
      - 4.50
-     - 1.40
+     - 4.51
+     - 1.41
      - 1.39
    * - Windowed stream
-     - 4.16 (504 prefetches, 504 useful)
-     - 2.53
-     - 1.12 (506, 501)
+     - 3.95 (500 prefetches, 484 useful)
+     - 2.52
+     - 1.11 (506, 494)
      - 0.54
    * - Store stream
-     - 5.17
+     - 5.18
      - 4.92
+     - 4.68
      - 4.72
-     - 4.73
    * - 512 stores that hit, cycles
      - 513
      - 513
@@ -534,7 +572,11 @@ Measured by ``make test-dcache``, bytes per cycle:
 
 The windowed stream without the prefetcher matches the architecture's 2.5 bytes per cycle for
 32 loads in flight. With it the prefetcher takes every MSHR and the next page's stream starts
-before the demand reaches it (the bench runs in M mode). On the core (``make perf``'s runs,
+before the demand reaches it (the bench runs in M mode). Before the prefetcher took its offer and training
+from flops, the windowed stream ran at 4.16 (504, 504) at vision-host and 1.12 (506, 501) at
+bringup-min: the offer now waits a cycle to learn that its line was not taken, and the
+streams train a cycle after the lookups. With the offer on one pipe predicted idle from the
+previous cycle (a version not kept) the vision-host figure was 3.60 (454, 403). On the core (``make perf``'s runs,
 vision-host, 100-cycle memory): ``perf_stream`` (one load per line) 4.103 bytes per cycle,
 ``perf_stream_dense`` (every doubleword) 4.009, ``perf_stream2`` (two interleaved streams)
 4.058, ``perf_memset`` 4.925 (3584 dirty victims written back, no store refused for want of
@@ -555,6 +597,6 @@ Not built yet
 * Svpbmt NC pages go to the bus as device transfers (AxCACHE 0000, single beats), not as
   normal non-cacheable bufferable transfers (AxCACHE 0011): the translation reports only
   whether an access is cacheable.
-* ``wh_dcache_store`` (about 800 lines with the cache-block operations) and ``wh_dcache``
-  (about 890 lines) are past the house size for one module; the store pipeline and the
-  cache-block engine are not yet modules of their own.
+* ``wh_dcache_store`` keeps 655 lines that are neither comments nor blank (the serial engine
+  with the cache-block operations), past the house size of about 600; the cache-block engine
+  is not yet a module of its own. ``wh_dcache`` has 573 such lines.

@@ -12,11 +12,11 @@ bind wh_dcache wh_dcache_chk i_dcache_chk (
     .w_valid      (mem_o.w_valid),
     .w_ready      (mem_o.w_ready),
     .w_last       (mem_o.w_last),
-    .resp_valid   (r_valid),
-    .resp_hit     (r_hit),
-    .resp_miss    (r_miss),
-    .resp_nack    (r_nack),
-    .resp_err     (r_err),
+    .resp_valid   (u_load.r_valid),
+    .resp_hit     (u_load.r_hit),
+    .resp_miss    (u_load.r_miss),
+    .resp_nack    (u_load.r_nack),
+    .resp_err     (u_load.r_err),
     .mshr_state   (u_mshr.state_q),
     .mshr_line    (u_mshr.line_q),
     .wbb_push     (wbb_push),
@@ -31,5 +31,10 @@ bind wh_dcache wh_dcache_chk i_dcache_chk (
     .st_bank_wr   (st_bank_wr),
     .mg_valid     (mg_valid),
     .mg_mshr      (mg_mshr),
-    .st_state     (u_store.state_q)
+    .st_state     (u_store.state_q),
+    .pf_pipe      (pf_pipe),
+    .pf_take      (pf_take),
+    .pipe_busy    (u_load.pipe_busy),
+    .pf_s1        (pf_s1),
+    .s1_read      (s1_read)
 );
