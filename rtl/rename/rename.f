@@ -6,5 +6,6 @@ rtl/rename/wh_rename_lookup.sv
 rtl/rename/wh_rename_hold.sv
 rtl/rename/wh_rename_group.sv
 rtl/rename/wh_rename_attach.sv
+rtl/rename/wh_rename_write.sv
 rtl/rename/wh_rename_order.sv
 rtl/rename/wh_rename.sv

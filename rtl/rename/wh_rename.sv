@@ -56,17 +56,7 @@ module wh_rename
     return r;
   endfunction
 
-  function automatic sq_idx_t sq_idx_add(sq_idx_t idx, int unsigned off);
-    int unsigned sum;
-    sum = int'(idx) + off;
-    return (sum >= SqEntries) ? SqIdxWidth'(sum - SqEntries) : SqIdxWidth'(sum);
-  endfunction
 
-  function automatic lq_idx_t lq_idx_add(lq_idx_t idx, int unsigned off);
-    int unsigned sum;
-    sum = int'(idx) + off;
-    return (sum >= LqEntries) ? LqIdxWidth'(sum - LqEntries) : LqIdxWidth'(sum);
-  endfunction
 
   // Classification bits RN1 passes to RN2.
   localparam int unsigned ClsIq = 0;  // needs an issue-queue entry
@@ -316,6 +306,15 @@ module wh_rename
     assign need_ckpt[j] = rn2_class[j][ClsCk];
   end
 
+  // Pairs across rename groups (wh_rename_attach, below)
+  logic      [DecodeWidth-1:0]      tail_pending;
+  logic      [DecodeWidth-1:0]      tail_here;
+  preg_t     [DecodeWidth-1:0]      tail_tag;
+  logic      [DecodeWidth-1:0][1:0] tail_from_head;
+  logic      [DecodeWidth-1:0]      attached;
+  logic      [            2:0]      n_attach;  // width of a performance-event increment
+  exec_uop_t [DecodeWidth-1:0]      eu;
+
   wh_rename_group i_group (
       .cand_i          (cand),
       .uop_i           (s_uop),
@@ -354,13 +353,6 @@ module wh_rename
   // ------------------------------------------------------------------------------------
   // Pairs across rename groups
   // ------------------------------------------------------------------------------------
-  logic      [DecodeWidth-1:0]      tail_pending;
-  logic      [DecodeWidth-1:0]      tail_here;
-  preg_t     [DecodeWidth-1:0]      tail_tag;
-  logic      [DecodeWidth-1:0][1:0] tail_from_head;
-  logic      [DecodeWidth-1:0]      attached;
-  logic      [            2:0]      n_attach;  // width of a performance-event increment
-  exec_uop_t [DecodeWidth-1:0]      eu;
 
   wh_rename_attach i_attach (
       .clk_i             (clk_i),
@@ -606,108 +598,47 @@ module wh_rename
   // Outputs
   // ------------------------------------------------------------------------------------
 
-  always_comb begin
-    for (int j = 0; j < DecodeWidth; j++) begin
-      eu[j].pc         = s_uop[j].pc;
-      eu[j].is_rvc     = s_uop[j].is_rvc;
-      eu[j].fu         = s_uop[j].fu;
-      eu[j].op         = s_uop[j].op;
-      eu[j].is_word    = s_uop[j].is_word;
-      eu[j].mem_size   = s_uop[j].mem_size;
-      eu[j].mem_signed = s_uop[j].mem_signed;
-      eu[j].aq         = s_uop[j].aq;
-      eu[j].rl         = s_uop[j].rl;
-      eu[j].src1_pc    = s_uop[j].src1_pc;
-      eu[j].src2_imm   = s_uop[j].src2_imm;
-      eu[j].imm        = s_uop[j].imm;
-      // CSR immediate forms: decode leaves the uimm in the rs1 field; execute takes it from
-      // imm[16:12], above the CSR address in imm[11:0].
-      if ((s_uop[j].fu == FU_CSR) && s_uop[j].src2_imm) begin
-        eu[j].imm[16:12] = s_uop[j].rs1;
-      end
-      eu[j].rs1_valid     = src_valid[j][0];
-      eu[j].rs2_valid     = src_valid[j][1];
-      eu[j].rs1_preg      = rs_preg[j][0];
-      eu[j].rs2_preg      = rs_preg[j][1];
-      eu[j].rs1_from_head = from_head[j][0] || (tail_here[j] && tail_from_head[j][0]);
-      eu[j].rs2_from_head = from_head[j][1] || (tail_here[j] && tail_from_head[j][1]);
-      eu[j].rd_valid      = alloc_rd[j];
-      eu[j].rd_preg       = alloc_rd[j] ? rd_preg[j] : '0;
-      eu[j].rob_id        = slot_rob_id[j];
-      eu[j].lq_idx        = lq_idx_add(lsq_o.lq_tail, int'(load_pos[j]));
-      eu[j].sq_idx        = sq_idx_add(lsq_o.sq_tail, int'(store_pos[j]));
-      eu[j].ckpt          = ckpt_idx[j];
-      eu[j].has_ckpt      = need_ckpt[j];
-      eu[j].br_mask       = slot_mask[j];
-      eu[j].br_kind       = s_uop[j].br_kind;
-      eu[j].pred_taken    = s_uop[j].pred_taken;
-      eu[j].pred_target   = s_uop[j].pred_target;
-      eu[j].ftq_idx       = s_uop[j].ftq_idx;
-    end
-  end
-
-  // Issue queue: an entry per op that executes, in its own slot; a pair in its head's slot.
-  always_comb begin
-    for (int j = 0; j < DecodeWidth; j++) begin
-      iq_o.valid[j]              = take[j] && need_iq[j] && !pair_tail[j] && !attached[j];
-      iq_o.entry[j].is_pair      = pair_head[j];
-      iq_o.entry[j].tail_pending = tail_pending[j];
-      iq_o.entry[j].head         = eu[j];
-      iq_o.entry[j].tail         = eu[pair_tail_idx[j]];
-      iq_o.entry[j].src_valid    = '0;
-      iq_o.entry[j].src_tag      = '0;
-      iq_o.entry[j].src_ready    = '0;
-      if (pair_head[j]) begin
-        iq_o.entry[j].src_valid = pair_src_valid[j];
-        iq_o.entry[j].src_tag   = pair_src_tag[j];
-        iq_o.entry[j].src_ready = pair_src_ready[j];
-        iq_o.entry[j].dst_valid = alloc_rd[j] || alloc_rd[pair_tail_idx[j]];
-      end else begin
-        for (int s = 0; s < 2; s++) begin
-          iq_o.entry[j].src_valid[s] = src_valid[j][s];
-          iq_o.entry[j].src_tag[s]   = src_tag[j][s];
-          iq_o.entry[j].src_ready[s] = src_ready[j][s];
-        end
-        iq_o.entry[j].dst_valid = alloc_rd[j];
-      end
-      iq_o.entry[j].dst_tag = own_tag[j];
-    end
-  end
-
-  // ROB: every taken instruction, contiguous from slot 0.
-  always_comb begin
-    for (int j = 0; j < DecodeWidth; j++) begin
-      rob_o.valid[j]          = take[j];
-      rob_o.entry[j].pc       = s_uop[j].pc;
-      rob_o.entry[j].instr    = s_uop[j].instr;
-      rob_o.entry[j].is_rvc   = s_uop[j].is_rvc;
-      rob_o.entry[j].fu       = s_uop[j].fu;
-      rob_o.entry[j].op       = s_uop[j].op;
-      rob_o.entry[j].rd_valid = alloc_rd[j];
-      rob_o.entry[j].rd       = s_uop[j].rd;
-      rob_o.entry[j].rd_preg  = rd_preg[j];
-      rob_o.entry[j].old_preg = old_preg[j];
-      // SFENCE.VMA has no rd: its rs1 and rs2 registers travel in these fields so that
-      // commit can read the address and ASID filters.
-      if ((s_uop[j].fu == FU_SYS) && (s_uop[j].op == OP_SFENCE_VMA)) begin
-        rob_o.entry[j].rd_preg  = rn2_ext_preg[j][0];
-        rob_o.entry[j].old_preg = rn2_ext_preg[j][1];
-      end
-      rob_o.entry[j].exc_valid = s_uop[j].exc_valid;
-      rob_o.entry[j].exc_cause = s_uop[j].exc_cause;
-      rob_o.entry[j].exc_upper = s_uop[j].exc_upper;
-      rob_o.entry[j].has_ckpt  = need_ckpt[j];
-      rob_o.entry[j].ckpt      = ckpt_idx[j];
-      rob_o.entry[j].ftq_idx   = s_uop[j].ftq_idx;
-      rob_o.entry[j].is_load   = is_load[j];
-      rob_o.entry[j].is_store  = is_store[j];
-      // A head dispatched with tail_pending is recorded as a head, its tail only if attached.
-      rob_o.entry[j].mop_head  = pair_head[j] || tail_pending[j];
-      rob_o.entry[j].mop_tail  = pair_tail[j] || attached[j];
-      rob_o.entry[j].br_taken  = s_uop[j].pred_taken;
-      rob_o.entry[j].serialize = csr_serial[j];
-    end
-  end
+  wh_rename_write i_write (
+      .take_i          (take),
+      .uop_i           (s_uop),
+      .need_iq_i       (need_iq),
+      .alloc_rd_i      (alloc_rd),
+      .is_load_i       (is_load),
+      .is_store_i      (is_store),
+      .need_ckpt_i     (need_ckpt),
+      .csr_serial_i    (csr_serial),
+      .rd_preg_i       (rd_preg),
+      .old_preg_i      (old_preg),
+      .own_tag_i       (own_tag),
+      .src_valid_i     (src_valid),
+      .rs_preg_i       (rs_preg),
+      .src_tag_i       (src_tag),
+      .src_ready_i     (src_ready),
+      .look_preg_i     (rn2_ext_preg),
+      .pair_head_i     (pair_head),
+      .pair_tail_idx_i (pair_tail_idx),
+      .pair_tail_i     (pair_tail),
+      .from_head_i     (from_head),
+      .pair_src_valid_i(pair_src_valid),
+      .pair_src_tag_i  (pair_src_tag),
+      .pair_src_ready_i(pair_src_ready),
+      .tail_pending_i  (tail_pending),
+      .tail_here_i     (tail_here),
+      .tail_from_head_i(tail_from_head),
+      .attached_i      (attached),
+      .rob_id_i        (slot_rob_id),
+      .lq_tail_i       (lsq_o.lq_tail),
+      .sq_tail_i       (lsq_o.sq_tail),
+      .load_pos_i      (load_pos),
+      .store_pos_i     (store_pos),
+      .ckpt_idx_i      (ckpt_idx),
+      .br_mask_i       (slot_mask),
+      .eu_o            (eu),
+      .iq_valid_o      (iq_o.valid),
+      .iq_entry_o      (iq_o.entry),
+      .rob_valid_o     (rob_o.valid),
+      .rob_entry_o     (rob_o.entry)
+  );
 
   always_comb begin
     for (int j = 0; j < DecodeWidth; j++) begin
