@@ -220,8 +220,6 @@ module wh_core
   // branch masks (every unit kills by the ROB-identifier compare).
   assign mop_lookup.req        = 1'b0;
   assign mop_lookup.blk_pc     = '0;
-  assign mop_lookup.hit        = 1'b0;
-  assign mop_lookup.ptrs       = '0;
   wh_mem_if dbg_sba ();  // debug module system bus access
   wh_bus_err_if dcache_bus_err ();  // data cache to bus interface (merged there with its own)
   wh_bus_err_if bus_err ();  // bus interface to the CSR file (bus-error record)
@@ -305,8 +303,7 @@ module wh_core
       .decode_o         (decode_rename),
       .redirect_o       (dec_redirect),
       .flush_i          (flush),
-      .br_redirect_i    (br_redirect),
-      .commit_redirect_i(commit_redirect),
+      .mop_lookup_i     (mop_lookup),
       .ctrl_i           (ctrl),
       .perf_o           (decode_perf)
   );
