@@ -218,8 +218,6 @@ module wh_core
   // Signals of the shared definitions that their units do not drive yet, held at their
   // inactive values: no MOP lookup (decode looks the table up itself), no pair attach, no
   // branch masks (every unit kills by the ROB-identifier compare).
-  assign mop_lookup.req        = 1'b0;
-  assign mop_lookup.blk_pc     = '0;
   wh_mem_if dbg_sba ();  // debug module system bus access
   wh_bus_err_if dcache_bus_err ();  // data cache to bus interface (merged there with its own)
   wh_bus_err_if bus_err ();  // bus interface to the CSR file (bus-error record)
@@ -284,6 +282,7 @@ module wh_core
       .commit_redirect_i(commit_redirect),
       .bp_update_i      (bp_update),
       .commit_i         (commit),
+      .mop_o            (mop_lookup),
       .perf_o           (fetch_perf)
   );
 
