@@ -215,9 +215,6 @@ module wh_core
   wh_mem_if icache_biu ();  // instruction cache port after the debug-region router
   wh_mem_if dcache_biu ();  // data cache port after the debug-region router
 
-  // Signals of the shared definitions that their units do not drive yet, held at their
-  // inactive values: no MOP lookup (decode looks the table up itself), no pair attach, no
-  // branch masks (every unit kills by the ROB-identifier compare).
   wh_mem_if dbg_sba ();  // debug module system bus access
   wh_bus_err_if dcache_bus_err ();  // data cache to bus interface (merged there with its own)
   wh_bus_err_if bus_err ();  // bus interface to the CSR file (bus-error record)
