@@ -245,7 +245,16 @@ on the head, and checks ``tail_pending`` on every entry, every ``attach_valid``,
 tail's uop, its source 2 and the wake tag its destination's readers get; attached tails and
 pending heads left single are cover points of the pass condition.
 
-Run on the tree of this page: ``make test-rename`` passes at both configurations.
+Run on the tree of this page: ``make test-rename`` passes at both configurations. At the
+top level, with the execute unit's mask broadcasts: ``make prog.bringup-min.branch``,
+``prog.vision-host.jal_far``, ``prog.vision-host.ras_leaf`` and ``random.bringup-min.1`` to
+``.3`` pass. With the scheduler's attach writes and decode's and fetch's pointers across
+groups merged as well, ``make run ELF=build/programs/perf_chains4.elf`` at vision-host forms
+1,673 pairs (244 refused) and measures 8,326 instructions in 4,197 cycles in its measured
+region, 0.496 per chain (target at least 0.7, architecture document: missed; 0.508 with
+grouping off): with every chain paired, each pair holds its ALU lane for two cycles, so the two
+lanes carry two instructions a cycle, the single-operation bound. ``perf_chain1`` forms 2,114
+pairs and measures 1.032 instructions per cycle (target 0.9: met).
 
 Not built yet
 -------------
