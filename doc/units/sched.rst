@@ -312,6 +312,13 @@ hit's shadow, squashed selects and squashed pairs all occurred. The model also d
 mispredicts) and the bench fails unless some recovery interval ended in a correct-path issue.
 The bound checker runs in the same bench.
 
+Top-level checks run with this scheduler, the execute unit's kill and resolve masks and
+rename's masks and attach path in the tree: ``prog.<config>.<program>`` for branch, crc, sort,
+jump, corner_pf_tail (bringup-min) and branch, crc, sort, corner_ldspec_pair, csr
+(vision-host), ``random.bringup-min.1``, ``random.bringup-min.3``, ``random.vision-host.3``,
+``progalt.bringup-min.sort`` and ``progalt.vision-host.sort``: all pass (Spike-matched where
+the program is Spike's). Not run: the rest of ``make test``.
+
 Performance events
 ------------------
 
