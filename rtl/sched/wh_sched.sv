@@ -2,24 +2,21 @@
 // age-based select over six issue ports (one pass per port over steered requests), payload
 // read in the register-read stage, branch masks on every held operation.
 // Latency: a tag broadcast in cycle X readies consumers for select in X+1. An entry selected in
-// S is presented on issue_o in S+1 (register read). Its destination tag is broadcast on
-// wakeup_o[port] in S+1 (ALU, BRU, pairs) or on wakeup_o[3] in S+3 (multiply); divides, CSR
-// ops, loads and stores are broadcast by their units. A load's speculative tag (spec_wakeup_i,
-// S+2) readies consumers other than stores for select in S+3; its cancel in S+4 squashes those
-// selected in S+3 and S+4 (issue_o.valid low in their register read, own broadcasts dropped)
-// and returns their entries to waiting. Entries selected in a load shadow are held until it
-// has passed. A plain store issues its address and data parts apart on MEM0, each when its
-// source is ready (both in one select when both are); issue_o.st_addr/st_data name them.
+// S is presented on issue_o in S+1 (register read); its tag is broadcast on wakeup_o[port] in
+// S+1 (ALU, BRU, pairs) or wakeup_o[3] in S+3 (multiply); divides, CSR ops, loads and stores
+// are broadcast by their units. A load's speculative tag (spec_wakeup_i, S+2) readies
+// consumers other than stores for select in S+3; its cancel in S+4 squashes those selected in
+// S+3 and S+4 and returns them to waiting; selects in a load shadow hold their entries until it
+// has passed. A plain store issues its address and data parts apart on MEM0 (issue_o.st_addr,
+// st_data name them).
 // Handshakes: dispatch_i.ready is high when DecodeWidth entries are free; rename writes only
-// then. issue_o has no backpressure: issue_o.port_block[p] stops select on port p in the cycle
-// it is high. A pair selected on ALU lane k blocks lane k in S+1; a pair with a store tail
-// blocks MEM0 in S+2; a divide blocks divides in S+1, and issue_o.div_busy blocks them from
-// S+2 while the divider is occupied (multiplies and CSR ops still issue on MDU). A CSR op is
-// selected only while it is the ROB head (commit_i.head_id) and not two cycles after a
-// multiply (its write-back would meet the multiply's). An entry dispatched with tail_pending
+// then. issue_o has no backpressure: issue_o.port_block[p] stops select on port p that cycle.
+// A pair on ALU lane k blocks lane k in S+1, a store-tail pair MEM0 in S+2; a divide blocks
+// divides in S+1, issue_o.div_busy from S+2. A CSR op selects only at the ROB head
+// (commit_i.head_id), not two cycles after a multiply. An entry dispatched with tail_pending
 // is not selectable in the next cycle, when dispatch_i.attach_valid may make it a pair.
-// kill_mask removes every entry and register-read operation whose branch mask shares a bit
-// with it; flush_all removes everything; resolve_mask clears bits in every held mask.
+// kill_mask removes every operation whose branch mask shares a bit with it; flush_all removes
+// everything; resolve_mask clears bits in every held mask.
 module wh_sched
   import wh_cfg_pkg::*;
   import wh_pkg::*;
