@@ -464,10 +464,16 @@ branch kill never reaches it. An operation performed at the ROB head has no olde
 flight: the head interfaces give it an empty mask, and the result it injects into pipe 0 is
 dropped by ``flush_all`` only.
 
-The unit relies on the masks it receives being current up to the previous cycle's broadcast,
-as the rule requires of their holders (rename for ``alloc_i``, the scheduler and register read
-for the micro-op on ``agu_i``): a bit that a resolution cleared in an earlier cycle and that
-arrives uncleared is taken as the bit of whichever branch owns that checkpoint now.
+An operation arriving from register read on ``agu_i`` takes its mask from its own queue
+entry (a store-class operation from its store-queue entry, a load from its load-queue entry:
+a 32:1 or 24:1 select by the micro-op's queue index), not from the micro-op, so the unit does
+not depend on how the scheduler keeps the micro-op's copy. The entry is the operation's own
+in that cycle: an operation on ``agu_i`` has not been killed before it, and its entry is
+freed no earlier than the end of the cycle that kills it. The mask that ``alloc_i`` brings
+must be current up to the previous cycle's broadcast, as the rule requires of rename: a bit
+cleared by an earlier resolution that arrives uncleared is taken as the bit of whichever
+branch owns that checkpoint now. The unit bench gives the micro-op a random mask in a quarter
+of the issues.
 
 A kill takes effect in the cycle it arrives: each pipe stage drops the operations it names
 (every operation on ``flush_all``), including the operation arriving on ``agu_i`` in that

@@ -200,6 +200,7 @@ module wh_lsu
       .in_rs2_i            (agu_i.rs2_data[0]),
       .in_st_addr_i        (agu_i.st_addr),
       .in_st_data_i        (agu_i.st_data),
+      .in_mask_i           (in_mask[0]),
       .inj_valid_i         (inj_valid[0]),
       .inj_op_i            (inj_op[0]),
       .inj_vaddr_i         (inj_vaddr[0]),
@@ -279,6 +280,7 @@ module wh_lsu
       .in_rs2_i            (agu_i.rs2_data[1]),
       .in_st_addr_i        (1'b1),
       .in_st_data_i        (1'b1),
+      .in_mask_i           (in_mask[1]),
       .inj_valid_i         (inj_valid[1]),
       .inj_op_i            (inj_op[1]),
       .inj_vaddr_i         (inj_vaddr[1]),
@@ -348,6 +350,18 @@ module wh_lsu
       .ev_load_o           (ev_load[1]),
       .ev_store_o          (ev_store[1])
   );
+
+  // An operation from register read takes its branch mask from its queue entry, which this
+  // unit keeps current with every broadcast (the micro-op's copy is not used): a store-class
+  // operation from its store-queue entry, a load from its load-queue entry.
+  br_mask_t [P-1:0] in_mask;
+
+  always_comb begin
+    for (int p = 0; p < P; p++) begin
+      in_mask[p] = (agu_i.uop[p].fu == FU_ST) ? sq_br_mask[agu_i.uop[p].sq_idx] :
+                                                lq_br_mask[agu_i.uop[p].lq_idx];
+    end
+  end
 
   // Pipe 0 takes a head result first, then a store replay, then a load replay; pipe 1 only
   // load replays. The scheduler leaves the pipe free while an injection waits.

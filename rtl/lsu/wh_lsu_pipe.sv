@@ -33,6 +33,7 @@ module wh_lsu_pipe
     input xlen_t in_rs2_i,
     input logic in_st_addr_i,  // a store: the operation carries its address part
     input logic in_st_data_i,  // ... its data part
+    input br_mask_t in_mask_i,  // its branch mask, from its load- or store-queue entry
     // Replay or result from the queues
     input logic inj_valid_i,
     input lsu_op_t inj_op_i,
@@ -217,7 +218,7 @@ module wh_lsu_pipe
     in_op.rd_valid   = in_uop_i.rd_valid;
     in_op.rd_preg    = in_uop_i.rd_preg;
     in_op.rob_id     = in_uop_i.rob_id;
-    in_op.br_mask    = in_uop_i.br_mask;
+    in_op.br_mask    = in_mask_i;
     in_op.lq_idx     = in_uop_i.lq_idx;
     in_op.sq_idx     = in_uop_i.sq_idx;
     in_op.dirty_ok   = 1'b0;
@@ -230,8 +231,7 @@ module wh_lsu_pipe
     if (rst_i) begin
       x_valid_q <= 1'b0;
     end else begin
-      x_valid_q <= (in_valid_i && !killed(in_uop_i.br_mask)) ||
-          (inj_taken_o && !killed(inj_op_i.br_mask));
+      x_valid_q <= (in_valid_i && !killed(in_mask_i)) || (inj_taken_o && !killed(inj_op_i.br_mask));
     end
   end
 

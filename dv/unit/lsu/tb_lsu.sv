@@ -1186,7 +1186,8 @@ module tb;
         u.rob_id.wrap = (RobIdxWidth'(c) < head_id.idx) ? !head_id.wrap : head_id.wrap;
         u.lq_idx      = e.lq_idx;
         u.sq_idx      = e.sq_idx;
-        u.br_mask     = e.bmask;
+        // The unit takes the mask from the queue entry; the micro-op's copy is at times stale
+        u.br_mask     = ($urandom_range(3) == 0) ? br_mask_t'($urandom) : e.bmask;
         agu.valid[p]    <= 1'b1;
         agu.uop[p]      <= u;
         agu.rs1_data[p] <= xlen_t'(e.addr) - sext32(e.imm);
