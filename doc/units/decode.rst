@@ -401,6 +401,19 @@ every tail lies beyond the next group.
 A planted fault in a copy (a serialising instruction between a pending head and its tail
 ignored) passed the bench before the stale-chain phase was added, and fails it now.
 
+The checker counts the heads that leave with their tail in the next group and the tails
+marked there, for the groups rename takes, and prints both at the end of a run. At the top
+level, with fetch's side of the lookup and a rename that does not yet pair across its two
+stages: ``prog`` and ``progalt`` (grouping off) of alu, branch, rvc, fencei,
+corner_sfence_fencei, corner_irq_pair, crc and sort at both configurations, and
+``random.bringup-min.1`` to ``.3``, pass. ``make run ELF=build/programs/perf_chains4.elf``
+(vision-host): 8,152 heads left decode with their tail in the next group and 8,144 tails
+were marked there, over the run's 16,384 adds; rename formed 78 pairs in the measured part
+(``EV_MOP_PAIRED``), so the per-chain figure stays that of single operations (2,048 adds per
+chain in 4,134 cycles). ``prog.vision-host.hpm_events`` fails with grouping on: its workload's
+only split case was the four interleaved chains, now paired across groups, so
+``EV_MOP_REF_SPLIT`` does not move; it is in the known failures.
+
 Timing estimate
 ---------------
 
