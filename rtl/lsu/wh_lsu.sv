@@ -161,6 +161,7 @@ module wh_lsu
   mem_size_e                             drain_size;
   logic        [             63:0]       drain_wword;
   logic        [              7:0]       drain_mask;
+  br_mask_t    [            P-1:0]       in_mask;  // branch mask of each pipe's operation
   logic                                  drain_uncached;
   op_e                                   drain_op;
   logic                                  drain_priv;
@@ -354,8 +355,6 @@ module wh_lsu
   // An operation from register read takes its branch mask from its queue entry, which this
   // unit keeps current with every broadcast (the micro-op's copy is not used): a store-class
   // operation from its store-queue entry, a load from its load-queue entry.
-  br_mask_t [P-1:0] in_mask;
-
   always_comb begin
     for (int p = 0; p < P; p++) begin
       in_mask[p] = (agu_i.uop[p].fu == FU_ST) ? sq_br_mask[agu_i.uop[p].sq_idx] :
