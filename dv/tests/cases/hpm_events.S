@@ -12,7 +12,9 @@
 #
 # The workload: pairs and refusals (a dependent chain; a head whose result an instruction in
 # between reads while the tail's other source comes from it: a cycle; a tail whose other
-# source is a load: last-arriving; four interleaved chains: split groups); stalls, each
+# source is a load: last-arriving; four interleaved chains: pairs across decode groups; a
+# head whose only consumer is seven instructions later, at each position of its group
+# in turn: a tail beyond the next group, split); stalls, each
 # behind a CSR read and run twice (the second time from the instruction cache): a load miss
 # at the ROB head with its consumer replayed and the ROB filling behind it, a divide chain
 # whose consumers fill the issue queue, one-jump fetch blocks that fill the fetch target
@@ -125,6 +127,20 @@ workload:
   addi  a2, a2, 1
   addi  a3, a3, 1
   addi  a4, a4, 1
+  .endr
+  # A head at each position of a group in turn (nine instructions a block) with its only
+  # consumer seven instructions later: with four- or two-wide groups the tail lies beyond
+  # the next group for most positions.
+  .rept 4
+  add   a2, a3, a4
+  addi  t1, a3, 1
+  addi  t2, a3, 2
+  addi  t3, a3, 3
+  addi  t4, a3, 4
+  addi  t5, a3, 5
+  addi  t6, a3, 6
+  add   a6, a2, a4
+  addi  a0, a0, 1
   .endr
   addi  s6, s6, -1
   bnez  s6, 1b
