@@ -441,10 +441,10 @@ package wh_pkg;
     logic                  tail_pending;
     logic [IqSources-1:0]  src_valid;
     preg_t [IqSources-1:0] src_tag;
-    logic [IqSources-1:0]  src_ready;  // already ready at dispatch
-    logic                  dst_valid;  // the entry broadcasts dst_tag when it issues
+    logic [IqSources-1:0]  src_ready;     // already ready at dispatch
+    logic                  dst_valid;     // the entry broadcasts dst_tag when it issues
     preg_t                 dst_tag;
-    exec_uop_t             head;       // a single op is the head with is_pair clear
+    exec_uop_t             head;          // a single op is the head with is_pair clear
     exec_uop_t             tail;
   } iq_dispatch_t;
 

@@ -8,15 +8,15 @@ interface wh_lsq_alloc_if;
   import wh_pkg::*;
   import wh_cfg_pkg::*;
 
-  logic    [DecodeWidth-1:0] load_valid;
-  logic    [DecodeWidth-1:0] store_valid;
-  rob_id_t [DecodeWidth-1:0] rob_id;
-  xlen_t   [DecodeWidth-1:0] pc;
+  logic     [DecodeWidth-1:0] load_valid;
+  logic     [DecodeWidth-1:0] store_valid;
+  rob_id_t  [DecodeWidth-1:0] rob_id;
+  xlen_t    [DecodeWidth-1:0] pc;
   br_mask_t [DecodeWidth-1:0] br_mask;
-  lq_idx_t                   lq_tail;  // index the first allocated load receives
-  sq_idx_t                   sq_tail;  // index the first allocated store receives
-  logic    [   LqIdxWidth:0] lq_free;  // free entries
-  logic    [   SqIdxWidth:0] sq_free;
+  lq_idx_t                    lq_tail;  // index the first allocated load receives
+  sq_idx_t                    sq_tail;  // index the first allocated store receives
+  logic     [   LqIdxWidth:0] lq_free;  // free entries
+  logic     [   SqIdxWidth:0] sq_free;
 
   modport rename(
       output load_valid,
