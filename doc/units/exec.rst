@@ -290,7 +290,8 @@ and on branch tails (often in the same cycle), ``flush_all`` and resets under tr
 honours ``port_block`` and ``div_busy``; it fails unless multiplies issued while a divide
 iterated, a divide result waited for a multiply to leave write-back, and a divide issued in
 the cycle after the divider became free. It also measures a chain of dependent adds issued
-at the earliest cycles: 0.50 per cycle as single operations and 0.99 per cycle as pairs.
+at the earliest cycles (``make test-exec``, seed 1, both configurations): 0.49 per cycle as
+single operations and 0.97 per cycle as pairs (the bench fails below 0.45 and 0.9).
 
 The bench gives every operation the branch mask that rename would give it, from its own
 model of the checkpoints written from the architecture document (``tb_ckpt_pool``: the
