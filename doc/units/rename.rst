@@ -256,6 +256,13 @@ grouping off): with every chain paired, each pair holds its ALU lane for two cyc
 lanes carry two instructions a cycle, the single-operation bound. ``perf_chain1`` forms 2,114
 pairs and measures 1.032 instructions per cycle (target 0.9: met).
 
+``make perf`` was run once on that merged tree (11 targets met, 5 missed). Against the figures
+measured before rename had two stages: the mean mispredict recovery (EV_MISP_RECOVERY) reads
+6.993 cycles (5.988 before; target at most 14: met), one cycle more as the stage map says; the
+kernel suite's geometric-mean IPC reads 1.493 (1.514 before; target at least 1.5: missed; sort
+1.280, CRC 1.125, list walk 1.274, matrix multiply 2.711), the tree also holding the other
+units' changes of the same merge; the four-chain figure 0.496 (0.504 before: missed).
+
 Not built yet
 -------------
 
