@@ -128,7 +128,8 @@ module wh_lsu_chk
   LsuSqHeadNoMask_A :
   assert property (@(posedge clk_i) disable iff (rst_i) sq_hd_valid |-> (sq_hd_mask == '0));
   LsuLqHeadRob_A :
-  assert property (@(posedge clk_i) disable iff (rst_i) !lq_hd_free |-> (lq_hd_rob_reg == lq_hd_rob));
+  assert property (@(posedge clk_i) disable iff (rst_i)
+    !lq_hd_free |-> (lq_hd_rob_reg == lq_hd_rob));
   LsuSqCmtRob_A :
   assert property (@(posedge clk_i) disable iff (rst_i)
     sq_cmt_valid |-> (sq_cmt_rob_reg == sq_cmt_rob));
