@@ -106,6 +106,7 @@ module wh_lsu
   ss_dep_t     [            P-1:0]       s_dep;
   logic        [            P-1:0]       w_store_valid;
   br_mask_t    [            P-1:0]       w_br_mask;
+  br_mask_t    [            P-1:0]       in_mask;  // mask of the operation from register read
   logic        [            P-1:0]       x_dep_ready;
   // Ordering check and store-set predictor
   lq_idx_t                               lq_head;
@@ -354,8 +355,6 @@ module wh_lsu
   // An operation from register read takes its branch mask from its queue entry, which this
   // unit keeps current with every broadcast (the micro-op's copy is not used): a store-class
   // operation from its store-queue entry, a load from its load-queue entry.
-  br_mask_t [P-1:0] in_mask;
-
   always_comb begin
     for (int p = 0; p < P; p++) begin
       in_mask[p] = (agu_i.uop[p].fu == FU_ST) ? sq_br_mask[agu_i.uop[p].sq_idx] :
