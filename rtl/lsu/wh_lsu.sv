@@ -106,6 +106,7 @@ module wh_lsu
   ss_dep_t     [            P-1:0]       s_dep;
   logic        [            P-1:0]       w_store_valid;
   br_mask_t    [            P-1:0]       w_br_mask;
+  br_mask_t    [            P-1:0]       in_mask;  // mask of the operation from register read
   logic        [            P-1:0]       x_dep_ready;
   // Ordering check and store-set predictor
   lq_idx_t                               lq_head;
