@@ -121,3 +121,19 @@ slots.
 Limits of the classification, as built: the slots left after rename splits a group (a
 serialising instruction ends its run) are counted front-end bound in the cycle rename takes
 them; a stall with the ROB head on a load is memory bound whatever resource stopped rename.
+
+Verification
+------------
+
+``make test-rob`` runs the monitor with the ROB and the CSR file: ``mcountinhibit`` and
+``dcsr.stopcount``, the mode filters (retirements counted by the bench in the privilege of
+their decision), overflow and LCOFIP, and counter reads in consecutive cycles after a write
+(the read and write rules above). The bound checker ``wh_hpm_chk`` asserts that ``mcycle``
+read with its pending increment advances by one a cycle, and gives the benches the sum of the
+units' vectors of each cycle (``events_now``), which the top-level counter cross-check of every
+run and the E-Trace checker compare with the commit stream. ``topdown.<config>``, the
+``hpm_events`` and ``csr_nodrain`` programs and ``make perf`` (the TOPDOWN lines) check the
+counters at the top level. With the input stage and the registered top-down inputs these ran
+and passed: ``make test-rob.bringup-min``, ``topdown.bringup-min``, ``topdown.vision-host``,
+``prog.<config>.hpm_events`` and ``prog.<config>.csr_nodrain`` on both configurations, and
+``make perf`` (12 targets met, 4 missed, the same four as before the change).
