@@ -134,6 +134,6 @@ units' vectors of each cycle (``events_now``), which the top-level counter cross
 run and the E-Trace checker compare with the commit stream. ``topdown.<config>``, the
 ``hpm_events`` and ``csr_nodrain`` programs and ``make perf`` (the TOPDOWN lines) check the
 counters at the top level. With the input stage and the registered top-down inputs these ran
-and passed: ``make test-rob.bringup-min``, ``topdown.bringup-min``, ``topdown.vision-host``,
+and passed: ``make test-rob`` (both configurations), ``topdown.bringup-min``, ``topdown.vision-host``,
 ``prog.<config>.hpm_events`` and ``prog.<config>.csr_nodrain`` on both configurations, and
 ``make perf`` (12 targets met, 4 missed, the same four as before the change).

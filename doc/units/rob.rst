@@ -354,6 +354,13 @@ read in each of six consecutive cycles after a write of each, against the read a
 rules of the performance monitor's page; the mode filters' retirements are counted by the
 bench in the privilege of the decision cycle.
 
+With the registered broadcast, ``make test-rob`` passes on both configurations, and at the
+top level ``prog.<config>.<program>`` for trap, irq, csr, csr_nodrain, hpm_events, deleg,
+wfi_epc, os_kernel, corner_irq_pair and crc on both configurations, ``random.bringup-min.1``
+to ``3``, ``random-su.bringup-min.31``, ``reset.bringup-min`` and
+``debug.bringup-min.debug_step`` (each with the model, Spike where the program has a log, the
+counter cross-check and the E-Trace checker). Not run on it: the rest of ``make test``.
+
 Ordering cases (``order_phase`` in ``tb_rob.sv``): a WFI woken by a machine timer interrupt
 in M (pending before and raised while it waits) and by a delegated supervisor external
 interrupt in S (the WFI retires, its successor does not, ``mepc``/``sepc`` and the trace's
