@@ -1,14 +1,18 @@
-// Unit bench of wh_decode. Two phases on fixed seeds:
+// Unit bench of wh_decode, on fixed seeds:
 //   random words: every RV64IMAC, Zicsr, Zifencei and RVC class from encoding templates, fully
 //     random 32-bit and 16-bit words, the all-zero parcel, fetch faults and random fetch
-//     predictions (decode redirects);
+//     predictions (decode redirects), now and then an arbitrary MOP pointer;
 //   loop programs: random programs with dependence chains run many times, so the detector
 //     trains the MOP table and formation pairs instructions; program switches at the same
 //     address leave stale pointers; grouping_off, fence_i, flushes, fetch bubbles and rename
-//     backpressure are applied at random.
-// Every group on decode_o is compared with the decoder and macro-op models, every table write
-// with the detector model, the redirect pulse with the expected correction, and the event
-// totals with the models' counts. Prints one PASS or FAIL line.
+//     backpressure are applied at random;
+//   directed: a jump under a trained pointer, one and four dependent chains (pairs across
+//     decode groups), and instructions between heads and tails replaced under the pointers.
+// The bench plays fetch: slots carry the table's pointers, and the lookup port is requested
+// and its responses checked against the table mirror. Every group on decode_o is compared with
+// the decoder and macro-op models, every table write with the detector model, the redirect
+// pulse with the expected correction, and the event totals with the models' counts. Prints
+// one PASS or FAIL line.
 module tb;
   import wh_cfg_pkg::*;
   import wh_pkg::*;
