@@ -572,18 +572,29 @@ Measured by ``make test-dcache``, bytes per cycle:
 
 The windowed stream without the prefetcher matches the architecture's 2.5 bytes per cycle for
 32 loads in flight. With it the prefetcher takes every MSHR and the next page's stream starts
-before the demand reaches it (the bench runs in M mode). Before the prefetcher took its offer and training
-from flops, the windowed stream ran at 4.16 (504, 504) at vision-host and 1.12 (506, 501) at
-bringup-min: the offer now waits a cycle to learn that its line was not taken, and the
-streams train a cycle after the lookups. With the offer on one pipe predicted idle from the
-previous cycle (a version not kept) the vision-host figure was 3.60 (454, 403). On the core (``make perf``'s runs,
-vision-host, 100-cycle memory): ``perf_stream`` (one load per line) 4.103 bytes per cycle,
-``perf_stream_dense`` (every doubleword) 4.009, ``perf_stream2`` (two interleaved streams)
-4.058, ``perf_memset`` 4.925 (3584 dirty victims written back, no store refused for want of
-an MSHR), ``perf_memcpy`` 3.037 each way.
+before the demand reaches it (the bench runs in M mode). Before the prefetcher took its offer
+and its training from flops, the windowed stream ran at 4.16 (504, 504) at vision-host and
+1.12 (506, 501) at bringup-min: the offer now learns a cycle late that no pipe took its line,
+and the streams train a cycle after the lookups. With the offer on one pipe, predicted idle
+from the previous cycle (a version not kept), the vision-host figure was 3.60 (454, 403).
+
+On the core (``make perf``, vision-host, 100-cycle memory), bytes per cycle, with the offer to
+both pipes (this version) and, in brackets, the figures before the prefetcher's inputs were
+registered (the README's last run): ``perf_stream`` (one load per line) 4.095 (4.096), met;
+``perf_stream_dense`` (every doubleword) 3.940 (3.998), missed; ``perf_stream2`` (two
+interleaved streams) 3.981 (4.063), missed, where it was met before; ``perf_memset`` 4.925
+(4.925), met; ``perf_memcpy`` 3.084 (3.118) each way, met. ``perf_stream_dense`` issued 4,011
+prefetches of which 4,002 were used, ``perf_stream2`` 3,899 and 3,887 (1,497 load misses
+refused for want of an MSHR). The version with the offer on one predicted pipe measured
+4.094, 3.901, 3.906, 4.925 and 3.079.
 
 Not built yet
 -------------
+
+* Streaming with every doubleword loaded and with two interleaved streams misses 4 bytes per
+  cycle at vision-host (``perf_stream_dense`` 3.940, ``perf_stream2`` 3.981, ``make perf``);
+  ``perf_stream2`` met it (4.063) before the prefetcher's offer and training were taken from
+  flops.
 
 * No stride detection; a stream crosses a page before a demand miss there only while accesses
   are untranslated.
