@@ -48,8 +48,7 @@ Pipeline and timing
 ============  ===============================================================================
 T (F0)        Request accepted when ``req_valid`` and ``req_ready``; address registered.
 S1 (F1)       Tag and data RAMs of every way read at the set index; the data RAM of each way
-              holds the set's four 16-byte banks as four words (address: set and bank), and
-              only the addressed bank is read.
+              is banked by 16-byte word, and only the addressed bank is read.
 S2 (F2)       Tag compare against the physical tag, valid bits, way select, prefetch buffer
               compare. Hit: ``resp_valid`` in T+2.
 ============  ===============================================================================
@@ -59,10 +58,8 @@ occupied and cannot advance). The refill engine reads the line; each beat is wri
 bank of the victim way as it arrives, and the tag with the last beat. The S2 request is then
 replayed: its array read is repeated in the cycle after the last beat and it hits two cycles
 later. A miss that finds its line in the prefetch buffer is answered in S2 with no extra cycle;
-the buffer's line is written into the array from the next cycle, one bank a cycle (the tag with
-the first), during which S1 cannot read and stalls four cycles; no refill starts meanwhile, and
-the victim way stays invalid until its last bank is written. When a prefetch of the missing line is
-still arriving, S2 waits for it instead of
+the buffer's line is written into the array in the next cycle, during which S1 cannot read and
+stalls once. When a prefetch of the missing line is still arriving, S2 waits for it instead of
 starting a demand refill.
 
 Requests are answered in order. ``kill`` cancels every request accepted before the kill cycle:
@@ -95,9 +92,9 @@ Structures and sizes
    * - Capacity / ways / sets
      - 32 KiB / 4 / 128
      - 4 KiB / 2 / 32
-   * - Data RAMs (``wh_ram_1p``, per way; word = set and 16-byte bank)
-     - 4 x (512 x 128 bits)
-     - 2 x (128 x 128 bits)
+   * - Data RAMs (``wh_ram_1p``, per way and 16-byte bank)
+     - 16 x (128 x 128 bits)
+     - 8 x (32 x 128 bits)
    * - Tag RAMs (``wh_ram_1p``, per way), tag = paddr[39:13] or [39:11]
      - 4 x (128 x 27 bits)
      - 2 x (32 x 29 bits)
@@ -111,9 +108,7 @@ Structures and sizes
 Arrays and macros. The ASAP7 RAM wrapper (``wh_ram_1p`` in ``rtl/common/asap7/``) tiles each
 array from the one-port macro of lowest cost (``wh_asap7_pkg``); the shapes above tile as
 follows. An array of 4,096 bits or less takes a macro only when the tiling uses at least 60 %
-of the bits it allocates, which both tag shapes do. Before the data RAM of a way held all its
-banks, each way and bank had its own RAM (vision-host 16 x 128 x 128 bits on 32
-``fakeram7_128x64``, bringup-min 8 x 32 x 128 bits on 24 ``fakeram_32x46``).
+of the bits it allocates, which every I-cache array does.
 
 .. list-table::
    :header-rows: 1
@@ -121,17 +116,17 @@ banks, each way and bank had its own RAM (vision-host 16 x 128 x 128 bits on 32
    * - Array
      - vision-host
      - bringup-min
-   * - Data, per way
-     - 512 x 128 bits: 2 x ``fakeram_256x128`` (full), 8 macros in all
-     - 128 x 128 bits: 2 x ``fakeram7_128x64`` (full), 4 macros in all
+   * - Data, per way and 16-byte bank
+     - 128 x 128 bits: 2 x ``fakeram7_128x64`` (full), 32 macros in all
+     - 32 x 128 bits (4,096): 3 x ``fakeram_32x46`` (93 % used)
    * - Tag, per way
      - 128 x 27 bits (3,456): 2 x ``fakeram7_64x28`` (96 % used)
      - 32 x 29 bits (928): 1 x ``fakeram_32x46`` (63 % used)
 
 Replacement: an invalid way if the set has one, else the tree pseudo-LRU way of the set
 (``IcacheWays`` - 1 bits a set; a hit, a refill start and a buffer copy each mark their way
-used). The victim's valid bit is cleared when its refill or buffer copy starts, so a line
-partly overwritten is never hit.
+used). The victim's valid bit is cleared when its refill starts, so a line partly overwritten
+is never hit.
 
 Hazards
 -------
@@ -147,7 +142,7 @@ Hazards
 * A probe issued in the cycle in which a new line is asked for reads the set of the line asked
   for before; its result is dropped and the new line is probed in the next cycle. (Taken as
   the new line's, that miss started a refill of a line the array held, into a second way; the
-  bench's random phase found it once the buffer copy took four cycles.)
+  bench's random phase found it with a four-cycle buffer copy, below.)
 * A refill beat that reports ``r_err`` keeps the line invalid. A demand refill with an error
   answers its request with ``resp_fault``; a prefetch with an error leaves the buffer empty.
 * ``fence_i`` clears every valid bit and the prefetch buffer at the end of its cycle. A refill
@@ -164,10 +159,18 @@ Not built yet
 * Critical-word-first forwarding: a demand miss is answered by the replay, two cycles after the
   last beat.
 * Hit under miss: requests behind a miss wait.
-* A sequential stream through the bench's slow memory takes 1,256 cycles for 64 lines (1,169
-  with the one-cycle buffer copy of one RAM per bank) against 1,125 with the demand refill and
-  its prefetch running side by side: the stream prefetch reads the line after a buffer hit only
-  once the buffer has been copied, which now takes four cycles.
+* Fewer, larger data macros. One RAM per way addressed by set and bank (vision-host 512 x 128
+  bits on two ``fakeram_256x128``, 8 macros in all; bringup-min 128 x 128 bits on two
+  ``fakeram7_128x64``, 4 in all, against 24 ``fakeram_32x46`` today) makes the prefetch buffer
+  copy write one bank a cycle. Built and measured, then removed: with the arrays blocked for
+  the four cycles of the copy, ``make perf``'s load chain with the loop overhead removed rose
+  from 3.000 to 3.0005 cycles (over its target of 3) and the bench's stream from 1,169 to 1,256
+  cycles; with the copy giving way to lookups, the stream prefetch waited behind it and the
+  stream needed 23 demand refills instead of 5. A copy that takes two banks a cycle (a
+  256-bit word per way) or a way-interleaved layout is not built.
+* A sequential stream through the bench's slow memory takes 1,169 cycles for 64 lines against
+  1,125 with the demand refill and its prefetch running side by side: the stream prefetch reads
+  the line after a buffer hit only once the buffer has been copied.
 
 Verification
 ------------
@@ -183,7 +186,7 @@ bus error on a fixed set of lines. Directed phases: a prefetched line copied int
 while an orphaned refill of the same set arrives slowly, then back-to-back hits (measured: 400
 hits in 400 cycles, hit latency 2 cycles), a sequential stream over 64 cold lines, which may
 need a demand refill only where the stream starts: its first line, the first after a line it
-skips (a bus-error line) and the first of a page (measured: 5 refills for 5 starts, 1,256
+skips (a bus-error line) and the first of a page (measured: 5 refills for 5 starts, 1,169
 cycles), and a miss after a kill that orphaned a refill of another line, answered sooner than
 it would be after waiting for the orphan (bound 128 cycles with the slow memory; measured
 109). The stream and take-over checks fail on the cache without stream prefetch and
@@ -191,8 +194,7 @@ take-over (34 refills, 146 cycles). A random
 phase of 60,000 requests mixes a hot set, sequential streams, far addresses, kills (half of
 them followed by a second kill in the next cycle, the first without a request and the second
 with one, as fetch makes them for a commit redirect; that request must be answered), code
-changes under ``fence_i`` (lines in flight included, requested again afterwards) and one reset;
-every
+changes under ``fence_i`` (lines in flight included, requested again afterwards) and one reset; every
 response is checked in order (data, or ``resp_fault`` exactly for the failing lines). The bench
 was also run once, outside ``make test``, with the ASAP7 RAM mapping (rtl/common/asap7 and its
 macro models) in place of the behavioural RAMs: it passed.

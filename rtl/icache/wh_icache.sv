@@ -74,13 +74,12 @@ module wh_icache
   // Arrays
   logic [Sets-1:0][Ways-1:0] valid_q;
   logic [Ways-1:0][TagWidth-1:0] tag_rdata;
-  logic [Ways-1:0][127:0] data_rdata;  // the bank read last, per way
+  logic [Ways-1:0][Banks-1:0][127:0] data_rdata;
   logic [Ways-1:0] tag_we;
-  logic [Ways-1:0] data_we;
-  logic [BankWidth-1:0] wr_bank;
+  logic [Ways-1:0][Banks-1:0] data_we;
   logic [SetWidth-1:0] wr_set;
   logic [TagWidth-1:0] wr_tag;
-  logic [127:0] wr_data;
+  logic [Banks-1:0][127:0] wr_data;
 
   // Refill bookkeeping
   logic dm_start;
@@ -102,17 +101,7 @@ module wh_icache
   logic [Banks-1:0][127:0] pf_data;
   logic inst_pend_q;  // prefetch buffer answered a miss: copy into the array
   logic inst_done_q;  // the buffer's line is already in the array
-  logic inst_now;  // the buffer copy starts: tag and bank 0
-  // Buffer copy into the array, one 16-byte bank a cycle (each way's data is one RAM)
-  logic copy_q;  // banks 1 and up still to write
-  logic [BankWidth-1:0] copy_cnt_q;
-  logic [WayWidth-1:0] copy_way_q;
-  logic [SetWidth-1:0] copy_set_q;
-  logic copy_wr;  // a copy bank is written this cycle
-  logic copy_last;  // ... the last one
-  logic [BankWidth-1:0] copy_bank;
-  logic [WayWidth-1:0] copy_way;
-  logic [SetWidth-1:0] copy_set;
+  logic inst_now;
   logic [Sets-1:0][PlruBits-1:0] plru_q;  // tree pseudo-LRU state per set
   logic dm_take_ok;
   logic dm_take;  // this miss takes over an orphaned refill
@@ -246,7 +235,7 @@ module wh_icache
   always_comb begin
     arr_data = '0;
     for (int w = 0; w < Ways; w++) begin
-      arr_data |= {128{way_hit[w]}} & data_rdata[w];
+      arr_data |= {128{way_hit[w]}} & data_rdata[w][look_bank];
     end
   end
 
@@ -285,7 +274,7 @@ module wh_icache
   // line once its AR has gone: its remaining beats are dropped and the new line is read.
   assign pf_for_look = pf_busy && (pf_line == look_line);
   assign dm_take = dm_busy && dm_take_ok && !dm_owner_q && ({dm_tag_q, dm_set_q} != look_line);
-  assign dm_start = look_miss && (!dm_busy || dm_take) && !pf_for_look && !inst_now && !copy_q;
+  assign dm_start = look_miss && (!dm_busy || dm_take) && !pf_for_look && !inst_now;
 
   // Tree pseudo-LRU: node n (0 is the root, children 2n+1 and 2n+2) points to the half that
   // was used less recently; a use points every node on the way's path away from it.
@@ -402,37 +391,9 @@ module wh_icache
     end
   end
 
-  // Prefetch buffer copy into the array, once per buffered line, when no demand refill is in
-  // progress: the tag and bank 0 in the first cycle, the other banks in the next ones. While
-  // it runs no refill starts (so no beat competes for the write port or the way, and the
-  // buffer is not refilled), and the arrays are not read. The victim's valid bit is cleared at
-  // the start and set with the last bank; fence.i abandons the copy.
-  assign inst_now  = inst_pend_q && !dm_beat && pf_valid && !ctrl_i.fence_i && !dm_busy && !copy_q;
-  assign copy_wr   = inst_now || copy_q;
-  assign copy_bank = copy_q ? copy_cnt_q : '0;
-  assign copy_way  = copy_q ? copy_way_q : pf_victim;
-  assign copy_set  = copy_q ? copy_set_q : pf_set;
-  assign copy_last = copy_q && (copy_cnt_q == BankWidth'(Banks - 1));
-
-  always_ff @(posedge clk_i) begin
-    if (rst_i || ctrl_i.fence_i) begin
-      copy_q <= 1'b0;
-    end else if (inst_now) begin
-      copy_q <= 1'b1;
-    end else if (copy_last) begin
-      copy_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (inst_now) begin
-      copy_cnt_q <= BankWidth'(1);
-      copy_way_q <= pf_victim;
-      copy_set_q <= pf_set;
-    end else if (copy_q) begin
-      copy_cnt_q <= copy_cnt_q + 1'b1;
-    end
-  end
+  // Prefetch buffer copy into the array, once per buffered line, when no demand beat is
+  // being written.
+  assign inst_now = inst_pend_q && !dm_beat && pf_valid && !ctrl_i.fence_i && !dm_busy;
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
@@ -451,8 +412,8 @@ module wh_icache
     end
   end
 
-  // Valid bits: cleared for the victim when its refill or the buffer copy starts, set by the
-  // last good beat or the last bank of the copy; fence.i clears them all.
+  // Valid bits: cleared for the victim when its refill starts, set by the last good beat or
+  // the buffer copy; fence.i clears them all.
   always_ff @(posedge clk_i) begin
     if (rst_i || ctrl_i.fence_i) begin
       valid_q <= '0;
@@ -464,10 +425,7 @@ module wh_icache
         valid_q[dm_set_q][dm_way_q] <= 1'b1;
       end
       if (inst_now) begin
-        valid_q[pf_set][pf_victim] <= 1'b0;
-      end
-      if (copy_last) begin
-        valid_q[copy_set_q][copy_way_q] <= 1'b1;
+        valid_q[pf_set][pf_victim] <= 1'b1;
       end
     end
   end
@@ -499,7 +457,7 @@ module wh_icache
   // next-line refill of the line the last refill fetched is not started, as it would put the
   // line into a second way. A later demand refill clears the request (below).
   assign nx_held = |nx_way_hit;
-  assign nx_start = nx_req_q && !dm_busy && !look_miss && !inst_now && !inst_pend_q && !copy_q &&
+  assign nx_start = nx_req_q && !dm_busy && !look_miss && !inst_now && !inst_pend_q &&
                     !((pf_valid || pf_busy) && (pf_line == nx_line_q)) &&
                     ({dm_tag_q, dm_set_q} != nx_line_q);
 
@@ -532,23 +490,26 @@ module wh_icache
 
   // ---------------------------------------------------------------------------------------
   // Array write port: demand beats (data bank of the beat; tag with the last beat) or the
-  // prefetched line, one bank a cycle (tag with the first).
+  // whole prefetched line.
   // ---------------------------------------------------------------------------------------
-  assign arr_wr  = dm_beat || copy_wr;
-  assign wr_set  = dm_beat ? dm_set_q : copy_set;
-  assign wr_bank = dm_beat ? dm_beat_idx : copy_bank;
-  assign wr_tag  = dm_beat ? dm_tag_q : pf_line[LineAddrWidth-1-:TagWidth];
-  assign wr_data = dm_beat ? dm_beat_data : pf_data[copy_bank];
+  assign arr_wr = dm_beat || inst_now;
+  assign wr_set = dm_beat ? dm_set_q : pf_set;
+  assign wr_tag = dm_beat ? dm_tag_q : pf_line[LineAddrWidth-1-:TagWidth];
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      wr_data[b] = dm_beat ? dm_beat_data : pf_data[b];
+    end
+  end
 
   always_comb begin
     tag_we  = '0;
     data_we = '0;
     if (dm_beat) begin
-      data_we[dm_way_q] = 1'b1;
-      tag_we[dm_way_q]  = dm_done;
-    end else if (copy_wr) begin
-      data_we[copy_way] = 1'b1;
-      tag_we[copy_way]  = inst_now;
+      data_we[dm_way_q][dm_beat_idx] = 1'b1;
+      tag_we[dm_way_q]               = dm_done;
+    end else if (inst_now) begin
+      data_we[pf_victim] = '1;
+      tag_we[pf_victim]  = 1'b1;
     end
   end
 
@@ -564,18 +525,19 @@ module wh_icache
         .wdata_i(wr_tag),
         .rdata_o(tag_rdata[w])
     );
-    // One RAM per way, addressed by set and 16-byte bank: only the addressed bank is read.
-    wh_ram_1p #(
-        .Width(128),
-        .Depth(Sets * Banks)
-    ) u_data_ram (
-        .clk_i  (clk_i),
-        .en_i   (rd_issue || data_we[w]),
-        .we_i   (data_we[w]),
-        .addr_i (data_we[w] ? {wr_set, wr_bank} : {rd_set, rd_bank}),
-        .wdata_i(wr_data),
-        .rdata_o(data_rdata[w])
-    );
+    for (genvar b = 0; b < Banks; b++) begin : gen_bank
+      wh_ram_1p #(
+          .Width(128),
+          .Depth(Sets)
+      ) u_data_ram (
+          .clk_i  (clk_i),
+          .en_i   ((rd_issue && (rd_bank == BankWidth'(b))) || data_we[w][b]),
+          .we_i   (data_we[w][b]),
+          .addr_i (data_we[w][b] ? wr_set : rd_set),
+          .wdata_i(wr_data[b]),
+          .rdata_o(data_rdata[w][b])
+      );
+    end
   end
 
   wh_icache_miss u_miss (

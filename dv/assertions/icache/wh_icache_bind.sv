@@ -26,9 +26,7 @@ module wh_icache_bind;
       .r_tag     (mem_o.r_tag),
       .dm_busy   (dm_busy),
       .dr_busy   (u_miss.dr_busy_q),
-      .pf_busy   (pf_busy),
-      .copy_wr   (copy_wr),
-      .dm_beat   (dm_beat)
+      .pf_busy   (pf_busy)
   );
 
 endmodule

@@ -2,8 +2,7 @@
 // request gets exactly one response unless a kill cancels it (no response without a live
 // request, none for a killed one, and a live request is answered within MaxWait cycles).
 // Inside: responses only for queued requests, lookups in request order, a line in at most
-// one way, no refill beat during the buffer copy, the AR handshake held until accepted, and
-// R beats only for outstanding reads.
+// one way, the AR handshake held until accepted, and R beats only for outstanding reads.
 module wh_icache_chk
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -33,9 +32,7 @@ module wh_icache_chk
     input logic   [           3:0] r_tag,
     input logic                    dm_busy,
     input logic                    dr_busy,
-    input logic                    pf_busy,
-    input logic                    copy_wr,
-    input logic                    dm_beat
+    input logic                    pf_busy
 );
 
   // Requests accepted and neither answered nor killed, at the start of the cycle; cycles the
@@ -72,9 +69,6 @@ module wh_icache_chk
   IcacheLookupInOrder_A :
   assert property (@(posedge clk_i) disable iff (rst_i)
     look_now |-> (look_ptr_q == rq_head_q[RqPtrWidth-1:0]));
-  // The buffer copy owns the array write port: no refill beat while it runs.
-  IcacheCopyAlone_A :
-  assert property (@(posedge clk_i) disable iff (rst_i) copy_wr |-> !dm_beat);
   IcacheOneWayHits_A :
   assert property (@(posedge clk_i) disable iff (rst_i) look_now |-> $onehot0(way_hit));
   IcacheArHeld_A :
