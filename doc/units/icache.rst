@@ -194,7 +194,8 @@ take-over (34 refills, 146 cycles). A random
 phase of 60,000 requests mixes a hot set, sequential streams, far addresses, kills (half of
 them followed by a second kill in the next cycle, the first without a request and the second
 with one, as fetch makes them for a commit redirect; that request must be answered), code
-changes under ``fence_i`` (lines in flight included, requested again afterwards) and one reset; every
+changes under ``fence_i`` (lines in flight included, requested again afterwards) and one reset;
+every
 response is checked in order (data, or ``resp_fault`` exactly for the failing lines). The bench
 was also run once, outside ``make test``, with the ASAP7 RAM mapping (rtl/common/asap7 and its
 macro models) in place of the behavioural RAMs: it passed.
