@@ -162,7 +162,6 @@ module wh_lsu
   mem_size_e                             drain_size;
   logic        [             63:0]       drain_wword;
   logic        [              7:0]       drain_mask;
-  br_mask_t    [            P-1:0]       in_mask;  // branch mask of each pipe's operation
   logic                                  drain_uncached;
   op_e                                   drain_op;
   logic                                  drain_priv;
