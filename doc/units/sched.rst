@@ -317,7 +317,13 @@ rename's masks and attach path in the tree: ``prog.<config>.<program>`` for bran
 jump, corner_pf_tail (bringup-min) and branch, crc, sort, corner_ldspec_pair, csr
 (vision-host), ``random.bringup-min.1``, ``random.bringup-min.3``, ``random.vision-host.3``,
 ``progalt.bringup-min.sort`` and ``progalt.vision-host.sort``: all pass (Spike-matched where
-the program is Spike's). Not run: the rest of ``make test``.
+the program is Spike's). Not run: the rest of ``make test``. ``make perf`` on the same tree
+(the rename stages and the execute unit's registered branch broadcast included, so the change
+of a figure is not the scheduler's alone): perf_chain1 1.018 with grouping on and 0.516 off,
+perf_chains4 0.507 per chain (64 pairs formed, 8,128 refused: pairs across rename groups did
+not form at the top level in that tree, so the 0.7 figure stays missed there), the
+EV_MISP_RECOVERY mean 6.993 cycles, the kernel suite's geometric mean 1.463 (sort 1.276, CRC
+1.043, list 1.274, matrix multiply 2.706; target 1.5, missed).
 
 Performance events
 ------------------
