@@ -293,15 +293,15 @@ module wh_core
   );
 
   wh_decode u_decode (
-      .clk_i            (clk_i),
-      .rst_i            (hart_rst),
-      .fetch_i          (fetch_decode),
-      .decode_o         (decode_rename),
-      .redirect_o       (dec_redirect),
-      .flush_i          (flush),
-      .mop_lookup_i     (mop_lookup),
-      .ctrl_i           (ctrl),
-      .perf_o           (decode_perf)
+      .clk_i       (clk_i),
+      .rst_i       (hart_rst),
+      .fetch_i     (fetch_decode),
+      .decode_o    (decode_rename),
+      .redirect_o  (dec_redirect),
+      .flush_i     (flush),
+      .mop_lookup_i(mop_lookup),
+      .ctrl_i      (ctrl),
+      .perf_o      (decode_perf)
   );
 
   // ---------------------------------------------------------------------------------------
