@@ -411,16 +411,17 @@ with grouping on)
   adds a cycle in all, which the two ALU lanes already carry. Beyond 0.5 a chain needs pairs,
   and a pair holds its ALU lane for two cycles (the tail reads its other operand on the lane's
   register-file ports), so two lanes carry at most two instructions a cycle as pairs. Port BRU
-  also executes single ALU operations when no branch is ready (age-based select, a third pass
-  after the two lanes), which lifts the ALU-class bandwidth to three operations a cycle: with
-  pairs on the lanes and singles on BRU, at most 0.75 per chain. A pair of one chain is two
-  adds four instructions apart, so its tail always falls in the next 4-wide rename group,
-  where formation refuses it (``EV_MOP_REF_SPLIT``): no pair forms, and the figure stays at
-  the single-operation bound. ``make perf`` measured 0.490 per chain before the BRU port took
-  ALU operations and 0.500 after (0.505 with grouping off), and 0.502 again with the store
-  parts issued apart (64 pairs formed, 8,138 refused); the target is missed until pairs form
-  across rename groups (a design is in the rename section, not built). Macro-op execution with stacked ALUs (the macro-op document)
-  would not change this figure without such pairs.
+  also executes single ALU operations when no branch requests (its request vector is chosen
+  before its age pass, from registered steering), which lifts the ALU-class bandwidth to three
+  operations a cycle: with pairs on the lanes and singles on BRU, at most 0.75 per chain. A
+  pair of one chain is two adds four instructions apart, so its tail falls in the next 4-wide
+  group: decode marks such heads and their tails across decode groups, and rename dispatches
+  the head with ``tail_pending`` and attaches the tail in the next cycle (rename page, "Pairs
+  across rename groups"). Pairs now form (``make perf``: 1,708 pairs, 244 refused), but the
+  figure stays at 0.50 per chain: every chain is paired, each pair holds its lane for two
+  cycles, and the steering puts few singles on BRU, so the lanes' two instructions a cycle
+  bound the four chains. Missed; macro-op execution with two cascaded ALUs a lane (the
+  macro-op document), which frees the lane's issue slot in the tail's cycle, is not built.
 
 Histogram over L1-resident data (target: at most 5 cycles an element)
   ``bins[x[i]]++``: per element a byte load, the load of the bin, an increment and a store to
@@ -516,16 +517,16 @@ before it have drained.
 Mispredict to correct-path issue (target: fetch restarts the cycle after resolution; at most
 14 cycles to issue)
   Resolution in EX (S+2); br_kill and the redirect in S+3, when F0 selects the correct PC;
-  F1 S+4, F2 S+5, F3 S+6, D1 S+7, RN S+8 (written into the queue at its end), W/S: the first
-  correct-path op with ready operands is selected in S+9: 7 cycles from resolution to issue.
-  The scheduler counts these cycles exactly (``EV_MISP_RECOVERY``, from the br_kill cycle up to
-  the select of the first operation younger than the branch; see the scheduler's document), so
-  the count over ``EV_BR_MISPREDICT`` is the mean. Measured by ``make perf`` with perf_recovery
-  (a loop branching on an LFSR bit, in the instruction cache): 6.99 cycles over 581
-  mispredicts. An interval that a later mispredict of an older branch closes counts less than
-  7, which is why the mean is below the path above; the longest single interval is not
-  measured. perf_mispred's 14.45 is an estimate of the cycles each mispredict costs the loop,
-  which includes refilling the window after the first issue.
+  F1 S+4, F2 S+5, F3 S+6, D1 S+7, RN1 S+8, RN2 S+9 (written into the queue at its end), W/S:
+  the first correct-path op with ready operands is selected in S+10: 8 cycles from resolution
+  to issue. The scheduler counts these cycles exactly (``EV_MISP_RECOVERY``, from the br_kill
+  cycle up to the select of the first operation younger than the branch; see the scheduler's
+  document), so the count over ``EV_BR_MISPREDICT`` is the mean. An interval that a later
+  mispredict of an older branch closes counts less than the path, which is why the mean is
+  below it; the longest single interval is not measured. Measured by ``make perf`` with
+  perf_recovery (a loop branching on an LFSR bit, in the instruction cache): see the README;
+  perf_mispred's estimate is the cycles each mispredict costs the loop, which includes
+  refilling the window after the first issue.
 
 Integer kernels (target geometric-mean IPC 1.5)
   Sort, CRC, linked-list walk and integer matrix multiply with L1-resident data, from the core's

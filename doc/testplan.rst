@@ -999,6 +999,57 @@ from which on only the model checks the run with the labels ``wh_spike_until_beg
 ``wh_spike_until_end`` (the comparison with Spike stops at the first instruction there, as
 for the debug programs).
 
+Sign-off checks
+---------------
+
+Formal (``make formal``; each proof is also a check of ``make test``, ``formal.<name>``,
+passing only on SymbiYosys' ``PASS``):
+
+* ``wh_fifo``: occupancy, handshakes and data order against a shift-register model
+  (k-induction).
+* ``wh_rr_arb``: one-hot grant and the fairness bound (k-induction).
+* ``wh_async_fifo``: two unrelated clocks (multiclock mode, each clock free to rise at any
+  step), one reset source synchronized into both domains and released once; no overflow or
+  underflow of the true occupancy, the Gray pointers and their synchronized copies ordered
+  between the two sides' pointers, and every value popped in push order (an arbitrary
+  tracked push). PDR. A copy with the read side comparing against the unsynchronized write
+  pointer fails it.
+* ``wh_age_matrix``: a strict total order at every step, the allocation rule against the
+  previous order, and the oldest select (k-induction). A copy with the allocation rule
+  inverted fails it. The scheduler keeps its own age flops in ``wh_sched_iq`` and does not
+  instantiate this cell, so the proof covers the common cell, not the scheduler's copy.
+* Not built: the free list (no register lost or given twice across a checkpoint restore) and
+  a credit counter (the design has none by that name).
+
+The same properties run as concurrent SVA in the Verilator benches: ``wh_async_fifo_chk``
+(Gray steps, no push when full, no pop when empty, fill bounds) and ``wh_age_matrix_chk``
+(one-hot select, oldest requester, a total order checked as distinct ranks, the allocation
+rule), bound by module type.
+
+Coverage (``make coverage``, the last check of ``make test``): every top-level run records
+Verilator line and branch coverage; the check merges the databases of the suite's runs,
+prints lines and branches hit per unit of ``rtl/`` and the test plan's cover points never hit
+(summed from each run's ``COVER`` lines), and fails below 90 % of lines or branches or with a
+cover point never hit. Exclusions with their reasons: ``dv/coverage/exclusions.txt`` (none).
+The unit benches are not instrumented, so their runs do not count. It is listed in
+``dv/known_failures.txt`` while below the goal.
+
+Mutants (``make mutants``; each row of ``dv/mutants/mutants.tsv`` is a check
+``mutant.<id>`` of ``make test``): see the mutant section below.
+
+Planted-fault cases written for review findings:
+
+* BIU same-line run (``make test-biu``, ``+same_line`` at three clock ratios): one read and
+  one write of a line in flight together from either client on eight lines. With the
+  read-after-write or the write-after-read line ordering removed from the BIU (on a copy)
+  the run fails on data and on ``wh_biu_order_chk``.
+* ``buserr_beat.S``: SLVERR on a single beat (first, third, last) of three line refills; a
+  load of any beat of those lines must fault and the line is not installed. A copy whose
+  MSHRs keep only the first beat's error fails it (the core loads where the model faults).
+* ``ckpt_reuse.S``: a branch checkpoint reused by a mispredicting branch while a divide and a
+  cache-missing load marked by its earlier owner are in flight (architecture document,
+  "Branch masks"): a holder that kept the old bit would kill them and hang the ROB.
+
 Running
 -------
 

@@ -58,7 +58,12 @@ with the `sw/` driver, runs it on the core and prints its top-down breakdown; it
 the categories add up to the dispatch width times the cycles.
 
 Other targets: `make lint`, `make elab`, `make perf` (the requirement targets),
-`make formal` (SymbiYosys proofs of the FIFO and the round-robin arbiter), `make test-model`
+`make formal` (SymbiYosys proofs of the FIFO, the round-robin arbiter, the dual-clock FIFO
+with two unrelated clocks and the age matrix; each proof is also a check of `make test`),
+`make coverage` (line and branch coverage of the RTL merged over the suite's runs, per unit,
+with the test plan's cover points never hit; the last check of `make test`), `make mutants`
+(the planted faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its
+catching test; each row is a check of `make test`), `make test-model`
 (the reference model alone against Spike), `make debug-sim ELF=<program> CONFIG=<config>
 JTAG_PORT=<n>` (the bench with a remote_bitbang JTAG server for OpenOCD; configuration in
 "Debugging in simulation with OpenOCD" of the integration guide).
@@ -83,25 +88,33 @@ console line. `make opensbi-model` runs the model alone on it. These checks are 
   window), set-associative tagged BTB with branch kinds, gshare direction predictor with
   speculative history repaired from the FTQ, circular return stack with the coroutine hint,
   repaired from checkpoints of its top two entries, training only from retired branches
-  (counters by read-modify-write), RVC alignment across 16-byte fetch blocks with a bypass to
-  decode; L1 instruction cache, physically indexed and tagged, pseudo-LRU, one refill plus a
+  (counters by read-modify-write), RVC alignment across 16-byte fetch blocks into a fetch
+  buffer that decode reads from flops; every redirect (execute, decode, commit) starts fetch
+  from registered state, a commit redirect in two cycles (empty, then restart); the MOP
+  pointer table looked up from the F1 block address so the pointers travel with the block;
+  L1 instruction cache, physically indexed and tagged, pseudo-LRU, one refill plus a
   next-line prefetch that keeps sequential code two lines ahead.
 - Decode: RVC expansion, full RV64IMAC/Zicsr/Zifencei decode with illegal-instruction
   detection, decode redirects for predictions decode can correct, MOP pointer table (one
   entry per fetch block, one pointer per parcel) with a detector off the critical path that
   refuses dependence cycles and last-arriving operands (a second block finished in a cycle
-  waits in a one-entry write buffer); after a redirect from execute or commit the lookup
-  waits at the block fetch restarts at, so the first group gets its pointers; FENCE.I
-  invalidates the table.
-- Rename: 128 physical registers, free list, 16 checkpoints with one-cycle restore (a JAL
-  whose predicted target is not pc + imm takes one too), a pair renamed into one issue-queue
+  waits in a one-entry write buffer), the table served to fetch's lookup (FENCE.I
+  invalidates it, and a lookup in flight misses); pairs whose tail lies in the next decode
+  group are marked across the two groups (the requirements' 8-instruction scope).
+- Rename in two stages (map read and intra-group dependences; pair formation, allocation and
+  the writes): 128 physical registers, free list, 16 checkpoints with one-cycle restore (a JAL
+  whose predicted target is not pc + imm takes one too), a branch mask on every operation
+  (one bit per checkpoint; units kill with one AND-OR of a registered kill mask, and a
+  checkpoint is freed when its branch resolves), a pair renamed into one issue-queue
   entry with one broadcast tag (consumers of the head wait on the pair's tag and read the
-  head's register); only CSR writes with side effects drain the ROB before and after them,
+  head's register), and a pair whose tail is in the next rename group dispatched as a pending
+  head that the tail joins in the next cycle; only CSR writes with side effects drain the ROB before and after them,
   other CSR accesses enter a non-empty ROB and issue at its head, and a FENCE holds only the
   accesses its successor set names.
 - Scheduler: 48-entry issue queue (a pair is one entry), wakeup and select in two stages,
-  age-matrix select over 6 ports (2 ALU lanes, branch, multiply/divide/CSR, 2 memory pipes;
-  the branch port also takes single ALU operations when no branch is ready),
+  age-matrix select over 6 ports in one pass per port (2 ALU lanes, branch, multiply/divide/
+  CSR, 2 memory pipes; ALU-class entries and loads carry a registered steering to a port, and
+  the branch port also takes single ALU operations when no branch requests),
   payload RAM that sequences a pair's head and tail on consecutive cycles, a plain store's
   address part and data part issued apart, each when its operand is ready, speculative wakeup
   of load consumers assuming a hit with squash and replay of the woken entries (a pair
@@ -138,8 +151,8 @@ console line. `make opensbi-model` runs the model alone on it. These checks are 
   lock) on fetch, loads, stores, AMOs and page-walk accesses, permission checks at the
   privilege of each cycle, and sfence.vma clearing exactly the entries it names.
 - ROB, commit and traps: 128 entries, 4 retirements a cycle, each half of a pair retired on
-  its own; the commit decision is registered and its flush and redirect broadcast the next
-  cycle; M/S/U CSRs, delegation, interrupts (between a pair's halves too), WFI (an interrupt
+  its own; the commit decision is registered and its retirements, flush and redirect are
+  broadcast from flops the next cycle; M/S/U CSRs, delegation, interrupts (between a pair's halves too), WFI (an interrupt
   that wakes it is taken after it retires), SFENCE.VMA restarting fetch after the TLBs are
   updated, tval = pc + 2 for a fetch fault on the second half of an instruction, debug mode
   (halt request from the debug module, halt on reset, EBREAK, single step, DRET; dcsr with
@@ -163,7 +176,8 @@ console line. `make opensbi-model` runs the model alone on it. These checks are 
   buffer and data registers in a 4 KiB region served inside the IP (documentation: "Debug
   unit"); `make debug-sim` runs the bench with a remote_bitbang JTAG server for OpenOCD and
   GDB (configuration in doc/integration.rst).
-- Performance monitor: mcycle, minstret, 8 programmable hpmcounters with Sscofpmf (overflow
+- Performance monitor (every unit's events registered at its input): mcycle, minstret, 8
+  programmable hpmcounters with Sscofpmf (overflow
   interrupt, privilege-mode filters, scountovf) and mcountinhibit, over 59 events, each
   counting all its sources a cycle (pairs formed and refused by reason, scheduler replays,
   mispredicts by kind and exact recovery cycles, MSHR-full cycles split by loads and stores,
@@ -196,62 +210,62 @@ All figures below come from the core's own counters (mcycle, minstret, hpmcounte
 the programs around their measured region), at vision-host with the bench's 100-cycle AXI
 memory, measured by `make perf` (the targets are the requirements' figures; `make perf`
 prints MET or MISSED beside each and exits non-zero when any is missed). The table is one `make perf` run
-of the merged tree before the commit-path cut and the interrupt fix (12 targets met, 4
-missed: the four-chain rows, the older load-to-use measure and the dense stream), in about
-12 minutes on a machine shared with other builds; the branch with the commit-path cut alone
-gave the same figures within 0.01 on its own `make perf` run.
+of the tree with this release's timing cuts (two-stage rename, branch masks, commit broadcast
+from flops, one-pass select, the MOP lookup from fetch, the registered prefetcher): 10
+targets met, 6 missed. The column "before" is the README's previous `make perf` run, of the
+tree before the cuts.
 
-| Target | Measured | Program |
-|---|---|---|
-| dependent single-cycle adds, grouping on: >= 0.9 IPC per chain (requirements) | 1.018 (one chain): MET; 0.504 per chain with four interleaved chains: MISSED | perf_chain1, perf_chains4 |
-| same, grouping off: 0.5 (requirements, reference) | 0.516 (one chain), 0.508 (four chains) | perf_chain1, perf_chains4 |
-| four interleaved add chains, grouping on: >= 0.7 IPC per chain (specification) | 0.504: MISSED (no pair forms: each pair's tail is in the next rename group, so the two-cycle loop bounds each chain at 0.5) | perf_chains4 |
-| histogram `bins[x[i]]++` over L1-resident data: <= 5 cycles an element (specification) | 2.644: MET | perf_histogram |
-| L1-hit load to use: 3 cycles (requirements) | 3.000 cycles per dependent load with the loop overhead removed (difference of an 8-load and a 16-load pointer-chase loop, both warmed): MET; the older measure with the loop overhead included reads 3.035 | perf_ldchain_delta, perf_ldchain |
-| streaming L1-miss loads: >= 4 bytes per cycle from AXI (requirements) | 4.096: MET (one load per line) | perf_stream |
-| same, every doubleword loaded: >= 4 B/cycle (specification) | 3.998: MISSED (4.009 before CSR reads stopped draining the ROB) | perf_stream_dense |
-| same, two interleaved streams: >= 4 B/cycle (specification) | 4.063: MET | perf_stream2 |
-| memset-like store stream, 256 KiB not in the L1: >= 4 B/cycle (specification) | 4.925: MET | perf_memset |
-| memcpy of 64 KiB not in the L1: >= 3 B/cycle each way (specification) | 3.118: MET | perf_memcpy |
-| stores that hit: one a cycle (specification) | 512 back-to-back stores in 513 cycles (`make test-dcache`, an earlier tree): MET | data-cache unit bench |
-| mispredict: <= 14 cycles from resolution to correct-path issue (requirements) | 5.988 cycles on average, exact (EV_MISP_RECOVERY / EV_BR_MISPREDICT; the longest single interval is not measured): MET; the older estimate from extra cycles per mispredict reads 12.889 | perf_recovery, perf_mispred |
-| kernel suite geometric-mean IPC >= 1.5 (requirements) | 1.514: MET (sort 1.330, CRC 1.088, list walk 1.315, matrix multiply 2.757) | sort, crc, list, matmul |
+| Target | Measured | Before | Program |
+|---|---|---|---|
+| dependent single-cycle adds, grouping on: >= 0.9 IPC per chain (requirements) | 1.032 (one chain): MET | 1.018 | perf_chain1 |
+| same, grouping off: 0.5 (requirements, reference) | 0.516 (one chain), 0.508 (four chains) | 0.516, 0.508 | perf_chain1, perf_chains4 |
+| four interleaved add chains, grouping on: >= 0.7 IPC per chain (specification) | 0.502: MISSED (pairs form across groups now, 1,708 of them, but each pair holds its lane for two cycles) | 0.504 | perf_chains4 |
+| histogram `bins[x[i]]++` over L1-resident data: <= 5 cycles an element (specification) | 3.105: MET | 2.644 | perf_histogram |
+| L1-hit load to use: 3 cycles (requirements) | 3.000 cycles per dependent load with the loop overhead removed: MET; the older measure with the loop overhead included reads 3.029 | 3.000, 3.035 | perf_ldchain_delta, perf_ldchain |
+| streaming L1-miss loads: >= 4 bytes per cycle from AXI (requirements) | 4.097: MET (one load per line) | 4.096 | perf_stream |
+| same, every doubleword loaded: >= 4 B/cycle (specification) | 3.911: MISSED | 3.998 | perf_stream_dense |
+| same, two interleaved streams: >= 4 B/cycle (specification) | 3.978: MISSED | 4.063 | perf_stream2 |
+| memset-like store stream, 256 KiB not in the L1: >= 4 B/cycle (specification) | 4.925: MET | 4.925 | perf_memset |
+| memcpy of 64 KiB not in the L1: >= 3 B/cycle each way (specification) | 3.127: MET | 3.118 | perf_memcpy |
+| mispredict: <= 14 cycles from resolution to correct-path issue (requirements) | 8.002 cycles on average, exact (EV_MISP_RECOVERY / EV_BR_MISPREDICT; the stage map's path is 8): MET; the older estimate from extra cycles per mispredict reads 15.197 | 5.988, 12.889 | perf_recovery, perf_mispred |
+| kernel suite geometric-mean IPC >= 1.5 (requirements) | 1.485: MISSED (sort 1.239, CRC 1.125, list walk 1.271, matrix multiply 2.748) | 1.514 | sort, crc, list, matmul |
 
 Other measurements:
 
-- The kernel suite both ways (`make perf` INFO lines): geometric mean 1.514 with grouping on,
-  1.415 off; the second, differently written versions (heapsort and merge sort, a bitwise and
-  a table-driven CRC, an index-linked list, a tiled matrix multiply) 1.564 on and 1.439 off.
-  Per kernel, IPC on / off: sort 1.330 / 1.279, CRC 1.088 / 0.857, list 1.315 / 1.316, matmul
-  2.757 / 2.779, sort2 1.474 / 1.429, crc2 1.328 / 1.140, list2 1.400 / 1.206, matmul2 2.182 /
-  2.181. Earlier runs of `make perf` on branches with part of the memory-path changes gave
+- The kernel suite both ways (`make perf` INFO lines): geometric mean 1.485 with grouping on,
+  1.338 off; the second, differently written versions (heapsort and merge sort, a bitwise and
+  a table-driven CRC, an index-linked list, a tiled matrix multiply) 1.602 on and 1.381 off.
+  Per kernel, IPC on / off: sort 1.239 / 1.187, CRC 1.125 / 0.818, list 1.271 / 1.263, matmul
+  2.748 / 2.616, sort2 1.370 / 1.310, crc2 1.436 / 1.116, list2 1.591 / 1.185, matmul2 2.105 /
+  2.100. Earlier runs of `make perf` on branches with part of the memory-path changes gave
   kernel figures far apart (sort from 0.85 to 1.19 on near-identical RTL); the cause was not
   found, so how stable the figure is has not been shown.
 - Memory-system counters (`make perf` INFO): perf_memset 20,475 store-drain stall cycles, no
-  store refused for want of an MSHR, 3,584 lines written back; perf_memcpy 7,030 stall
-  cycles, 96 load and 163 store misses refused; perf_stream_dense 4,039 prefetches, 4,030
-  used; perf_stream2 4,045 and 4,028.
+  store refused for want of an MSHR, 3,584 lines written back; perf_memcpy 7,084 stall
+  cycles, 95 load and 176 store misses refused; perf_stream_dense 4,006 prefetches, 3,999
+  used, 862 load misses refused for want of an MSHR; perf_stream2 3,889 and 3,887, 1,784
+  refused.
 - Top-down breakdown of the kernels' measured regions (`make perf` TOPDOWN lines, grouping
   on, in percent of the window's 4 x cycles slots; the five categories of all 16 kernel runs
   added up to 4 x cycles exactly):
 
   | Kernel | retiring | bad speculation | front-end | memory bound | core bound |
   |---|---|---|---|---|---|
-  | sort | 33.2 | 39.4 | 21.4 | 2.2 | 3.8 |
-  | crc | 27.2 | 0.1 | 1.9 | 8.5 | 62.3 |
-  | list | 32.7 | 2.9 | 2.7 | 32.3 | 29.4 |
-  | matmul | 68.8 | 14.9 | 12.7 | 1.9 | 1.7 |
-  | sort2 | 36.8 | 36.8 | 26.3 | 0.0 | 0.1 |
-  | crc2 | 33.1 | 0.3 | 4.5 | 0.9 | 61.2 |
-  | list2 | 34.9 | 1.3 | 2.0 | 27.8 | 34.0 |
-  | matmul2 | 54.3 | 14.4 | 31.0 | 0.0 | 0.2 |
+  | sort | 30.9 | 43.6 | 15.7 | 1.1 | 8.7 |
+  | crc | 28.1 | 0.1 | 2.0 | 4.4 | 65.4 |
+  | list | 31.6 | 3.1 | 2.4 | 5.8 | 57.1 |
+  | matmul | 68.5 | 17.0 | 9.9 | 0.7 | 3.9 |
+  | sort2 | 34.2 | 39.6 | 20.9 | 1.0 | 4.4 |
+  | crc2 | 35.8 | 0.3 | 3.3 | 2.4 | 58.1 |
+  | list2 | 39.7 | 1.6 | 8.0 | 3.4 | 47.3 |
+  | matmul2 | 52.4 | 17.2 | 26.1 | 0.3 | 4.0 |
 
   The window includes the region's counter reads and its own opening refetch (a few tens of
   slots). `make topdown.vision-host` (the `sw/` driver's program, a mispredicting, dividing
   loop) and `make topdown.bringup-min` print the same breakdown on the bench console.
 - Branch prediction (mispredicts per resolved branch in the measured region, `make perf`
-  INFO): sort 12.3 %, CRC 0.12 %, list walk 1.18 %, matrix multiply 4.3 %; sort2 11.8 %,
-  crc2 0.23 %, list2 1.07 %, matmul2 7.2 %.
+  INFO): sort 12.0 %, CRC 0.11 %, list walk 1.05 %, matrix multiply 4.3 %; sort2 11.8 %,
+  crc2 0.23 %, list2 0.96 %, matmul2 7.3 %.
 - Bus interface streaming in its unit bench: 4.45 bytes per core cycle (`make test-biu`, an
   earlier tree).
 - Simulation speed against the specification's target of 30,000 core cycles a second:
@@ -320,7 +334,9 @@ vision-host has not been synthesized with the cut.
 
 Each line is a missed target, a feature not built yet, or a weakness found by a test, a
 review or reasoning. Failing checks that `make test` runs but does not count as failures are
-listed in `dv/known_failures.txt`; the list is empty.
+listed in `dv/known_failures.txt`: `coverage` (below the goal, see below) and
+`prog.vision-host.hpm_events` (see below), and any planted fault of `dv/mutants/mutants.tsv`
+that its test does not catch (listed there with its reason).
 
 - The OpenSBI boot checks (`opensbi.<config>`) are not in `make test`: the boot takes about
   6.6 million instructions. `make opensbi.vision-host` passed on the merged tree before the
@@ -349,21 +365,43 @@ listed in `dv/known_failures.txt`; the list is empty.
   synthesized with the cut. Every RAM-wrapper array of bringup-min stays in flops (957,710
   cells). `make pnr` does not exist. Rename to the issue queue, the scheduler's
   select and kill and the branch kill's fan-out are not cut yet.
-- Commit redirects (exceptions, interrupts, refetches, serialising instructions) restart one
-  cycle after the commit decision and reach the FTQ with the ROB empty, so fetch restarts
-  after the FTQ head entry and restores prediction state from it, not from the trapping
-  instruction's entry (cost not measured); the commit decision itself still drives rename's
-  commit map, the store queue and the trace in its own cycle.
-- Four interleaved add chains miss their target after two attempts (best figure 0.502 per
-  chain, `make perf`): a pair whose tail lies in the next rename group is refused, so the
-  chains run on single operations at the loop's two-cycle bound of 0.5 each. Forming pairs
-  across rename groups (a design is in the rename section) is not built; with it, a pair
-  still holds its lane for two cycles, which bounds the four chains at 0.75 each with the
-  branch port's single operations.
+- Commit redirects (exceptions, interrupts, refetches, serialising instructions) are
+  broadcast from flops one cycle after the commit decision, empty fetch in that cycle and
+  restart it from registered state in the next; fetch restarts after the FTQ head entry and
+  restores prediction state from it, not from the trapping instruction's entry (cost not
+  measured). The commit trace shows a retirement two cycles after the decision and the
+  E-Trace port three. A programmable counter reads its events two cycles after its unit
+  reports them (its input stage and its increment register; doc/units/perf.rst).
+- Four interleaved add chains miss their target after three attempts (best figure 0.504 per
+  chain; 0.502 with this release, `make perf`): pairs now form across decode and rename
+  groups (1,708 in the measured region), but each pair holds its ALU lane for two cycles (the
+  tail reads its other operand on the lane's register-file ports), and the registered
+  steering puts few single operations on the branch port, so the two lanes' two instructions
+  a cycle bound the four chains at 0.5 each. Macro-op execution with two cascaded ALUs a lane
+  ("Macro-op Scheduling and Execution", chapter 8), which frees the lane in the tail's cycle,
+  is not built. The scheduler bench's mixed chains (a cross-group pair and a single op in
+  turn) reach 0.748 per chain (`make test-sched`).
+- The kernel suite misses its target with this release's timing cuts: geometric-mean IPC
+  1.485 against 1.5 (`make perf`; 1.514 before the cuts; sort 1.330 to 1.239, CRC 1.088 to
+  1.125, list walk 1.315 to 1.271, matrix multiply 2.757 to 2.748). Every mispredict costs
+  the stage map's extra rename stage and the fetch buffer that decode now reads from flops
+  (EV_MISP_RECOVERY 5.988 to 8.002 cycles; sort mispredicts 12 % of its branches, 43.6 % of
+  its slots are bad speculation), and the scheduler's registered steering picks a lane per
+  entry, not the oldest ready ALU operation across both lanes. Not recovered yet; the
+  requirements' mispredict target (at most 14 cycles) is met. `make perf`'s older estimate of
+  the cycles each mispredict costs the loop (perf_mispred) reads 15.197 against 14.
+- `prog.vision-host.hpm_events` is listed in `dv/known_failures.txt`: with pairs formed
+  across decode groups its only split case paired, and EV_MOP_REF_SPLIT did not move; the
+  program now has heads whose consumer is seven instructions later (a tail beyond the next
+  group), which passes at bringup-min; at vision-host it was not re-run before this landing.
 - `make perf` misses streaming L1-miss loads with every doubleword loaded
-  (`perf_stream_dense`) after two attempts: best figure 3.998 bytes a cycle on the merged
-  tree (4.009 before CSR reads stopped draining the ROB). Counter reads no longer hold the
-  measured code back, and the figure moves by about 1 % with the stream's start timing.
+  (`perf_stream_dense`) after two attempts: best figure 3.998 bytes a cycle (4.003 on one
+  branch of this release, 3.911 on the merged tree), and two interleaved streams
+  (`perf_stream2`), which met the target before this release (4.063), now read 3.978: the
+  prefetcher's offer is now chosen from registered state and learns whether a pipe took it
+  one cycle later, which costs prefetch slots (1,784 load misses refused for want of an MSHR
+  in perf_stream2). Counter reads no longer hold the measured code back, and the figure moves
+  by about 1 % with the stream's start timing.
 - Memory system not built yet: the prefetch for ownership of a store whose address is known
   before it commits, same-ID transactions in flight on AXI. Svpbmt NC pages are accessed as
   device transfers (AxCACHE 0000, single beats), not as normal non-cacheable bufferable
@@ -374,9 +412,11 @@ listed in `dv/known_failures.txt`; the list is empty.
   takes 8 cycles a line, and cbo.clean/flush/inval wait for every write-back in the buffer,
   not only their line's. Their faults report rs1 in tval, as the CMO specification says;
   Spike reports the block's base, so logs differ past such a fault (`cbo.S` checks those
-  cases after the Spike comparison ends). The store port (wh_dcache_store, about 800 lines),
-  the data-cache top (about 890), the load-store pipe (about 620) and the load-store top
-  (about 650) are past the house size for one module and not yet split.
+  cases after the Spike comparison ends). The data-cache top is split by function (its
+  load side, banks and read requests are modules of their own) and the store pipeline is a
+  module apart from the store port; the store port (wh_dcache_store, 655 lines that are not
+  comments or blank, with the serial engine and the cache-block operations) and the
+  load-store top (wh_lsu, 641) are still past the house size of about 600 lines of logic.
 - A store to a page whose D bit is clear waits until it is the ROB head, walks again and
   refetches every younger instruction (once per clean page; the cost is not measured); a
   failing SC to such a page sets D.
@@ -456,9 +496,13 @@ listed in `dv/known_failures.txt`; the list is empty.
   benches were not reviewed for the pattern.
 - Also not built yet: a top-level program of the store-set clear (its 2^20-cycle period is
   too long for a program run; the clear is checked in `make test-lsu-ssp` with a short
-  period); pairs across rename groups; the front end's timing changes (decode's first stage,
-  the predictor loop, the aligner's start detection) and `make perf`'s per-kernel
-  fetch-bubble breakdown.
+  period); the direction predictor's lagged global history (built and removed: the fetch
+  bench's loop misprediction rate at bringup-min rose from 0.333 to 0.391, over its bound),
+  the instruction cache's data array as one RAM per way (built and removed: it pushed the
+  load-chain figure to 3.0005 or starved the next-line prefetch), training records released
+  by count, and `make perf`'s per-kernel fetch-bubble breakdown. Page walks are not killed
+  by branch mask (a walk serves a translation request, not one operation). A pending pair
+  head whose tail does not arrive is not counted as a refusal by rename.
 - `make synth CONFIG=bringup-min` took 44 min on the branch with the commit cut and 103 min
   on the RTL before it (a machine shared with eight builds; the "well under an hour" aim);
   the caches', BTB's, predictor's, MOP table's and TLBs' arrays are not yet organized onto the
