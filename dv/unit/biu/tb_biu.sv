@@ -11,7 +11,7 @@
 // on eight lines (tb_biu_pkg): reads behind writes and writes behind reads of one line, in
 // both orders; every read must see exactly the writes completed before it.
 // +stray: once idle, the slave sends R beats and B responses with IDs not in flight: each
-// must be dropped (no client sees it) and reported once as a protocol error.
+// must be dropped (no client sees it) and reported once as a protocol error naming its ID.
 // +bad_last: some bursts to error lines lack RLAST on their last beat: the client must still
 // see its last beat (with the error) and each such burst is one protocol error.
 // Imprecise errors from the data cache (dcache_err_i) are injected during the traffic and
@@ -119,6 +119,18 @@ module tb_biu;
     end
   end
 
+  task automatic check_stray_report(paddr_t addr);
+    bit [2:0] id;
+    if (addr[3] ? (i_slave.stray_b_ids.size() == 0) : (i_slave.stray_r_ids.size() == 0)) begin
+      fail($sformatf("protocol error at %h without a stray of its direction", addr));
+      return;
+    end
+    id = addr[3] ? i_slave.stray_b_ids.pop_front() : i_slave.stray_r_ids.pop_front();
+    if (addr != paddr_t'({addr[3], id})) begin
+      fail($sformatf("protocol error at %h for the stray with ID %0d", addr, id));
+    end
+  endtask
+
   always @(posedge clk) begin
     if (!rst && bus_err.valid) begin
       if (dc_err.valid) begin
@@ -128,6 +140,10 @@ module tb_biu;
         n_dc_err_out++;
       end else if (bus_err.kind == BUS_ERR_PROTOCOL) begin
         n_proto_out++;
+        // In the stray run every protocol error is a stray: its address field carries the
+        // stray's AXI ID, with bit 3 set for a B response (strays of one direction are
+        // reported in the order they were sent).
+        if ($test$plusargs("stray")) check_stray_report(bus_err.addr);
       end else begin
         fail($sformatf("bus error %s without a source", bus_err.kind.name()));
       end

@@ -9,7 +9,8 @@
 // length, with the error, and report a protocol error.
 // send_strays(n) makes the idle slave send n R beats and n B responses whose IDs are not in
 // flight (protocol errors the BIU must drop and report); the bench calls it when the BIU
-// is idle, so no ID can be allocated meanwhile.
+// is idle, so no ID can be allocated meanwhile. The IDs sent are kept, by direction and in
+// order, for the bench to check the reports (stray_r_ids, stray_b_ids).
 module tb_biu_axi_slave (
     input  logic           clk_i,
     input  logic           rst_i,
@@ -81,6 +82,9 @@ module tb_biu_axi_slave (
   bit                  stray_on_r;  // the beat on R is a stray
   bit                  stray_on_b;
   int unsigned         bad_last_sent;
+
+  bit          [  2:0] stray_r_ids                                                  [     $];
+  bit          [  2:0] stray_b_ids                                                  [     $];
 
   function automatic logic [7:0] mem_read(addr_t addr);
     return mem.exists(addr) ? mem[addr] : init_byte(addr);
@@ -217,6 +221,7 @@ module tb_biu_axi_slave (
       r_valid_o <= 1'b0;
     end else begin
       if (r_valid_o && r_ready_i && stray_on_r) begin
+        stray_r_ids.push_back(r_id_o);
         stray_r--;
         stray_on_r = 1'b0;
       end else if (r_valid_o && r_ready_i) begin
@@ -273,6 +278,7 @@ module tb_biu_axi_slave (
       b_valid_o <= 1'b0;
     end else begin
       if (b_valid_o && b_ready_i && stray_on_b) begin
+        stray_b_ids.push_back(b_id_o);
         stray_b--;
         stray_on_b = 1'b0;
       end else if (b_valid_o && b_ready_i) begin
