@@ -7,7 +7,7 @@
 // by each kind of sfence.vma filter, and raises sfence.vma while walks are in flight.
 // Directed part (one test per included file): context switches next to lookups, PMP, Svade
 // and Svpbmt, the L2 TLB with superpages, the page-walk cache and sfence.vma filtering, with
-// the performance events.
+// the performance events, and sfence.vma next to the start of a walk.
 // Plusargs: +phases=<n> (default 150).
 module tb_mmu;
 
@@ -628,6 +628,7 @@ module tb_mmu;
   `include "tb_mmu_test_pmp.svh"
   `include "tb_mmu_test_svade_pbmt.svh"
   `include "tb_mmu_test_l2.svh"
+  `include "tb_mmu_test_fence_walk.svh"
 
   initial begin
     if (!$value$plusargs("phases=%d", num_phases)) num_phases = 150;
@@ -704,6 +705,7 @@ module tb_mmu;
     test_pmp();
     test_svade_pbmt();
     test_l2();
+    test_fence_walk();
     if (errors == 0) begin
       $display("PASS mmu answers %0d walks %0d", done[0] + done[1] + done[2], walks);
       $finish;
