@@ -49,8 +49,12 @@ if [ $rc -eq 124 ]; then
   echo "MUTANT $id ($unit, $kind): $test reached the ${limit} s wall-clock limit: not a kill"
   exit 2
 fi
-if grep -q -E '^%Error|Exiting due to .*error|make.*Error.*(build|verilator)|bench build' \
-     "$work/test.log" && ! grep -q -E '^RESULT |^(PASS|FAIL) ' "$work/test.log"; then
+# A build error is Verilator's (file:line:column, "Exiting due to") or the C++ compiler's; a
+# run that reached simulation (an assertion, a $stop, a verdict line) built.
+build_err='^%Error: [^ ]+:[0-9]+:[0-9]+:|Exiting due to .*error|: error: '
+ran='^RESULT |^(PASS|FAIL) |Assertion failed|Verilog \$stop'
+if grep -q -E 'build failed|bench build' "$work/test.log" ||
+   { grep -q -E "$build_err" "$work/test.log" && ! grep -q -E "$ran" "$work/test.log"; }; then
   echo "MUTANT $id ($unit, $kind): the mutated copy does not build: not a kill"
   exit 2
 fi
