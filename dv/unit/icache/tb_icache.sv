@@ -1,9 +1,10 @@
 // I-cache bench: wh_icache against a memory model behind a wh_mem_if slave with random AR
 // back-pressure, random latency, interleaved bursts of different tags and bus errors on a
-// fixed set of lines. A directed phase measures the hit latency and back-to-back hit
-// throughput; a random phase mixes hits, misses, sequential streams (prefetch), kills and
-// code changes with fence_i, and kill pairs as fetch makes them for a commit redirect (a kill
-// with no request, then a kill with the new path's first request, which must be answered).
+// fixed set of lines. Directed phases measure the hit latency and back-to-back hit
+// throughput and check that a refilled line survives the next miss in its set; a random
+// phase mixes hits, misses, sequential streams (prefetch), kills and code changes with
+// fence_i, and kill pairs as fetch makes them for a commit redirect (a kill with no request,
+// then a kill with the new path's first request, which must be answered).
 // Every response is checked in order against the model: data of the requested block, or
 // resp_fault for a line whose refill reports an error. After a fence_i only the new contents
 // are accepted.
@@ -375,6 +376,42 @@ module tb_icache;
     if (n_miss_ev - misses_before > starts) fail("prefetch not ahead of the stream");
   endtask
 
+  // Directed: a refill start marks its way used ("Replacement" of the unit's page), so the
+  // next miss in that set must take another way. The set is first filled with IcacheWays
+  // other lines (no way is left invalid); then x misses (its request killed after the
+  // miss), y misses, and x must still hit (no demand refill). The lines are the last of their 4 KiB pages (no prefetch), in good memory
+  // and in a region not touched elsewhere.
+  task automatic refill_marks_used();
+    longint unsigned lines                                          [$];
+
+    longint unsigned way_bytes = IcacheBytes / IcacheWays;
+    longint unsigned stride = (way_bytes > 4096) ? way_bytes : 4096;
+    longint unsigned a = Base + 64'h30_0000 + 64 * 63;
+    int unsigned     refills_before;
+    bit              acc;
+    while (lines.size() < IcacheWays + 2) begin
+      if (!bad_line(a >> 6)) lines.push_back(a);
+      a += stride;
+    end
+    foreach (lines[i]) begin
+      one_request(lines[i]);
+      // x's request is killed once its refill has started, so no replayed hit marks its way:
+      // only the refill start does.
+      if (i == IcacheWays) begin
+        repeat (3) directed_cycle(1'b0, 0, 1'b0, acc);
+        directed_cycle(1'b0, 0, 1'b1, acc);
+      end
+      settle();
+    end
+    refills_before = n_miss_ev;
+    one_request(lines[IcacheWays]);
+    settle();
+    $display("  replacement: %0d demand refills for the line refilled before the last miss",
+             n_miss_ev - refills_before);
+    if (n_miss_ev != refills_before)
+      fail("the line refilled just before a miss in its set was evicted");
+  endtask
+
   initial begin
     ic_if.req_valid = 1'b0;
     ic_if.req_paddr = '0;
@@ -431,6 +468,7 @@ module tb_icache;
       $display("  directed: 400 hits in %0d cycles, hit latency %0d", cycle - start - 3, min_lat);
       sequential_stream();
       orphan_take_over();
+      refill_marks_used();
     end
     // Random traffic, with one reset in the middle of it (the bus side is reset with it).
     misses = 0;
