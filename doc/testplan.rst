@@ -999,6 +999,46 @@ from which on only the model checks the run with the labels ``wh_spike_until_beg
 ``wh_spike_until_end`` (the comparison with Spike stops at the first instruction there, as
 for the debug programs).
 
+Mutants
+-------
+
+The mutant table (``dv/mutants/mutants.tsv``) holds 30 deliberate one-line faults of the RTL,
+each as file, line, old text, new text and the check that must fail on it. ``make mutants``
+runs them (``mutant.<id>``, one check of ``make test`` each): ``dv/scripts/mutant.sh`` applies
+the row to a copy of the repository in ``$(BUILD)/mutants/<id>`` and runs the check there; the
+row passes when the check fails. A copy that does not build, or a run that reaches the
+wall-clock limit, is no kill.
+
+The lines were drawn once with ``shuf`` (seed 2026) from two pools whose commands the table's
+header gives: control lines (conditions, and assignments of valid, ready, enable, kill,
+flush, stall, state, hit, request and grant terms; 2,288 lines) and data lines (every other
+one-line assignment; 2,993 lines), reset tests and constant loads left out. The first line of
+each unit folder in the shuffled order was taken, 15 from each pool, so every folder of
+``rtl/`` but one appears in each pool. Each new text is one slip: an inverted condition, a
+missing term, a wrong index or operand, an off-by-one. The catching check is the cheapest one
+that runs the line in the smallest configuration (a unit bench, else a bringup-min program).
+
+Run (each row once with ``dv/scripts/mutant.sh``, on the RTL the table was drawn from):
+21 of 30 killed. Killed by unit benches: c01, c02, c03, c06, c08, c11, c13, c14, d01, d02,
+d03, d04, d05, d06, d09, d10, d11, d12, d13, d14; by a top-level check: d15
+(``debug.bringup-min.debug_halt``). Two survivors got new bench phases written from the
+units' pages, which kill them: ``test-biu``'s stray run checks that each protocol error names
+the stray's AXI ID and direction (d06), and ``test-icache`` checks that a line whose refill
+has started, its request killed, survives the next miss in its set (d13). ``test-mmu``
+gained a directed test of sfence.vma 0 to 9 cycles after a request whose pointer PTE was
+rewritten; it passes on the design and does not kill c07.
+Survivors, in the known-issues list with their reasons: c04 (``test-biu``,
+``prog.bringup-min.irq``), c05 (``test-dcache-bringup-min``; a prefetch slot choice), c07
+(``test-mmu``, ``prog.bringup-min.corner_sfence_fencei``), c09 (``prog.bringup-min.csr``,
+``test-rob.bringup-min``), c10 (``debug.bringup-min.debug_sba``), d07 (``test-mmu``,
+``prog.bringup-min.corner_sfence_fencei``; the mutant only starts a held fence a cycle
+earlier), d08 (``debug.bringup-min.debug_progbuf``). Waived (two): c12, a cut at slot 0 that
+the MOP formation check never makes (an eqy run over ``wh_decode`` did not finish in 15
+minutes, so it is not proved), and c15, a parameter check that no shipped configuration
+trips (run against ``elab-bringup-min``).
+
+Not run: ``make mutants`` as a whole; the rows after other units' later changes.
+
 Running
 -------
 
