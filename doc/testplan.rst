@@ -1026,11 +1026,13 @@ units' pages, which kill them: ``test-biu``'s stray run checks that each protoco
 the stray's AXI ID and direction (d06), and ``test-icache`` checks that a line whose refill
 has started, its request killed, survives the next miss in its set (d13). ``test-mmu``
 gained a directed test of sfence.vma 0 to 9 cycles after a request whose pointer PTE was
-rewritten; it passes on the design and does not kill c07.
+rewritten; it passes on the design and does not kill c07. A new program,
+``counter_write.S``, reads written minstret, mhpmcounter3 and mcycle values back
+(``prog.bringup-min.counter_write`` passes); it does not kill c09.
 Survivors, in the known-issues list with their reasons: c04 (``test-biu``,
 ``prog.bringup-min.irq``), c05 (``test-dcache-bringup-min``; a prefetch slot choice), c07
 (``test-mmu``, ``prog.bringup-min.corner_sfence_fencei``), c09 (``prog.bringup-min.csr``,
-``test-rob.bringup-min``), c10 (``debug.bringup-min.debug_sba``), d07 (``test-mmu``,
+``test-rob.bringup-min``, ``prog.bringup-min.counter_write``), c10 (``debug.bringup-min.debug_sba``), d07 (``test-mmu``,
 ``prog.bringup-min.corner_sfence_fencei``; the mutant only starts a held fence a cycle
 earlier), d08 (``debug.bringup-min.debug_progbuf``). Waived (two): c12, a cut at slot 0 that
 the MOP formation check never makes (an eqy run over ``wh_decode`` did not finish in 15
