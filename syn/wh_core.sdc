@@ -74,7 +74,7 @@ set core_out {}
 set jtag_out {}
 foreach port [all_inputs -no_clocks] {
   set name [get_name $port]
-  if {[string match {axi_*} $name] || $name eq {sys_rst_i} || $name eq {time_i}} {
+  if {[string match {axi_*} $name] || $name eq {sys_rst_i} || [string match {time_i*} $name]} {
     lappend sys_in $port
   } elseif {[string match {jtag_*} $name]} {
     lappend jtag_in $port
