@@ -800,6 +800,72 @@ setup WNS -1,046.4 ps, TNS -3,026,041.8 ps over 131,971 endpoints, hold +67.2 ps
 it; fast corner core_clk +781.7 ps; 127,668.8 um2, 958,771 cells, 133,536 flops; the same
 worst paths by unit pair as in the table above (the instruction cache's -76.4 ps).
 
+Fourth run, on the RTL cut to the stage map
+-------------------------------------------
+
+The RTL changes (``doc/architecture.rst``, "Pipeline (vision-host)" and "Timing rules that
+cross units"): the branch kill as a registered kill mask and resolve mask that every unit
+applies to its operations' branch masks in one AND-OR, no ROB-identifier compare for a kill;
+the commit broadcast (retirements, frees, head) from flops; the performance monitor
+registering every unit's events at its input; rename in two stages; select in one age pass
+per port over steered request vectors; the MOP pointer table looked up from fetch's F1 block
+address; the redirect targets and the fetch request from registered state, and decode
+reading the fetch buffer from flops; the data-cache prefetcher offering from registered
+state; the caches', BTB's, direction counters' and MOP table's arrays organized onto macros,
+and the RAM wrappers mapping arrays of 4,096 bits and less onto a macro where the tiling
+uses at least 60 % of it.
+
+``make synth CONFIG=bringup-min SYN_CORES=2`` on that RTL (the integration tree before its
+last documentation and test commits; no RTL changed after it but the constraint below):
+54 min in Yosys and 7 min of timing on a machine shared with eight other builds (2.3 GB
+peak). Slow corner: core_clk setup WNS -150.3 ps, TNS -458.3 ps over 55,426 endpoints (from
+-1,118.6 ps and TNS -3,475,173 ps on the RTL before the cut); hold +47.8 ps; sys_clk
++2,029.9 ps; jtag_tck +2,273.3 ps. Fast corner: core_clk setup +1,238.6 ps, hold -2.0 ps
+(TNS -89.4 ps, before placement and clock-tree synthesis). Area 76,397.6 um2, 569,946 cells,
+55,883 flops, 27 macros (was 129,152 um2, 975,641 cells, 133,826 flops, no macro).
+
+The failing core-clock paths, slow corner (failing endpoints of the pair):
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Slack (ps)
+     - Cells
+     - Failing
+     - End point
+   * - u_exec (``i_branch_arb/kill_mask_o``, a flop)
+     - u_hpm
+     - -150.3
+     - 55
+     - 1
+     - an event register at the monitor's input (the kill reaches a unit's event count
+       through that unit's logic in the same cycle)
+   * - u_exec (``kill_mask_o``)
+     - u_dcache
+     - -134.2
+     - 54
+     - 7
+     - the load pipe's early nack and the tag RAM address of pipe 0 (a load's kill in the
+       load-store pipe reaches the data cache's request in its cycle)
+
+The clock crossings: the report first listed 256 paths from ``time_i`` into the time
+crossing FIFO's storage as unsynchronized core-to-system crossings (-73.5 ps under the
+crossing max delay): each bit of the bus port is named ``time_i[n]``, which the constraint's
+port test did not match, so the port had the core clock's input delay. The constraint now
+matches every bit; the timing step was run again on the same netlist with it (the flow's
+``run`` of ``syn/sta.tcl`` and ``syn/check_reports.py``): every crossing path ends at a
+synchronizer or starts at an asynchronous FIFO's storage (core to system 551, system to core
+437, core to JTAG 44, JTAG to core 565), none other, with the max delay met by +1,152.7 ps
+at the slow corner and +1,908.4 ps at the fast one; the AXI outputs all start at
+system-clock flops. The core-clock figures above are the same in both reports. The check's
+line: ``make synth bringup-min: timing NOT MET; core_clk (2500 ps) NOT met: setup WNS
+-150.3 ps at WC, hold WNS -2.0 ps at BC; sys_clk (4000 ps) met; jtag_tck (20000 ps) met;
+clock crossings met``.
+
+vision-host was not synthesized with these changes (its run takes one to three hours here).
+
 The remaining work is in the front end (the fetch block queue to the MOP table lookup in
 one cycle), in the branch kill's fan-out (the killed-range compare of every unit, and the
 event counts that depend on it, in the cycle of the kill) and in the flush consumers of

@@ -1028,11 +1028,12 @@ rule), bound by module type.
 
 Coverage (``make coverage``, the last check of ``make test``): every top-level run records
 Verilator line and branch coverage; the check merges the databases of the suite's runs,
-prints lines and branches hit per unit of ``rtl/`` and the test plan's cover points never hit
-(summed from each run's ``COVER`` lines), and fails below 90 % of lines or branches or with a
-cover point never hit. Exclusions with their reasons: ``dv/coverage/exclusions.txt`` (none).
-The unit benches are not instrumented, so their runs do not count. It is listed in
-``dv/known_failures.txt`` while below the goal.
+prints lines and branches hit per unit of ``rtl/``, the test plan's cover points never hit
+(summed from each run's ``COVER`` lines) and the covergroup bins never hit, and fails below
+90 % of lines or branches or with a test-plan cover point never hit. Exclusions with their
+reasons: ``dv/coverage/exclusions.txt`` (none). The unit benches are not instrumented, so
+their runs do not count. Measured over one ``.ci/run`` of this release: 96.3 % of line
+points, 97.4 % of branch points, 27 of 27 cover points, 103 of 122 covergroup bins.
 
 Mutants (``make mutants``; each row of ``dv/mutants/mutants.tsv`` is a check
 ``mutant.<id>`` of ``make test``): see the mutant section below.

@@ -221,7 +221,8 @@ test-model: $(TB_MODEL) programs
 # ------------------------------------------------------------------------------------------
 tb: $(TB_BIN)
 
-$(TB_BIN): $(MODEL_DEPS) $(shell find rtl -name '*.sv' -o -name '*.f' 2>/dev/null) \
+$(TB_BIN): $(MODEL_DEPS) \
+           $(shell find rtl dv/assertions dv/pipeview -name '*.sv' -o -name '*.f' 2>/dev/null) \
            $(TB_PIPEVIEW)
 	@mkdir -p $(TB_DIR)
 	$(VERILATOR) $(DV_VFLAGS) $(TB_VFLAGS) --coverage-user -Mdir $(TB_DIR) --top-module tb \

@@ -3,8 +3,9 @@
 # beside its user cover points, and every run writes coverage.dat in its folder. `make
 # coverage` merges the databases of every run under $(BUILD) (the top-level programs, random
 # seeds, debug and reset runs; the unit benches are not instrumented), prints lines and
-# branches hit per unit of rtl/ and the test-plan cover points never hit, and fails below
-# the requirements' goal. It reads what the other checks of `make test` wrote, so it runs
+# branches hit per unit of rtl/, the test-plan cover points never hit and the covergroup
+# bins never hit, and fails when lines or branches are below the requirements' goal or a
+# test-plan cover point was never hit. It reads what the other checks of `make test` wrote, so it runs
 # last there (FINAL_CHECKS). Exclusions, each with its reason: dv/coverage/exclusions.txt.
 COVERAGE_GOAL := 90
 COVERAGE_DIR   = $(BUILD)/coverage

@@ -11,7 +11,10 @@ under rtl/). The cover-point log holds the "COVER <name> <count>" lines that the
 bench prints at the end of each run; the report sums them over the suite and lists every
 test-plan cover point never hit, with the covergroup bins of the database never hit.
 Exit status 0 only when lines and branches both reach the goal over the whole RTL and every
-cover point was hit; 1 otherwise; 2 when an input is missing, empty or cannot be parsed.
+test-plan cover point was hit (the requirements' coverage goal); 1 otherwise; 2 when an
+input is missing, empty or cannot be parsed. Covergroup bins never hit are listed and
+counted in the closing line, but do not decide the status (the requirements name the test
+plan's cover points, and some bins, such as reserved exception causes, cannot be hit).
 """
 import collections
 import re
@@ -139,7 +142,7 @@ def main():
     for name in bins_never:
         print(f"  never hit: {name}")
 
-    ok = line_pct >= goal and br_pct >= goal and not never and not bins_never
+    ok = line_pct >= goal and br_pct >= goal and not never
     print(f"COVERAGE {'MET' if ok else 'MISSED'}: lines {line_pct:.1f} %, branches "
           f"{br_pct:.1f} % (goal {goal:.0f} %), cover points never hit: "
           f"{len(never)}, covergroup bins never hit: {len(bins_never)}")

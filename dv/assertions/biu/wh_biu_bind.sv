@@ -36,7 +36,10 @@ module wh_biu_bind;
       .AddrWidth(wh_cfg_pkg::PAddrWidth)
   ) i_wh_biu_order_chk (
       .sys_clk_i     (sys_clk_i),
-      .sys_rst_i     (sys_rst_i),
+      // The AXI-side half's own reset (sys_rst_i or the core reset through its synchronizer):
+      // a core reset (ndmreset included) drops the transfers in flight, and the integration
+      // document has the fabric reset with them.
+      .sys_rst_i     (sys_fifo_rst),
       .axi_aw_valid_o(axi_aw_valid_o),
       .axi_aw_ready_i(axi_aw_ready_i),
       .axi_aw_id_o   (axi_aw_id_o),

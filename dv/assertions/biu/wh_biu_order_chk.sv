@@ -1,7 +1,8 @@
 // Checker for wh_biu's read-after-write ordering, bound by module type, on the AXI port
 // (system clock): an AR is never handshaken for a 64-byte line while a write burst of that
 // line has had its AW handshake and not yet its B handshake, since the slave need not make
-// the write visible before B. Open writes are tracked per AXI write ID.
+// the write visible before B. Open writes are tracked per AXI write ID. Its reset is the
+// AXI-side half's reset: a reset of either domain drops the transfers in flight.
 module wh_biu_order_chk #(
     parameter int unsigned IdWidth   = 3,
     parameter int unsigned AddrWidth = 40

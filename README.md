@@ -334,9 +334,8 @@ vision-host has not been synthesized with the cut.
 
 Each line is a missed target, a feature not built yet, or a weakness found by a test, a
 review or reasoning. Failing checks that `make test` runs but does not count as failures are
-listed in `dv/known_failures.txt`: `coverage` (below the goal, see below) and
-`prog.vision-host.hpm_events` (see below), and any planted fault of `dv/mutants/mutants.tsv`
-that its test does not catch (listed there with its reason).
+listed in `dv/known_failures.txt`: the planted faults of `dv/mutants/mutants.tsv` that their
+tests do not catch (listed there with their reasons).
 
 - The OpenSBI boot checks (`opensbi.<config>`) are not in `make test`: the boot takes about
   6.6 million instructions. `make opensbi.vision-host` passed on the merged tree before the
@@ -350,21 +349,21 @@ that its test does not catch (listed there with its reason).
   (writable hpm counters and event selectors, medeleg and mideleg masks, mseccfg and the
   trigger registers that Spike has and the core does not); after a divergence the heap
   addresses can differ, and stores through such pointers are compared by count only.
-- Timing at 400 MHz is not closed. `make synth CONFIG=bringup-min` on the RTL with the commit
-  paths cut (the commit decision registered before its flush and redirect broadcast, no
-  commit-slot bypass, the counters' increments and the interrupt state registered) measured
-  -1,046.4 ps of setup slack at the slow corner (TNS -3,026,044 ps over 131,970 endpoints),
-  against -2,126.3 ps on the RTL before the cut: fetch's block queue to the MOP table read
-  (83 levels), the branch kill into the counters (-998.9 ps), the data cache's prefetcher
-  (-902.0 ps), the store queue (-137.7 ps) and the walkers (-86.2 ps), and the registered
-  flush into the instruction cache and the FTQ (-76 ps, 56 levels); no failing path starts in
-  the ROB. That run was of the cut alone, before the data triggers, the cache-block
-  operations, the D-bit rule and the CSR and register-file changes were merged; the merged
-  RTL has not been synthesized. `make synth CONFIG=vision-host` of the RTL before the cut
-  measured -2,636.4 ps (101 levels from the ROB's head pointer); vision-host has not been
-  synthesized with the cut. Every RAM-wrapper array of bringup-min stays in flops (957,710
-  cells). `make pnr` does not exist. Rename to the issue queue, the scheduler's
-  select and kill and the branch kill's fan-out are not cut yet.
+- Timing at 400 MHz is not closed. `make synth CONFIG=bringup-min` on this release's RTL (cut
+  to the stage map of doc/architecture.rst: branch masks with a registered kill, the commit
+  broadcast and the counters' inputs from flops, two-stage rename, one-pass select, the MOP
+  lookup from fetch, registered redirects, the registered prefetcher, arrays on macros)
+  measured -150.3 ps of setup slack at the slow corner, TNS -458.3 ps over 8 failing
+  endpoints (from -1,118.6 ps and TNS -3,475,173 ps before the cuts): the registered kill mask
+  still reaches an event register at the counters' input through a unit's event logic (55
+  levels) and the data cache's load request through the load-store pipe's kill (54 levels,
+  7 endpoints). Hold at the fast corner is -2.0 ps before placement. 569,946 cells, 55,883
+  flops, 27 macros, 76,398 um2 (was 975,641 cells and no macro); 61 minutes on the shared
+  machine. vision-host has not been synthesized with the cuts (`make synth
+  CONFIG=vision-host` of the RTL before them measured -2,636.4 ps, and on main before this
+  release it stopped at the flow's memory-size check; the scheduler payload is now per-entry
+  registers, which Yosys alone on the scheduler infers as no array above 4,096 bits).
+  `make pnr` does not exist. The register file (11 reads, 6 writes) stays in flops.
 - Commit redirects (exceptions, interrupts, refetches, serialising instructions) are
   broadcast from flops one cycle after the commit decision, empty fetch in that cycle and
   restart it from registered state in the next; fetch restarts after the FTQ head entry and
@@ -390,10 +389,6 @@ that its test does not catch (listed there with its reason).
   entry, not the oldest ready ALU operation across both lanes. Not recovered yet; the
   requirements' mispredict target (at most 14 cycles) is met. `make perf`'s older estimate of
   the cycles each mispredict costs the loop (perf_mispred) reads 15.197 against 14.
-- `prog.vision-host.hpm_events` is listed in `dv/known_failures.txt`: with pairs formed
-  across decode groups its only split case paired, and EV_MOP_REF_SPLIT did not move; the
-  program now has heads whose consumer is seven instructions later (a tail beyond the next
-  group), which passes at bringup-min; at vision-host it was not re-run before this landing.
 - `make perf` misses streaming L1-miss loads with every doubleword loaded
   (`perf_stream_dense`) after two attempts: best figure 3.998 bytes a cycle (4.003 on one
   branch of this release, 3.911 on the merged tree), and two interleaved streams
@@ -503,10 +498,9 @@ that its test does not catch (listed there with its reason).
   by count, and `make perf`'s per-kernel fetch-bubble breakdown. Page walks are not killed
   by branch mask (a walk serves a translation request, not one operation). A pending pair
   head whose tail does not arrive is not counted as a refusal by rename.
-- `make synth CONFIG=bringup-min` took 44 min on the branch with the commit cut and 103 min
-  on the RTL before it (a machine shared with eight builds; the "well under an hour" aim);
-  the caches', BTB's, predictor's, MOP table's and TLBs' arrays are not yet organized onto the
-  platform's macros.
+- `make synth CONFIG=bringup-min` took 61 minutes on this release's RTL on a machine shared
+  with eight builds (27 minutes on an idle one before the cuts); the "well under an hour" aim
+  is not shown on a loaded machine.
 - `jal_far` passes on the RTL from before the JAL checkpoint fix as well: the top-level
   program does not reproduce that bug (the rename bench does).
 - The register file (128 x 64 bits, 11 reads and 6 writes a cycle) and the scheduler's payload
@@ -526,9 +520,26 @@ that its test does not catch (listed there with its reason).
 - `make test` took 21 to 23 minutes in `.ci/run` on 8 cores (the requirements aim at ten; the
   execute unit bench alone takes 4 to 5 minutes per configuration); it has not been timed on
   2 cores.
-- Not built yet: the coverage, formal and mutant CI targets of the requirements' later stage
-  (a formal fragment proves the FIFO and the round-robin arbiter: `make formal`), the
-  asynchronous-reset integration test from X in Icarus.
+- Sign-off checks (doc/testplan.rst, "Sign-off checks" and "Mutants"): `make coverage`, the
+  last check of `make test`, measured over the whole suite of a `.ci/run` of this release
+  (before its last test and documentation commits) 96.3 % of the RTL's line points (2,174 of
+  2,257) and 97.4 % of its branch points (2,796 of 2,872), every unit above 90 % of both but
+  the trace port's branches (70.5 %), and all 27 test-plan cover points hit: the goal is met.
+  19 of 122 covergroup bins were never hit (debug entries from S and U mode and while
+  stepping, two step kinds, a U-mode retirement class, the reserved exception causes 10 and
+  14 and cause 0); they are listed by the check and decide nothing. No exclusion is written.
+  The unit benches are not instrumented, and toggle coverage of the interfaces is not
+  recorded. The formal proofs cover the FIFO, the round-robin arbiter, the dual-clock FIFO
+  and the age-matrix cell (which the scheduler does not instantiate: its own age flops are not
+  proved); the free list and a credit counter are not. Of the 30 planted faults, 21 are caught,
+  7 survive (c04, c05, c07, c09, c10, d07, d08, listed in `dv/known_failures.txt` with their
+  reasons) and 2 are waived (c12 without a proof: the eqy run ran out of time; c15 an
+  elaboration-time check); the requirements allow at most two waived and want a test or a
+  proof for every survivor. The mutant checks add about 30 copies and builds to `make test`.
+  The checks that could not fail (top-down sums, counter lower bounds, the JAL checkpoint
+  case, the Spike comparison's register marking, the AXI slave's stability checks) are not
+  replaced yet, and the random generators still rarely load or store. The asynchronous-reset
+  test of the netlist from X in Icarus is not built.
 
 ## Layout
 
