@@ -211,9 +211,9 @@ the programs around their measured region), at vision-host with the bench's 100-
 memory, measured by `make perf` (the targets are the requirements' figures; `make perf`
 prints MET or MISSED beside each and exits non-zero when any is missed). The table is one `make perf` run
 of the tree with this release's timing cuts (two-stage rename, branch masks, commit broadcast
-from flops, one-pass select, the MOP lookup from fetch, the registered prefetcher): 10
-targets met, 6 missed. The column "before" is the README's previous `make perf` run, of the
-tree before the cuts.
+from flops, one-pass select, the MOP lookup from fetch, the registered prefetcher), whose RTL
+is this release's: 9 of its 16 target lines met, 7 missed (the previous run: 12 and 4). The
+column "before" is the README's previous `make perf` run, of the tree before the cuts.
 
 | Target | Measured | Before | Program |
 |---|---|---|---|
