@@ -7,6 +7,9 @@
 // each pipe that neither its load port nor the walker wants (pf_take_o, which the prefetcher
 // only registers). Pipe 1 is refused when both pipes read different
 // words of one bank, both pipes when the install engine writes the tags in T.
+// A load port's kill in T+1 (from a register of the load-store unit) cancels its request
+// of T: no lookup outcome, no response, no event; the request still held its pipe and bank
+// in T (the requests do not wait for the unit's kill).
 // Lookup, T+1: hit, miss into an MSHR (lk_valid_o to the MSHR file, answered by lk_ok_i,
 // lk_full_i, lk_mshr_i in the same cycle), or nack (bank taken by the store port or the
 // install engine, no MSHR, the line of an answered store not yet written). A walker read of a
@@ -34,7 +37,7 @@ module wh_dcache_load
     input logic tag_we_i,
     input dc_set_t tag_wset_i,
     input dc_tag_row_t tag_wdata_i,
-    output logic conflict_o,  // bank conflict
+    output logic conflict_o,  // bank conflict of T, counted in T+1 (event)
     // Line state and the other users of the banks
     input logic [DcSets-1:0][DcacheWays-1:0] valid_i,
     input logic ins_busy_i,
@@ -78,6 +81,9 @@ module wh_dcache_load
   paddr_t [P-1:0] pipe_paddr;
   logic [P-1:0] pipe_src;  // 1: the request is not a demand load
   logic [P-1:0] pipe_nack_t;  // refused in T
+  logic conflict;  // pipe 1 refused in T: both pipes read different words of one bank
+  logic conflict_q;
+  logic [P-1:0] pipe_s1_valid;  // lookup stage of the pipe, before the port's cancel
   logic ptw_on0;
   logic ptw_on1;
   logic ptw_refused;
@@ -124,13 +130,25 @@ module wh_dcache_load
   assign pipe_src[1] = !ld1_i.req_valid;
 
   // Same bank, different 8-byte word, between two reads that need data (a prefetch needs none)
-  assign conflict_o = pipe_busy[0] && pipe_busy[1] &&
+  assign conflict = pipe_busy[0] && pipe_busy[1] &&
       (pipe_paddr[0][DcWordBits+:DcBankBits] == pipe_paddr[1][DcWordBits+:DcBankBits]) &&
       (pipe_paddr[0][PAddrWidth-1:DcWordBits] != pipe_paddr[1][PAddrWidth-1:DcWordBits]);
 
   // A tag write in T replaces the tag read of every pipe.
   assign pipe_nack_t[0] = tag_we_i;
-  assign pipe_nack_t[1] = tag_we_i || conflict_o;
+  assign pipe_nack_t[1] = tag_we_i || conflict;
+
+  // The event counts a refusal of pipe 1 in T+1, from registers, unless that request was
+  // cancelled: the requests of T do not wait for the load-store unit's kill, which reaches
+  // the cache as the port's kill one cycle later.
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      conflict_q <= 1'b0;
+    end else begin
+      conflict_q <= conflict;
+    end
+  end
+  assign conflict_o = conflict_q && !s1_kill[1];
 
   for (genvar p = 0; p < P; p++) begin : gen_pipe
     wh_dcache_load_pipe u_pipe (
@@ -143,7 +161,7 @@ module wh_dcache_load
         .tag_we_i       (tag_we_i),
         .tag_wset_i     (tag_wset_i),
         .tag_wdata_i    (tag_wdata_i),
-        .s1_valid_o     (s1_valid_o[p]),
+        .s1_valid_o     (pipe_s1_valid[p]),
         .s1_paddr_o     (s1_paddr_o[p]),
         .s1_src_o       (s1_src_o[p]),
         .s1_early_nack_o(s1_early_nack_o[p]),
@@ -165,7 +183,9 @@ module wh_dcache_load
         .resp_bank_o    (r_bank[p])
     );
 
-    // Lookup stage: outcome of the pipe in T+1
+    // Lookup stage: outcome of the pipe in T+1. A request cancelled by its port (kill, a
+    // register of the requester) is no lookup: no bank read, no MSHR, no prefetcher training.
+    assign s1_valid_o[p] = pipe_s1_valid[p] && !s1_kill[p];
     assign s1_way_valid[p] = valid_i[s1_paddr_o[p][DcOffsetBits+:DcIndexBits]];
     // A walker retrying a line whose refill failed while it waited gets the error (a
     // walk's bus error becomes the access fault of the original access in the MMU).

@@ -8,7 +8,8 @@
 // `err` reports an access fault from the bus (with hit semantics): to the walker when the
 // refill it waited for failed. A refill with SLVERR or DECERR on any beat is not installed:
 // its refill_valid pulse carries `refill_err`, and each load waiting on that MSHR faults.
-// `kill` in T+1 drops the request (its miss still completes into the array).
+// `kill` in T+1, from a register of the requester, cancels the request of T: no response, no
+// MSHR, no prefetcher training, no event (the request still used its pipe and bank in T).
 interface wh_dc_load_if;
   import wh_pkg::*;
   import wh_cfg_pkg::*;

@@ -63,6 +63,7 @@ module wh_lsu
   logic        [            P-1:0][63:0] inj_data;
   logic        [            P-1:0]       inj_err;
   logic        [            P-1:0]       inj_taken;
+  logic        [            P-1:0]       wb_byp_valid;  // load write-backs for the base bypass
   logic        [            P-1:0]       x_lq_we;
   logic        [            P-1:0]       x_sq_we;
   logic        [            P-1:0]       x_sq_dwe;
@@ -208,7 +209,7 @@ module wh_lsu
       .inj_data_i          (inj_data[0]),
       .inj_err_i           (inj_err[0]),
       .inj_taken_o         (inj_taken[0]),
-      .byp_valid_i         (ldwb_o.valid),
+      .byp_valid_i         (wb_byp_valid),
       .byp_preg_i          (ldwb_o.preg),
       .byp_data_i          (ldwb_o.data),
       .kill_mask_i         (flush_i.kill_mask),
@@ -258,6 +259,7 @@ module wh_lsu
       .spec_wakeup_o       (spec_wakeup_o.bus[0]),
       .spec_cancel_o       (spec_wakeup_o.cancel[0]),
       .wb_valid_o          (ldwb_o.valid[0]),
+      .wb_byp_valid_o      (wb_byp_valid[0]),
       .wb_preg_o           (ldwb_o.preg[0]),
       .wb_data_o           (ldwb_o.data[0]),
       .complete_o          (pipe_complete[0]),
@@ -288,7 +290,7 @@ module wh_lsu
       .inj_data_i          (inj_data[1]),
       .inj_err_i           (inj_err[1]),
       .inj_taken_o         (inj_taken[1]),
-      .byp_valid_i         (ldwb_o.valid),
+      .byp_valid_i         (wb_byp_valid),
       .byp_preg_i          (ldwb_o.preg),
       .byp_data_i          (ldwb_o.data),
       .kill_mask_i         (flush_i.kill_mask),
@@ -338,6 +340,7 @@ module wh_lsu
       .spec_wakeup_o       (spec_wakeup_o.bus[1]),
       .spec_cancel_o       (spec_wakeup_o.cancel[1]),
       .wb_valid_o          (ldwb_o.valid[1]),
+      .wb_byp_valid_o      (wb_byp_valid[1]),
       .wb_preg_o           (ldwb_o.preg[1]),
       .wb_data_o           (ldwb_o.data[1]),
       .complete_o          (pipe_complete[1]),

@@ -100,6 +100,7 @@ module wh_lsu_pipe
     output wakeup_t spec_wakeup_o,  // S+2: tag of a scheduler load, assuming a hit
     output logic spec_cancel_o,  // S+4: the broadcast of S+2 is withdrawn
     output logic wb_valid_o,
+    output logic wb_byp_valid_o,  // the write-back for the base bypass, without the kill
     output preg_t wb_preg_o,
     output xlen_t wb_data_o,
     output complete_t complete_o,
@@ -148,6 +149,7 @@ module wh_lsu_pipe
   logic               w_dc_q;
   ss_dep_t            w_dep_q;
   trig_vec_t          w_trig_q;  // load address-trigger matches, for the data compare
+  logic               dc_kill_q;  // the cache request of T was killed in T: cancel it
 
   logic               r_valid_q;
   lsu_op_t            r_op_q;
@@ -409,8 +411,11 @@ module wh_lsu_pipe
   // them unspecified; the reference model makes the same choice).
   assign x_exc_trig = (x_trig.valid && !x_is_cbo && !x_is_pf) ? x_trig : x_exc;
 
-  // A replay whose refill failed does not ask the cache again: it faults in R.
-  assign dc_o.req_valid = x_live && x_is_load && (x_op_q.op != OP_LR) && tlb_o.resp_hit &&
+  // A replay whose refill failed does not ask the cache again: it faults in R. The request
+  // does not look at this cycle's kill (the kill compare would sit in front of the DTLB
+  // answer and the cache's bank choice): a load killed in X sends it, and dc_o.kill cancels
+  // it in T+1 from a register (dc_kill_q).
+  assign dc_o.req_valid = x_valid_q && x_is_load && (x_op_q.op != OP_LR) && tlb_o.resp_hit &&
                           !x_exc.valid && tlb_o.resp_cacheable && !x_err_q &&
                           (!x_is_pf || x_pf_go);
   // The page offset (which holds the cache's set index and bank) comes straight from the
@@ -443,6 +448,17 @@ module wh_lsu_pipe
       w_valid_q <= 1'b0;
     end else begin
       w_valid_q <= x_live && !x_tlb_miss && !x_data_only;
+    end
+  end
+
+  // The cache request of a load killed in X is cancelled in T+1: the cache then gives no
+  // answer, allocates no MSHR and counts nothing for it. A load killed in W or R is dropped
+  // by this pipe alone (its stage is empty when the answer comes).
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      dc_kill_q <= 1'b0;
+    end else begin
+      dc_kill_q <= dc_o.req_valid && killed(x_op_q.br_mask);
     end
   end
 
@@ -495,7 +511,7 @@ module wh_lsu_pipe
   assign w_br_mask_o      = w_op_q.br_mask;
   assign w_store_valid_o  = w_live && w_is_store;
   assign w_store_line_o   = w_live && w_is_store && op_is_cbo(w_op_q.op);
-  assign dc_o.kill        = w_valid_q && w_dc_q && killed(w_op_q.br_mask);
+  assign dc_o.kill        = dc_kill_q;
   assign ev_store_o       = w_live && w_is_store;
 
   always_ff @(posedge clk_i) begin
@@ -696,8 +712,12 @@ module wh_lsu_pipe
   // WB
   // ---------------------------------------------------------------------------------------
   assign wb_valid_o = wb_live && wb_rd_q;
-  assign wb_preg_o  = wb_preg_q;
-  assign wb_data_o  = wb_data_q;
+  // The base bypass of both address stages takes the write-back without its kill compare,
+  // which would otherwise run through the adder into the DTLB and the cache request. A
+  // killed load's value reaches only operations younger than it, which the same kill drops.
+  assign wb_byp_valid_o = wb_valid_q && wb_rd_q;
+  assign wb_preg_o = wb_preg_q;
+  assign wb_data_o = wb_data_q;
 
   complete_t wb_cpl;
 
