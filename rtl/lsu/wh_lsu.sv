@@ -1,26 +1,22 @@
 // Load-store unit: load queue, store queue, two memory pipes and the in-order store port.
-//
-// Pipe p takes the memory operation of port MEM0/MEM1 from register read (agu_i, S+1);
-// address, DTLB and data-cache request in S+2; store-queue search in S+3; in S+4 a hit or a
-// forwarded value broadcasts its tag (wakeup_o[p]) and in S+5 writes the register file
-// (ldwb_o[p]) and completes (complete_o[p]). Every load from the scheduler also broadcasts its
-// tag speculatively in S+2 (spec_wakeup_o.bus[p]), withdrawn in S+4 (spec_wakeup_o.cancel[p])
-// unless the load produces its value then. A store's address and data parts arrive together
-// or apart on slot 0 (agu_i.st_addr, st_data) and fill the two halves of its store-queue
-// entry; a load that finds a covering older store without its data waits for it. A load
-// that misses, is refused, waits for an older store or for a walk replays from the load
-// queue into its pipe's address stage; port_block[p] keeps the scheduler off the pipe while
-// a replay or a head result waits for the slot. Loads pass older stores whose address is
-// unknown unless the store-set predictor (wh_lsu_ssp) names one; a store's address is
-// checked against the younger loads that already have their value (wh_lsu_viol), and the
-// oldest such load is reported with refetch on complete_o[2] before the store completes
-// there (S+6), or once its data is in the queue when that comes later. Committed stores and
-// cache-block operations (checked against menvcfg/senvcfg in X) drain in order through dc_st_o;
-// device loads, LR, AMO and SC are performed there at the ROB head, their value returned
-// through pipe 0. Kills free the queue entries whose branch mask meets kill_mask (br_kill), or
-// all uncommitted ones (flush_all); every register that holds an operation keeps its branch
-// mask current with resolve_mask and drops the operation by mask (architecture document,
-// "Branch masks"). Commit information (wh_commit_if, from flops) is applied as counts.
+// Pipe p (one generate loop; pipe 0 also takes stores, AMO, LR, SC and the cache-block
+// operations) takes port MEM<p> from register read (agu_i, S+1): address, DTLB and
+// data-cache request in S+2, store-queue search in S+3, tag broadcast in S+4 (wakeup_o) on
+// a hit or a forwarded value, register write and completion in S+5 (ldwb_o, complete_o).
+// A scheduler load also broadcasts its tag in S+2 (spec_wakeup_o), withdrawn in S+4 unless
+// it produces its value then. A store's address and data parts arrive together or apart on
+// slot 0. A load that misses, is refused or waits (older store, walk) replays from the load
+// queue; port_block[p] keeps the scheduler off a pipe while a replay or a head result waits.
+// Loads pass older stores of unknown address unless the store-set predictor names one; a
+// store's address is checked against younger loads that have their value (wh_lsu_viol), the
+// oldest such load reported with refetch on complete_o[2] before the store completes there.
+// Committed stores and cache-block operations drain in order through dc_st_o; device loads,
+// LR, AMO and SC are performed there at the ROB head, their value returned through pipe 0.
+// Kills free the entries whose branch mask meets kill_mask, or every uncommitted one
+// (flush_all); every register holding an operation clears resolved bits and drops it by mask
+// (architecture document, "Branch masks"). The data-cache request does not wait for the
+// kill: a load killed in S+2 is cancelled in S+3 from a register (wh_lsu_pipe). Commit
+// information (wh_commit_if, from flops) is applied as counts.
 module wh_lsu
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -51,12 +47,18 @@ module wh_lsu
 
   localparam int unsigned P = LsuPipes;
 
+  if (LsuPipes != 2) begin : gen_pipes_check
+    $error("wh_lsu: the unit has a translation and a cache port for each of two pipes");
+  end
+
   if (spec_wakeup_o.N != LsuPipes) begin : gen_spec_check
     $error("wh_lsu: spec_wakeup_o must have one bus per load pipe");
   end
   localparam int unsigned CommitCntBits = $clog2(CommitWidth + 1);
 
   // Pipe connections
+  wh_tlb_if pipe_tlb[P] ();
+  wh_dc_load_if pipe_dc[P] ();
   logic        [            P-1:0]       inj_valid;
   lsu_op_t     [            P-1:0]       inj_op;
   xlen_t       [            P-1:0]       inj_vaddr;
@@ -64,6 +66,9 @@ module wh_lsu
   logic        [            P-1:0]       inj_err;
   logic        [            P-1:0]       inj_taken;
   logic        [            P-1:0]       wb_byp_valid;  // load write-backs for the base bypass
+  logic        [            P-1:0]       pipe_st_addr;  // store parts carried (slot 0 only)
+  logic        [            P-1:0]       pipe_st_data;
+  cbo_ok_t     [            P-1:0]       pipe_cbo_ok;  // cache-block operations allowed
   logic        [            P-1:0]       x_lq_we;
   logic        [            P-1:0]       x_sq_we;
   logic        [            P-1:0]       x_sq_dwe;
@@ -169,10 +174,7 @@ module wh_lsu
   logic        [     LsuPipes-1:0]       w_store_line;
   logic                                  cbo_m;
   logic                                  cbo_u;
-  logic                                  cbo_clean_ok;
-  logic                                  cbo_zero_ok;
-  logic                                  cbo_inval_ok;
-  logic                                  cbo_inval_flush;
+  cbo_ok_t                               cbo_ok;
   logic                                  untranslated;
   logic                                  drain_done;
   logic                                  drained;
@@ -193,166 +195,116 @@ module wh_lsu
   // ---------------------------------------------------------------------------------------
   // Pipes
   // ---------------------------------------------------------------------------------------
-  wh_lsu_pipe u_pipe0 (
-      .clk_i               (clk_i),
-      .rst_i               (rst_i),
-      .in_valid_i          (agu_i.valid[0]),
-      .in_uop_i            (agu_i.uop[0]),
-      .in_rs1_i            (agu_i.rs1_data[0]),
-      .in_rs2_i            (agu_i.rs2_data[0]),
-      .in_st_addr_i        (agu_i.st_addr),
-      .in_st_data_i        (agu_i.st_data),
-      .in_mask_i           (in_mask[0]),
-      .inj_valid_i         (inj_valid[0]),
-      .inj_op_i            (inj_op[0]),
-      .inj_vaddr_i         (inj_vaddr[0]),
-      .inj_data_i          (inj_data[0]),
-      .inj_err_i           (inj_err[0]),
-      .inj_taken_o         (inj_taken[0]),
-      .byp_valid_i         (wb_byp_valid),
-      .byp_preg_i          (ldwb_o.preg),
-      .byp_data_i          (ldwb_o.data),
-      .kill_mask_i         (flush_i.kill_mask),
-      .resolve_mask_i      (flush_i.resolve_mask),
-      .flush_all_i         (flush_i.flush_all),
-      .tlb_o               (dtlb0_o),
-      .dc_o                (dc_ld0_o),
-      .x_lq_we_o           (x_lq_we[0]),
-      .x_sq_we_o           (x_sq_we[0]),
-      .x_sq_dwe_o          (x_sq_dwe[0]),
-      .x_op_o              (x_op[0]),
-      .x_vaddr_o           (x_vaddr[0]),
-      .x_paddr_o           (x_paddr[0]),
-      .x_tlb_wait_o        (x_tlb_wait[0]),
-      .x_tlb_ready_o       (x_tlb_ready[0]),
-      .x_dirty_wait_o      (x_dirty_wait[0]),
-      .x_exc_o             (x_exc[0]),
-      .x_uncached_o        (x_uncached[0]),
-      .x_raw_o             (x_raw[0]),
-      .x_trig_am_o         (x_trig_am[0]),
-      .x_trig_dm_o         (x_trig_dm[0]),
-      .x_mask_o            (x_mask[0]),
-      .x_dep_i             (x_dep[0]),
-      .cbo_clean_ok_i      (cbo_clean_ok),
-      .cbo_zero_ok_i       (cbo_zero_ok),
-      .cbo_inval_ok_i      (cbo_inval_ok),
-      .cbo_inval_wb_i      (cbo_inval_flush),
-      .untranslated_i      (untranslated),
-      .trig_i              (trig_i),
-      .w_search_valid_o    (s_valid[0]),
-      .w_search_paddr_o    (s_paddr[0]),
-      .w_search_mask_o     (s_mask[0]),
-      .w_search_rob_o      (s_rob[0]),
-      .w_search_sq_o       (s_sq_idx[0]),
-      .w_search_dep_o      (s_dep[0]),
-      .w_br_mask_o         (w_br_mask[0]),
-      .w_store_valid_o     (w_store_valid[0]),
-      .w_store_line_o      (w_store_line[0]),
-      .w_verdict_i         (s_verdict[0]),
-      .w_fwd_word_i        (s_fwd_word[0]),
-      .w_wait_idx_i        (s_wait_idx[0]),
-      .w_wait_rob_i        (s_wait_rob[0]),
-      .w_wait_cmt_i        (s_wait_cmt[0]),
-      .r_lq_upd_o          (r_upd[0]),
-      .st_complete_o       (st_complete[0]),
-      .wakeup_o            (wakeup_o.bus[0]),
-      .spec_wakeup_o       (spec_wakeup_o.bus[0]),
-      .spec_cancel_o       (spec_wakeup_o.cancel[0]),
-      .wb_valid_o          (ldwb_o.valid[0]),
-      .wb_byp_valid_o      (wb_byp_valid[0]),
-      .wb_preg_o           (ldwb_o.preg[0]),
-      .wb_data_o           (ldwb_o.data[0]),
-      .complete_o          (pipe_complete[0]),
-      .ev_tlb_miss_o       (ev_tlb_miss[0]),
-      .ev_cancel_miss_o    (ev_cancel_miss[0]),
-      .ev_cancel_conflict_o(ev_cancel_conflict[0]),
-      .ev_cancel_tlb_o     (ev_cancel_tlb[0]),
-      .ev_stlf_o           (ev_stlf[0]),
-      .ev_ss_wait_o        (ev_ss_wait[0]),
-      .ev_bus_err_o        (ev_bus_err[0]),
-      .ev_load_o           (ev_load[0]),
-      .ev_store_o          (ev_store[0])
+  // Pipe 0 carries the store-class operations: the store parts of slot 0 and the envcfg
+  // checks of the cache-block operations; pipe 1 only loads.
+  always_comb begin
+    pipe_st_addr = '1;
+    pipe_st_data = '1;
+    pipe_cbo_ok = '0;
+    pipe_st_addr[0] = agu_i.st_addr;
+    pipe_st_data[0] = agu_i.st_data;
+    pipe_cbo_ok[0] = cbo_ok;
+  end
+
+  for (genvar p = 0; p < P; p++) begin : gen_pipe
+    wh_lsu_pipe u_pipe (
+        .clk_i               (clk_i),
+        .rst_i               (rst_i),
+        .in_valid_i          (agu_i.valid[p]),
+        .in_uop_i            (agu_i.uop[p]),
+        .in_rs1_i            (agu_i.rs1_data[p]),
+        .in_rs2_i            (agu_i.rs2_data[p]),
+        .in_st_addr_i        (pipe_st_addr[p]),
+        .in_st_data_i        (pipe_st_data[p]),
+        .in_mask_i           (in_mask[p]),
+        .inj_valid_i         (inj_valid[p]),
+        .inj_op_i            (inj_op[p]),
+        .inj_vaddr_i         (inj_vaddr[p]),
+        .inj_data_i          (inj_data[p]),
+        .inj_err_i           (inj_err[p]),
+        .inj_taken_o         (inj_taken[p]),
+        .byp_valid_i         (wb_byp_valid),
+        .byp_preg_i          (ldwb_o.preg),
+        .byp_data_i          (ldwb_o.data),
+        .kill_mask_i         (flush_i.kill_mask),
+        .resolve_mask_i      (flush_i.resolve_mask),
+        .flush_all_i         (flush_i.flush_all),
+        .tlb_o               (pipe_tlb[p]),
+        .dc_o                (pipe_dc[p]),
+        .x_lq_we_o           (x_lq_we[p]),
+        .x_sq_we_o           (x_sq_we[p]),
+        .x_sq_dwe_o          (x_sq_dwe[p]),
+        .x_op_o              (x_op[p]),
+        .x_vaddr_o           (x_vaddr[p]),
+        .x_paddr_o           (x_paddr[p]),
+        .x_tlb_wait_o        (x_tlb_wait[p]),
+        .x_tlb_ready_o       (x_tlb_ready[p]),
+        .x_dirty_wait_o      (x_dirty_wait[p]),
+        .x_exc_o             (x_exc[p]),
+        .x_uncached_o        (x_uncached[p]),
+        .x_raw_o             (x_raw[p]),
+        .x_trig_am_o         (x_trig_am[p]),
+        .x_trig_dm_o         (x_trig_dm[p]),
+        .x_mask_o            (x_mask[p]),
+        .x_dep_i             (x_dep[p]),
+        .cbo_ok_i            (pipe_cbo_ok[p]),
+        .untranslated_i      (untranslated),
+        .trig_i              (trig_i),
+        .w_search_valid_o    (s_valid[p]),
+        .w_search_paddr_o    (s_paddr[p]),
+        .w_search_mask_o     (s_mask[p]),
+        .w_search_rob_o      (s_rob[p]),
+        .w_search_sq_o       (s_sq_idx[p]),
+        .w_search_dep_o      (s_dep[p]),
+        .w_br_mask_o         (w_br_mask[p]),
+        .w_store_valid_o     (w_store_valid[p]),
+        .w_store_line_o      (w_store_line[p]),
+        .w_verdict_i         (s_verdict[p]),
+        .w_fwd_word_i        (s_fwd_word[p]),
+        .w_wait_idx_i        (s_wait_idx[p]),
+        .w_wait_rob_i        (s_wait_rob[p]),
+        .w_wait_cmt_i        (s_wait_cmt[p]),
+        .r_lq_upd_o          (r_upd[p]),
+        .st_complete_o       (st_complete[p]),
+        .wakeup_o            (wakeup_o.bus[p]),
+        .spec_wakeup_o       (spec_wakeup_o.bus[p]),
+        .spec_cancel_o       (spec_wakeup_o.cancel[p]),
+        .wb_valid_o          (ldwb_o.valid[p]),
+        .wb_byp_valid_o      (wb_byp_valid[p]),
+        .wb_preg_o           (ldwb_o.preg[p]),
+        .wb_data_o           (ldwb_o.data[p]),
+        .complete_o          (pipe_complete[p]),
+        .ev_tlb_miss_o       (ev_tlb_miss[p]),
+        .ev_cancel_miss_o    (ev_cancel_miss[p]),
+        .ev_cancel_conflict_o(ev_cancel_conflict[p]),
+        .ev_cancel_tlb_o     (ev_cancel_tlb[p]),
+        .ev_stlf_o           (ev_stlf[p]),
+        .ev_ss_wait_o        (ev_ss_wait[p]),
+        .ev_bus_err_o        (ev_bus_err[p]),
+        .ev_load_o           (ev_load[p]),
+        .ev_store_o          (ev_store[p])
+    );
+  end
+
+  // The pipes' translation and cache ports, linked to the unit's ports of pipe 0 and 1
+  wh_lsu_tlb_link u_tlb_link0 (
+      .pipe_i(pipe_tlb[0]),
+      .mmu_o (dtlb0_o)
   );
 
-  wh_lsu_pipe u_pipe1 (
-      .clk_i               (clk_i),
-      .rst_i               (rst_i),
-      .in_valid_i          (agu_i.valid[1]),
-      .in_uop_i            (agu_i.uop[1]),
-      .in_rs1_i            (agu_i.rs1_data[1]),
-      .in_rs2_i            (agu_i.rs2_data[1]),
-      .in_st_addr_i        (1'b1),
-      .in_st_data_i        (1'b1),
-      .in_mask_i           (in_mask[1]),
-      .inj_valid_i         (inj_valid[1]),
-      .inj_op_i            (inj_op[1]),
-      .inj_vaddr_i         (inj_vaddr[1]),
-      .inj_data_i          (inj_data[1]),
-      .inj_err_i           (inj_err[1]),
-      .inj_taken_o         (inj_taken[1]),
-      .byp_valid_i         (wb_byp_valid),
-      .byp_preg_i          (ldwb_o.preg),
-      .byp_data_i          (ldwb_o.data),
-      .kill_mask_i         (flush_i.kill_mask),
-      .resolve_mask_i      (flush_i.resolve_mask),
-      .flush_all_i         (flush_i.flush_all),
-      .tlb_o               (dtlb1_o),
-      .dc_o                (dc_ld1_o),
-      .x_lq_we_o           (x_lq_we[1]),
-      .x_sq_we_o           (x_sq_we[1]),
-      .x_sq_dwe_o          (x_sq_dwe[1]),
-      .x_op_o              (x_op[1]),
-      .x_vaddr_o           (x_vaddr[1]),
-      .x_paddr_o           (x_paddr[1]),
-      .x_tlb_wait_o        (x_tlb_wait[1]),
-      .x_tlb_ready_o       (x_tlb_ready[1]),
-      .x_dirty_wait_o      (x_dirty_wait[1]),
-      .x_exc_o             (x_exc[1]),
-      .x_uncached_o        (x_uncached[1]),
-      .x_raw_o             (x_raw[1]),
-      .x_trig_am_o         (x_trig_am[1]),
-      .x_trig_dm_o         (x_trig_dm[1]),
-      .x_mask_o            (x_mask[1]),
-      .x_dep_i             (x_dep[1]),
-      .cbo_clean_ok_i      (1'b0),
-      .cbo_zero_ok_i       (1'b0),
-      .cbo_inval_ok_i      (1'b0),
-      .cbo_inval_wb_i      (1'b0),
-      .untranslated_i      (untranslated),
-      .trig_i              (trig_i),
-      .w_search_valid_o    (s_valid[1]),
-      .w_search_paddr_o    (s_paddr[1]),
-      .w_search_mask_o     (s_mask[1]),
-      .w_search_rob_o      (s_rob[1]),
-      .w_search_sq_o       (s_sq_idx[1]),
-      .w_search_dep_o      (s_dep[1]),
-      .w_br_mask_o         (w_br_mask[1]),
-      .w_store_valid_o     (w_store_valid[1]),
-      .w_store_line_o      (w_store_line[1]),
-      .w_verdict_i         (s_verdict[1]),
-      .w_fwd_word_i        (s_fwd_word[1]),
-      .w_wait_idx_i        (s_wait_idx[1]),
-      .w_wait_rob_i        (s_wait_rob[1]),
-      .w_wait_cmt_i        (s_wait_cmt[1]),
-      .r_lq_upd_o          (r_upd[1]),
-      .st_complete_o       (st_complete[1]),
-      .wakeup_o            (wakeup_o.bus[1]),
-      .spec_wakeup_o       (spec_wakeup_o.bus[1]),
-      .spec_cancel_o       (spec_wakeup_o.cancel[1]),
-      .wb_valid_o          (ldwb_o.valid[1]),
-      .wb_byp_valid_o      (wb_byp_valid[1]),
-      .wb_preg_o           (ldwb_o.preg[1]),
-      .wb_data_o           (ldwb_o.data[1]),
-      .complete_o          (pipe_complete[1]),
-      .ev_tlb_miss_o       (ev_tlb_miss[1]),
-      .ev_cancel_miss_o    (ev_cancel_miss[1]),
-      .ev_cancel_conflict_o(ev_cancel_conflict[1]),
-      .ev_cancel_tlb_o     (ev_cancel_tlb[1]),
-      .ev_stlf_o           (ev_stlf[1]),
-      .ev_ss_wait_o        (ev_ss_wait[1]),
-      .ev_bus_err_o        (ev_bus_err[1]),
-      .ev_load_o           (ev_load[1]),
-      .ev_store_o          (ev_store[1])
+  wh_lsu_tlb_link u_tlb_link1 (
+      .pipe_i(pipe_tlb[1]),
+      .mmu_o (dtlb1_o)
+  );
+
+  wh_lsu_dc_link u_dc_link0 (
+      .pipe_i (pipe_dc[0]),
+      .cache_o(dc_ld0_o)
+  );
+
+  wh_lsu_dc_link u_dc_link1 (
+      .pipe_i (pipe_dc[1]),
+      .cache_o(dc_ld1_o)
   );
 
   // An operation from register read takes its branch mask from its queue entry, which this
@@ -672,13 +624,13 @@ module wh_lsu
   assign untranslated = (ctrl_i.ld_st_priv == PRIV_M) ||
                         (ctrl_i.satp[SatpModeLsb+:4] == SatpModeBare);
   assign cbo_u = (ctrl_i.priv == PRIV_U);
-  assign cbo_clean_ok = cbo_m ||
+  assign cbo_ok.clean = cbo_m ||
       (ctrl_i.menvcfg[EnvcfgCbcfe] && (!cbo_u || ctrl_i.senvcfg[EnvcfgCbcfe]));
-  assign cbo_zero_ok = cbo_m ||
+  assign cbo_ok.zero = cbo_m ||
       (ctrl_i.menvcfg[EnvcfgCbze] && (!cbo_u || ctrl_i.senvcfg[EnvcfgCbze]));
-  assign cbo_inval_ok = cbo_m || ((ctrl_i.menvcfg[EnvcfgCbieLo+:2] != CbieIllegal) &&
+  assign cbo_ok.inval = cbo_m || ((ctrl_i.menvcfg[EnvcfgCbieLo+:2] != CbieIllegal) &&
       (!cbo_u || (ctrl_i.senvcfg[EnvcfgCbieLo+:2] != CbieIllegal)));
-  assign cbo_inval_flush = !cbo_m && ((ctrl_i.menvcfg[EnvcfgCbieLo+:2] == CbieFlush) ||
+  assign cbo_ok.inval_wb = !cbo_m && ((ctrl_i.menvcfg[EnvcfgCbieLo+:2] == CbieFlush) ||
       (cbo_u && (ctrl_i.senvcfg[EnvcfgCbieLo+:2] == CbieFlush)));
 
   // ---------------------------------------------------------------------------------------

@@ -15,6 +15,7 @@
 module wh_lsu_ldtrig
   import wh_pkg::*;
   import wh_cfg_pkg::*;
+  import wh_lsu_pkg::*;
 (
     input  logic      clk_i,
     input  logic      rst_i,
@@ -64,7 +65,7 @@ module wh_lsu_ldtrig
       c_q.rob_id      <= cpl_i.rob_id;
       mask_q          <= br_mask_resolve(mask_i, resolve_mask_i);
       c_q.exc_valid   <= cpl_i.exc_valid || fire;
-      c_q.exc_cause   <= fire ? (hit.debug ? EXC_TRIGGER_DEBUG : EXC_BREAKPOINT) : cpl_i.exc_cause;
+      c_q.exc_cause   <= fire ? trig_cause(hit.debug) : cpl_i.exc_cause;
       c_q.exc_tval    <= cpl_i.exc_tval;
       c_q.refetch     <= cpl_i.refetch;
       c_q.flush_after <= cpl_i.flush_after;

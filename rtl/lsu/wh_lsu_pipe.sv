@@ -1,24 +1,22 @@
 // One memory pipe of the load-store unit (pipe 0 also carries stores, AMO, LR, SC and the
-// cache-block operations, which write a store-queue entry covering their 64-byte line).
-// Stages, for an operation that left register read in S+1 (in_*) or was injected from a
-// queue (inj_*, taken in a cycle without in_valid_i):
-//   X  (S+2): address = base + immediate, DTLB lookup, alignment and fault checks, data-cache
-//             request for a cacheable load (T = S+2), load/store-queue entry written (x_*);
-//             speculative wakeup (spec_wakeup_o) of a load that came from the scheduler; the
-//             base of such a load is taken from this cycle's load write-back (byp_*) when
-//             its register matches (a consumer woken speculatively read it too early).
-//             A DTLB miss leaves the pipe here, its entry waiting for a walk (a store answered
-//             dirty_wait: for the ROB head, then it asks with dirty_ok). A store writes the
-//             address half when it carries its address part, the data half with its data.
+// cache-block operations). Stages, for an operation from register read (in_*) or injected
+// from a queue (inj_*, taken in a cycle without in_valid_i):
+//   X  (S+2): address = base + immediate (base from this cycle's load write-back, byp_*,
+//             when its register matches), DTLB lookup, alignment and fault checks, cache
+//             request of a cacheable load (T = S+2), queue entry written (x_*), speculative
+//             wakeup of a scheduler load (spec_wakeup_o). A DTLB miss leaves the pipe here,
+//             its entry waiting for a walk (a store answered dirty_wait: for the ROB head).
 //   W  (S+3): a store's completion and address to the ordering check (st_complete_o,
-//             w_store_valid_o); store-queue search for a load (w_search_*) with the load's
-//             store-set prediction (x_dep_i, read in X).
+//             w_store_valid_o); store-queue search of a load (w_search_*, with x_dep_i).
 //   R  (S+4): load outcome from the search verdict and the cache response: wakeup_o for a
-//             value, else the load-queue entry's next state (r_lq_upd_o) and spec_cancel_o
-//             when the load broadcast speculatively in S+2.
+//             value, else the entry's next state (r_lq_upd_o); spec_cancel_o for a load
+//             that broadcast in S+2 and has no value now.
 //   WB (S+5): register write (wb_*) and completion (complete_o) of loads and results.
-// Every stage drops its operation in the cycle a kill names it (its branch mask meets
-// kill_mask, or flush_all), and clears the resolved bits from the mask it passes on.
+// Every stage drops its operation in the cycle a kill names it (branch mask meets kill_mask,
+// or flush_all) and clears resolved bits from the mask it passes on. The cache request, the
+// DTLB address and the base bypass do not look at the kill: the request of a load killed in
+// X is cancelled in W (dc_o.kill, a register); an answer for a load killed later finds its
+// stage empty.
 module wh_lsu_pipe
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -68,10 +66,7 @@ module wh_lsu_pipe
     output logic [7:0] x_mask_o,
     input ss_dep_t x_dep_i,  // store-set prediction of the load in X (by x_op_o.lq_idx)
     // Cache-block operations allowed at this privilege (envcfg), cbo.inval performed as flush
-    input logic cbo_clean_ok_i,
-    input logic cbo_zero_ok_i,
-    input logic cbo_inval_ok_i,
-    input logic cbo_inval_wb_i,
+    input cbo_ok_t cbo_ok_i,
     // Loads and stores are not translated (a prefetch hint asks for no walk otherwise)
     input logic untranslated_i,
     input trig_set_t trig_i,  // load/store triggers (wh_lsu_trig, wh_lsu_ldtrig)
@@ -313,9 +308,9 @@ module wh_lsu_pipe
   assign x_cbo_mgmt  = x_is_cbo && (x_op_q.op != OP_CBO_ZERO);
   always_comb begin
     unique case (x_op_q.op)
-      OP_CBO_CLEAN, OP_CBO_FLUSH: x_cbo_ill = !cbo_clean_ok_i;
-      OP_CBO_INVAL:               x_cbo_ill = !cbo_inval_ok_i;
-      OP_CBO_ZERO:                x_cbo_ill = !cbo_zero_ok_i;
+      OP_CBO_CLEAN, OP_CBO_FLUSH: x_cbo_ill = !cbo_ok_i.clean;
+      OP_CBO_INVAL:               x_cbo_ill = !cbo_ok_i.inval;
+      OP_CBO_ZERO:                x_cbo_ill = !cbo_ok_i.zero;
       default:                    x_cbo_ill = 1'b0;
     endcase
     // A replay (after a DTLB miss) passed the check before (an illegal operation asks for
@@ -330,7 +325,7 @@ module wh_lsu_pipe
 
   always_comb begin
     x_op_eff = x_op_q;
-    if ((x_op_q.op == OP_CBO_INVAL) && cbo_inval_wb_i) begin
+    if ((x_op_q.op == OP_CBO_INVAL) && cbo_ok_i.inval_wb) begin
       x_op_eff.op = OP_CBO_FLUSH;
     end
   end

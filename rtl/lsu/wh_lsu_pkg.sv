@@ -23,6 +23,21 @@ package wh_lsu_pkg;
 
   typedef logic [LsuMshrBits-1:0] lsu_mshr_t;
 
+  // Cache-block operations allowed at the present privilege by menvcfg and senvcfg, and
+  // cbo.inval performed as a flush (inval_wb)
+  typedef struct packed {
+    logic clean;
+    logic zero;
+    logic inval;
+    logic inval_wb;
+  } cbo_ok_t;
+
+  // Exception of a firing trigger chain (RISC-V External Debug Support, "Trigger Module"):
+  // action 1 enters debug mode, action 0 is a breakpoint exception.
+  function automatic exc_cause_e trig_cause(logic debug);
+    return debug ? EXC_TRIGGER_DEBUG : EXC_BREAKPOINT;
+  endfunction
+
   // Store-set predictor (Chrysos and Emer): SSIT index from the instruction address, store-set
   // ID naming an LFST entry, and the period of the table clear.
   localparam int unsigned SsitIdxBits = (SsitEntries > 1) ? $clog2(SsitEntries) : 1;

@@ -16,6 +16,7 @@
 module wh_lsu_trig
   import wh_pkg::*;
   import wh_cfg_pkg::*;
+  import wh_lsu_pkg::*;
 (
     input  trig_set_t         cfg_i,
     input  xlen_t             vaddr_i,
@@ -51,6 +52,6 @@ module wh_lsu_trig
   assign st_hit = trig_chain(cfg_i, st_match_o);
   assign exc_valid_o = ld_hit.fire || st_hit.fire;
   assign debug = (ld_hit.fire && ld_hit.debug) || (st_hit.fire && st_hit.debug);
-  assign exc_cause_o = debug ? EXC_TRIGGER_DEBUG : EXC_BREAKPOINT;
+  assign exc_cause_o = trig_cause(debug);
 
 endmodule

@@ -204,7 +204,7 @@ module wh_lsu_viol
     r = c;
     if (t.fire) begin
       r.exc_valid = 1'b1;
-      r.exc_cause = t.debug ? EXC_TRIGGER_DEBUG : EXC_BREAKPOINT;
+      r.exc_cause = trig_cause(t.debug);
       r.exc_tval  = vaddr;
     end
     return r;

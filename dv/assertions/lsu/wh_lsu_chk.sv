@@ -14,7 +14,8 @@
 // queue commit pointer) holds no branch bit, nor does a committed store; the ROB identifier
 // registered for the head compare is that of the entry it stands for. Each queue's occupancy,
 // kept by counting, equals its valid entries, and its tail lies that many entries after its
-// head.
+// head. A data-cache load request whose load is killed in its cycle is cancelled (kill) in
+// the next one, and only such a request.
 module wh_lsu_chk
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -39,6 +40,10 @@ module wh_lsu_chk
     input logic      [   LqIdxWidth:0] lq_free,
     input logic      [   SqIdxWidth:0] sq_free,
     input logic      [            1:0] x_lq_we,
+    // Data-cache load ports: request in T, cancel in T+1 of a request killed in T
+    input logic      [            1:0] dc_req,
+    input logic      [            1:0] dc_req_killed,   // the request's load is killed in T
+    input logic      [            1:0] dc_kill,
     input lsu_kind_e [            1:0] x_kind,
     input logic      [            1:0] x_dep_ready,
     input complete_t                   st_cpl,
@@ -104,6 +109,18 @@ module wh_lsu_chk
     LsuPredictionBeforeSearch_A :
     assert property (@(posedge clk_i) disable iff (rst_i)
       (x_lq_we[p] && (x_kind[p] == LK_LOAD)) |-> x_dep_ready[p]);
+  end
+
+  // The cache request does not wait for the kill: a request whose load is killed in its
+  // cycle is cancelled in the next one, and a cancel names only such a request.
+  for (genvar p = 0; p < 2; p++) begin : gen_dc_cancel
+    LsuDcKilledRequestCancelled_A :
+    assert property (@(posedge clk_i) disable iff (rst_i)
+      (dc_req[p] && dc_req_killed[p]) |=> dc_kill[p]);
+    LsuDcCancelOfKilledRequest_A :
+    assert property (@(posedge clk_i) disable iff (rst_i) dc_kill[p] |-> $past(
+        dc_req[p] && dc_req_killed[p]
+    ));
   end
 
   // A store completes without an exception only once its data is in the store queue.

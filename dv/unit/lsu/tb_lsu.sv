@@ -608,25 +608,39 @@ module tb;
     end
     pend_resolve = '0;
     // Loads killed by mask in each pipe stage
-    if (dut.u_pipe0.x_valid_q && br_mask_killed(
-            dut.u_pipe0.x_op_q.br_mask, flush.kill_mask
-        ) && (dut.u_pipe0.x_op_q.kind inside {wh_lsu_pkg::LK_LOAD, wh_lsu_pkg::LK_REPLAY_LOAD}))
+    if (dut.gen_pipe[0].u_pipe.x_valid_q && br_mask_killed(
+            dut.gen_pipe[0].u_pipe.x_op_q.br_mask, flush.kill_mask
+        ) && (dut.gen_pipe[0].u_pipe.x_op_q.kind inside {wh_lsu_pkg::LK_LOAD,
+                                                         wh_lsu_pkg::LK_REPLAY_LOAD}))
       n_kill_stage[0]++;
-    if (dut.u_pipe1.x_valid_q && br_mask_killed(dut.u_pipe1.x_op_q.br_mask, flush.kill_mask))
+    if (dut.gen_pipe[1].u_pipe.x_valid_q && br_mask_killed(
+            dut.gen_pipe[1].u_pipe.x_op_q.br_mask, flush.kill_mask
+        ))
       n_kill_stage[0]++;
-    if (dut.u_pipe0.w_valid_q && br_mask_killed(
-            dut.u_pipe0.w_op_q.br_mask, flush.kill_mask
-        ) && (dut.u_pipe0.w_op_q.kind inside {wh_lsu_pkg::LK_LOAD, wh_lsu_pkg::LK_REPLAY_LOAD}))
+    if (dut.gen_pipe[0].u_pipe.w_valid_q && br_mask_killed(
+            dut.gen_pipe[0].u_pipe.w_op_q.br_mask, flush.kill_mask
+        ) && (dut.gen_pipe[0].u_pipe.w_op_q.kind inside {wh_lsu_pkg::LK_LOAD,
+                                                         wh_lsu_pkg::LK_REPLAY_LOAD}))
       n_kill_stage[1]++;
-    if (dut.u_pipe1.w_valid_q && br_mask_killed(dut.u_pipe1.w_op_q.br_mask, flush.kill_mask))
+    if (dut.gen_pipe[1].u_pipe.w_valid_q && br_mask_killed(
+            dut.gen_pipe[1].u_pipe.w_op_q.br_mask, flush.kill_mask
+        ))
       n_kill_stage[1]++;
-    if (dut.u_pipe0.r_valid_q && br_mask_killed(dut.u_pipe0.r_op_q.br_mask, flush.kill_mask))
+    if (dut.gen_pipe[0].u_pipe.r_valid_q && br_mask_killed(
+            dut.gen_pipe[0].u_pipe.r_op_q.br_mask, flush.kill_mask
+        ))
       n_kill_stage[2]++;
-    if (dut.u_pipe1.r_valid_q && br_mask_killed(dut.u_pipe1.r_op_q.br_mask, flush.kill_mask))
+    if (dut.gen_pipe[1].u_pipe.r_valid_q && br_mask_killed(
+            dut.gen_pipe[1].u_pipe.r_op_q.br_mask, flush.kill_mask
+        ))
       n_kill_stage[2]++;
-    if (dut.u_pipe0.wb_valid_q && br_mask_killed(dut.u_pipe0.wb_mask_q, flush.kill_mask))
+    if (dut.gen_pipe[0].u_pipe.wb_valid_q && br_mask_killed(
+            dut.gen_pipe[0].u_pipe.wb_mask_q, flush.kill_mask
+        ))
       n_kill_stage[3]++;
-    if (dut.u_pipe1.wb_valid_q && br_mask_killed(dut.u_pipe1.wb_mask_q, flush.kill_mask))
+    if (dut.gen_pipe[1].u_pipe.wb_valid_q && br_mask_killed(
+            dut.gen_pipe[1].u_pipe.wb_mask_q, flush.kill_mask
+        ))
       n_kill_stage[3]++;
 
     // --- store information in the cycle a store committed (observed now)
