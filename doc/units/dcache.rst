@@ -106,9 +106,12 @@ A request in cycle T (the port has no ready) is answered in T+2 (``wh_dc_load_if
   MSHR, ``resp_nack``, or (walker port only) ``resp_err`` with ``resp_hit`` when the refill
   the walker waited for failed (see Errors).
 
-``kill`` in T+1 suppresses the response; a miss allocated in that cycle still completes into
-the array. The page-walker port has no pipe of its own: its request takes pipe 1 when load
-port 1 is idle in T, else pipe 0 when load port 0 is idle, else it is answered with a nack.
+``kill`` in T+1, a register of the requester, cancels the request of T: the lookup has no
+outcome (no bank read, no MSHR searched or allocated, no prefetcher training, no event) and
+no response is sent. The request still held its pipe and bank in T, since the load-store
+unit sends it without waiting for the branch kill of that cycle. The page-walker port has
+no pipe of its own: its request takes pipe 1 when load port 1 is idle in T, else pipe 0
+when load port 0 is idle, else it is answered with a nack.
 After an SFENCE.VMA (``ctrl_i.sfence_vma``) it is also refused until the load-store unit
 reports no committed store pending (``req_pending`` of ``wh_dc_store_if``) and the store port
 holds no store: a walk after the page tables were written and SFENCE.VMA then reads the new
@@ -252,7 +255,7 @@ Issue and lookup
   for it (``room_o``: an MSHR free; two within 64 cycles of a store-port miss or of a demand
   miss refused for want of an MSHR, or while a store waits for one). The offer is decided
   from registered state only, so the load requests of the cycle (which arrive at the end of
-  the address stage, after the adder, the TLB, PMP and the branch kill) reach no prefetcher
+  the address stage, after the adder, the TLB and PMP) reach no prefetcher
   state: in T the prefetcher offers the line to both load pipes. Each pipe takes it when
   neither its load port nor the walker wants that pipe (load port, then walker, then
   prefetch); a pipe's take is two gates after those requests and goes only into the pipe's
@@ -468,9 +471,10 @@ Performance events
 
 ``EV_DCACHE_MISS`` (load-pipe and store-port lookups that miss, prefetch lookups excluded),
 ``EV_MSHR_FULL`` (cycles with no free MSHR), ``EV_BANK_CONFLICT`` (pipe-1 refusals for a bank
-conflict), ``EV_WRITEBACK`` (dirty victims written back), ``EV_MSHR_FULL_LOAD`` (demand load
-misses refused because no MSHR was free), ``EV_MSHR_FULL_STORE`` (store-port misses refused
-likewise), ``EV_DC_PREFETCH`` (prefetches that allocated an MSHR, the prefetcher's "issued" count),
+conflict, counted in T+1 unless the refused request was cancelled), ``EV_WRITEBACK`` (dirty
+victims written back), ``EV_MSHR_FULL_LOAD`` (demand load misses refused because no MSHR
+was free), ``EV_MSHR_FULL_STORE`` (store-port misses refused likewise), ``EV_DC_PREFETCH``
+(prefetches that allocated an MSHR, the prefetcher's "issued" count),
 ``EV_DC_PREFETCH_HIT`` (demand accesses that reached a line the stream had requested, once
 per line, the prefetcher's "useful" count described under Counting), ``EV_BUS_ERROR`` (walker
 reads answered with a bus error; the load-store unit counts the precise faults of loads and

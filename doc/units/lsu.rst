@@ -64,12 +64,17 @@ Interfaces
 Modules
 -------
 
-``wh_lsu`` (top, injection multiplexers, events), ``wh_lsu_pipe`` (one memory pipe, two
-instances), ``wh_lsu_lq`` (load queue), ``wh_lsu_sq`` (store queue with the two search ports),
-``wh_lsu_head`` (store-port sequencing), ``wh_lsu_ssp`` (store-set predictor), ``wh_lsu_viol``
-(ordering-violation search and completion port 2), ``wh_lsu_ring`` (ring pointers of both
-queues: allocation, release, occupancy, for any queue size), ``wh_lsu_pkg`` (records, states,
-byte-lane helpers). The head port reuses the data cache's ``wh_dcache_amo`` to show an AMO's
+``wh_lsu`` (top, injection multiplexers, events), ``wh_lsu_pipe`` (one memory pipe, both
+instances from one generate loop), ``wh_lsu_tlb_link`` and ``wh_lsu_dc_link`` (wires that
+join each pipe's element of an interface array to the unit's DTLB and data-cache port of that
+pipe), ``wh_lsu_trig`` (address and store-data triggers of an address stage),
+``wh_lsu_ldtrig`` (load data triggers after write-back), ``wh_lsu_lq`` (load queue),
+``wh_lsu_sq`` (store queue with the two search ports), ``wh_lsu_head`` (store-port
+sequencing), ``wh_lsu_ssp`` (store-set predictor), ``wh_lsu_viol`` (ordering-violation search
+and completion port 2), ``wh_lsu_ring`` (ring pointers of both queues: allocation, release,
+occupancy, for any queue size), ``wh_lsu_pkg`` (records, states, byte-lane helpers, and the
+one mapping of a firing trigger chain to its exception cause used by the three trigger
+places). The head port reuses the data cache's ``wh_dcache_amo`` to show an AMO's
 written value in the commit trace.
 
 Sizes
@@ -119,7 +124,8 @@ For an operation selected in S (register read in S+1):
 
 * S+2 (X): virtual address = rs1 + sign-extended immediate (one 64-bit add), DTLB lookup,
   alignment check, then page-fault and access-fault checks in that order; a cacheable load
-  (not LR) sends its data-cache request (T = S+2); the load-queue entry (loads) or the
+  (not LR) sends its data-cache request (T = S+2), without waiting for this cycle's kill
+  (see Kills); the load-queue entry (loads) or the
   store-queue entry (stores: address and mask for the address part, data for the data part)
   is written. A store's data part alone does nothing else: no DTLB lookup, no cache request,
   and it leaves the pipe here. A DTLB miss leaves the pipe here
@@ -483,6 +489,27 @@ every uncommitted store-queue entry (an entry whose commit arrives in that cycle
 committed stores still drain. A head request not yet accepted by the cache is withdrawn by
 ``flush_all``; a response after it is dropped. Allocation in a kill cycle is ignored.
 
+What does not wait for the kill. The kill compare is one AND-OR after the registered
+broadcast, but in the address stage it would stand in front of the 64-bit adder (through the
+base bypass), the DTLB and PMP check and the data cache's bank choice and tag-array pins, a
+path that did not fit the clock. So three things in X ignore this cycle's kill:
+
+* the base bypass takes the write-back registers without their kill (a killed load's value
+  reaches only operations younger than it, which the same kill drops);
+* the data-cache request (valid, address, and so the pipe and bank choice and the
+  bank-conflict refusal of the other pipe) is sent for a load killed in X;
+* its cancel follows in W: ``kill`` of ``dc_ld0_o`` / ``dc_ld1_o`` is a register set when the
+  request's load was killed in its cycle, and the cache then makes no lookup outcome for it
+  (no bank read, no MSHR, no prefetcher training, no ``EV_BANK_CONFLICT``) and sends no
+  answer. The load's queue entry is freed in X as before, and it writes no result and wakes
+  no one.
+
+A load killed in W or R has an empty stage when the cache's answer arrives, so the pipe
+drops the answer itself (the cache may have allocated an MSHR for it; the line is then
+filled like a prefetch). The DTLB request valid still carries the kill (it starts walks
+only; the DTLB answer and PMP check depend on the address alone). The speculative wakeup and
+its cancel in R are unchanged (load-to-use 3 cycles).
+
 Commit
 ------
 
@@ -575,7 +602,8 @@ stores (the trace port is then not compared, as the ROB retires one store a cycl
 commit broadcast carries the head after the retirements it announces. The bound checker
 asserts that ``kill_mask`` is empty without ``br_kill`` and disjoint from ``resolve_mask``,
 that an operation at the ROB head and a committed store hold no branch bit, and that each
-queue's registered head identifier is that of its entry. A planted fault (the address stage
+queue's registered head identifier is that of its entry, and that a data-cache request whose
+load is killed in its cycle is cancelled (``kill``) in the next one, and only such a request. A planted fault (the address stage
 keeping a resolved bit of an operation from ``agu_i``) fails the bench (a load killed by a
 reused checkpoint never completes).
 
