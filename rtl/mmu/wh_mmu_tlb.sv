@@ -2,8 +2,11 @@
 // Latency: lookups are combinational (every entry compared with each port's VPN); a fill
 // written in cycle T is visible from T+1. An sfence.vma invalidates in the cycle it arrives.
 // Handshakes: fill_i writes the entry into the first invalid slot, or else the slot of a
-// round-robin victim pointer, and invalidates every entry that translates the filled VPN (a
-// refill after an A/D update replaces the entry without the bits). sfence filters: by
+// round-robin victim pointer, and invalidates every entry whose page overlaps the filled page
+// in an address space both can match (a refill after an A/D update replaces the entry without
+// the bits; a superpage fill removes the smaller pages inside it, and a page fill the
+// superpage around it), so no two valid entries translate one address. A lookup that still
+// matches several entries takes the lowest-numbered one (priority select). sfence filters: by
 // address (entries translating sfence_vpn_i), by ASID (non-global entries of sfence_asid_i),
 // both, or neither (every entry).
 module wh_mmu_tlb
@@ -35,6 +38,7 @@ module wh_mmu_tlb
   tlb_entry_t               entry_q    [Entries];
   logic       [Entries-1:0] sfence_hit;
   logic       [Entries-1:0] fill_hit;
+  vpn_t                     fill_mask  [Entries];
 
   if (Entries < 2 || (1 << IdxWidth) != Entries) begin : gen_entries_check
     $error("wh_mmu_tlb: Entries must be a power of two, at least 2");
@@ -43,11 +47,14 @@ module wh_mmu_tlb
     $error("wh_mmu_tlb: Ports must be at least 1");
   end
 
-  // Lookup. A fill invalidates the entries translating its VPN; two entries can still match
-  // when two walks of different pages of one superpage both filled it; they then hold the same
-  // translation (at most A and D differ: the OR of the mux has both set, as in memory).
+  // Lookup. A fill invalidates every overlapping entry, so at most one entry matches; the
+  // priority select keeps the output one entry's bits if that ever fails (an OR of two
+  // entries would be a translation no PTE holds).
   for (genvar p = 0; p < Ports; p++) begin : gen_port
     logic [Entries-1:0] match;
+    logic [Entries-1:0] match_first;
+    logic [IdxWidth-1:0] unused_match_idx;  // the one-hot form is used
+    logic unused_match_any;  // lookup_hit_o is the OR of match
     for (genvar e = 0; e < Entries; e++) begin : gen_cmp
       assign match[e] = valid_q[e] && tlb_match(
           entry_q[e].vpn,
@@ -58,18 +65,24 @@ module wh_mmu_tlb
           lookup_asid_i
       );
     end
+    wh_prio_enc #(
+        .N(Entries)
+    ) i_match_first (
+        .req_i   (match),
+        .onehot_o(match_first),
+        .idx_o   (unused_match_idx),
+        .valid_o (unused_match_any)
+    );
     assign lookup_hit_o[p] = |match;
     wh_onehot_mux #(
         .T(tlb_entry_t),
         .N(Entries)
     ) i_hit_mux (
-        .sel_i (match),
+        .sel_i (match_first),
         .data_i(entry_q),
         .data_o(lookup_entry_o[p])
     );
   end
-
-
 
   // sfence.vma filters
   for (genvar e = 0; e < Entries; e++) begin : gen_sfence
@@ -81,14 +94,15 @@ module wh_mmu_tlb
     assign asid_hit = !sfence_use_asid_i ||
                       (!entry_q[e].perm.g && (entry_q[e].asid == sfence_asid_i));
     assign sfence_hit[e] = addr_hit && asid_hit;
-    assign fill_hit[e] = valid_q[e] && tlb_match(
-        entry_q[e].vpn,
-        entry_q[e].asid,
-        entry_q[e].level,
-        entry_q[e].perm.g,
-        fill_entry_i.vpn,
-        fill_entry_i.asid
+    // Overlap with the fill: the pages share the VPN bits of the larger one, and some ASID
+    // matches both (either is global, or the ASIDs are equal).
+    assign fill_mask[e] = level_mask(
+        (entry_q[e].level > fill_entry_i.level) ? entry_q[e].level : fill_entry_i.level
     );
+    assign fill_hit[e] = valid_q[e] &&
+                         (((entry_q[e].vpn ^ fill_entry_i.vpn) & fill_mask[e]) == '0) &&
+                         (entry_q[e].perm.g || fill_entry_i.perm.g ||
+                          (entry_q[e].asid == fill_entry_i.asid));
   end
 
   wh_mmu_fa_array #(

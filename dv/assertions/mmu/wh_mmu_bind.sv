@@ -1,4 +1,5 @@
-// Binds the MMU checkers to every instance of wh_mmu and wh_mmu_walks, by module type.
+// Binds the MMU checkers to every instance of wh_mmu, wh_mmu_walks and wh_mmu_tlb, by module
+// type.
 module wh_mmu_bind;
 
   bind wh_mmu wh_mmu_chk #(
@@ -38,6 +39,15 @@ module wh_mmu_bind;
       .pwc_sel  (pwc_sel),
       .complete (complete_o),
       .c_fault  (c_page_fault_o || c_access_fault_o)
+  );
+
+  bind wh_mmu_tlb wh_mmu_tlb_chk #(
+      .Entries(Entries)
+  ) i_wh_mmu_tlb_chk (
+      .clk_i  (clk_i),
+      .rst_i  (rst_i),
+      .valid_q(valid_q),
+      .entry_q(entry_q)
   );
 
 endmodule
