@@ -17,8 +17,8 @@
 // Ordering: a read and a write of one 64-byte line are never in flight together; the later
 // one waits until the earlier has its B or its last R beat (AXI orders neither channel
 // against the other), so an instruction fetch never overtakes the data cache's write-back.
-// Resets: each FIFO half is reset by its own domain's reset and by the other domain's reset
-// through a wh_sync, so a reset of either domain alone leaves the FIFOs consistent.
+// Resets: each FIFO half is reset by both domains' resets (the other's through a wh_sync); a
+// system-side reset alone only while no ID is in flight (integration guide, drain rule).
 module wh_biu
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -411,7 +411,7 @@ module wh_biu
   // Resets of the FIFO halves
   // ---------------------------------------------------------------------------------------
   // The other domain's reset as a level through a synchronizer (held one in reset); resets
-  // last at least eight cycles of their own clock (integration rules), so the level crosses.
+  // last at least eight cycles of the slower clock (integration guide), so the level crosses.
   wh_sync #(
       .Width     (1),
       .Stages    (2),

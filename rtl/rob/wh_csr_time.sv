@@ -3,8 +3,12 @@
 // side keeps the last value popped; time_o feeds the time CSR and the Sstc comparison.
 // Latency: a sample reaches time_o 4 to 5 clk_i edges after it was taken. Samples are
 // dropped, never reordered, while the FIFO is full, so time_o never runs backwards.
-// Resets: rst_i (clk_i) and sys_rst_i (sys_clk_i) are asserted together; time_o is 0 until
-// the first sample arrives.
+// Resets: as the bus interface's FIFOs, each FIFO half is reset by its own domain's reset and
+// by the other domain's reset through a wh_sync, so a reset of either domain alone leaves the
+// FIFO consistent; while a half is held in reset by the other domain nothing enters or
+// leaves it (time_o holds its value). Each reset lasts at least eight cycles of the slower
+// clock (integration guide, "Clocks and resets"), so the level crosses. time_o is 0 after
+// rst_i until the first sample arrives.
 // Handshakes: internal (push while the FIFO has room, pop whenever it has data).
 module wh_csr_time
   import wh_pkg::*;
@@ -25,27 +29,59 @@ module wh_csr_time
   logic  rd_valid;
   xlen_t rd_data;
   xlen_t time_q;
+  logic  sys_rst_core;  // sys_rst_i in the core domain
+  logic  core_rst_sys;  // rst_i in the system domain
+  logic  core_fifo_rst;
+  logic  sys_fifo_rst;
+  logic  pop;
+
+  // The other domain's reset as a level through a synchronizer (held one in reset).
+  wh_sync #(
+      .Width     (1),
+      .Stages    (2),
+      .ResetValue(1'b1)
+  ) i_sys_rst_core (
+      .clk_i(clk_i),
+      .rst_i(rst_i),
+      .d_i  (sys_rst_i),
+      .q_o  (sys_rst_core)
+  );
+
+  wh_sync #(
+      .Width     (1),
+      .Stages    (2),
+      .ResetValue(1'b1)
+  ) i_core_rst_sys (
+      .clk_i(sys_clk_i),
+      .rst_i(sys_rst_i),
+      .d_i  (rst_i),
+      .q_o  (core_rst_sys)
+  );
+
+  assign core_fifo_rst = rst_i || sys_rst_core;
+  assign sys_fifo_rst  = sys_rst_i || core_rst_sys;
+  assign pop           = rd_valid && !core_fifo_rst;
 
   wh_async_fifo #(
       .T    (xlen_t),
       .Depth(Depth)
   ) i_fifo (
       .wr_clk_i  (sys_clk_i),
-      .wr_rst_i  (sys_rst_i),
+      .wr_rst_i  (sys_fifo_rst),
       .wr_valid_i(1'b1),
       .wr_ready_o(wr_ready),
       .wr_data_i (time_i),
       .rd_clk_i  (clk_i),
-      .rd_rst_i  (rst_i),
+      .rd_rst_i  (core_fifo_rst),
       .rd_valid_o(rd_valid),
-      .rd_ready_i(1'b1),
+      .rd_ready_i(!core_fifo_rst),
       .rd_data_o (rd_data)
   );
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
       time_q <= '0;
-    end else if (rd_valid) begin
+    end else if (pop) begin
       time_q <= rd_data;
     end
   end

@@ -1,11 +1,18 @@
 // Checker for wh_biu, bound by module type. System clock: AR, AW and W keep valid and their
 // payload stable until ready; AxBURST is INCR and AxLOCK is 0. Core clock: at most one
 // client's AR and AW is accepted per cycle, and R and B reach at most one client per cycle.
+// Reset rule (integration guide, "Reset"): the system-clock reset may be asserted without the
+// core reset only while no AXI transaction is in flight (the AXI side would lose it and the
+// core side wait for it forever): whenever the core side sees the system reset
+// (sys_rst_core) outside a core reset, no read or write ID is in flight.
 module wh_biu_chk (
     input logic         clk_i,
     input logic         rst_i,
     input logic         sys_clk_i,
     input logic         sys_rst_i,
+    input logic         sys_rst_core,
+    input logic [  7:0] rd_busy,
+    input logic [  7:0] wr_busy,
     input logic [  2:0] ar_ready,
     input logic [  2:0] aw_ready,
     input logic [  2:0] r_valid,
@@ -87,5 +94,9 @@ module wh_biu_chk (
   assert property (@(posedge clk_i) disable iff (rst_i) $onehot0(r_valid));
   BiuBOneClient_A :
   assert property (@(posedge clk_i) disable iff (rst_i) $onehot0(b_valid));
+
+  BiuSysResetIdle_A :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+    sys_rst_core |-> ((rd_busy == '0) && (wr_busy == '0)));
 
 endmodule

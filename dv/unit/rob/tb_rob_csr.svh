@@ -595,13 +595,20 @@ endtask
 // 100 MHz bench clock; time counts up one a source cycle and jumps now and then (software
 // writing mtime). Checked every core cycle out of reset: the crossed value never runs
 // backwards, is never ahead of the source, and is at most TimeLagCycles core cycles old.
+// Twice in the run the system-clock reset alone is asserted for TimeSysRstCycles source
+// cycles (an AXI-side reset; integration guide, "Reset"): the crossed value holds, never runs
+// backwards, and is again at most TimeLagCycles old 2 * TimeLagCycles cycles after it.
 // ---------------------------------------------------------------------------------------
 localparam int unsigned TimeLagCycles = 8;
+localparam int unsigned TimeSysRstCycles = 10;
+int unsigned t_sys_cycles;
+int unsigned t_sys_only;  // source cycles of system-only reset left
+int unsigned t_sys_resets;
 logic        t_sys_clk;
 logic        t_sys_rst;
 xlen_t       t_src;
 xlen_t       t_dst;
-xlen_t       t_hist      [$];
+xlen_t       t_hist                                                 [$];
 xlen_t       t_last;
 int unsigned t_checks;
 int unsigned t_jumps;
@@ -613,7 +620,14 @@ initial begin
 end
 
 always @(posedge t_sys_clk) begin
-  t_sys_rst <= rst;
+  t_sys_cycles++;
+  if (!rst && (t_sys_cycles % 20000 == 10000)) begin
+    t_sys_only = TimeSysRstCycles;
+    t_sys_resets++;
+  end else if (t_sys_only > 0) begin
+    t_sys_only--;
+  end
+  t_sys_rst <= rst || (t_sys_only > 0);
   if ($urandom_range(0, 499) == 0) begin
     t_src <= t_src + 64'd100_000;
     t_jumps++;
@@ -626,6 +640,9 @@ initial begin
   t_src    = 64'd5;
   t_checks = 0;
   t_jumps  = 0;
+  t_sys_cycles = 0;
+  t_sys_only = 0;
+  t_sys_resets = 0;
 end
 
 wh_csr_time i_time (
@@ -642,6 +659,13 @@ always @(negedge clk) begin
     t_hist.delete();
     t_since_rst = 0;
     t_last      = '0;
+  end else if (t_sys_rst) begin
+    // System-only reset: the value holds and the lag check restarts after it.
+    t_hist.delete();
+    t_since_rst = 0;
+    if (t_dst < t_last)
+      fail($sformatf("crossed time ran backwards in a system reset: %0d < %0d", t_dst, t_last));
+    t_last = t_dst;
   end else begin
     t_since_rst++;
     t_hist.push_back(t_src);
@@ -661,4 +685,5 @@ end
 task automatic time_cases();
   expect_eq("time crossing checked every cycle", 64'(t_checks > 20000), 1);
   expect_eq("time crossing saw jumps", 64'(t_jumps > 10), 1);
+  expect_eq("time crossing saw system-only resets", 64'(t_sys_resets >= 2), 1);
 endtask
