@@ -374,11 +374,14 @@ valid bits are. The caches start empty; the MOP pointer table starts invalid.
 Physical memory attributes
 ==========================
 
-Set as parameters in ``wh_cfg_pkg``:
+Set by ``wh_core``'s parameter ``MemMap``, a table of naturally aligned regions, each
+cacheable (main memory) or device, executable or not, and the debug region's base (integration
+guide, "Memory map"). The default of both shipped configurations:
 
-* main memory ``MemBase`` = 0x8000_0000, ``MemSize`` = 2 GiB: cacheable, executable;
-* device region ``DeviceBase`` = 0x0, ``DeviceSize`` = 2 GiB: uncached, non-speculative,
-  one AXI transfer per access, not executable;
+* main memory 0x8000_0000, 2 GiB: cacheable, executable;
+* device region 0x0, 2 GiB: uncached, non-speculative, one AXI transfer per access, not
+  executable;
+* the debug region 0x0, 4 KiB: served inside the IP, accessible in debug mode only;
 * every other physical address raises an access fault.
 
 AXI ID allocation

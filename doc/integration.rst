@@ -26,7 +26,8 @@ Clocks and resets
    * - ``clk_i``
      - core clock, 400 MHz
    * - ``rst_i``
-     - core reset, active high, may be asynchronous; hold for at least 8 ``clk_i`` cycles
+     - core reset, active high, may be asynchronous; hold for at least 8 ``sys_clk_i``
+       cycles
    * - ``sys_clk_i``
      - AXI clock, 250 MHz, asynchronous to ``clk_i``
    * - ``sys_rst_i``
@@ -36,23 +37,44 @@ Clocks and resets
 Each reset passes through a ``wh_rst_sync`` of its own domain inside ``wh_core``
 (asynchronous assertion, release on the second rising edge of the domain's clock), so a raw
 power-on or system reset can be wired to both ports. Every register of the core samples the
-synchronized resets synchronously. Both resets are normally asserted together and released
-after both clocks run. The only paths between the domains are the common cells' dual-clock
-FIFOs: the bus interface unit's and the platform-time crossing (``wh_csr_time``). In the bus
-interface unit each domain's reset also resets the other domain's half of every FIFO through a
-synchronizer, so either reset alone leaves those FIFOs consistent. The one reset rule: hold
-each reset for at least 8 cycles of its own clock, and reset the AXI fabric with
-``sys_rst_i`` or let the core's AXI traffic drain (no request in flight) before resetting one
-domain alone; a response that arrives for a request made before the reset is dropped and
-reported as a protocol error on the bus-error interface, or, when its ID has been given out
-again meanwhile, taken as the answer to the new request. The platform-time crossing assumes
-both resets are asserted together.
+synchronized resets synchronously. The only paths between the domains are the common cells'
+dual-clock FIFOs: the bus interface unit's and the platform-time crossing (``wh_csr_time``).
+In both, each domain's reset also resets the other domain's half of every FIFO through a
+two-stage synchronizer, and nothing enters or leaves a half while the other domain holds it
+in reset, so either reset alone leaves those FIFOs consistent.
+
+Reset rules:
+
+* Both clocks run during reset: the synchronizers, the cross-domain reset of the FIFO halves
+  and the synchronous reset of every register need clock edges.
+* Hold times, in cycles of the slower clock (``sys_clk_i``, 250 MHz): hold ``rst_i`` and
+  ``sys_rst_i`` for at least 8 ``sys_clk_i`` cycles each (32 ns, 13 core cycles at the
+  stated clocks), so that each reset, as a level, crosses the other domain's two-stage
+  synchronizer and resets that domain's FIFO halves. The bench holds both for 20 core
+  cycles.
+* Both resets are normally asserted together and released after both clocks run.
+* ``sys_rst_i`` alone (the AXI fabric reset without the core) is allowed only while no AXI
+  transaction of the core is in flight: the core side keeps every read and write ID it gave
+  out until its response, and a response the reset side lost never comes, so the requester
+  would wait for ever. Hold ``rst_i`` with it otherwise. The bus interface unit's checker
+  asserts the rule (``BiuSysResetIdle_A``: whenever the core side sees the system reset
+  outside a core reset, no ID is in flight).
+* ``rst_i`` alone (including dmcontrol.ndmreset) drops the transfers in flight on the core
+  side: reset the AXI fabric with it (``sys_rst_i``, or ``ndmreset_o`` into the fabric's
+  reset), or a response that arrives for a request made before the reset is dropped and
+  reported as a protocol error on the bus-error interface, or, when its ID has been given out
+  again meanwhile, taken as the answer to the new request.
+* ``ndmreset_o`` must not drive ``rst_i``: it is raised by the debug module, which ``rst_i``
+  resets, so the loop would clear dmcontrol.ndmreset and end the reset at once (and lose the
+  debugger's session). Wire it to the rest of the SoC only; the core resets its own units
+  from dmcontrol.ndmreset internally.
 
 Static inputs
 =============
 
 ``hart_id_i`` (mhartid) and ``boot_addr_i`` (reset PC) must be stable from before reset
-release.
+release. ``boot_addr_i`` must be 4-byte aligned: it is also the reset value of mtvec (see
+"Parameters").
 
 Interrupts, time and debug
 ==========================
@@ -170,11 +192,12 @@ atomic transactions on AXI). AxPROT[0] marks privileged accesses (M or S mode, p
 walks, write-backs): a load or a line refill takes the effective privilege of the access that
 caused it, a store (also one that drains from the store queue after a return to U mode) the
 privilege it executed with, an instruction fetch the privilege of the fetch; AxPROT[1] is
-the bus interface unit's ``ProtNonSecure`` parameter (0 by default: every access secure),
+``wh_core``'s ``AxiNonSecure`` parameter (0 by default: every access secure; 1: every access
+non-secure),
 AxPROT[2] marks instruction fetches. AxCACHE is ``4'b1111`` (write-back, allocate) for
 cacheable line transfers and ``4'b0000`` (device non-bufferable) for device accesses. The
 memory type decides which: main memory through a PMA page (or untranslated) is cacheable;
-the device region, and pages of Svpbmt type NC or IO, are accessed as device transfers (NC is
+a device region, and pages of Svpbmt type NC or IO, are accessed as device transfers (NC is
 not yet given the normal non-cacheable bufferable encoding ``4'b0011``). Cache-block
 operations (Zicbom, Zicboz) cause only line transfers: a refill, or the write-back of a
 dirty line by ``cbo.clean`` or ``cbo.flush``, whose B response the core waits for before the
@@ -307,7 +330,96 @@ block's ``iaddr`` gives it); the trap vector of the privilege taking the trap fo
 Memory map
 ==========
 
-See "Physical memory attributes" in the architecture document.
+The physical memory map is ``wh_core``'s parameter ``MemMap`` (type ``wh_cfg_pkg::mem_map_t``):
+a table of ``wh_cfg_pkg::MemRegions`` (4) regions and the debug region's base. The MMU's
+fetch and load-store checks, the page walker, the data-cache prefetcher and the load-store
+unit's cache-block operations all take the attributes of an address from it. Physical
+addresses are ``PAddrWidth`` (40) bits: a region may lie anywhere below 1 TiB, above 4 GiB
+included.
+
+Each region (``mem_region_t``) has:
+
+* ``valid``;
+* ``base`` and ``size``: a naturally aligned power of two of at least 4 KiB (``base`` a
+  multiple of ``size``; ``size`` 0 stands for the whole 40-bit space), so a 4 KiB page never
+  straddles two regions and the compare is a mask;
+* ``cacheable``: 1 for main memory (cached in whole 64-byte lines, idempotent, read
+  speculatively and prefetched), 0 for a device region (uncached, non-speculative, one AXI
+  transfer per access, in program order);
+* ``executable``: instructions may be fetched. The instruction cache reads an executable
+  region in whole lines and keeps them until FENCE.I, also when the region is a device
+  region: an executable device region must be read-only memory without read side effects (a
+  boot ROM).
+
+An address outside every valid region raises an access fault (fetch, load, store, AMO, or
+the access whose page walk reads it; page tables must lie in a cacheable region), as does a
+fetch from a region that is not executable and a fetch through a Svpbmt NC or IO page.
+``wh_core`` checks the map at elaboration: every size a power of two of at least 4 KiB, every
+base a multiple of its size, no two regions overlapping, the debug region's base 4 KiB
+aligned and equal to ``wh_cfg_pkg::DebugBase`` (the debug module's ROM and the debug entry
+addresses are built for that constant).
+
+Both shipped configurations use ``wh_cfg_pkg::DefaultMemMap``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Region
+     - Base
+     - Size
+     - Attributes
+   * - main memory
+     - 0x8000_0000
+     - 2 GiB
+     - cacheable, executable
+   * - device region
+     - 0x0
+     - 2 GiB
+     - device, not executable
+   * - debug region
+     - 0x0 (``debug_base``)
+     - 4 KiB
+     - served inside the IP, debug mode only (below)
+
+The debug region (``debug_base`` to ``debug_base`` + 4 KiB: the debug module's flags,
+program buffer, data registers and debug ROM) takes precedence over a region that contains
+it and never appears on AXI. It is readable, writable and executable, uncached, in debug mode
+only: the hart's debug ROM, abstract commands and program buffer reach it. Outside debug mode
+every access to it from M, S or U mode takes an access fault (instruction, load, or
+store/AMO access fault, with mtval or stval the address), as on Spike.
+
+The bench's platform (``dv/tb/tb.sv``) adds a third region: 64 KiB at 0x1_0000_0000, an
+executable device region from which ``dv/tests/cases/hirom_exec.S`` runs code.
+
+Parameters
+==========
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``DmiPort``
+     - 0
+     - 0: JTAG debug transport; 1: flat DMI ports
+   * - ``JtagIdcode``
+     - 0x0000_0001
+     - IEEE 1149.1 IDCODE of the TAP
+   * - ``MemMap``
+     - ``DefaultMemMap``
+     - physical memory map (see "Memory map")
+   * - ``MtvecResetBoot``
+     - 1
+     - 1: mtvec resets to ``boot_addr_i`` (direct mode), so a trap taken before firmware
+       writes mtvec restarts at the boot code instead of faulting for ever in the debug
+       region; 0: mtvec resets to ``MtvecResetValue``
+   * - ``MtvecResetValue``
+     - 0
+     - mtvec's reset value when ``MtvecResetBoot`` is 0 (bits 1:0 are taken as 0)
+   * - ``AxiNonSecure``
+     - 0
+     - AxPROT[1] of every AXI access (0: secure)
 
 Debugging in simulation with OpenOCD
 ====================================

@@ -56,7 +56,7 @@ Address     Name              Implemented fields (writable unless stated)   Rese
                               interrupt 24 is not delegable
 0x304       mie               SSIE, MSIE, STIE, MTIE, SEIE, MEIE, LCOFIE    0
                               13, bus-error enable 24 (mask 0x1002AAA)
-0x305       mtvec             BASE 63:2, MODE bit 0 (direct, vectored)      0
+0x305       mtvec             BASE 63:2, MODE bit 0 (direct, vectored)      see below
 0x306       mcounteren        bits 31:0                                     0
 0x30A       menvcfg           FIOM 0, CBIE 5:4, CBCFE 6, CBZE 7, ADUE 61,   0
                               PBMTE 62, STCE 63; see below
@@ -96,6 +96,19 @@ Address     Name              Implemented fields (writable unless stated)   Rese
 0xF14       mhartid           read-only, from the ``hart_id`` input         input
 0xF15       mconfigptr        read-only 0 (no configuration structure)      0
 ==========  ================  ============================================  ==================
+
+``mtvec`` resets to ``boot_addr_i`` in direct mode (``wh_core`` parameter
+``MtvecResetBoot`` = 1, the default), or to the parameter ``MtvecResetValue`` (bits 1:0
+taken as 0): a trap taken before firmware writes mtvec enters the boot code again, which can
+read ``mcause`` to tell a trap from a reset (``mcause`` resets to 0). A reset value of 0 would
+send such a trap into the debug region, where every fetch outside debug mode faults again.
+
+Debug region: the debug module's memory region (``DebugBase`` to ``DebugBase`` + 4 KiB, 0x0 to
+0xFFF in both shipped configurations) is reachable only in debug mode. Outside debug mode
+every access to it, from M, S or U mode, takes an access fault: instruction access fault
+(cause 1), load access fault (5), store/AMO access fault (7), with ``mtval`` (``stval``) the
+address; a page walk that would read a PTE there faults likewise (integration guide, "Memory
+map").
 
 Supervisor registers
 --------------------

@@ -543,6 +543,15 @@ Machine interrupts, wfi        ``irq.S`` (software, timer, external from the dev
                                registers; priority; vectored mtvec; pending at mret to U)
 AXI errors                     ``axierr.S`` (SLVERR window and DECERR gaps: load, store, AMO,
                                fetch access faults; misaligned first)
+Memory map                     ``hirom_exec.S`` (code run from the bench's second executable
+                               region, a device region above 4 GiB: loop, compressed
+                               instructions across fetch blocks, a load from the region; a
+                               fetch and a load just past it fault); ``dbgregion_fault.S``
+                               (outside debug mode, M-mode loads, stores, an AMO and
+                               fetches at 0x100, 0x388 and 0x800 take access faults with
+                               mtval the address, as on Spike); ``mtvec_reset.S`` (a load
+                               access fault before mtvec is written goes to the reset
+                               address; model only after the fault, Spike bounded)
 Ordering violations            ``ordv_shapes.S`` (a store whose address comes late through a
                                divide, a load to an L1 line right after it: same doubleword,
                                same byte, load wider than the store, store wider than the

@@ -23,8 +23,8 @@ DV_PROGS   := $(BUILD)/programs
 SPIKE_ISA  := rv64imac_zicsr_zifencei_zicntr_zihpm_zicbom_zicboz_zicbop_sstc_sscofpmf_svpbmt_svadu
 PMP_REGIONS_vision-host := 16
 PMP_REGIONS_bringup-min := 8
-# Memory: the bench's HTIF window (wh_platform) and main memory.
-SPIKE_MEM  := -m0x100000:0x1000,0x80000000:0x80000000
+# Memory: the bench's HTIF window (wh_platform), main memory and the high ROM window.
+SPIKE_MEM  := -m0x100000:0x1000,0x80000000:0x80000000,0x100000000:0x10000
 SPIKE_OPTS  = --isa=$(SPIKE_ISA) --priv=msu --pmpregions=$(PMP_REGIONS_$(CONFIG)) \
               --pmpgranularity=4096 $(SPIKE_MEM)
 SPIKE_TIMEOUT ?= 120
@@ -171,7 +171,8 @@ $(TB_MODEL): $(MODEL_DEPS)
 # Spike is known to compute otherwise than the specification (wh_spike_loose*), the context
 # word of a program that switches processes (wh_ctx_id), and the code from which on only the
 # reference model checks the run (wh_spike_until_begin..wh_spike_until_end: a program with
-# bench-injected bus errors, which Spike cannot see). $(1) = ELF
+# bench-injected bus errors, which Spike cannot see), and wh_spike_bounded (Spike never ends
+# the program: dv_spike_bound). $(1) = ELF
 define dv_elf_syms
   tohost=0x$$($(RISCV_PREFIX)nm $(1) | awk '/ tohost$$/{print $$1}'); \
   entry=$$($(RISCV_PREFIX)readelf -h $(1) | awk '/Entry point/{print $$4}'); \
@@ -182,7 +183,16 @@ define dv_elf_syms
   loose=$${loose:+--loose-pc=$$loose}; \
   ctx=$$($(RISCV_PREFIX)nm $(1) | awk '/ wh_ctx_id$$/{print "--ctx=0x" $$1}'); \
   elf_until=$$($(RISCV_PREFIX)nm $(1) | awk '/ wh_spike_until_begin$$/{b=$$1} \
-    / wh_spike_until_end$$/{e=$$1} END{if (b != "") print "--until=0x" b ":0x" e}')
+    / wh_spike_until_end$$/{e=$$1} END{if (b != "") print "--until=0x" b ":0x" e}'); \
+  bounded=$$($(RISCV_PREFIX)nm $(1) | awk '/ wh_spike_bounded$$/{print "yes"}')
+endef
+
+# Spike's options for a program that marks wh_spike_bounded (Spike never ends it: it runs
+# BOUNDED_SPIKE_STEPS instructions, its interactive mode's `rs`); $(2) = output directory.
+BOUNDED_SPIKE_STEPS := 20000
+define dv_spike_bound
+  if [ -n "$$bounded" ]; then printf 'rs %d\nq\n' $(BOUNDED_SPIKE_STEPS) > $(2)/spike.cmd; \
+    spike_dbg="-d --debug-cmd=$(2)/spike.cmd"; fi
 endef
 
 # One program: model run, Spike run, log comparison; prints one RESULT line.
@@ -193,7 +203,8 @@ define dv_model_one
   model_line=$$($(TB_MODEL) +elf=$(1) +boot=$(BOOT_ELF) +log=$(2)/model.log +config=$(CONFIG) \
     $(3) 2>&1 | \
     grep '^RESULT'); \
-  spike_rc=0; timeout $(SPIKE_TIMEOUT) $(SPIKE) $(SPIKE_OPTS) --log-commits \
+  spike_dbg=; $(call dv_spike_bound,$(1),$(2)); \
+  spike_rc=0; timeout $(SPIKE_TIMEOUT) $(SPIKE) $(SPIKE_OPTS) $$spike_dbg --log-commits \
     $(1) 2> $(2)/spike.log > /dev/null || spike_rc=$$?; \
   if ! command -v $(SPIKE) > /dev/null; then cmp="spike binary $(SPIKE) not found"; \
   else cmp=$$(python3 dv/scripts/spike_compare.py $(4) $$elf_until $$loose $$ctx $(2)/spike.log \
@@ -258,6 +269,7 @@ define dv_run_one
     *) if ! command -v $(SPIKE) > /dev/null; then cmp="SPIKE-MISMATCH spike binary $(SPIKE) not found"; \
        else \
          $(call dv_elf_syms,$(1)); \
+         $(call dv_spike_bound,$(1),$(2)); \
          timeout $(SPIKE_TIMEOUT) $(SPIKE) $(SPIKE_OPTS) $$spike_dbg --log-commits $(1) \
            2> $(2)/spike.log > /dev/null; \
          cmp=$$(python3 dv/scripts/spike_compare.py $$until $$elf_until $$loose $$ctx \

@@ -22,7 +22,8 @@ Interfaces
 * ``perf_o`` (``wh_perf_if.source``): ``EV_AXI_READ_BEAT`` (one per R beat delivered to a
   client), ``EV_AXI_WRITE_BEAT`` (one per W beat taken from a client) and ``EV_BUS_ERROR``
   (every error of ``dcache_err_i`` and every protocol error), in the core domain.
-* Parameter ``ProtNonSecure`` (default 0): the value of AxPROT[1] on every request.
+* Parameter ``ProtNonSecure`` (default 0): the value of AxPROT[1] on every request;
+  ``wh_core`` passes its ``AxiNonSecure`` parameter.
 * Flat AXI4 master ports ``axi_*`` in the ``sys_clk_i`` domain: 3-bit IDs, 40-bit addresses,
   128-bit data.
 
@@ -37,12 +38,20 @@ domain's reset and by the other domain's reset, which crosses as a level through
 alone therefore resets both halves of every FIFO, and while a half is held in reset by the
 other domain nothing enters or leaves it (its ready and valid are gated on the core side, the
 slices and skid buffers are reset on the system side). Each reset must be held for at least eight
-cycles of its own clock, so that the level crosses and both halves start empty together
-(see the integration document, "Resets"). A reset of one domain does not make the other
-domain's transactions disappear: the AXI fabric is reset with ``sys_rst_i``, or the BIU is
-drained (no request in flight) before either reset alone; otherwise a response to a request
-made before the reset arrives for an ID that is no longer in flight and is dropped as a
-protocol error, or, if the ID was given out again, is delivered to the new request.
+cycles of the slower clock (``sys_clk_i``), so that the level crosses and both halves start
+empty together (integration guide, "Clocks and resets"). A reset of one domain does not make
+the other domain's transactions disappear:
+
+* a core reset alone (``rst_i``, or ndmreset) clears the ID tables: the AXI fabric is reset
+  with it, or a response to a request made before the reset arrives for an ID that is no
+  longer in flight and is dropped as a protocol error, or, if the ID was given out again, is
+  delivered to the new request;
+* a system reset alone (``sys_rst_i``) while a transaction is in flight would lose it on the
+  AXI side while the core-side ID table waits for its response for ever (the requester
+  hangs). The drain rule: ``sys_rst_i`` alone only while no ID is in flight; otherwise hold
+  ``rst_i`` with it. ``BiuSysResetIdle_A`` (``wh_biu_chk``) checks it in every cycle in which
+  the core side sees the system reset outside a core reset. Completing the lost transactions
+  with an error instead is not built.
 
 Structure
 ---------
@@ -199,7 +208,9 @@ Assertions
 ``dv/assertions/biu/wh_biu_chk.sv``, bound to ``wh_biu``: on the AXI side, AR, AW and W keep
 valid and payload stable until ready, AxBURST is INCR and AxLOCK is 0; on the core side, at
 most one client's AR and AW is accepted per cycle, an ID is never allocated while busy, every
-R and B names a busy ID, a client's R and B never collide, and W beats per AW equal AxLEN + 1.
+R and B names a busy ID, a client's R and B never collide, and W beats per AW equal AxLEN + 1;
+the reset rule: no read or write ID in flight while the core side sees the system reset
+outside a core reset (``BiuSysResetIdle_A``).
 
 Tests
 -----
@@ -231,5 +242,11 @@ Not built yet
 -------------
 
 * No QoS or region signals, no user signals (the port has none).
+* A system-domain reset alone under traffic is not made safe (the drain rule above, checked
+  by an assertion): the transactions it loses are neither dropped nor completed with an error
+  on the core side.
+* Imprecise errors: the bus interface counts every error that reaches it, but the data
+  cache presents one a cycle and drops a third error of one cycle (a store refill error, a
+  write-back error and a held write-back error together) without counting it.
 * A read and a write to the same line are not ordered against each other by the BIU; the data
   cache orders them (the write-back buffer's hazard checks).

@@ -9,6 +9,9 @@ walkers, the shared L2 TLB and the page-walk cache.
 Interfaces
 ----------
 
+* ``debug_mode_i``: the hart is in debug mode (``halted`` of the system interface, from the
+  ROB): the debug region is accessible only while it is high. Parameter ``MemMap``: the
+  physical memory map (``wh_cfg_pkg::mem_map_t``, from ``wh_core``).
 * ``itlb_i``, ``dtlb0_i``, ``dtlb1_i`` (``wh_tlb_if.mmu``): translation requests. A request in
   cycle T is answered combinationally in T: ``resp_hit`` with ``resp_paddr``,
   ``resp_page_fault``, ``resp_access_fault`` and ``resp_cacheable``, or ``resp_hit`` low on a
@@ -90,10 +93,19 @@ process ("Virtual Address Translation Process"):
   memory attributes or the PMP result cached with the entry refuse the access;
 * otherwise a miss.
 
-The physical memory attributes (``wh_cfg_pkg``) apply to the final address: main memory is
-cacheable and executable, the device region uncached and not executable, anything else an
-access fault. A page of memory type NC or IO (Svpbmt) is not cacheable (``resp_cacheable``
-low). An access fault is reported only without a page fault.
+The physical memory attributes apply to the final address. They come from the memory map,
+``wh_mmu``'s parameter ``MemMap`` (``wh_core``'s; integration guide, "Memory map"): the region
+that holds the address gives cacheable and executable, an address outside every region is an
+access fault, and a fetch from a region that is not executable is an access fault. The
+compare is a mask per region (regions are naturally aligned powers of two), an OR over the
+four table entries. The debug region takes precedence: it is accessible (uncached,
+executable) only while ``debug_mode_i`` (the hart's debug mode, ``halted`` of the system
+interface) is high, and every access to it outside debug mode is an access fault, also
+through a leaf that maps it; a page walk whose table lies there faults too (PTEs are read
+only from cacheable regions). A page of memory type NC or IO (Svpbmt) is not cacheable
+(``resp_cacheable`` low), and a fetch through it is an instruction access fault (the
+instruction cache reads only executable regions in whole lines; the fetch unit takes the
+fault from the MMU). An access fault is reported only without a page fault.
 
 Physical memory protection (``wh_mmu_pmp``)
 -------------------------------------------
@@ -170,8 +182,8 @@ Memory types (Svpbmt, menvcfg.PBMTE)
 With PBMTE set, PTE bits 62:61 of a leaf select PMA (0), NC (1) or IO (2); 3 is reserved (page
 fault). With PBMTE clear any nonzero value is a page fault. In a pointer PTE the bits are
 reserved (page fault). Bits 60:54, and bit 63 (Svnapot is not implemented), set in any PTE are
-a page fault. The fetch unit fetches only from cacheable memory, so a fetch from an NC or IO
-page takes an instruction access fault.
+a page fault. A fetch through an NC or IO page takes an instruction access fault
+(``wh_mmu_check``).
 
 Structures
 ----------
@@ -193,7 +205,14 @@ Held faults                one per port                         same
 An L1 entry holds the VPN, ASID, level (4 KiB, 2 MiB or 1 GiB leaf), PPN, the PTE bits D, A,
 G, U, X, W, R, the memory type and the PMP result. A lookup compares the VPN bits above the
 entry's page size and requires G or an equal ASID. A fill goes to the first invalid entry,
-else a round-robin victim.
+else a round-robin victim, and invalidates in the same cycle every entry it overlaps: one
+whose page shares the VPN bits above the larger of the two pages, in an address space both
+can match (either global, or equal ASIDs). So a superpage filled over a cached 4 KiB page
+inside it (software may change the tables without sfence.vma, or switch address spaces over
+a global page) removes the smaller entry, a 4 KiB fill removes the superpage around it, and
+no two valid entries translate one address (``wh_mmu_tlb_chk`` asserts it every cycle). A
+lookup that matches more than one entry anyway takes the lowest-numbered one (a priority
+select before the one-hot mux), never the OR of two entries.
 
 The L2 TLB holds leaves of every size. A leaf of level L lives in the set named by the VPN
 bits just above its page (VPN[9L +: 8] in vision-host), with the full VPN, level, ASID and
@@ -270,13 +289,16 @@ Not built yet
 
 * A held fault is per port and replaced by a newer one from the same port; two faulting
   accesses interleaved on one pipe may each walk again before they see their fault.
+* The L2 TLB and the page-walk cache keep overlapping entries of different sizes (the L2 TLB
+  is probed one size at a time, smallest first, so one entry answers; a fill into the L1 TLB
+  then removes the overlapping L1 entries).
 
 Timing
 ------
 
 The lookup is combinational as the interface requires: a 32-entry compare of 27 VPN bits with
-masks, a one-hot mux of the entry, the permission check and the region compare of the
-physical address. The PMP check of an untranslated access is in the same cycle, on the
+masks, a priority select and a one-hot mux of the entry, the permission check and the
+region compare of the physical address (four masked equalities and the debug region's). The PMP check of an untranslated access is in the same cycle, on the
 address bits 39:12 (16 entries of two 28-bit comparisons or a masked equality, a priority
 encoder); its ``pmpaddr`` decode (NAPOT masks) depends on CSR flops only. Translated accesses
 use the PMP bits cached in the entry. The walker's L2, page-walk cache and PTE paths and its
@@ -327,9 +349,21 @@ Directed part (one file each, ``tb_mmu_test_*.svh``):
   entry without D replaced by the walk that sets D (a later store finds D there, no PTE
   read); an address fence right after an ASID fence, held until the scan ends, clearing only
   what it names. Each step
-  checks ``EV_ITLB_MISS``, ``EV_DTLB_WALK``, ``EV_PAGE_WALK`` and the PTE reads.
+  checks ``EV_ITLB_MISS``, ``EV_DTLB_WALK``, ``EV_PAGE_WALK`` and the PTE reads;
+* superpage: on the fetch port and a data port, a global 4 KiB page of one address space
+  cached, then a 2 MiB page of another address space over it filled without sfence.vma, then
+  a lookup of the 4 KiB page's address; and the reverse order (a 2 MiB page cached, a global
+  4 KiB page inside it filled). The answer must be one PTE's translation (the requesters
+  check it against the current tables), never the OR of both entries; ``wh_mmu_tlb_chk``
+  fails the run if two entries overlap;
+* debug region: outside debug mode, M-mode fetches of 0x100 and 0x800, loads of 0x100 and
+  0x388 and a store to 0x388 fault, a load of 0x1000 (device region) does not; S-mode loads
+  and fetches through a leaf that maps 0x0 fault, and a walk through a table at 0x0 faults;
+  in debug mode a fetch of 0x800, a load of 0x380 (uncached) and a store to 0x100 are
+  answered, and after debug mode a load of 0x380 faults again.
 
 ``dv/assertions/mmu/``: ``wh_mmu_chk`` (walk starts, faults never cached, refill after every
 completion, one fault kind per answer, no held fault after a context change) and
 ``wh_mmu_walks_chk`` (one-hot grants of the L2 TLB, PTE, update, completion and page-walk
-cache ports; the L2 TLB idle while a fence scrubs it; no fault written into it).
+cache ports; the L2 TLB idle while a fence scrubs it; no fault written into it) and
+``wh_mmu_tlb_chk`` (no two valid L1 TLB entries overlap).

@@ -12,6 +12,10 @@
 //   0x0C00_0000..0x0CFF_FFFF  PLIC registers (plain memory; source 1 routed by wh_irq_device)
 //   0x1000_0000..0x1000_00FF  console UART, a 16550 (wh_console_uart; IER drives source 1)
 //   0x8000_0000..0xFFFF_FFFF  main memory
+//   0x1_0000_0000..0x1_0000_FFFF  high ROM window: plain memory above 4 GiB that the bench's
+//                             core map (tb, BenchMemMap) makes an executable device region,
+//                             so a program runs code from a second executable region
+//                             (Spike: a RAM region there, SPIKE_OPTS -m)
 // Every other address answers DECERR. The device windows are Spike's, so a program that
 // touches them behaves alike on Spike, where the error window and the gaps are unmapped
 // addresses (access faults as well). The device tree of this platform is dv/env/wh_bench.dts. PMP: 16 entries on vision-host, 8 on bringup-min, with a
@@ -34,10 +38,13 @@ class wh_platform;
   localparam bit [63:0] UartHi = 64'h1000_00FF;
   localparam bit [63:0] MemLo = 64'h8000_0000;
   localparam bit [63:0] MemHi = 64'hFFFF_FFFF;
+  localparam bit [63:0] HiRomLo = 64'h1_0000_0000;
+  localparam bit [63:0] HiRomHi = 64'h1_0000_FFFF;
 
   static function bit in_device(bit [63:0] addr);
     return (addr >= ClintLo && addr <= ClintHi) || (addr >= PlicLo && addr <= PlicHi) ||
-        in_uart(addr) || (addr >= RomLo && addr <= RomHi) || (addr >= HtifLo && addr <= HtifHi);
+        in_uart(addr) || (addr >= RomLo && addr <= RomHi) || (addr >= HtifLo && addr <= HtifHi) ||
+        (addr >= HiRomLo && addr <= HiRomHi);
   endfunction
 
   static function bit in_uart(bit [63:0] addr);
@@ -64,8 +71,8 @@ class wh_platform;
     mmu.csr.pmp_regions = pmp_regions(config_name);
     mmu.mem_base = MemLo;
     mmu.mem_size = MemHi - MemLo + 1;
-    mmu.dev_lo = '{ClintLo, PlicLo, UartLo, RomLo, HtifLo};
-    mmu.dev_hi = '{ClintHi, PlicHi, UartHi, RomHi, HtifHi};
+    mmu.dev_lo = '{ClintLo, PlicLo, UartLo, RomLo, HtifLo, HiRomLo};
+    mmu.dev_hi = '{ClintHi, PlicHi, UartHi, RomHi, HtifHi, HiRomHi};
   endfunction
 
 endclass

@@ -33,7 +33,8 @@ class wh_rv_mmu;
   bit [63:0] mem_size = 64'h8000_0000;
   bit [63:0] dev_lo[$];
   bit [63:0] dev_hi[$];
-  // The debug module's memory region (debug ROM, program buffer, data registers): executable,
+  // The debug module's memory region (debug ROM, program buffer, data registers): accessible
+  // and executable in debug mode only (every other access is an access fault, as on Spike),
   // served inside the core; its contents are not the model's (see wh_rv_model).
   localparam bit [63:0] DebugLo = 64'(wh_cfg_pkg::DebugBase);
   localparam bit [63:0] DebugHi = 64'(wh_cfg_pkg::DebugBase) + 64'(wh_cfg_pkg::DebugSize) - 1;
@@ -51,7 +52,7 @@ class wh_rv_mmu;
   endfunction
 
   function bit pma_ok(bit [63:0] pa);
-    if (in_debug_region(pa)) return 1'b1;
+    if (in_debug_region(pa)) return csr.debug_mode;
     foreach (fault_lo[i]) if (pa >= fault_lo[i] && pa <= fault_hi[i]) return 1'b0;
     if (pa >= mem_base && pa - mem_base < mem_size) return 1'b1;
     foreach (dev_lo[i]) if (pa >= dev_lo[i] && pa <= dev_hi[i]) return 1'b1;

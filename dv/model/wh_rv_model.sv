@@ -89,6 +89,9 @@ class wh_rv_model;
     csr_undef.delete();
     pc = boot_pc;
     csr.reset();
+    // mtvec resets to the reset address (integration guide, "Reset"): a trap before firmware
+    // sets mtvec restarts at the boot code.
+    csr.mtvec = {boot_pc[63:2], 2'b00};
     reservation_valid = 1'b0;
     retired = 0;
     halt_pending = 1'b0;

@@ -81,7 +81,27 @@ module tb;
   assign perf.rst = trace.rst;
   assign perf.inc = dut.u_hpm.i_wh_hpm_chk.events_now;
 
-  wh_core dut (
+  // The core's memory map on this platform (wh_platform): the shipped default plus the high
+  // ROM window above 4 GiB as an executable device region.
+  localparam mem_map_t BenchMemMap = '{
+      region: '{
+          NoRegion,
+          '{
+              valid: 1'b1,
+              base: 40'h01_0000_0000,
+              size: 40'h00_0001_0000,
+              cacheable: 1'b0,
+              executable: 1'b1
+          },
+          DefaultMemMap.region[1],
+          DefaultMemMap.region[0]
+      },
+      debug_base: DefaultMemMap.debug_base
+  };
+
+  wh_core #(
+      .MemMap(BenchMemMap)
+  ) dut (
       .clk_i                (clk),
       .rst_i                (rst),
       .sys_clk_i            (sys_clk),

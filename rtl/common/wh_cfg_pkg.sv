@@ -147,22 +147,137 @@ package wh_cfg_pkg;
   localparam int unsigned AxiDataWidth = 128;
   localparam int unsigned PAddrWidth = 40;  // physical address bits carried on AXI
 
-  // Physical memory attributes. Main memory is cacheable; the device region below it is
-  // accessed uncached, non-speculatively, one transfer at a time; every other address raises
-  // an access fault.
-  localparam logic [PAddrWidth-1:0] MemBase = 40'h00_8000_0000;
-  localparam logic [PAddrWidth-1:0] MemSize = 40'h00_8000_0000;
-  localparam logic [PAddrWidth-1:0] DeviceBase = 40'h00_0000_0000;
-  localparam logic [PAddrWidth-1:0] DeviceSize = 40'h00_8000_0000;
+  // Physical memory map. The map is a wh_core parameter (MemMap) of type mem_map_t; every
+  // unit that decides an address's attributes (the MMU's fetch and load-store checks, the
+  // page walker, the data-cache prefetcher, the load-store unit's cache-block operations)
+  // takes it from there. A region is a naturally aligned power-of-two range (base a multiple
+  // of size, size at least 4 KiB, so a page never straddles two regions and a prefetch that
+  // stays in the page of its demand access stays in the region), with two attributes:
+  // cacheable (main memory: cached, idempotent, speculative reads allowed) or device
+  // (uncached, non-speculative, one transfer at a time), and executable. Instructions of an
+  // executable device region are read by the instruction cache in whole lines, so such a
+  // region must be read-only and free of read side effects (a boot ROM). Regions do not
+  // overlap; an address outside every region raises an access fault. wh_core checks the map
+  // at elaboration.
+  localparam int unsigned MemRegions = 4;  // entries of the memory map table
+  localparam logic [PAddrWidth-1:0] MinRegionBytes = 40'h00_0000_1000;
+  localparam logic [PAddrWidth-1:0] DebugSize = 40'h00_0000_1000;  // debug region bytes
 
-  // Debug module memory region, inside the device region but served inside the IP by the debug
-  // module (never on AXI): debug ROM, program buffer, abstract-command program, data registers
-  // and the hart's flags. Fetch from it is allowed (the only executable device addresses); data
-  // accesses to it are uncached. Debug-mode entry jumps to DebugBase + DebugHaltOffset, an
-  // exception in debug mode to DebugBase + DebugExceptionOffset. An integrator moves the region
-  // by changing DebugBase (4 KiB aligned, inside the device region).
-  localparam logic [PAddrWidth-1:0] DebugBase = 40'h00_0000_0000;
-  localparam logic [PAddrWidth-1:0] DebugSize = 40'h00_0000_1000;
+  typedef struct packed {
+    logic                  valid;
+    logic [PAddrWidth-1:0] base;
+    logic [PAddrWidth-1:0] size;        // bytes, a power of two; 0 stands for 2^PAddrWidth
+    logic                  cacheable;   // 1: main memory, 0: device
+    logic                  executable;
+  } mem_region_t;
+
+  // The debug module's memory region (debug_base, DebugSize bytes) is not a table entry: it
+  // is served inside the IP by the debug module (never on AXI): debug ROM, program buffer,
+  // abstract-command program, data registers and the hart's flags. It is readable, writable
+  // and executable in debug mode only (fetched through the instruction cache; the debug ROM
+  // executes FENCE.I before it jumps to a new abstract command or program buffer; data
+  // accesses are uncached); outside debug mode every access to it takes an access fault. It
+  // takes precedence over a table region that contains it.
+  typedef struct packed {
+    mem_region_t [MemRegions-1:0] region;
+    logic [PAddrWidth-1:0]        debug_base;
+  } mem_map_t;
+
+  localparam mem_region_t NoRegion = '{valid: 1'b0, base: '0, size: '0, default: 1'b0};
+
+  // Both shipped configurations: main memory at 2 GiB (2 GiB, cacheable, executable), the
+  // device region below it (2 GiB, not executable), the debug region at 0.
+  localparam mem_map_t DefaultMemMap = '{
+      region: '{
+          NoRegion,
+          NoRegion,
+          '{
+              valid: 1'b1,
+              base: 40'h00_0000_0000,
+              size: 40'h00_8000_0000,
+              cacheable: 1'b0,
+              executable: 1'b0
+          },
+          '{
+              valid: 1'b1,
+              base: 40'h00_8000_0000,
+              size: 40'h00_8000_0000,
+              cacheable: 1'b1,
+              executable: 1'b1
+          }
+      },
+      debug_base: 40'h00_0000_0000
+  };
+
+  // Byte mask of the address bits a region compares (the bits above its size).
+  function automatic logic [PAddrWidth-1:0] region_mask(logic [PAddrWidth-1:0] size);
+    return ~(size - 1'b1);
+  endfunction
+
+  // True when pa lies in region r (a mask compare: the regions are naturally aligned).
+  function automatic logic in_region(mem_region_t r, logic [PAddrWidth-1:0] pa);
+    logic unused_attr;  // the attributes play no part in the match
+    unused_attr = ^{r.cacheable, r.executable};
+    return r.valid && (((pa ^ r.base) & region_mask(r.size)) == '0);
+  endfunction
+
+  // True when pa lies in the debug region that starts at debug_base.
+  function automatic logic map_debug_region(logic [PAddrWidth-1:0] debug_base,
+                                            logic [PAddrWidth-1:0] pa);
+    return ((pa ^ debug_base) & ~(DebugSize - 1'b1)) == '0;
+  endfunction
+
+  // True when pa lies in a cacheable region of map m (the debug region never is).
+  function automatic logic map_cacheable(mem_map_t m, logic [PAddrWidth-1:0] pa);
+    logic c;
+    c = 1'b0;
+    for (int unsigned r = 0; r < MemRegions; r++) begin
+      c = c | (in_region(m.region[r], pa) && m.region[r].cacheable);
+    end
+    return c && !map_debug_region(m.debug_base, pa);
+  endfunction
+
+  // Elaboration checks of a map (wh_core): each rule of the comment above.
+  function automatic logic map_sizes_ok(mem_region_t [MemRegions-1:0] region);
+    logic ok;
+    ok = 1'b1;
+    for (int unsigned r = 0; r < MemRegions; r++) begin
+      if (region[r].valid && (region[r].size != '0)) begin
+        ok = ok && ((region[r].size & (region[r].size - 1'b1)) == '0) &&
+             (region[r].size >= MinRegionBytes);
+      end
+    end
+    return ok;
+  endfunction
+
+  function automatic logic map_aligned_ok(mem_map_t m);
+    logic ok;
+    ok = (m.debug_base & (DebugSize - 1'b1)) == '0;
+    for (int unsigned r = 0; r < MemRegions; r++) begin
+      if (m.region[r].valid) begin
+        ok = ok && ((m.region[r].base & ~region_mask(m.region[r].size)) == '0);
+      end
+    end
+    return ok;
+  endfunction
+
+  function automatic logic map_disjoint_ok(mem_region_t [MemRegions-1:0] region);
+    logic ok;
+    ok = 1'b1;
+    for (int unsigned r = 0; r < MemRegions; r++) begin
+      for (int unsigned q = r + 1; q < MemRegions; q++) begin
+        if (region[r].valid && region[q].valid) begin
+          ok = ok && !in_region(region[r], region[q].base) && !in_region(region[q], region[r].base);
+        end
+      end
+    end
+    return ok;
+  endfunction
+
+  // Debug-mode entry jumps to debug_base + DebugHaltOffset, an exception in debug mode to
+  // debug_base + DebugExceptionOffset. DebugBase is the default map's debug_base, which the
+  // debug module's ROM and the CSR file's debug entry addresses use.
+  localparam logic [PAddrWidth-1:0] DebugBase = DefaultMemMap.debug_base;
   localparam logic [PAddrWidth-1:0] DebugHaltOffset = 40'h800;
   localparam logic [PAddrWidth-1:0] DebugExceptionOffset = 40'h808;
 

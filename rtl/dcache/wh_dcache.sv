@@ -20,7 +20,8 @@ module wh_dcache
   import wh_cfg_pkg::*;
   import wh_dcache_pkg::*;
 #(
-    parameter bit PrefetchEnable = 1'b1  // stream prefetcher (0 only for bench comparisons)
+    parameter bit       PrefetchEnable = 1'b1,          // stream prefetcher (0: bench only)
+    parameter mem_map_t MemMap         = DefaultMemMap  // physical memory map
 ) (
     input logic clk_i,
     input logic rst_i,
@@ -505,7 +506,8 @@ module wh_dcache
   end
 
   wh_dcache_prefetch #(
-      .Enable(PrefetchEnable)
+      .Enable(PrefetchEnable),
+      .MemMap(MemMap)
   ) u_prefetch (
       .clk_i      (clk_i),
       .rst_i      (rst_i),

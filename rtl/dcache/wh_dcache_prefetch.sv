@@ -23,7 +23,8 @@ module wh_dcache_prefetch
   import wh_cfg_pkg::*;
   import wh_dcache_pkg::*;
 #(
-    parameter bit Enable = 1'b1  // 0: no prefetch (bench comparison)
+    parameter bit       Enable = 1'b1,          // 0: no prefetch (bench comparison)
+    parameter mem_map_t MemMap = DefaultMemMap  // physical memory map: cacheable pages
 ) (
     input  logic                            clk_i,
     input  logic                            rst_i,
@@ -71,8 +72,6 @@ module wh_dcache_prefetch
   localparam int unsigned PageBits = 12;
   localparam int unsigned IdxBits = PageBits - DcOffsetBits;  // line index in the page
   localparam int unsigned PageNumBits = DcLineBits - IdxBits;
-  localparam logic [PageNumBits-1:0] MemPageLo = MemBase[PAddrWidth-1:PageBits];
-  localparam logic [PageNumBits-1:0] MemPageHi = PageNumBits'((MemBase + MemSize) >> PageBits);
 
   typedef logic [IdxBits-1:0] idx_t;  // stream position: the line index, inverted if descending
   typedef logic [IdxBits:0] pos_t;  // position with a page-end bit
@@ -157,8 +156,9 @@ module wh_dcache_prefetch
   idx_t                                        pf_idx;
   dc_bank_t                                    pf_bank;
 
+  // A page of a cacheable region (regions are whole pages, wh_cfg_pkg).
   function automatic logic cacheable_page(page_t pg);
-    return (pg >= MemPageLo) && (pg < MemPageHi);
+    return map_cacheable(MemMap, {pg, {PageBits{1'b0}}});
   endfunction
 
   // Sources: the load pipes' lookups, then the store pipeline's, one cycle after them. The

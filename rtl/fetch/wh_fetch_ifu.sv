@@ -104,7 +104,6 @@ module wh_fetch_ifu
   logic cand_nr;  // request without a redirect, from registered state
   xlen_t cand_pc;
   logic tlb_fault;
-  logic fetch_uncached;
   logic req_fire;
   logic fault_push;
   logic resp_arrive;
@@ -152,13 +151,10 @@ module wh_fetch_ifu
   assign itlb_o.req_exec = 1'b1;
   assign itlb_o.req_dirty_ok = 1'b0;
 
-  // Instructions are fetched only from cacheable (main) memory and from the debug module's
-  // region: the rest of the device region is not executable, and its reads could have side
-  // effects, so it gives an access fault.
-  assign fetch_uncached = !itlb_o.resp_cacheable &&
-                          ((itlb_o.resp_paddr & ~(DebugSize - 1)) != DebugBase);
-  assign tlb_fault = itlb_o.resp_hit &&
-                     (itlb_o.resp_page_fault || itlb_o.resp_access_fault || fetch_uncached);
+  // The MMU decides which addresses are executable (the memory map's executable regions, the
+  // debug region in debug mode only, no Svpbmt NC or IO page): every other fetch answers with
+  // an access fault. The instruction cache reads an executable device region in whole lines.
+  assign tlb_fault = itlb_o.resp_hit && (itlb_o.resp_page_fault || itlb_o.resp_access_fault);
 
   assign icache_o.req_valid = cand && itlb_o.resp_hit && !tlb_fault;
   assign icache_o.req_paddr = {

@@ -26,7 +26,8 @@ module wh_lsu
   import wh_cfg_pkg::*;
   import wh_lsu_pkg::*;
 #(
-    parameter int unsigned SsClearLog = SsClearPeriodLog  // store-set clear every 2^n cycles
+    parameter int unsigned SsClearLog = SsClearPeriodLog,  // store-set clear every 2^n cycles
+    parameter mem_map_t    MemMap     = DefaultMemMap      // physical memory map
 ) (
     input logic                    clk_i,
     input logic                    rst_i,
@@ -192,7 +193,9 @@ module wh_lsu
   // ---------------------------------------------------------------------------------------
   // Pipes
   // ---------------------------------------------------------------------------------------
-  wh_lsu_pipe u_pipe0 (
+  wh_lsu_pipe #(
+      .MemMap(MemMap)
+  ) u_pipe0 (
       .clk_i               (clk_i),
       .rst_i               (rst_i),
       .in_valid_i          (agu_i.valid[0]),
@@ -272,7 +275,9 @@ module wh_lsu
       .ev_store_o          (ev_store[0])
   );
 
-  wh_lsu_pipe u_pipe1 (
+  wh_lsu_pipe #(
+      .MemMap(MemMap)
+  ) u_pipe1 (
       .clk_i               (clk_i),
       .rst_i               (rst_i),
       .in_valid_i          (agu_i.valid[1]),

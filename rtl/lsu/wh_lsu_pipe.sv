@@ -23,7 +23,9 @@ module wh_lsu_pipe
   import wh_pkg::*;
   import wh_cfg_pkg::*;
   import wh_lsu_pkg::*;
-(
+#(
+    parameter mem_map_t MemMap = DefaultMemMap  // physical memory map: cacheable regions
+) (
     input logic clk_i,
     input logic rst_i,
     // Operation leaving register read
@@ -323,7 +325,7 @@ module wh_lsu_pipe
   // A page of Svpbmt type NC or IO in main memory is operated on by physical address (its
   // line may be cached through another mapping); the entry is marked uncached so that the
   // cache also makes cbo.zero's zeros reach memory.
-  assign x_in_mem = (tlb_o.resp_paddr >= MemBase) && ((tlb_o.resp_paddr - MemBase) < MemSize);
+  assign x_in_mem = map_cacheable(MemMap, tlb_o.resp_paddr);
   assign x_cbo_fault = x_is_cbo && !x_in_mem;
 
   always_comb begin

@@ -20,9 +20,13 @@ module wh_mmu
   import wh_pkg::*;
   import wh_cfg_pkg::*;
   import wh_mmu_pkg::*;
-(
+#(
+    parameter mem_map_t MemMap = DefaultMemMap  // physical memory map
+) (
     input logic                   clk_i,
     input logic                   rst_i,
+    // Debug mode of the hart (the debug region is accessible only in debug mode)
+    input logic                   debug_mode_i,
     // Translation requests: instruction fetch, load-store pipes 0 and 1
           wh_tlb_if.mmu           itlb_i,
           wh_tlb_if.mmu           dtlb0_i,
@@ -62,7 +66,7 @@ module wh_mmu
     $error("wh_mmu: PageWalkers must be at least 1");
   end
   // A leaf whose PPN exceeds the physical address width is mapped to the all-ones page.
-  if (pma_of('1).ok) begin : gen_pma_check
+  if (pma_lookup(MemMap, '1, 1'b1).ok) begin : gen_pma_check
     $error("wh_mmu: the top page of the physical address space must be outside every region");
   end
 
@@ -224,7 +228,9 @@ module wh_mmu
         .uniform_o (unused_port_uniform[p])
     );
 
-    wh_mmu_check i_check (
+    wh_mmu_check #(
+        .MemMap(MemMap)
+    ) i_check (
         .req_valid_i        (req_valid[p]),
         .req_vaddr_i        (req_vaddr[p]),
         .req_access_i       (req_access[p]),
@@ -232,6 +238,7 @@ module wh_mmu
         .priv_i             (req_priv[p]),
         .sum_i              (ctrl_i.sum),
         .mxr_i              (ctrl_i.mxr),
+        .debug_mode_i       (debug_mode_i),
         .tlb_hit_i          (tlb_hit[p]),
         .tlb_ppn_i          (tlb_entry[p].ppn),
         .tlb_level_i        (tlb_entry[p].level),
@@ -342,6 +349,7 @@ module wh_mmu
   assign walker_start = alloc ? walker_free_onehot : '0;
 
   wh_mmu_walks #(
+      .MemMap    (MemMap),
       .Walkers   (Walkers),
       .L2Entries (L2TlbEntries),
       .L2Ways    (L2Ways),

@@ -10,13 +10,17 @@
 // fault (Svade, or the memory type). With ADUE set, a store that may not set D (no
 // req_dirty_ok) whose permitted entry has D clear gets resp_dirty_wait_o instead (no walk).
 // Faults: page fault for a failed permission check; access fault for an address outside
-// every region, above the physical address width, an instruction fetch from the device
-// region, or an access PMP does not permit. Svpbmt NC and IO pages are not cacheable.
+// every region of the memory map (MemMap), above the physical address width, in the debug
+// region outside debug mode, an instruction fetch from a region that is not executable or
+// through a Svpbmt NC or IO page (the instruction cache reads only executable regions), or an
+// access PMP does not permit. Svpbmt NC and IO pages are not cacheable.
 module wh_mmu_check
   import wh_pkg::*;
   import wh_cfg_pkg::*;
   import wh_mmu_pkg::*;
-(
+#(
+    parameter mem_map_t MemMap = DefaultMemMap  // physical memory map
+) (
     // Request
     input  logic      req_valid_i,
     input  xlen_t     req_vaddr_i,
@@ -26,6 +30,7 @@ module wh_mmu_check
     input  priv_e     priv_i,
     input  logic      sum_i,
     input  logic      mxr_i,
+    input  logic      debug_mode_i,         // the hart is in debug mode: the debug region is open
     // L1 TLB lookup of this port
     input  logic      tlb_hit_i,
     input  ppn_t      tlb_ppn_i,
@@ -56,6 +61,7 @@ module wh_mmu_check
   logic   pa_in_range;
   logic   pma_fault;
   logic   pbmt_ok;
+  logic   exec_pbmt_fault;
 
   // Address: identity or from the TLB entry.
   always_comb begin
@@ -68,9 +74,10 @@ module wh_mmu_check
     end
   end
 
-  assign pma       = pma_of(pa);
-  assign pbmt_ok   = pbmte_i || (tlb_pbmt_i == PBMT_PMA);
-  assign pma_fault = !pa_in_range || !pma.ok || (req_access_i.exec && !pma.executable);
+  assign pma             = pma_lookup(MemMap, pa, debug_mode_i);
+  assign pbmt_ok         = pbmte_i || (tlb_pbmt_i == PBMT_PMA);
+  assign pma_fault       = !pa_in_range || !pma.ok || (req_access_i.exec && !pma.executable);
+  assign exec_pbmt_fault = translate_i && req_access_i.exec && (tlb_pbmt_i != PBMT_PMA);
 
   always_comb begin
     resp_hit_o          = 1'b1;
@@ -91,7 +98,7 @@ module wh_mmu_check
       resp_hit_o        = 1'b0;
       resp_dirty_wait_o = 1'b1;
     end else if (tlb_hit_i && ad_ok(tlb_perm_i, req_access_i) && pbmt_ok) begin
-      resp_access_fault_o = pma_fault || !pmp_ok(tlb_pmp_i, req_access_i);
+      resp_access_fault_o = pma_fault || exec_pbmt_fault || !pmp_ok(tlb_pmp_i, req_access_i);
     end else begin
       resp_hit_o = 1'b0;
       miss_o     = req_valid_i;

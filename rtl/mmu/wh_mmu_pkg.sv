@@ -1,5 +1,5 @@
 // MMU definitions: Sv39 fields and PTE bits (with the Svpbmt memory types), the TLB entry,
-// the physical memory attribute check of wh_cfg_pkg's regions, and the PMP and menvcfg fields
+// the physical memory attribute check of a wh_cfg_pkg memory map, and the PMP and menvcfg fields
 // the MMU decodes.
 package wh_mmu_pkg;
 
@@ -144,28 +144,31 @@ package wh_mmu_pkg;
     return pa;
   endfunction
 
-  // Physical memory attributes. Main memory is cacheable and executable; the device region is
-  // uncached and not executable, except the debug module's region inside it, which is
-  // executable (its lines are fetched through the instruction cache; the debug ROM executes
-  // FENCE.I before it jumps to a new abstract command or program buffer); every other
-  // address is an access fault.
+  // Physical memory attributes of an address under memory map m (wh_cfg_pkg, "Physical
+  // memory map"): the region that holds it gives cacheable and executable; an address outside
+  // every region is an access fault. The debug region takes precedence: inside debug mode it
+  // is accessible (uncached, executable), outside it every access faults.
   typedef struct packed {
     logic ok;          // inside a region
     logic cacheable;
     logic executable;
   } pma_t;
 
-  function automatic pma_t pma_of(paddr_t pa);
+  function automatic pma_t pma_lookup(mem_map_t m, paddr_t pa, logic debug_mode);
     pma_t p;
-    logic in_mem;
-    logic in_dev;
-    logic in_dbg;
-    in_mem = (pa >= MemBase) && ((pa - MemBase) < MemSize);
-    in_dev = (pa >= DeviceBase) && ((pa - DeviceBase) < DeviceSize);
-    in_dbg = (pa >= DebugBase) && ((pa - DebugBase) < DebugSize);
-    p.ok = in_mem || in_dev;
-    p.cacheable = in_mem;
-    p.executable = in_mem || in_dbg;
+    p = '0;
+    for (int unsigned r = 0; r < MemRegions; r++) begin
+      if (in_region(m.region[r], pa)) begin
+        p.ok = 1'b1;
+        p.cacheable = p.cacheable | m.region[r].cacheable;
+        p.executable = p.executable | m.region[r].executable;
+      end
+    end
+    if (map_debug_region(m.debug_base, pa)) begin
+      p.ok = debug_mode;
+      p.cacheable = 1'b0;
+      p.executable = debug_mode;
+    end
     return p;
   endfunction
 

@@ -23,6 +23,7 @@ module wh_mmu_walker
   import wh_cfg_pkg::*;
   import wh_mmu_pkg::*;
 #(
+    parameter  mem_map_t    MemMap      = DefaultMemMap,                      // physical memory map
     parameter  int unsigned MshrIdWidth = 3,
     parameter  int unsigned PmpEntries  = 16,
     parameter  int unsigned L2Ways      = 4,
@@ -187,8 +188,8 @@ module wh_mmu_walker
   end
 
   assign pte_addr = {table_ppn_q[PpnWidth-1:0], vpn_part, 3'b000};
-  assign pte_addr_ok = (table_ppn_q[PtePpnWidth-1:PpnWidth] == '0) && pma_of(
-      pte_addr
+  assign pte_addr_ok = (table_ppn_q[PtePpnWidth-1:PpnWidth] == '0) && pma_lookup(
+      MemMap, pte_addr, 1'b0
   ).cacheable && pmp_perm.r;
 
   // PMP: the PTE's page while reading or updating it; the leaf's page range in WALK_PMP.

@@ -14,12 +14,13 @@ module wh_mmu_walks
   import wh_cfg_pkg::*;
   import wh_mmu_pkg::*;
 #(
-    parameter  int unsigned Walkers     = 2,
-    parameter  int unsigned L2Entries   = 1024,
-    parameter  int unsigned L2Ways      = 4,
-    parameter  int unsigned PwcEntries  = 8,
-    parameter  int unsigned PortWidth   = 2,
-    localparam int unsigned PmpCount    = (PmpRegions == 0) ? 1 : PmpRegions,
+    parameter mem_map_t MemMap = DefaultMemMap,  // physical memory map
+    parameter int unsigned Walkers = 2,
+    parameter int unsigned L2Entries = 1024,
+    parameter int unsigned L2Ways = 4,
+    parameter int unsigned PwcEntries = 8,
+    parameter int unsigned PortWidth = 2,
+    localparam int unsigned PmpCount = (PmpRegions == 0) ? 1 : PmpRegions,
     localparam int unsigned MshrIdWidth = (DcacheMshrs > 1) ? $clog2(DcacheMshrs) : 1
 ) (
     input  logic                                                       clk_i,
@@ -159,6 +160,7 @@ module wh_mmu_walks
     end
 
     wh_mmu_walker #(
+        .MemMap     (MemMap),
         .MshrIdWidth(MshrIdWidth),
         .PmpEntries (PmpRegions),
         .L2Ways     (L2Ways)

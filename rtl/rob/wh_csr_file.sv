@@ -18,9 +18,13 @@ module wh_csr_file
   import wh_pkg::*;
   import wh_cfg_pkg::*;
   import wh_csr_pkg::*;
-(
+#(
+    parameter bit    MtvecResetBoot  = 1'b1,  // 1: mtvec resets to boot_addr_i
+    parameter xlen_t MtvecResetValue = '0     // mtvec's reset value when MtvecResetBoot = 0
+) (
     input logic clk_i,
     input logic rst_i,
+    input xlen_t boot_addr_i,  // reset address (static while rst_i is high)
     wh_csr_if.csr csr_i,  // access from the MDU port
     wh_hpm_if.csr hpm_o,  // counters in the performance monitor
     wh_ctrl_if.csr ctrl_o,  // state for the other units
@@ -88,6 +92,9 @@ module wh_csr_file
   priv_e           priv_q;
   xlen_t           mstatus_q;
   xlen_t           mtvec_q;
+  // Reset value of mtvec: direct mode (bits 1:0 zero), so a trap taken before firmware sets
+  // mtvec lands on the reset address (or the configured vector), not in the debug region.
+  xlen_t           mtvec_reset;
   xlen_t           stvec_q;
   xlen_t           mscratch_q;
   xlen_t           sscratch_q;
@@ -482,11 +489,16 @@ module wh_csr_file
   assign wv = pend_value_q;
   assign wa = pend_addr_q;
 
+  assign mtvec_reset = MtvecResetBoot ? {boot_addr_i[XLEN-1:2], 2'b00} :
+                                        {MtvecResetValue[XLEN-1:2], 2'b00};
+  logic unused_boot_low;  // the reset address is 4-byte aligned (integration guide)
+  assign unused_boot_low = ^boot_addr_i[1:0];
+
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
       priv_q          <= PRIV_M;
       mstatus_q       <= MstatusFixed;
-      mtvec_q         <= '0;
+      mtvec_q         <= mtvec_reset;
       stvec_q         <= '0;
       mscratch_q      <= '0;
       sscratch_q      <= '0;

@@ -17,7 +17,10 @@ module wh_rob
   import wh_pkg::*;
   import wh_cfg_pkg::*;
   import wh_csr_pkg::*;
-(
+#(
+    parameter bit    MtvecResetBoot  = 1'b1,  // 1: mtvec resets to the boot address
+    parameter xlen_t MtvecResetValue = '0     // mtvec's reset value when MtvecResetBoot = 0
+) (
     input logic clk_i,
     input logic rst_i,
     wh_rob_alloc_if.rob alloc_i,  // allocation from rename
@@ -296,9 +299,13 @@ module wh_rob
     end
   end
 
-  wh_csr_file i_csr (
+  wh_csr_file #(
+      .MtvecResetBoot (MtvecResetBoot),
+      .MtvecResetValue(MtvecResetValue)
+  ) i_csr (
       .clk_i(clk_i),
       .rst_i(rst_i),
+      .boot_addr_i(sys_i.boot_addr),
       .csr_i(csr_i),
       .hpm_o(hpm_o),
       .ctrl_o(ctrl_o),
@@ -515,13 +522,10 @@ module wh_rob
   assign redirect_o.taken   = 1'b0;
   assign redirect_o.kind    = BR_NONE;
 
-  // The reset address is used by fetch.
+  // The reset address is used by fetch and, as mtvec's reset value, by the CSR file.
   assign sys_i.halted       = debug_mode;
   assign dbg_i.hart_halted  = debug_mode;
   assign sys_i.wfi_sleep    = wfi_wait;
-
-  logic unused_sys;
-  assign unused_sys = ^sys_i.boot_addr;
 
   // The branch unit's redirect is read for its direction only.
   logic unused_br_redirect;

@@ -2,7 +2,8 @@
 //
 // Instantiates every unit and connects them by name through the interfaces of
 // rtl/interfaces/. The configuration (vision-host or bringup-min) is chosen by the file list,
-// which selects wh_cfg_pkg::Cfg; this module checks it at elaboration.
+// which selects wh_cfg_pkg::Cfg; this module checks it, and the memory map MemMap (regions
+// and their attributes; integration guide, "Memory map"), at elaboration.
 // Clocks: clk_i runs the core (400 MHz); sys_clk_i runs the AXI port (250 MHz). Two units
 // cross between them, both through the common cells' asynchronous FIFOs: the bus interface
 // unit (every AXI channel) and wh_csr_time (the platform time).
@@ -20,8 +21,15 @@ module wh_core
   import wh_pkg::*;
   import wh_cfg_pkg::*;
 #(
-    parameter bit          DmiPort    = 1'b0,          // 0: JTAG transport, 1: flat DMI
-    parameter logic [31:0] JtagIdcode = 32'h0000_0001  // IEEE 1149.1 IDCODE
+    parameter bit              DmiPort         = 1'b0,           // 0: JTAG transport, 1: flat DMI
+    parameter logic     [31:0] JtagIdcode      = 32'h0000_0001,  // IEEE 1149.1 IDCODE
+    // Physical memory map: regions with their attributes, and the debug region's base
+    parameter mem_map_t        MemMap          = DefaultMemMap,
+    // Reset value of mtvec: boot_addr_i (MtvecResetBoot = 1) or MtvecResetValue
+    parameter bit              MtvecResetBoot  = 1'b1,
+    parameter logic     [63:0] MtvecResetValue = 64'h0,
+    // AxPROT[1] of every AXI access: 0 secure, 1 non-secure
+    parameter bit              AxiNonSecure    = 1'b0
 ) (
     // Core clock domain
     input  logic                            clk_i,
@@ -160,6 +168,19 @@ module wh_core
   end
   if (IqEntries < DecodeWidth || LqEntries < 2 || SqEntries < 2) begin : gen_chk_queues
     $error("wh_core: queue sizes below the dispatch width");
+  end
+  if (!map_sizes_ok(MemMap.region)) begin : gen_chk_map_size
+    $error("wh_core: MemMap: every region's size must be a power of two of at least 4 KiB");
+  end
+  if (!map_aligned_ok(MemMap)) begin : gen_chk_map_align
+    $error("wh_core: MemMap: every region's base must be a multiple of its size");
+  end
+  if (!map_disjoint_ok(MemMap.region)) begin : gen_chk_map_overlap
+    $error("wh_core: MemMap: regions must not overlap");
+  end
+  // The debug module's ROM and the debug entry addresses are built for wh_cfg_pkg's DebugBase.
+  if (MemMap.debug_base != DebugBase) begin : gen_chk_map_debug
+    $error("wh_core: MemMap: the debug region's base must be wh_cfg_pkg::DebugBase");
   end
 
   // ---------------------------------------------------------------------------------------
@@ -355,7 +376,9 @@ module wh_core
   // ---------------------------------------------------------------------------------------
   // Memory: load-store unit, MMU, data cache, bus interface
   // ---------------------------------------------------------------------------------------
-  wh_lsu u_lsu (
+  wh_lsu #(
+      .MemMap(MemMap)
+  ) u_lsu (
       .clk_i        (clk_i),
       .rst_i        (hart_rst),
       .alloc_i      (lsq_alloc),
@@ -377,19 +400,24 @@ module wh_core
       .perf_o       (lsu_perf)
   );
 
-  wh_mmu u_mmu (
-      .clk_i    (clk_i),
-      .rst_i    (hart_rst),
-      .itlb_i   (itlb),
-      .dtlb0_i  (dtlb0),
-      .dtlb1_i  (dtlb1),
-      .ptw_o    (dc_ptw),
-      .pte_upd_o(pte_update),
-      .ctrl_i   (ctrl),
-      .perf_o   (mmu_perf)
+  wh_mmu #(
+      .MemMap(MemMap)
+  ) u_mmu (
+      .clk_i       (clk_i),
+      .rst_i       (hart_rst),
+      .debug_mode_i(sys.halted),
+      .itlb_i      (itlb),
+      .dtlb0_i     (dtlb0),
+      .dtlb1_i     (dtlb1),
+      .ptw_o       (dc_ptw),
+      .pte_upd_o   (pte_update),
+      .ctrl_i      (ctrl),
+      .perf_o      (mmu_perf)
   );
 
-  wh_dcache u_dcache (
+  wh_dcache #(
+      .MemMap(MemMap)
+  ) u_dcache (
       .clk_i    (clk_i),
       .rst_i    (hart_rst),
       .ld0_i    (dc_load0),
@@ -404,7 +432,9 @@ module wh_core
       .perf_o   (dcache_perf)
   );
 
-  wh_biu u_biu (
+  wh_biu #(
+      .ProtNonSecure(AxiNonSecure)
+  ) u_biu (
       .clk_i         (clk_i),
       .rst_i         (hart_rst),
       .sys_clk_i     (sys_clk_i),
@@ -492,7 +522,10 @@ module wh_core
   // ---------------------------------------------------------------------------------------
   // ROB, commit, CSRs and traps; performance monitor
   // ---------------------------------------------------------------------------------------
-  wh_rob u_rob (
+  wh_rob #(
+      .MtvecResetBoot (MtvecResetBoot),
+      .MtvecResetValue(MtvecResetValue)
+  ) u_rob (
       .clk_i          (clk_i),
       .rst_i          (hart_rst),
       .alloc_i        (rob_alloc),

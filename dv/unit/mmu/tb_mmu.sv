@@ -7,7 +7,8 @@
 // by each kind of sfence.vma filter, and raises sfence.vma while walks are in flight.
 // Directed part (one test per included file): context switches next to lookups, PMP, Svade
 // and Svpbmt, the L2 TLB with superpages, the page-walk cache and sfence.vma filtering, with
-// the performance events, and sfence.vma next to the start of a walk.
+// the performance events, sfence.vma next to the start of a walk, L1 TLB fills over
+// entries of another page size, and the debug region inside and outside debug mode.
 // Plusargs: +phases=<n> (default 150).
 module tb_mmu;
 
@@ -51,6 +52,7 @@ module tb_mmu;
   wh_mmu dut (
       .clk_i(clk),
       .rst_i(rst),
+      .debug_mode_i(debug_mode),
       .itlb_i(itlb),
       .dtlb0_i(dtlb0),
       .dtlb1_i(dtlb1),
@@ -629,6 +631,8 @@ module tb_mmu;
   `include "tb_mmu_test_svade_pbmt.svh"
   `include "tb_mmu_test_l2.svh"
   `include "tb_mmu_test_fence_walk.svh"
+  `include "tb_mmu_test_superpage.svh"
+  `include "tb_mmu_test_debug_region.svh"
 
   initial begin
     if (!$value$plusargs("phases=%d", num_phases)) num_phases = 150;
@@ -644,6 +648,7 @@ module tb_mmu;
     mxr = 0;
     menvcfg_adue = 1;
     menvcfg_pbmte = 1;
+    debug_mode = 0;
     pmp_clear();
     pmp_allow_all(PmpN - 1);
     satp = {4'd8, AsidA, 44'(root_a >> 12)};
@@ -706,6 +711,8 @@ module tb_mmu;
     test_svade_pbmt();
     test_l2();
     test_fence_walk();
+    test_superpage();
+    test_debug_region();
     if (errors == 0) begin
       $display("PASS mmu answers %0d walks %0d", done[0] + done[1] + done[2], walks);
       $finish;

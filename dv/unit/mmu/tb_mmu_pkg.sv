@@ -10,7 +10,9 @@
 // dirty_wait, memory unchanged); menvcfg.PBMTE enabling the PBMT
 // field (NC and IO pages not cacheable); page tables only in cacheable main memory (a PTE
 // read elsewhere is an access fault), a PPN above 40 bits an access fault of the access, and
-// the physical memory attributes of the configuration.
+// the physical memory attributes of the configuration, where the debug region (0x0-0xFFF) is
+// accessible in debug mode only (debug_mode, driven to the MMU): every other access to it is
+// an access fault (integration guide, "Memory map").
 package tb_mmu_pkg;
 
   typedef logic [63:0] xlen_t;
@@ -19,6 +21,7 @@ package tb_mmu_pkg;
   localparam paddr_t MemBase = 40'h00_8000_0000;
   localparam paddr_t MemTop = 40'h01_0000_0000;
   localparam paddr_t DeviceTop = 40'h00_8000_0000;
+  localparam paddr_t DebugTop = 40'h00_0000_1000;
   // PTE reads from this page answer with a bus error.
   localparam paddr_t BusErrorPage = 40'h00_8FFF_F000;
 
@@ -47,6 +50,7 @@ package tb_mmu_pkg;
   logic [53:0] pmp_addr[PmpN];
   bit menvcfg_adue;
   bit menvcfg_pbmte;
+  bit debug_mode;  // the hart's debug mode, as the bench drives it to the MMU
 
   // Virtual pages the requesters draw from: base address and size (log2 bytes).
   xlen_t va_base[$];
@@ -75,8 +79,9 @@ package tb_mmu_pkg;
   function automatic void pma(paddr_t pa, bit exec, output bit ok, output bit cacheable);
     bit in_mem = (pa >= MemBase) && (pa < MemTop);
     bit in_dev = (pa < DeviceTop);
+    bit in_dbg = (pa < DebugTop);
     cacheable = in_mem;
-    ok = in_mem || (in_dev && !exec);
+    ok = in_mem || (in_dev && !in_dbg && !exec) || (in_dbg && debug_mode);
   endfunction
 
   // PMP (privileged specification, "Physical Memory Protection"): the lowest-numbered entry
@@ -216,7 +221,9 @@ package tb_mmu_pkg;
       pma(r.paddr, exec, ok, r.cacheable);
       r.cacheable = r.cacheable && (pbmt == 2'd0);
       perms = pmp_perms(r.paddr, priv);
-      r.access_fault = !ok || !(exec ? perms[2] : (store ? perms[1] : perms[0]));
+      // Instructions are fetched through the instruction cache: not from an NC or IO page.
+      r.access_fault = !ok || (exec && pbmt != 2'd0) ||
+          !(exec ? perms[2] : (store ? perms[1] : perms[0]));
     end
     return r;
   endfunction
