@@ -22,7 +22,8 @@ module wh_lsu
   import wh_cfg_pkg::*;
   import wh_lsu_pkg::*;
 #(
-    parameter int unsigned SsClearLog = SsClearPeriodLog  // store-set clear every 2^n cycles
+    parameter int unsigned SsClearLog = SsClearPeriodLog,  // store-set clear every 2^n cycles
+    parameter mem_map_t    MemMap     = DefaultMemMap      // physical memory map
 ) (
     input logic                    clk_i,
     input logic                    rst_i,
@@ -207,7 +208,9 @@ module wh_lsu
   end
 
   for (genvar p = 0; p < P; p++) begin : gen_pipe
-    wh_lsu_pipe u_pipe (
+    wh_lsu_pipe #(
+        .MemMap(MemMap)
+    ) u_pipe (
         .clk_i               (clk_i),
         .rst_i               (rst_i),
         .in_valid_i          (agu_i.valid[p]),
