@@ -5,6 +5,7 @@ rtl/dcache/wh_dcache_load.sv
 rtl/dcache/wh_dcache_mshr.sv
 rtl/dcache/wh_dcache_wbb.sv
 rtl/dcache/wh_dcache_store_pipe.sv
+rtl/dcache/wh_dcache_store_serial.sv
 rtl/dcache/wh_dcache_store.sv
 rtl/dcache/wh_dcache_banks.sv
 rtl/dcache/wh_dcache_ar.sv

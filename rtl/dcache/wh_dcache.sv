@@ -80,12 +80,17 @@ module wh_dcache
   logic          [              P-1:0]                 s1_ptw;  // the lookup is a walker read
   logic                                                refill_err;
   logic                                                st_err;
-  logic                                                wb_err_hold_q;
-  paddr_t                                              wb_err_hold_addr_q;
-  logic                                                wb_err_pend;
-  paddr_t                                              wb_err_addr;
   logic                                                wb_err;
   dc_line_addr_t                                       wb_err_line;
+  paddr_t                                              st_err_addr;
+  paddr_t                                              wb_err_addr;
+  logic                                                err_hold_q;  // an error waits
+  bus_err_kind_e                                       err_hold_kind_q;
+  paddr_t                                              err_hold_addr_q;
+  logic                                                err_hold_set;  // the next waits
+  bus_err_kind_e                                       err_hold_kind;
+  paddr_t                                              err_hold_addr;
+  logic                                                err_dropped;  // counted, not presented
   // Tag arrays
   logic                                                tag_we;
   dc_set_t                                             tag_wset;
@@ -278,32 +283,53 @@ module wh_dcache
 
   // Imprecise errors: a refill that failed while its MSHR held the bytes of committed stores
   // (those stores are lost; the record takes the first one's address), a write-back with a
-  // B error. One is presented a cycle, the store's first; a write-back error that loses waits
-  // in a register (a third error in one cycle is dropped: the record keeps the first error
-  // only).
-  assign st_err = refill_err && fill_dirty;
-  assign wb_err_pend = wb_err_hold_q || wb_err;
-  assign wb_err_addr = wb_err_hold_q ? wb_err_hold_addr_q : {wb_err_line, {DcOffsetBits{1'b0}}};
+  // B error. One is presented a cycle, the oldest first: an error waiting in the register,
+  // then a store's, then a write-back's. One not presented waits in the register; when a
+  // waiting error meets both new ones, the write-back error is dropped from bus_err_o and
+  // counted in EV_BUS_ERROR here (the bus interface unit counts the presented ones), so every
+  // error is counted and the record keeps the first.
+  assign st_err      = refill_err && fill_dirty;
+  assign st_err_addr = {fill_line, fill_st_off};
+  assign wb_err_addr = {wb_err_line, {DcOffsetBits{1'b0}}};
+  assign err_dropped = err_hold_q && st_err && wb_err;
 
   always_comb begin
-    bus_err_o.valid = st_err || wb_err_pend;
-    bus_err_o.kind  = st_err ? BUS_ERR_STORE : BUS_ERR_WRITEBACK;
-    bus_err_o.addr  = st_err ? {fill_line, fill_st_off} : wb_err_addr;
+    bus_err_o.valid = err_hold_q || st_err || wb_err;
+    bus_err_o.kind  = BUS_ERR_WRITEBACK;
+    bus_err_o.addr  = wb_err_addr;
+    if (err_hold_q) begin
+      bus_err_o.kind = err_hold_kind_q;
+      bus_err_o.addr = err_hold_addr_q;
+    end else if (st_err) begin
+      bus_err_o.kind = BUS_ERR_STORE;
+      bus_err_o.addr = st_err_addr;
+    end
   end
 
-  // The register keeps the write-back error not presented: behind a store error the pending
-  // one, behind the held one a new one.
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      wb_err_hold_q <= 1'b0;
-    end else begin
-      wb_err_hold_q <= st_err ? wb_err_pend : (wb_err_hold_q && wb_err);
+  // The error that waits next: the store's behind a waiting one, else the write-back's behind
+  // a waiting or a store error.
+  always_comb begin
+    err_hold_set  = (err_hold_q && (st_err || wb_err)) || (st_err && wb_err);
+    err_hold_kind = BUS_ERR_WRITEBACK;
+    err_hold_addr = wb_err_addr;
+    if (err_hold_q && st_err) begin
+      err_hold_kind = BUS_ERR_STORE;
+      err_hold_addr = st_err_addr;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (st_err ? wb_err_pend : (wb_err_hold_q && wb_err)) begin
-      wb_err_hold_addr_q <= st_err ? wb_err_addr : {wb_err_line, {DcOffsetBits{1'b0}}};
+    if (rst_i) begin
+      err_hold_q <= 1'b0;
+    end else begin
+      err_hold_q <= err_hold_set;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (err_hold_set) begin
+      err_hold_kind_q <= err_hold_kind;
+      err_hold_addr_q <= err_hold_addr;
     end
   end
 
@@ -666,9 +692,10 @@ module wh_dcache
     perf_o.inc[EV_MSHR_FULL_STORE] = 3'(lk_valid[DcLookupStore] && lk_full[DcLookupStore]);
     perf_o.inc[EV_DC_PREFETCH] = 3'(pf_ev_issued);
     perf_o.inc[EV_DC_PREFETCH_HIT] = 3'(pf_ev_useful[0]) + 3'(pf_ev_useful[1]);
-    // Walker reads answered with a bus error (the precise faults of loads and stores are
-    // counted by the load-store unit, the imprecise ones by the bus interface)
-    perf_o.inc[EV_BUS_ERROR] = 3'(ptw_bus_err);
+    // Walker reads answered with a bus error, and imprecise errors dropped from bus_err_o
+    // (the precise faults of loads and stores are counted by the load-store unit, the
+    // presented imprecise ones by the bus interface)
+    perf_o.inc[EV_BUS_ERROR] = 3'(ptw_bus_err) + 3'(err_dropped);
   end
 
   // Only the privilege of loads and stores is used here.

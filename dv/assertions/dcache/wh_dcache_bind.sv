@@ -31,7 +31,7 @@ bind wh_dcache wh_dcache_chk i_dcache_chk (
     .st_bank_wr   (st_bank_wr),
     .mg_valid     (mg_valid),
     .mg_mshr      (mg_mshr),
-    .st_state     (u_store.state_q),
+    .st_state     (u_store.u_serial.state_q),
     .pf_pipe      (pf_pipe),
     .pf_take      (pf_take),
     .pipe_busy    (u_load.pipe_busy),

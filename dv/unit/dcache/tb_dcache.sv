@@ -80,11 +80,15 @@ module tb;
   assign pte_upd.req_bits = '0;
 
   int unsigned mem_latency;  // 0: random bus latency; else fixed (streaming phase)
+  logic hold_r;  // the bus model keeps R beats back
+  logic hold_b;  // ... and B responses
 
   tb_mem_slave u_mem (
       .clk_i(clk),
       .rst_i(rst),
       .latency_i(mem_latency),
+      .hold_r_i(hold_r),
+      .hold_b_i(hold_b),
       .mem(mem)
   );
 
@@ -635,10 +639,10 @@ module tb;
     if (!rst && mem.ar_valid && mem.ar_ready && mem.ar_cacheable) begin
       ar_lines.push_back(longint'(mem.ar_addr) >> 6);
     end
-    if (!rst && dut.u_store.s_lookup && op_is_cbo(dut.u_store.op_q)) begin
+    if (!rst && dut.u_store.s_lookup && op_is_cbo(dut.u_store.u_serial.op_q)) begin
       if (dut.u_store.hit) begin
         n_cbo_hit++;
-      end else if (dut.u_store.lk_ok_i && (dut.u_store.op_q != OP_CBO_ZERO)) begin
+      end else if (dut.u_store.lk_ok_i && (dut.u_store.u_serial.op_q != OP_CBO_ZERO)) begin
         n_cbo_mshr++;
       end
     end
@@ -665,6 +669,52 @@ module tb;
       ev_mshr_full <= ev_mshr_full + perf.inc[EV_MSHR_FULL];
       ev_conflict  <= ev_conflict + perf.inc[EV_BANK_CONFLICT];
       ev_wb        <= ev_wb + perf.inc[EV_WRITEBACK];
+    end
+  end
+
+  // Imprecise errors meeting in one cycle: write-back B errors that the bus model held back,
+  // and failed refills of MSHRs holding store bytes, released ErrTrialSkew cycles apart.
+  // Every error must be counted (presented on bus_err_o, or counted in EV_BUS_ERROR), and the
+  // first one presented must be the oldest.
+  localparam longint unsigned EvictBase = 64'h8090_0000;  // lines that evict the dirty ones
+  localparam int unsigned ErrWbLines = DcacheWbEntries;  // write-backs answered with SLVERR
+  localparam int unsigned ErrStLines = (DcacheMshrs < 4) ? DcacheMshrs : 4;  // stores lost
+  localparam int unsigned ErrTrials = 26;
+  int unsigned ev_bus_err;  // EV_BUS_ERROR of the data cache
+  logic trial_on;
+  bit trial_seen_b;
+  int unsigned trial_first_b;  // cycle of the trial's first B error
+  longint unsigned trial_first_b_line;
+  bit trial_seen_err;
+  int unsigned trial_first_err;  // cycle of the trial's first error presented
+  bus_err_kind_e trial_first_kind;
+  longint unsigned trial_first_addr;
+  longint unsigned aw_line_by_tag[16];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ev_bus_err <= 0;
+    end else begin
+      ev_bus_err <= ev_bus_err + perf.inc[EV_BUS_ERROR];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst && mem.aw_valid && mem.aw_ready) begin
+      aw_line_by_tag[mem.aw_tag] = longint'(mem.aw_addr) >> 6;
+    end
+    if (!rst && trial_on) begin
+      if (mem.b_valid && mem.b_err && !trial_seen_b) begin
+        trial_seen_b       = 1'b1;
+        trial_first_b      = now;
+        trial_first_b_line = aw_line_by_tag[mem.b_tag];
+      end
+      if (bus_err.valid && !trial_seen_err) begin
+        trial_seen_err   = 1'b1;
+        trial_first_err  = now;
+        trial_first_kind = bus_err.kind;
+        trial_first_addr = longint'(bus_err.addr);
+      end
     end
   end
 
@@ -841,6 +891,119 @@ module tb;
     end
   endtask
 
+  // Issue the directed requests queued; the MSHRs may still hold store bytes
+  task automatic dq_issue();
+    int unsigned t = 0;
+    @(posedge clk);
+    while ((dq_op.size() > 0) || (sd_state != SD_IDLE) || dut.u_store.busy_o) begin
+      @(posedge clk);
+      t++;
+      if (t > 20000) begin
+        $fatal(1, "FAIL dcache: directed requests did not finish");
+      end
+    end
+  endtask
+
+  // One trial: ErrWbLines dirty lines of the write-error window written back with their B
+  // responses held, ErrStLines stores to lines of the refill-error window with their R beats
+  // held, then R released skew cycles before B (after, if skew is negative). Returns the
+  // errors presented and the ones counted only in EV_BUS_ERROR.
+  task automatic err_burst_trial(int skew, int unsigned trial, output int unsigned presented,
+                                 output int unsigned counted);
+    int unsigned st0 = n_bus_err[BUS_ERR_STORE];
+    int unsigned wb0 = n_bus_err[BUS_ERR_WRITEBACK];
+    int unsigned ev0 = ev_bus_err;
+    int unsigned d_st;
+    int unsigned d_wb;
+    int unsigned t = 0;
+    // Every line clean first, so that only the write-error lines are written back below
+    dq_push(OP_FENCE_I, 64'h8000_0000, '0);
+    dq_run();
+    for (int k = 0; k < ErrWbLines; k++) begin
+      dq_push(OP_STORE, WbErrLo + longint'(k * 64), {$urandom(), $urandom()});
+    end
+    dq_run();
+    // Each write-error line is in its own set: lines of that set evict it
+    hold_b <= 1'b1;
+    for (int k = 0; k < ErrWbLines; k++) begin
+      for (int j = 0; j < 2 * DcacheWays; j++) begin
+        dq_push(OP_LOAD,
+                EvictBase + longint'(trial) * 64'h4_0000 + longint'(j * 4096) + longint'(k * 64),
+                '0);
+      end
+    end
+    dq_issue();
+    repeat (20) @(posedge clk);
+    hold_r <= 1'b1;
+    for (int i = 0; i < ErrStLines; i++) begin
+      dq_push(OP_STORE, ErrMemLo + longint'(i * 64) + 8, {$urandom(), $urandom()});
+    end
+    dq_issue();
+    // The store-allocated MSHRs send their reads after their hold (32 cycles)
+    repeat (80) @(posedge clk);
+    trial_seen_b   = 1'b0;
+    trial_seen_err = 1'b0;
+    trial_on       = 1'b1;
+    if (skew >= 0) begin
+      hold_r <= 1'b0;
+      repeat (skew) @(posedge clk);
+      hold_b <= 1'b0;
+    end else begin
+      hold_b <= 1'b0;
+      repeat (-skew) @(posedge clk);
+      hold_r <= 1'b0;
+    end
+    while (dut.u_mshr.st_pend_o || (|dut.u_wbb.busy_o)) begin
+      @(posedge clk);
+      t++;
+      if (t > 20000) begin
+        $fatal(1, "FAIL dcache: the errors of trial %0d did not complete", trial);
+      end
+    end
+    repeat (10) @(posedge clk);
+    trial_on  = 1'b0;
+    d_st      = n_bus_err[BUS_ERR_STORE] - st0;
+    d_wb      = n_bus_err[BUS_ERR_WRITEBACK] - wb0;
+    presented = d_st + d_wb;
+    counted   = ev_bus_err - ev0;
+    if ((d_st > ErrStLines) || (d_wb > ErrWbLines) ||
+        (presented + counted != ErrStLines + ErrWbLines)) begin
+      $fatal(1, "FAIL dcache: trial %0d: %0d store, %0d write-back errors, %0d counted", trial,
+             d_st, d_wb, counted);
+    end
+    if (!trial_seen_b || !trial_seen_err || (trial_first_err > trial_first_b) ||
+        ((trial_first_kind == BUS_ERR_WRITEBACK) &&
+         ((trial_first_addr >> 6) != trial_first_b_line))) begin
+      $fatal(1, "FAIL dcache: trial %0d: first error %s %h in cycle %0d, first B error %h in %0d",
+             trial, trial_first_kind.name(), trial_first_addr, trial_first_err,
+             trial_first_b_line << 6, trial_first_b);
+    end
+  endtask
+
+  // Trials over a range of skews; at least one must bring three errors into one cycle (fewer
+  // presented than given) where the write-back buffer has room for three B errors at once.
+  task automatic err_burst();
+    int unsigned presented;
+    int unsigned counted;
+    int unsigned total_counted = 0;
+    int unsigned short_trials = 0;
+    mem_latency = 10;
+    for (int unsigned n = 0; n < ErrTrials; n++) begin
+      err_burst_trial(int'(n % 13) - 2, n, presented, counted);
+      total_counted += counted;
+      if (presented < ErrStLines + ErrWbLines) begin
+        short_trials++;
+      end
+    end
+    mem_latency = 0;
+    $display("dcache error bursts: %0d trials of %0d store and %0d write-back errors, %0d %s %0d",
+             ErrTrials, ErrStLines, ErrWbLines, short_trials,
+             "with errors counted but not presented, in all", total_counted);
+    if ((DcacheWbEntries >= 3) && (short_trials == 0)) begin
+      $fatal(1, "FAIL dcache: no error burst brought three errors into one cycle");
+    end
+  endtask
+
   int unsigned burst_cycles;
   int unsigned sstream_cycles;
   int unsigned stream_cycles;
@@ -857,6 +1020,9 @@ module tb;
     stream = 1'b0;
     windowed = 1'b0;
     mem_latency = 0;
+    hold_r = 1'b0;
+    hold_b = 1'b0;
+    trial_on = 1'b0;
     repeat (5) @(posedge clk);
     rst <= 1'b0;
     enable <= 1'b1;
@@ -929,9 +1095,12 @@ module tb;
              ev_conflict, ev_mshr_full, touched.size());
     $display("dcache imprecise errors: store %0d (stores to the error window %0d), write-back %0d",
              n_bus_err[BUS_ERR_STORE], n_err_stores, n_bus_err[BUS_ERR_WRITEBACK]);
-    if ((n_bus_err[BUS_ERR_WRITEBACK] != n_wb_err_b) || (n_wb_err_b == 0)) begin
-      $fatal(1, "FAIL dcache: %0d write-back bus errors reported for %0d error responses",
-             n_bus_err[BUS_ERR_WRITEBACK], n_wb_err_b);
+    // A write-back error that meets two others is counted in EV_BUS_ERROR, not presented;
+    // the walker's errors are the other events
+    if ((n_bus_err[BUS_ERR_WRITEBACK] + (ev_bus_err - errs[2]) != n_wb_err_b) ||
+        (n_wb_err_b == 0)) begin
+      $fatal(1, "FAIL dcache: %0d write-back bus errors reported (%0d counted) for %0d %s",
+             n_bus_err[BUS_ERR_WRITEBACK], ev_bus_err - errs[2], n_wb_err_b, "error responses");
     end
     // One imprecise error per failed refill that held store bytes: at least one, at most one
     // per store to the error window
@@ -947,6 +1116,7 @@ module tb;
         (n_cbo[3] == 0) || (n_cbo_hit == 0) || (n_cbo_mshr == 0) || (n_cbo_nc_zero == 0)) begin
       $fatal(1, "FAIL dcache: a feature was not exercised (counts above)");
     end
+    err_burst();
     $display("dcache streaming misses, 100-cycle memory: %0d lines in %0d cycles, %0d.%02d B/cycle",
              StreamLines, stream_cycles, (StreamLines * 64) / stream_cycles,
              ((StreamLines * 6400) / stream_cycles) % 100);

@@ -6,7 +6,8 @@
 // answer every beat with r_err. Writes: AW and W with random back-pressure, bytes written by
 // strobe at W time, B after a random delay. With latency_i set the model instead answers
 // after that many cycles, without back-pressure, one beat a cycle (for bandwidth
-// measurement). Protocol checks (fatal): stable AR/AW/W payload
+// measurement). hold_r_i / hold_b_i keep R beats / B responses back (they queue up and
+// follow one a cycle once released). Protocol checks (fatal): stable AR/AW/W payload
 // while valid and not ready; two refills of one line in flight; a refill of a line whose
 // write-back has no B yet; a tag reused while in flight.
 module tb_mem_slave
@@ -16,6 +17,8 @@ module tb_mem_slave
     input logic rst_i,
     input int unsigned latency_i,  // 0: random latency and back-pressure; else this latency,
                                    // no back-pressure, a beat every cycle
+    input logic hold_r_i,  // send no R beat
+    input logic hold_b_i,  // send no B response
     wh_mem_if.biu mem
 );
 
@@ -163,7 +166,7 @@ module tb_mem_slave
             ready_cnt++;
           end
         end
-        if ((ready_cnt > 0) && ((latency_i != 0) || ($urandom_range(99) < 80))) begin
+        if ((ready_cnt > 0) && !hold_r_i && ((latency_i != 0) || ($urandom_range(99) < 80))) begin
           int k;
           int ready_idx[$];
           longint unsigned a;
@@ -240,7 +243,7 @@ module tb_mem_slave
 
       // B: the oldest pending one once its delay has passed
       mem.b_valid <= 1'b0;
-      if ((pending_b.size() > 0) && (pending_b[0] <= cycle)) begin
+      if ((pending_b.size() > 0) && (pending_b[0] <= cycle) && !hold_b_i) begin
         mem.b_valid <= 1'b1;
         mem.b_tag   <= pending_b_tag[0];
         mem.b_err   <= pending_b_err[0];
