@@ -40,9 +40,14 @@ Modules
 ``wh_dcache_wbb``
   Write-back buffer and the AW/W/B engine, shared with device writes.
 ``wh_dcache_store``
-  Store port: acceptance, the tag compare, the bank reservations, and the serial engine
-  (AMO, LR/SC reservation, walker A/D updates, device loads and stores, FENCE.I clean,
-  cache-block operations, a store parked for want of an MSHR).
+  Store port: acceptance (walker updates against the load-store unit's requests), the tag
+  compare, the tag reads and MSHR lookups of the store pipeline and the serial engine, the
+  merge of store bytes into an MSHR; it connects the two modules below.
+``wh_dcache_store_serial``
+  The store port's serial engine (AMO, LR/SC reservation, walker A/D updates, device loads and
+  stores, FENCE.I clean, cache-block operations, a store parked for want of an MSHR) and the
+  port's data-bank accesses (bank reservations, reads and writes of the pipeline and the
+  engine, the dirty bit).
 ``wh_dcache_store_pipe``
   The store pipeline of the store port: committed stores one a cycle through L (lookup, old
   word read, miss into an MSHR) and W (merged word and dirty bit written), forwarding of the
@@ -199,11 +204,16 @@ is freed. Each requester waiting on that MSHR learns of the failure from the pul
 * a prefetch: nothing waits; a later demand access misses and refills the line again.
 
 A write-back whose B response is SLVERR or DECERR is reported on ``bus_err_o`` (kind
-``BUS_ERR_WRITEBACK``, the line address); the entry is freed as usual. When both happen in
-one cycle the store error is presented and the write-back one in the next cycle, from a
-register (a third error meeting a full register is dropped; the record keeps the first error
-only). The bus interface unit merges these with its own protocol errors and drives
-the core's ``wh_bus_err_if`` to the CSR file.
+``BUS_ERR_WRITEBACK``, the line address); the entry is freed as usual. ``bus_err_o`` carries
+one error a cycle, the oldest first: an error waiting in a one-entry register (kind and
+address), else a store error of the cycle, else a write-back error of the cycle; an error not
+presented waits in the register (behind a waiting one the store error, else the write-back
+error). When a waiting error meets a store error and a write-back error in one cycle (three
+at once), the write-back error is not presented: it is counted in ``EV_BUS_ERROR`` by the
+data cache, while the bus interface unit counts the errors presented. So every imprecise error
+is counted once, and the bus-error record (``mbuserr``, which keeps the first error) gets the
+oldest. The bus interface unit merges these with its own protocol errors and drives the
+core's ``wh_bus_err_if`` to the CSR file.
 
 Stream prefetcher
 -----------------
@@ -473,7 +483,8 @@ misses refused because no MSHR was free), ``EV_MSHR_FULL_STORE`` (store-port mis
 likewise), ``EV_DC_PREFETCH`` (prefetches that allocated an MSHR, the prefetcher's "issued" count),
 ``EV_DC_PREFETCH_HIT`` (demand accesses that reached a line the stream had requested, once
 per line, the prefetcher's "useful" count described under Counting), ``EV_BUS_ERROR`` (walker
-reads answered with a bus error; the load-store unit counts the precise faults of loads and
+reads answered with a bus error, and imprecise errors that met two others in one cycle and
+were not presented on ``bus_err_o``; the load-store unit counts the precise faults of loads and
 stores, the bus interface unit the errors on ``wh_bus_err_if``).
 
 Verification
@@ -513,7 +524,21 @@ them must take at most 514 cycles from the first acceptance to the last (one a c
 store stream writes every 8-byte word of 512 untouched lines at the 100-cycle latency (its
 rate is printed, not checked). Stores to the error window are answered without an error;
 their lost bytes must appear as imprecise store errors, at least one and at most one per
-such store.
+such store; every write-back error response must be presented as a write-back error or
+counted in ``EV_BUS_ERROR`` (less the walker's errors).
+
+Error bursts (after the directed sequence, 26 trials at a fixed 10-cycle latency): with
+every line clean (FENCE.I), as many lines of the write-error window as the write-back buffer
+has entries are stored to and evicted with their B responses held back by the bus model, and
+up to four stores (two at bringup-min) go to lines of the refill-error window with their R
+beats held back; R is then released 2 cycles before B to 10 cycles after it. Each trial
+must account for every error: the errors presented on ``bus_err_o`` (no more of a kind than
+were given) plus the data cache's ``EV_BUS_ERROR`` equal the errors given; the first error
+presented must come no later than the first B error response, and, when it is a write-back
+error, be that response's line (the oldest error reaches the record). At vision-host (four
+write-back entries) at least one trial must present fewer errors than were given, i.e.
+bring three errors into one cycle; bringup-min's two entries cannot, and only the counts are
+checked there.
 
 Cache-block operations are 8% of the random store-port requests (any byte of a line outside
 the refill-error window): after a clean or a flush every word of the line must be in the bus

@@ -7,8 +7,10 @@
 // random phase every word the bench touched is loaded again and checked. Then: streaming
 // loads at a 100-cycle latency (all at once, then as a load-queue window), back-to-back
 // stores that hit (one a cycle required), a store stream over lines not in the cache, and
-// directed cache-block operations (clean, flush, inval of a dirty line, zero without a read).
-// Cache-block operations are also part of the random store-port stream.
+// directed cache-block operations (clean, flush, inval of a dirty line, zero without a read),
+// and bursts of imprecise errors (write-back and lost-store errors released to meet in one
+// cycle: every one counted, the oldest presented first). Cache-block operations are also
+// part of the random store-port stream.
 // Prints one PASS or FAIL line; a cycle watchdog ends a hung run.
 module tb;
   import wh_pkg::*;
