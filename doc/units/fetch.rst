@@ -208,8 +208,22 @@ with end slot 0, which is where fetch must stop and turn. A lookup hits a way wh
 valid, the tag matches and the end slot is at or after the block's start offset. Several ways
 may hit one block (one branch each).
 
-Direction prediction is gshare: the row index is the block address bits [4+H-1:4] XOR the
-global history (H bits); each row holds eight 2-bit counters, one per parcel. Rows are packed
+Direction prediction is gshare: the row index is the block address bits [4+H-1:4] XOR a
+history term (H bits); each row holds eight 2-bit counters, one per parcel. The history term
+of block n is the history before block n-1, shifted by one, with the outcome of block n-1
+(1 when it ended with a predicted taken branch) in bit 0. When block n-1 held a predicted
+branch that is exactly the global history before block n; when it held none, the history
+was not shifted and the term differs from it by that shift (``bht_row`` in
+``wh_fetch_pkg``). This is the history lagged by one block: in the prediction loop the next
+block's RAM word address takes only registered history (the P1 register ``ghist_q``), XORed
+with the next PC, and the late P1 outcome reaches only bit 0 of the row, a word select bit
+that the counter table registers and applies after its RAM read. Neither the shift decision
+(whether block n-1 held a branch in range) nor the first-taken outcome lies between the
+BTB compare and the RAM address. Each FTQ entry records, besides its history, whether the
+block before it held a predicted branch (``prev_br``), so training recomputes the same row;
+a redirect from entry X gives the new block the term of X's history shifted with the
+redirecting instruction's outcome (when it is a branch), and a P0 PC that waits in the
+pending register keeps its flag with it. Rows are packed
 into RAM words (four rows, 64 bits, at vision-host; two rows, 32 bits, at bringup-min): the
 lookup reads the word and selects its row from the registered low row bits, and a training
 update rewrites the whole word by read-modify-write (Training, below). A conditional hit is taken
@@ -433,10 +447,6 @@ Not built yet
 * When fetch has caught up with prediction and P1 predicts a taken branch, the fall-through
   guess is dropped and the target block is requested a cycle later (a bubble); a guess of the
   taken target would put the BTB compare and target select in front of the ITLB request.
-* The direction counters' row address still takes the global history updated by the P1
-  block's outcome in the same cycle (not lagged). A one-block lag (the row of block n read with
-  the history before block n-1) was built and removed: it raised the unit bench's loop
-  misprediction rate at bringup-min from 0.333 to 0.391, over its bound of 0.34.
 * The training records still find a record whose entry commit frees by comparing FTQ
   pointers with the head after this cycle's commit (one compare per record), not from a
   count; the FTQ head itself moves by pointer.
@@ -496,3 +506,10 @@ Throughput of the random program: 0.85 instructions per cycle
 (vision-host, 85 % decode readiness, 10 % slow I-cache answers) and 0.74 (bringup-min). The
 benches were also run once, outside ``make test``, with the ASAP7 RAM mapping (rtl/common/asap7
 and its macro models) in place of the behavioural RAMs: both passed.
+
+The lagged history term was measured with ``make test-fetch`` against the tree before it
+(history of the same cycle in the row): loop misprediction rate of the random program in the
+second half 0.333 against 0.334 at bringup-min (bound 0.34) and 0.094 against 0.089 at
+vision-host; the five-trip loop of ``+loop_only`` stays without a misprediction in both
+configurations, and the loop rows of the directed runs are the same as before in both
+(``+long_loop``: 0.111 at bringup-min, 0.083 at vision-host).

@@ -57,6 +57,9 @@ module wh_fetch_bpu
   xlen_t                           pend_pc_q;
   ghist_t                          ghist_q;
   ghist_t                          ghist_d;
+  logic                            pend_prev_br_q;
+  logic                            prev_br_d;
+  logic       [   BhtRowWidth-1:0] bht_row_d;
 
   // Tables
   logic       [       BtbWays-1:0] btb_match;
@@ -87,6 +90,8 @@ module wh_fetch_bpu
   xlen_t                           p1_next_pc;
   slot_t                           p1_end;
   ghist_t                          p1_ghist;
+  logic                            p1_has_br;
+  logic       [   BhtRowWidth-1:0] p1_row;
 
   // P0
   logic                            s0_valid;
@@ -153,7 +158,12 @@ module wh_fetch_bpu
   end
 
   // One history bit per block that holds a predicted branch in range.
-  assign p1_ghist   = |(hit_slots & range_mask) ? {ghist_q[GhistWidth-2:0], p1_taken} : ghist_q;
+  assign p1_has_br  = |(hit_slots & range_mask);
+  assign p1_ghist   = p1_has_br ? {ghist_q[GhistWidth-2:0], p1_taken} : ghist_q;
+  // Counter row of the next block (bht_row of its PC, p1_ghist and p1_has_br, written so that
+  // neither p1_has_br nor the shift is on the path): the RAM address bits XOR registered
+  // history; the late p1_taken reaches only bit 0, a word select bit that goes to a flop.
+  assign p1_row     = p1_next_pc[BlockOffWidth+:BhtRowWidth] ^ {ghist_q[GhistWidth-2:0], p1_taken};
 
   assign pred_we_o  = p1_valid_q && !redirect_i.valid && !flush_i;
   assign pred_idx_o = p1_idx_q;
@@ -174,13 +184,17 @@ module wh_fetch_bpu
   // ---------------------------------------------------------------------------------------
   // Redirect repair: history and stack from the entry, then the redirecting instruction
   // ---------------------------------------------------------------------------------------
-  ghist_t rep_ghist;
-  logic   rep_push;
-  logic   rep_pop;
-  xlen_t  rep_ret_addr;
+  ghist_t                   rep_ghist;
+  logic   [BhtRowWidth-1:0] rep_row;
+  logic                     rep_push;
+  logic                     rep_pop;
+  xlen_t                    rep_ret_addr;
 
   assign rep_ghist = (redirect_i.kind != BR_NONE) ?
                      {rr_start_i.ghist[GhistWidth-2:0], redirect_i.taken} : rr_start_i.ghist;
+  assign rep_row = bht_row(
+      redirect_i.pc[BlockOffWidth+:BhtRowWidth], rep_ghist, redirect_i.kind != BR_NONE
+  );
   assign rep_push = redirect_i.taken && ((redirect_i.kind == BR_CALL) ||
                     (redirect_i.kind == BR_CORET)) && rr_dec_i.call_valid;
   assign rep_pop = redirect_i.taken && ((redirect_i.kind == BR_RET) ||
@@ -198,6 +212,26 @@ module wh_fetch_bpu
       ghist_d = p1_ghist;
     end else begin
       ghist_d = ghist_q;
+    end
+  end
+
+  always_comb begin
+    if (redirect_i.valid) begin
+      prev_br_d = (redirect_i.kind != BR_NONE);
+    end else if (p1_valid_q) begin
+      prev_br_d = p1_has_br;
+    end else begin
+      prev_br_d = pend_prev_br_q;
+    end
+  end
+
+  always_comb begin
+    if (redirect_i.valid) begin
+      bht_row_d = rep_row;
+    end else if (p1_valid_q) begin
+      bht_row_d = p1_row;
+    end else begin
+      bht_row_d = bht_row(pend_pc_q[BlockOffWidth+:BhtRowWidth], ghist_q, pend_prev_br_q);
     end
   end
 
@@ -224,6 +258,7 @@ module wh_fetch_bpu
   assign p1_seq_ok_o           = !p1_taken;
   assign alloc_rec_o.pc        = s0_pc;
   assign alloc_rec_o.ghist     = ghist_d;
+  assign alloc_rec_o.prev_br   = prev_br_d;
   assign alloc_rec_o.ras_tos   = ras_tos_next;
   assign alloc_rec_o.ras_cnt   = ras_cnt_next;
   assign alloc_rec_o.ras_top   = ras_top_next;
@@ -247,9 +282,11 @@ module wh_fetch_bpu
   // The reset PC enters through the pending register.
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
-      pend_pc_q <= boot_addr_i;
+      pend_pc_q      <= boot_addr_i;
+      pend_prev_br_q <= 1'b0;
     end else if (s0_valid && !alloc_i) begin
-      pend_pc_q <= s0_pc;
+      pend_pc_q      <= s0_pc;
+      pend_prev_br_q <= prev_br_d;
     end
   end
 
@@ -283,7 +320,7 @@ module wh_fetch_bpu
       .clk_i      (clk_i),
       .rst_i      (rst_i),
       .rd_en_i    (alloc_i),
-      .rd_row_i   (s0_pc[BlockOffWidth+:BhtRowWidth] ^ ghist_d),
+      .rd_row_i   (bht_row_d),
       .ctr_o      (bht_ctr),
       .ready_o    (bht_ready),
       .upd_en_i   (trn_bht_we_i),
@@ -332,6 +369,7 @@ module wh_fetch_bpu
     rep_ret_addr[0],
     redirect_i.ftq_idx,
     redirect_i.keep_ibuf,
+    rr_start_i.prev_br,
     rr_pred_i.end_slot,
     rr_pred_i.kind,
     rr_pred_i.target,

@@ -78,6 +78,7 @@ package wh_fetch_pkg;
   typedef struct packed {
     xlen_t                     pc;         // first instruction of the block (start offset [3:1])
     ghist_t                    ghist;      // global history before the block
+    logic                      prev_br;    // the block before held a predicted branch
     ras_ptr_t                  ras_tos;    // return stack top slot before the block
     ras_cnt_t                  ras_cnt;    // return stack depth before the block
     logic [BtbTargetWidth-1:0] ras_top;    // return address at the top, bits [38:1]
@@ -141,6 +142,20 @@ package wh_fetch_pkg;
       t[(i-BtbTagLsb)%BtbTagWidth] ^= pc[i];
     end
     return t;
+  endfunction
+
+  // Direction counter row of a block: its address bits XOR the history. The history term
+  // always has the outcome of the block before in bit 0 (0 when that block held no predicted
+  // branch, so ghist was not shifted). In the prediction loop that bit is known only late
+  // (the previous block's P1 result); bit 0 of the row is a word select bit, which the
+  // counter table registers and applies after its RAM read, so the RAM address takes only
+  // registered history (the history lagged by one block).
+  // blk_bits: the block address bits [BlockOffWidth+BhtRowWidth-1:BlockOffWidth].
+  function automatic logic [BhtRowWidth-1:0] bht_row(logic [BhtRowWidth-1:0] blk_bits,
+                                                     ghist_t ghist, logic prev_br);
+    ghist_t h;
+    h = prev_br ? ghist : {ghist[GhistWidth-2:0], 1'b0};
+    return blk_bits ^ h;
   endfunction
 
   function automatic xlen_t sext_vaddr(logic [VaddrBits-1:0] va);

@@ -167,20 +167,21 @@ module wh_fetch_train
   end
 
   always_comb begin
-    new_rec              = '0;
-    new_rec.ptr          = upd_ptr_i;
-    new_rec.ord          = ord_t'($countones(ru_dec_i.ends & before_mask));
-    new_rec.btb_we       = upd_taken_i && (!(|upd_same) || upd_mispredict_i);
-    new_rec.set          = ru_start_i.pc[BlockOffWidth+:BtbSetWidth];
-    new_rec.same         = |upd_same;
-    new_rec.way_match    = ru_pred_i.way_match;
-    new_rec.entry.tag    = btb_tag(ru_start_i.pc);
-    new_rec.entry.kind   = upd_kind_i;
-    new_rec.entry.slot   = upd_slot;
+    new_rec = '0;
+    new_rec.ptr = upd_ptr_i;
+    new_rec.ord = ord_t'($countones(ru_dec_i.ends & before_mask));
+    new_rec.btb_we = upd_taken_i && (!(|upd_same) || upd_mispredict_i);
+    new_rec.set = ru_start_i.pc[BlockOffWidth+:BtbSetWidth];
+    new_rec.same = |upd_same;
+    new_rec.way_match = ru_pred_i.way_match;
+    new_rec.entry.tag = btb_tag(ru_start_i.pc);
+    new_rec.entry.kind = upd_kind_i;
+    new_rec.entry.slot = upd_slot;
     new_rec.entry.target = upd_target_i[VaddrBits-1:1];
-    new_rec.bht_we       = (upd_kind_i == BR_COND);
-    new_rec.row          = ru_start_i.pc[BlockOffWidth+:BhtRowWidth] ^ ru_start_i.ghist;
-    new_rec.taken        = upd_taken_i;
+    new_rec.bht_we = (upd_kind_i == BR_COND);
+    new_rec.row =
+        bht_row(ru_start_i.pc[BlockOffWidth+:BhtRowWidth], ru_start_i.ghist, ru_start_i.prev_br);
+    new_rec.taken = upd_taken_i;
     for (int w = BtbWays - 1; w >= 0; w--) begin
       if (upd_same[w]) begin
         new_rec.same_way = btb_way_t'(w);
