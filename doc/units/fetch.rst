@@ -187,8 +187,8 @@ Structures and sizes
      - 20 + 3 + 3 + 38 bits
      - 20 + 3 + 3 + 38 bits
    * - Direction counters (rows x counters), RAM words (rows a word), global history bits
-     - 512 x 8, 128 x 64 bits (4), 9
-     - 64 x 8, 32 x 32 bits (2), 6
+     - 512 x 8, 128 x 64 bits (4), 32
+     - 64 x 8, 32 x 32 bits (2), 18
    * - Return stack entries
      - 16
      - 8
@@ -208,16 +208,24 @@ with end slot 0, which is where fetch must stop and turn. A lookup hits a way wh
 valid, the tag matches and the end slot is at or after the block's start offset. Several ways
 may hit one block (one branch each).
 
-Direction prediction is gshare: the row index is the block address bits [4+H-1:4] XOR a
-history term (H bits); each row holds eight 2-bit counters, one per parcel. The history term
+Direction prediction is gshare: the row index (R bits, 9 at vision-host, 6 at bringup-min) is
+the block address bits [4+R-1:4] XOR the hash of a history term (``GhistWidth`` bits: 32 at
+vision-host, so that a loop of up to about 30 trips sees its previous exit, 18 at
+bringup-min); each row holds eight 2-bit counters, one per parcel. The hash
+(``ghist_hash``) is linear: history bit j = c x R + r goes to row bit r, and for c > 0 also
+to row bit (r + 2c) mod R, so that each chunk of R history bits lands on its own set of bit
+pairs and any single history bit that differs changes the row (a plain fold, bit j to row bit
+j mod R, maps the last exit of a 24-trip loop seen at distance 24 and at distance 15 to the
+same row at vision-host). History bit 0 maps to row bit 0 alone. The history term
 of block n is the history before block n-1, shifted by one, with the outcome of block n-1
 (1 when it ended with a predicted taken branch) in bit 0. When block n-1 held a predicted
 branch that is exactly the global history before block n; when it held none, the history
 was not shifted and the term differs from it by that shift (``bht_row`` in
 ``wh_fetch_pkg``). This is the history lagged by one block: in the prediction loop the next
-block's RAM word address takes only registered history (the P1 register ``ghist_q``), XORed
-with the next PC, and the late P1 outcome reaches only bit 0 of the row, a word select bit
-that the counter table registers and applies after its RAM read. Neither the shift decision
+block's RAM word address takes only registered history (the hash of the P1 register
+``ghist_q``, shifted, computed beside the BTB read and compare), XORed with the next PC, and
+the late P1 outcome reaches only bit 0 of the row, a word select bit that the counter table
+registers and applies after its RAM read. Neither the shift decision
 (whether block n-1 held a branch in range) nor the first-taken outcome lies between the
 BTB compare and the RAM address. Each FTQ entry records, besides its history, whether the
 block before it held a predicted branch (``prev_br``), so training recomputes the same row;
