@@ -412,7 +412,34 @@ perf: programs
 	  $(MAKE) --no-print-directory -s run CONFIG=vision-host GROUPING=on AXI_ADVERSARY= \
 	    ELF=$(DV_PROGS)/$$p.elf | sed "s/^/grouping=on /" | tee -a $(BUILD)/perf/results.txt; \
 	done; \
-	python3 dv/scripts/perf_report.py $(BUILD)/perf/results.txt
+	$(MAKE) --no-print-directory perf-frontend; \
+	python3 dv/scripts/perf_report.py $(BUILD)/perf/results.txt $(BUILD)/perf/frontend.txt
+
+# Front-end report of make perf: the four kernels built again with the region's four counters
+# on front-end events (set fe1: fetch bubbles, I-cache misses, mispredict recovery cycles,
+# mispredicts; set fe2: FTQ full cycles, decode redirects, direction and target mispredicts),
+# run with grouping on. The event numbers are those of doc/registers.rst.
+PERF_FE_KERNELS := sort crc list matmul
+PERF_FE_EVENTS_fe1 := -DWH_PERF_EVENT3=3 -DWH_PERF_EVENT4=4 -DWH_PERF_EVENT5=39 -DWH_PERF_EVENT6=7
+PERF_FE_EVENTS_fe2 := -DWH_PERF_EVENT3=34 -DWH_PERF_EVENT4=8 -DWH_PERF_EVENT5=36 \
+                      -DWH_PERF_EVENT6=37
+define PERF_FE_RULE
+$(DV_PROGS)/$(1)/%.elf: dv/tests/cases/%.c $(C_RUNTIME) $(DV_COMMON)/wh_perf.h $(DV_COMMON)/link.ld
+	@mkdir -p $$(@D)
+	$(DV_CC) $(DV_CFLAGS) $(PERF_FE_EVENTS_$(1)) $(DV_LDFLAGS) -T $(DV_COMMON)/link.ld \
+	  $(C_RUNTIME) $$< -o $$@
+endef
+$(foreach s,fe1 fe2,$(eval $(call PERF_FE_RULE,$(s))))
+
+.PHONY: perf-frontend
+perf-frontend: $(foreach s,fe1 fe2,$(addprefix $(DV_PROGS)/$(s)/,$(PERF_FE_KERNELS:=.elf)))
+	@$(MAKE) --no-print-directory tb CONFIG=vision-host > /dev/null
+	@mkdir -p $(BUILD)/perf; rm -f $(BUILD)/perf/frontend.txt; \
+	for s in fe1 fe2; do for p in $(PERF_FE_KERNELS); do \
+	  $(MAKE) --no-print-directory -s run CONFIG=vision-host GROUPING=on AXI_ADVERSARY= \
+	    ELF=$(DV_PROGS)/$$s/$$p.elf | sed "s/^/grouping=$$s /" | \
+	    tee -a $(BUILD)/perf/frontend.txt; \
+	done; done
 
 # ------------------------------------------------------------------------------------------
 # Pipeline view: a short program and one with mispredicts run with PIPEVIEW=1 (in their own

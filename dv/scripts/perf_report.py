@@ -2,7 +2,8 @@
 """Print each performance target of the requirements beside the figure measured by the core's
 counters (the wh_perf blocks of the perf and kernel programs, printed by the bench).
 
-usage: perf_report.py RESULTS   (lines "grouping=<g> PERF <elf> k=v ..." and RESULT lines)
+usage: perf_report.py RESULTS [FRONTEND]   (lines "grouping=<g> PERF <elf> k=v ..." and RESULT
+       lines; FRONTEND: the kernels' runs with front-end events, make perf-frontend)
        perf_report.py --topdown RESULTS   (the top-down check alone, on any run's output)
 Exit status 1 when a target is missed or could not be measured, or when the top-down
 categories of a program's window do not add up to the dispatch width times its cycles.
@@ -147,6 +148,52 @@ def topdown_report(path, required=None):
     return lines, bad
 
 
+# Front-end runs (make perf-frontend): the region's four counters, in the block fields pairs,
+# refused, branches and mispredicts, count these events (doc/registers.rst).
+FRONTEND_SETS = {
+    "fe1": ("EV_FETCH_BUBBLE", "EV_ICACHE_MISS", "EV_MISP_RECOVERY", "EV_BR_MISPREDICT"),
+    "fe2": ("EV_FTQ_FULL", "EV_DECODE_REDIRECT", "EV_BR_MISP_DIR", "EV_BR_MISP_TARGET"),
+}
+FRONTEND_FIELDS = ("pairs", "refused", "branches", "mispredicts")
+# Cycles from a redirect to its first instruction in decode (the stage map's F0 to D1).
+REDIRECT_REFILL = 4
+
+
+def frontend_report(perf):
+    """INFO lines of the kernels' front-end figures, or a FAIL line per kernel not measured."""
+    lines = []
+    bad = 0
+    for k in KERNELS:
+        ev = {}
+        for s, names in FRONTEND_SETS.items():
+            p = perf.get((k, s))
+            if p:
+                ev.update({n: p[f] for n, f in zip(names, FRONTEND_FIELDS)})
+                ev[f"cycles_{s}"] = p["cycles"]
+                ev[f"instret_{s}"] = p["instret"]
+        if len(ev) != 4 * len(FRONTEND_SETS) + 2 * len(FRONTEND_SETS) or not ev["cycles_fe1"]:
+            lines.append(f"FRONTEND FAIL {k}: not measured (make perf-frontend)")
+            bad += 1
+            continue
+        cyc = ev["cycles_fe1"]
+        bub = ev["EV_FETCH_BUBBLE"]
+        misp = ev["EV_BR_MISPREDICT"]
+        dec = ev["EV_DECODE_REDIRECT"]
+        refill = min(bub, REDIRECT_REFILL * (misp + dec))
+        rec = "none" if not misp else f"{ev['EV_MISP_RECOVERY'] / misp:.2f}"
+        lines.append(
+            f"FRONTEND {k}: {cyc} cycles, IPC {ev['instret_fe1'] / cyc:.3f}; fetch offered "
+            f"nothing to a ready decode in {bub} cycles ({100.0 * bub / cyc:.1f} %): about "
+            f"{refill:.0f} after redirects ({misp} mispredicts, {dec} decode redirects, "
+            f"{REDIRECT_REFILL} cycles each), {bub - refill:.0f} other (taken-branch turns, "
+            f"I-cache misses: {ev['EV_ICACHE_MISS']}); FTQ full "
+            f"{100.0 * ev['EV_FTQ_FULL'] / max(ev['cycles_fe2'], 1):.1f} % of cycles; "
+            f"mispredict recovery {rec} cycles on average (EV_MISP_RECOVERY / EV_BR_MISPREDICT); "
+            f"mispredicts in direction {ev['EV_BR_MISP_DIR']} and in target "
+            f"{ev['EV_BR_MISP_TARGET']} (second run; returns are not counted)")
+    return lines, bad
+
+
 def main():
     if sys.argv[1] == "--topdown":
         lines, bad = topdown_report(sys.argv[2])
@@ -155,6 +202,7 @@ def main():
         print(f"topdown: {len(lines) - bad} exact, {bad} failed")
         return 1 if bad else 0
     perf = load(sys.argv[1])
+    frontend = load(sys.argv[2]) if len(sys.argv) > 2 else None
     rows = []
     infos = []
 
@@ -241,7 +289,12 @@ def main():
     for line in td_lines:
         print(line)
     print(f"topdown: {len(td_lines) - td_bad} exact, {td_bad} failed")
-    return 1 if missed or td_bad else 0
+    fe_bad = 0
+    if frontend is not None:
+        fe_lines, fe_bad = frontend_report(frontend)
+        for line in fe_lines:
+            print(line)
+    return 1 if missed or td_bad or fe_bad else 0
 
 
 if __name__ == "__main__":

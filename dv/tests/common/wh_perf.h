@@ -19,6 +19,21 @@
 #define WH_EV_BR_RESOLVED 6
 #define WH_EV_BR_MISPREDICT 7
 
+/* The four events of the region's counters (block fields pairs, refused, branches,
+   mispredicts); a build may name others (make perf's front-end report does). */
+#ifndef WH_PERF_EVENT3
+#define WH_PERF_EVENT3 WH_EV_MOP_PAIRED
+#endif
+#ifndef WH_PERF_EVENT4
+#define WH_PERF_EVENT4 WH_EV_MOP_REFUSED
+#endif
+#ifndef WH_PERF_EVENT5
+#define WH_PERF_EVENT5 WH_EV_BR_RESOLVED
+#endif
+#ifndef WH_PERF_EVENT6
+#define WH_PERF_EVENT6 WH_EV_BR_MISPREDICT
+#endif
+
 #define WH_READ_CSR(name)                          \
   ({                                               \
     uint64_t v_;                                   \
@@ -47,10 +62,10 @@ static inline void topdown_end(void) {
 }
 
 static inline void perf_begin(void) {
-  WH_WRITE_CSR(mhpmevent3, WH_EV_MOP_PAIRED);
-  WH_WRITE_CSR(mhpmevent4, WH_EV_MOP_REFUSED);
-  WH_WRITE_CSR(mhpmevent5, WH_EV_BR_RESOLVED);
-  WH_WRITE_CSR(mhpmevent6, WH_EV_BR_MISPREDICT);
+  WH_WRITE_CSR(mhpmevent3, WH_PERF_EVENT3);
+  WH_WRITE_CSR(mhpmevent4, WH_PERF_EVENT4);
+  WH_WRITE_CSR(mhpmevent5, WH_PERF_EVENT5);
+  WH_WRITE_CSR(mhpmevent6, WH_PERF_EVENT6);
   topdown_begin();
   wh_perf_start[4] = WH_READ_CSR(mhpmcounter5);
   wh_perf_start[5] = WH_READ_CSR(mhpmcounter6);
