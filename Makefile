@@ -64,6 +64,7 @@ help:
 # when there is none.
 # ------------------------------------------------------------------------------------------
 DEPS_APT := $(if $(shell command -v $(RISCV_PREFIX)gcc),,gcc-riscv64-unknown-elf) \
+            $(if $(shell command -v ccache),,ccache) \
             $(if $(shell command -v dtc),,device-tree-compiler) \
             $(if $(shell command -v openocd),,openocd) \
             $(if $(shell command -v gdb-multiarch),,gdb-multiarch) \
@@ -111,15 +112,56 @@ $(addprefix elab-,$(CONFIGS)): elab-%:
 # ------------------------------------------------------------------------------------------
 # test: every check counted; known issues are listed in dv/known_failures.txt
 # ------------------------------------------------------------------------------------------
-# Builds shared by later checks run first and in order; the rest run in parallel.
-SERIAL_CHECKS   = $(addprefix lint-,$(CONFIGS)) lint-format $(addprefix elab-,$(CONFIGS)) \
-                  $(TOP_SERIAL)
-PARALLEL_CHECKS = $(UNIT_TESTS) $(TOP_TESTS)
-TEST_PARALLEL  ?= $(shell echo $$(( $(JOBS) > 2 ? $(JOBS) / 2 : 1 )))
+# One pool of TEST_PARALLEL checks (dv/scripts/run_checks.sh). The shared builds are queued
+# first (the top-level benches, longest, then the programs); a check on the top-level bench
+# waits for the programs and the bench of each configuration its name holds, and a mutant for
+# the check whose build its copy shares (its catching test, and for a top-level test the
+# bringup-min bench), so that its build is served by the compiler cache. The rest is queued
+# longest first (CHECK_ORDER, from the per-check times of a full run: build/checks/times.txt):
+# a free slot takes the first check that is ready.
+BUILD_CHECKS    = $(filter tb.%,$(TOP_SERIAL)) $(filter-out tb.%,$(TOP_SERIAL)) \
+                  $(addprefix elab-,$(CONFIGS)) $(addprefix lint-,$(CONFIGS)) lint-format
+CHECK_ORDER     = mutant.% test-exec% test-rob% test-dcache% test-sched% test-decode% \
+                  test-model gdb.% random-su.vision-host.% test-common% openocd.% \
+                  %hpm_events test-icache% test-lsu% test-mmu% test-fetch% random-su.% \
+                  debug.vision-host.% %csr_nodrain
+ALL_CHECKS      = $(UNIT_TESTS) $(TOP_TESTS)
+ORDERED_CHECKS  = $(foreach p,$(CHECK_ORDER),$(filter $(p),$(ALL_CHECKS)))
+PARALLEL_CHECKS = $(call check_deps,$(ORDERED_CHECKS) \
+                    $(filter-out $(ORDERED_CHECKS),$(ALL_CHECKS)))
+comma := ,
+empty :=
+space := $(empty) $(empty)
+# The benches a top-level check needs: tb.<config> of each configuration its name holds.
+top_deps = programs $(foreach c,$(CONFIGS),$(if $(findstring .$(c),$(1)),tb.$(c)))
+# name@dep,dep... of each check of $(1) (dependencies: see above).
+check_deps = $(foreach t,$(1),$(t)$(if $(call deps_of,$(t)),@$(subst $(space),$(comma),$(strip \
+               $(call deps_of,$(t))))))
+deps_of = $(if $(filter $(1),$(TOP_TESTS)),$(if $(filter mutant.%,$(1)), \
+            $(call mutant_deps,$(MUTANT_TEST_$(1:mutant.%=%))),$(call top_deps,$(1))))
+mutant_deps = $(1) $(if $(filter $(1),$(TOP_TESTS)),$(sort $(call top_deps,$(1)) tb.bringup-min))
+# One check per core: a check is one simulation thread, or a build of two (Verilator's
+# --build-jobs 2) for a short while.
+TEST_PARALLEL  ?= $(JOBS)
 
 test:
 	@dv/scripts/run_checks.sh $(BUILD) $(TEST_PARALLEL) dv/known_failures.txt \
-	  -- $(SERIAL_CHECKS) -- $(PARALLEL_CHECKS) -- $(FINAL_CHECKS)
+	  -- $(BUILD_CHECKS) -- $(PARALLEL_CHECKS) -- $(FINAL_CHECKS)
+
+# Compiler cache for Verilator's C++ (the apt package ccache, through verilated.mk's
+# OBJCACHE): a mutant's copy of the tree and a rebuild recompile only the files whose
+# generated code changed. The cache is in the build folder; the copies share the parent's
+# (the variables are exported, and the copies sit below CCACHE_BASEDIR). Verilator's
+# precompiled headers need the pch_defines and time_macros sloppiness; the copies' headers
+# have new times.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+endif
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR ?= 1
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+export CCACHE_MAXSIZE ?= 20G
 
 $(shell mkdir -p $(BUILD))
 

@@ -447,7 +447,7 @@ pipeview-check: $(TB_BIN) $(BOOT_ELF) $(foreach p,$(PIPEVIEW_PROGS),$(DV_PROGS)/
 JTAG_PORT        ?= 9824
 OPENOCD          ?= openocd
 GDB              ?= gdb-multiarch
-DEBUGGER_TIMEOUT ?= 240
+DEBUGGER_TIMEOUT ?= 1200
 DEBUG_SIM_ELF     = $(if $(ELF),$(ELF),$(DV_PROGS)/openocd_target.elf)
 DEBUG_SIM_ARGS    = +boot=$(abspath $(BOOT_ELF)) +log=commit.log +config=$(CONFIG) \
                     +grouping=$(GROUPING) +axi_latency=$(AXI_LATENCY) +hang_cycles=2000000 \

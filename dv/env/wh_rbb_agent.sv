@@ -1,14 +1,16 @@
 // remote_bitbang agent: hands the core's JTAG pins to a debugger (OpenOCD's remote_bitbang
 // adapter) through the bench's TCP server (dv/tb/wh_jtag_rbb.c). Each pin write is held for
-// `hold_ps` of simulated time (tck at most 1 / (2 * hold_ps)); while no request is waiting
-// the core runs `idle_cycles` cycles before the server is asked again. trst comes from the
-// reset requests; srst is not connected (the debugger resets the hart through ndmreset).
-// `quit` is set when the debugger sends Q or closes the connection.
+// `hold_ps` of simulated time: tck at most 1 / (2 * hold_ps), 100 MHz, the rate at which the
+// bench's own JTAG driver runs the debug tests (the simulated time per request sets the wall
+// time of a debugger session). While no request is waiting the core runs `idle_cycles`
+// cycles before the server is asked again. trst comes from the reset requests; srst is not
+// connected (the debugger resets the hart through ndmreset). `quit` is set when the debugger
+// sends Q or closes the connection.
 class wh_rbb_agent;
 
   virtual wh_tb_jtag_if vif;
   int port;
-  int unsigned hold_ps = 10000;
+  int unsigned hold_ps = 5000;
   int unsigned idle_cycles = 16;
   bit quit;
   longint unsigned requests;

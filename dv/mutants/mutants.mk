@@ -5,6 +5,9 @@
 MUTANT_IDS    := $(shell awk -F'\t' '!/^\#/ && NF >= 8 {print $$1}' dv/mutants/mutants.tsv)
 MUTANT_CHECKS := $(addprefix mutant.,$(MUTANT_IDS))
 TOP_TESTS     += $(MUTANT_CHECKS)
+# MUTANT_TEST_<id>: the catching test of each row (make test orders a mutant after it).
+$(foreach r,$(shell awk -F'\t' '!/^\#/ && NF >= 8 {print $$1 "=" $$8}' dv/mutants/mutants.tsv), \
+  $(eval MUTANT_TEST_$(r)))
 
 .PHONY: mutants $(MUTANT_CHECKS)
 mutants: $(MUTANT_CHECKS)

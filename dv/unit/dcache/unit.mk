@@ -7,7 +7,7 @@ DCACHE_VARIANTS := $(CONFIGS) $(addsuffix -nopf,$(CONFIGS))
 DCACHE_GEN_nopf := -GPrefetch=0
 
 .PHONY: test-dcache $(addprefix test-dcache-,$(DCACHE_VARIANTS))
-UNIT_TESTS += test-dcache
+UNIT_TESTS += $(addprefix test-dcache-,$(DCACHE_VARIANTS))
 
 test-dcache: $(addprefix test-dcache-,$(DCACHE_VARIANTS))
 

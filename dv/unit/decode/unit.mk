@@ -4,7 +4,7 @@ DECODE_TB_SRCS := dv/unit/decode/tb_decode_pkg.sv dv/unit/decode/tb_decode.sv
 DECODE_CHK_SRCS := dv/assertions/decode/wh_decode_chk.sv dv/assertions/decode/wh_decode_bind.sv
 
 .PHONY: test-decode $(addprefix test-decode-,$(CONFIGS))
-UNIT_TESTS += test-decode
+UNIT_TESTS += $(addprefix test-decode-,$(CONFIGS))
 
 test-decode: $(addprefix test-decode-,$(CONFIGS))
 

@@ -32,7 +32,7 @@ endef
 $(foreach c,vision-host bringup-min,$(eval $(call FETCH_CONFIG_RULE,$(c))))
 
 .PHONY: test-fetch
-UNIT_TESTS += test-fetch
+UNIT_TESTS += test-fetch-vision-host test-fetch-bringup-min
 
 test-fetch: test-fetch-vision-host test-fetch-bringup-min
 	@echo "PASS fetch (vision-host, bringup-min)"

@@ -19,7 +19,7 @@ endef
 $(foreach c,vision-host bringup-min,$(eval $(call ICACHE_CONFIG_RULE,$(c))))
 
 .PHONY: test-icache
-UNIT_TESTS += test-icache
+UNIT_TESTS += test-icache-vision-host test-icache-bringup-min
 
 test-icache: test-icache-vision-host test-icache-bringup-min
 	@echo "PASS icache (vision-host, bringup-min)"

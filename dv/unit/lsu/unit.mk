@@ -2,7 +2,7 @@
 LSU_TB_SRCS := dv/unit/dcache/tb_amo_ref_pkg.sv dv/unit/lsu/tb_lsu_mem_pkg.sv dv/unit/lsu/tb_lsu_cache_model.sv dv/unit/lsu/tb_lsu.sv
 
 .PHONY: test-lsu $(addprefix test-lsu-,$(CONFIGS))
-UNIT_TESTS += test-lsu
+UNIT_TESTS += $(addprefix test-lsu-,$(CONFIGS))
 
 test-lsu: $(addprefix test-lsu-,$(CONFIGS))
 
@@ -23,7 +23,7 @@ LSU_ORDER_SRCS := dv/unit/dcache/tb_ctrl_machine.sv dv/unit/dcache/tb_amo_ref_pk
                   dv/unit/lsu/tb_lsu_order.sv
 
 .PHONY: test-lsu-order $(addprefix test-lsu-order-,$(CONFIGS))
-UNIT_TESTS += test-lsu-order
+UNIT_TESTS += $(addprefix test-lsu-order-,$(CONFIGS))
 
 test-lsu-order: $(addprefix test-lsu-order-,$(CONFIGS))
 
@@ -41,7 +41,7 @@ $(addprefix test-lsu-order-,$(CONFIGS)): test-lsu-order-%:
 LSU_SSP_SRCS := dv/unit/lsu/tb_lsu_ssp_model.sv dv/unit/lsu/tb_lsu_ssp.sv
 
 .PHONY: test-lsu-ssp $(addprefix test-lsu-ssp-,$(CONFIGS))
-UNIT_TESTS += test-lsu-ssp
+UNIT_TESTS += $(addprefix test-lsu-ssp-,$(CONFIGS))
 
 test-lsu-ssp: $(addprefix test-lsu-ssp-,$(CONFIGS))
 

@@ -3,7 +3,7 @@
 # of a dependent ALU chain and of a pair chain. Both configurations, fixed seed, random initial
 # state, assertions on.
 .PHONY: test-sched $(addprefix test-sched-,$(CONFIGS))
-UNIT_TESTS += test-sched
+UNIT_TESTS += $(addprefix test-sched-,$(CONFIGS))
 
 SCHED_TB_SRCS := dv/assertions/sched/wh_sched_chk.sv dv/assertions/sched/wh_sched_bind.sv \
                  dv/unit/sched/sched_tb_pkg.sv dv/unit/sched/tb_sched.sv
