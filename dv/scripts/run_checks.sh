@@ -20,7 +20,7 @@ builds=(); while [ $# -gt 0 ] && [ "$1" != "--" ]; do builds+=("$1"); shift; don
 checks=(); while [ $# -gt 0 ] && [ "$1" != "--" ]; do checks+=("$1"); shift; done
 [ $# -gt 0 ] && shift
 final=("$@")
-logs="$build/checks"; mkdir -p "$logs"; rm -f "$logs"/*.result "$logs/times.txt"
+logs="$build/checks"; mkdir -p "$logs"; rm -f "$logs"/*.result "$logs"/.ended.* "$logs/times.txt"
 t0=$SECONDS
 
 run_one() {
