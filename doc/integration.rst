@@ -319,8 +319,8 @@ prints ``RBB listening on port n``, waits for the debugger, keeps the core runni
 its requests and ends when the debugger quits (OpenOCD's ``shutdown``); the reference model
 checks every retirement meanwhile, and ndmreset restarts the program as on a reset. Without
 ``ELF`` it runs ``dv/tests/cases/openocd_target.S``, a loop that never ends by itself. tck
-follows the debugger's pin writes (each held 10 ns of simulated time); srst is not
-connected: reset the hart with ndmreset (``reset_config none``).
+follows the debugger's pin writes (each held 5 ns of simulated time: tck at most 100 MHz);
+srst is not connected: reset the hart with ndmreset (``reset_config none``).
 
 OpenOCD 0.12 configuration (``dv/tests/cases/openocd_whistler.cfg``)::
 
@@ -334,6 +334,7 @@ OpenOCD 0.12 configuration (``dv/tests/cases/openocd_whistler.cfg``)::
   riscv set_command_timeout_sec 300
   riscv set_reset_timeout_sec 300
   riscv set_mem_access progbuf sysbus
+  riscv set_enable_virt2phys off
 
 The time-outs allow for the simulation's speed (a few thousand core cycles per DMI access).
 The file in the repository takes the port from the Tcl variable ``WH_PORT``

@@ -699,10 +699,11 @@ OpenOCD                        ``openocd.<config>``: ``openocd_target.S`` under
                                write, 32- and 64-bit memory write and read, a step, a
                                hardware breakpoint hit, resume, reset halt; passes on
                                OpenOCD's output only (every step's line in order), its exit
-                               status 0 and the bench's RESULT, within 240 s
+                               status 0 and the bench's RESULT, within 1200 s
 GDB                            ``gdb.bringup-min``: the same bench and GDB (gdb-multiarch)
                                through OpenOCD on a pipe with ``gdb_session.gdb``: reset
-                               halt, load, a hardware breakpoint hit from the entry,
+                               halt, load (through System Bus Access, the hart just out
+                               of reset), a hardware breakpoint hit from the entry,
                                registers read and written, memory read, stepi, the
                                breakpoint again, detach; passes as the OpenOCD check does
 Memory-system performance      ``perf_histogram.S``, ``perf_memset.S``, ``perf_memcpy.S``,
@@ -1099,6 +1100,44 @@ Running
 [GROUPING=...]``, ``make test-programs``, ``make test-random``, ``make perf``. Each run leaves its
 commit log, Spike's log, the bench output and ``coverage.dat`` in
 ``$(BUILD)/run/<config>-<grouping>/<program>/``.
+
+CI and run time
+---------------
+
+``.ci/run`` installs what the checks use (``make deps``: the apt packages, ccache among them,
+and Spike from PyPI) and runs ``make test`` with ``JOBS`` checks at a time (default: the
+number of processors), from a fresh clone with an empty HOME; its last line is
+``N passed, N failed``, and any check that cannot run (a missing tool or file, a crash, a
+time-out) counts as failed.
+
+``dv/scripts/run_checks.sh`` keeps one pool of ``TEST_PARALLEL`` slots (``JOBS`` by default:
+a check is one simulation thread, or a Verilator build on two threads for a while). The
+shared builds (the two top-level benches, then the programs) are queued first; a check on the
+top-level bench waits only for the programs and the bench of each configuration its name
+holds, so the unit benches, lint, elab and the model run while the benches build, and a
+failed bench build fails its dependents without running them. The rest is queued longest
+first (``CHECK_ORDER`` in the Makefile, from the per-check times of a full run; every run
+writes them to ``build/checks/times.txt``), and a free slot takes the first check that is
+ready. A unit bench with several configurations or variants is one check per build
+(``test-dcache-<config>[-nopf]``, ``test-sched-<config>``, ``test-decode-<config>``,
+``test-fetch-<config>``, ``test-icache-<config>``, ``test-lsu[-order|-ssp]-<config>``), so its
+builds run side by side; every phase of every bench still runs.
+
+Verilator's C++ is compiled through ccache (verilated.mk's ``OBJCACHE``; the cache is
+``build/ccache``, and the mutants' copies share it). Every bench reuses the objects of
+Verilator's run-time library, which are most of a small unit bench's build; a mutant waits
+for the check whose build its copy repeats (its catching test, and for a top-level test the
+bringup-min bench), so that its copy recompiles only the C++ whose generated code changed.
+Verilator groups its output into as many files as build jobs (two), so a mutant of the
+top-level bench still recompiles the design's two groups.
+
+The debugger checks (``openocd.<config>``, ``gdb.bringup-min``) spend their time in simulated
+JTAG: each DMI access is two 41-bit scans, and each pin write is held 5 ns of simulated time
+(tck 100 MHz, the rate of the bench's own JTAG driver). GDB loads the image through System
+Bus Access (the hart has just left reset, so no cache holds a line of it) and reads and writes
+everything else through the program buffer; OpenOCD does not translate addresses (the
+sessions run in M mode). Each check fails when it has not ended within ``DEBUGGER_TIMEOUT``
+(1200 s), five times its longest time measured on a loaded machine.
 
 Not run yet
 -----------
