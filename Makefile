@@ -126,10 +126,12 @@ CHECK_ORDER     = mutant.% test-exec% test-rob% test-dcache% test-sched% test-de
                   %hpm_events test-icache% test-lsu% test-mmu% test-fetch% random-su.% \
                   debug.vision-host.% %csr_nodrain
 ALL_CHECKS      = $(UNIT_TESTS) $(TOP_TESTS)
-ORDERED_CHECKS  = $(foreach p,$(CHECK_ORDER),$(filter $(p),$(ALL_CHECKS)))
+ORDERED_CHECKS  = $(call uniq,$(foreach p,$(CHECK_ORDER),$(filter $(p),$(ALL_CHECKS))))
 PARALLEL_CHECKS = $(call check_deps,$(ORDERED_CHECKS) \
                     $(filter-out $(ORDERED_CHECKS),$(ALL_CHECKS)))
 comma := ,
+# $(1) without repeats, in the order of first appearance.
+uniq = $(if $(1),$(firstword $(1)) $(call uniq,$(filter-out $(firstword $(1)),$(1))))
 empty :=
 space := $(empty) $(empty)
 # The benches a top-level check needs: tb.<config> of each configuration its name holds.

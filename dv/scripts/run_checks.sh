@@ -36,14 +36,17 @@ run_one() {
   return 0
 }
 
-# The queue: build checks first, then the checks, in the order given.
+# The queue: build checks first, then the checks, in the order given; a name given twice
+# runs once.
 names=(); deps=()
-for t in "${builds[@]}"; do names+=("$t"); deps+=(""); done
-for t in "${checks[@]}"; do names+=("${t%%@*}"); [[ $t == *@* ]] && deps+=("${t#*@}") || deps+=(""); done
-declare -A is_build=() done_=() started=()
+declare -A is_build=() done_=() started=() known_name=()
+for t in "${builds[@]}" "${checks[@]}"; do
+  n=${t%%@*}
+  [ -z "${known_name[$n]:-}" ] || continue
+  known_name[$n]=1; names+=("$n")
+  if [[ $t == *@* ]]; then deps+=("${t#*@}"); else deps+=(""); fi
+done
 for t in "${builds[@]}"; do is_build[$t]=1; done
-declare -A known_name=()
-for t in "${names[@]}"; do known_name[$t]=1; done
 
 # 0: ready, 1: waiting, 2: a build it needs failed
 dep_state() {
