@@ -3,12 +3,14 @@
 
 Both logs are compared from the first instruction at the ELF entry (Spike's boot ROM and the
 bench's boot stub come before it) up to and including the store to tohost: PC, instruction
-bits, destination register and value, and memory writes where both logs have them. Reads of
-counters and implementation identifiers, and loads of the CLINT's mtime (the bench's platform
-time is not Spike's), are compared by register number only, and so is every value computed
-from them: a register or memory byte written from such a value is marked, and an instruction
-that may read a marked register (every source field is assumed read) or loads from a marked
-address has its value compared by register number only.
+bits, destination register and value, and memory writes (a store in one log and not in the
+other is a mismatch). Reads of counters and implementation identifiers, and loads of the
+CLINT's mtime (the bench's platform time is not Spike's), are compared by register number
+only, and so is every value computed from them: a register or memory byte written from such a
+value is marked while the two logs hold different values there (a value that agrees unmarks
+it), and an instruction that reads a marked register (its source registers decoded per
+opcode, compressed forms included) or loads from a marked address has its value compared by
+register number only.
 
 The lines of an asynchronous section (ASYNC = lo:hi[,lo:hi...], the program's
 wh_async_begin<suffix> and wh_async_end<suffix>: an interrupt handler or a wait whose
@@ -31,11 +33,13 @@ checks the value on the bench.
 With --warl the program is firmware that probes the hart (OpenSBI): where a value that legally
 differs from Spike's (a marked value, see above, or a read of a CSR listed in WARL_CSRS) decides
 a branch, the two logs may take different paths. Such a divergence is accepted only when the
-instruction before it, the same in both logs, is a branch or jump that reads a marked register
-(or the CSR access itself traps in one log and not in the other, for a CSR in WARL_CSRS): the
-logs are resynchronized at the nearest common point (the same PCs for RESYNC_WINDOW
-instructions), everything either side wrote on the way is marked, and the divergence is
-listed with the reason of the value that caused it. Any other difference fails as before.
+instruction before it, the same in both logs, is a branch or jump (JAL, JALR, a conditional
+branch or their compressed forms) that read a marked register (or the CSR access itself traps
+in one log and not in the other, for a CSR in WARL_CSRS): the logs are resynchronized at the
+nearest common point (the same PCs for RESYNC_WINDOW instructions), the registers the two
+paths leave different and every byte either side wrote on the way are marked, every register
+left unmarked must then hold the same value in both logs, and the divergence is listed with
+the reasons of the values the branch read. Any other difference fails as before.
 
 The run ends at the store to tohost. A program that stores to tohost through a virtual address
 other than tohost's own ends the bench log (the bench ends on the physical address); its last
@@ -159,19 +163,90 @@ def loose_reason(rec):
     return None
 
 
+def c_reg(field):
+    """A compressed instruction's three-bit register field (x8..x15)."""
+    return 8 + (field & 7)
+
+
+def c_source_regs(instr):
+    """Source registers of a compressed RV64C instruction (its RVC expansion's rs1 and rs2)."""
+    op, f3 = instr & 3, (instr >> 13) & 7
+    r_full1, r_full2 = (instr >> 7) & 31, (instr >> 2) & 31
+    r_c1, r_c2 = c_reg(instr >> 7), c_reg(instr >> 2)
+    if op == 0:
+        if f3 == 0:  # c.addi4spn
+            return {2}
+        if f3 in (2, 3):  # c.lw, c.ld
+            return {r_c1}
+        if f3 in (6, 7):  # c.sw, c.sd
+            return {r_c1, r_c2}
+        return set()
+    if op == 1:
+        if f3 in (0, 1):  # c.addi (c.nop), c.addiw
+            return {r_full1}
+        if f3 == 2:  # c.li
+            return set()
+        if f3 == 3:  # c.addi16sp reads sp; c.lui reads nothing
+            return {2} if r_full1 == 2 else set()
+        if f3 == 4:
+            funct2 = (instr >> 10) & 3
+            if funct2 in (0, 1, 2):  # c.srli, c.srai, c.andi
+                return {r_c1}
+            return {r_c1, r_c2}  # c.sub, c.xor, c.or, c.and, c.subw, c.addw
+        if f3 == 5:  # c.j
+            return set()
+        return {r_c1}  # c.beqz, c.bnez
+    if op == 2:
+        if f3 == 0:  # c.slli
+            return {r_full1}
+        if f3 in (2, 3):  # c.lwsp, c.ldsp
+            return {2}
+        if f3 == 4:
+            bit12 = (instr >> 12) & 1
+            if r_full2 == 0:
+                return {r_full1} if r_full1 != 0 else set()  # c.jr, c.jalr; c.ebreak
+            return {r_full2} if bit12 == 0 else {r_full1, r_full2}  # c.mv; c.add
+        if f3 in (6, 7):  # c.swsp, c.sdsp
+            return {2, r_full2}
+    return set()
+
+
 def source_regs(instr):
-    """Registers an instruction may read (a superset: every field that can name a source)."""
-    if instr & 3 != 3:  # compressed: full and three-bit register fields
-        return {(instr >> 7) & 31, (instr >> 2) & 31, 8 + ((instr >> 7) & 7),
-                8 + ((instr >> 2) & 7), 2}
-    return {(instr >> 15) & 31, (instr >> 20) & 31}
+    """The integer registers an instruction reads, decoded per opcode (x0 is never a source)."""
+    if instr & 3 != 3:
+        regs = c_source_regs(instr & 0xFFFF)
+    else:
+        opcode, f3 = instr & 0x7F, (instr >> 12) & 7
+        rs1, rs2 = (instr >> 15) & 31, (instr >> 20) & 31
+        if opcode in (0x33, 0x3B, 0x23, 0x63):  # OP, OP-32, STORE, BRANCH
+            regs = {rs1, rs2}
+        elif opcode == 0x2F:  # AMO: LR reads rs1 only
+            regs = {rs1} if (instr >> 27) == 0x02 else {rs1, rs2}
+        elif opcode in (0x13, 0x1B, 0x03, 0x67):  # OP-IMM, OP-IMM-32, LOAD, JALR
+            regs = {rs1}
+        elif opcode == 0x73:  # SYSTEM: CSRRW/S/C read rs1; the immediate forms read nothing
+            if f3 in (1, 2, 3):
+                regs = {rs1}
+            elif f3 == 0 and (instr >> 25) == 0x09:  # sfence.vma rs1, rs2
+                regs = {rs1, rs2}
+            else:
+                regs = set()
+        elif opcode == 0x0F and f3 == 2:  # cbo.* (Zicbom, Zicboz) read rs1
+            regs = {rs1}
+        else:  # LUI, AUIPC, JAL, FENCE, FENCE.I
+            regs = set()
+    regs.discard(0)
+    return regs
 
 
 def is_control(instr):
-    """Branches and jumps (full and compressed) whose target or direction may depend on data."""
+    """Branches and jumps, full and compressed: the instructions that choose the next PC."""
     if instr & 3 != 3:
         op, f3 = instr & 3, (instr >> 13) & 7
-        return op == 1 and f3 in (5, 6, 7) or op == 2 and f3 == 4
+        if op == 1:
+            return f3 in (5, 6, 7)  # c.j, c.beqz, c.bnez (c.jal is RV32 only)
+        rs1, rs2 = (instr >> 7) & 31, (instr >> 2) & 31
+        return op == 2 and f3 == 4 and rs2 == 0 and rs1 != 0  # c.jr, c.jalr
     return (instr & 0x7F) in BRANCH_OPCODES
 
 
@@ -236,22 +311,57 @@ class Compare:
         self.marked_regs = {}
         self.marked_mem = {}
         self.divergences = []
+        # Register values each log wrote (from the entry on), compared at a resynchronization.
+        self.regs_s = {}
+        self.regs_b = {}
+        # Origin of the marked values the last compared record read (decided before its own
+        # destination was marked or unmarked: a JALR may write the register it jumps through).
+        self.last_origin = None
 
     def origin_of_sources(self, rec, other=None):
-        """Origin of a marked register or memory byte the record may read, or None."""
-        for r in source_regs(rec.instr):
-            if r in self.marked_regs:
-                return self.marked_regs[r]
+        """Origin of the marked registers and memory bytes the record reads, or None."""
+        origins = []
+        for r in sorted(source_regs(rec.instr)):
+            if r in self.marked_regs and self.marked_regs[r] not in origins:
+                origins.append(self.marked_regs[r])
         reads = rec.reads + (other.reads if other is not None and self.warl else ())
         for a in reads:
             for k in range(8):
-                if a + k in self.marked_mem:
-                    return self.marked_mem[a + k]
-        return None
+                if a + k in self.marked_mem and self.marked_mem[a + k] not in origins:
+                    origins.append(self.marked_mem[a + k])
+        return "; ".join(origins) if origins else None
+
+    def writes_match(self, s, b, derived):
+        """Whether the memory writes of both records agree (a write in one log only never does)."""
+        if len(s.writes) != len(b.writes):
+            return False
+        if derived and self.warl:
+            # A pointer may be marked too (the firmware's data moved): the address is loose.
+            return True
+        if derived:
+            return [a for a, _ in s.writes] == [a for a, _ in b.writes]
+        return s.writes == b.writes
+
+    def mark_writes(self, s, b, derived):
+        """Marks the bytes a derived store wrote with different data; unmarks the others."""
+        pairs = list(zip(s.writes, b.writes))
+        for k in range(len(pairs), max(len(s.writes), len(b.writes))):
+            w = s.writes[k] if k < len(s.writes) else b.writes[k]
+            pairs.append((w, None))
+        for ws, wb in pairs:
+            differ = wb is None or ws != wb
+            addrs = {ws[0]} | ({wb[0]} if wb is not None and self.warl else set())
+            for addr in addrs:
+                for k in range(8):
+                    if derived and differ:
+                        self.marked_mem[addr + k] = derived
+                    else:
+                        self.marked_mem.pop(addr + k, None)
 
     def step(self, s, b):
         """Compares one pair of records; returns None when they agree, else a message."""
         derived = self.origin_of_sources(s, b)
+        self.last_origin = derived
         reason = loose_reason(s)
         if reason is None and s.pc in self.loose_pcs:
             reason = "instruction marked wh_spike_loose by the program"
@@ -261,26 +371,20 @@ class Compare:
         loose = origin is not None
         same = s.key() == b.key() and s.rd == b.rd
         same = same and (s.value == b.value or loose)
-        if s.writes and b.writes:
-            if derived and self.warl:
-                # A pointer may be marked too (the firmware's data moved): the address is loose.
-                same = same and len(s.writes) == len(b.writes)
-            elif derived:
-                same = same and [a for a, _ in s.writes] == [a for a, _ in b.writes]
-            else:
-                same = same and s.writes == b.writes
+        if s.writes or b.writes:
+            same = same and self.writes_match(s, b, derived)
         if s.rd is not None:
-            if loose:
-                self.marked_regs[s.rd] = origin
+            self.regs_s[s.rd] = s.value
+        if b.rd is not None:
+            self.regs_b[b.rd] = b.value
+        # A register is marked only while the two logs hold different values in it.
+        for rd in {s.rd, b.rd} - {None}:
+            if loose and self.regs_s.get(rd) != self.regs_b.get(rd):
+                self.marked_regs[rd] = origin
             else:
-                self.marked_regs.pop(s.rd, None)
-        written = s.writes + (b.writes if self.warl and derived else ())
-        for addr, _ in written:
-            for k in range(8):
-                if derived:
-                    self.marked_mem[addr + k] = derived
-                else:
-                    self.marked_mem.pop(addr + k, None)
+                self.marked_regs.pop(rd, None)
+        if s.writes or b.writes:
+            self.mark_writes(s, b, derived)
         if same:
             return None
         return f"  spike: {show(s)}\n  bench: {show(b)}"
@@ -288,7 +392,7 @@ class Compare:
     def divergence_origin(self, spike, bench, n_s, n_b, prev):
         """Why the logs part here (after the common record `prev`), or None."""
         if prev is not None and is_control(prev.instr):
-            return self.origin_of_sources(prev)
+            return self.last_origin
         csr_s, csr_b = csr_of(spike[n_s].instr), csr_of(bench[n_b].instr)
         if self.warl and (csr_s in WARL_CSRS or csr_b in WARL_CSRS):
             return WARL_CSRS[csr_s if csr_s in WARL_CSRS else csr_b] + " (traps on one side)"
@@ -313,18 +417,37 @@ class Compare:
                     break
         return best
 
-    def mark_window(self, recs, origin):
-        for rec in recs:
+    def mark_window(self, spike_recs, bench_recs, origin):
+        """Applies the two paths' writes; marks what they leave different. Returns the first
+        register that differs without a mark (a difference no divergence explains), or None."""
+        written = set()
+        for rec in spike_recs:
             if rec.rd is not None:
-                self.marked_regs[rec.rd] = origin
+                self.regs_s[rec.rd] = rec.value
+                written.add(rec.rd)
+        for rec in bench_recs:
+            if rec.rd is not None:
+                self.regs_b[rec.rd] = rec.value
+                written.add(rec.rd)
+        for rd in written:
+            if self.regs_s.get(rd) != self.regs_b.get(rd):
+                self.marked_regs[rd] = origin
+            else:
+                self.marked_regs.pop(rd, None)
+        for rec in list(spike_recs) + list(bench_recs):
             for addr, _ in rec.writes:
                 for k in range(8):
                     self.marked_mem[addr + k] = origin
+        for rd in range(1, 32):
+            if rd not in self.marked_regs and self.regs_s.get(rd) != self.regs_b.get(rd):
+                return rd
+        return None
 
     def run(self, spike, bench, label):
         """Compares two streams; returns an error message or None."""
         n_s = n_b = 0
         prev = None
+        self.regs_s, self.regs_b = {}, {}
         while n_s < len(spike) and n_b < len(bench):
             s, b = spike[n_s], bench[n_b]
             if s.key() != b.key() and self.warl:
@@ -338,8 +461,13 @@ class Compare:
                             f"branch on a value from {origin} and do not meet again\n"
                             f"  spike: {show(s)}\n  bench: {show(b)}")
                 i, j, _ = found
-                self.mark_window(spike[n_s:i], origin)
-                self.mark_window(bench[n_b:j], origin)
+                bad = self.mark_window(spike[n_s:i], bench[n_b:j], origin)
+                if bad is not None:
+                    return (f"SPIKE-MISMATCH at instruction {i}{label}: x{bad} differs at the "
+                            f"resynchronization after pc 0x{prev.pc if prev else 0:x} "
+                            f"(spike 0x{self.regs_s.get(bad, 0):x}, bench "
+                            f"0x{self.regs_b.get(bad, 0):x}) and no divergence marked it\n"
+                            f"  spike: {show(spike[i])}\n  bench: {show(bench[j])}")
                 self.divergences.append((
                     f"at spike instruction {n_s}{label} (after pc 0x{prev.pc if prev else 0:x}): "
                     f"{i - n_s} spike / {j - n_b} bench instructions apart, then at pc "
