@@ -1,26 +1,22 @@
 // Store queue: one entry per store, AMO, SC and cache-block operation (CBO), allocated in
-// program order by rename, committed in order at commit, drained in order through the store
-// port, and freed when the cache has taken the store (an AMO/SC performed at the ROB head: at
-// commit). A kill frees the uncommitted entries it names; committed ones always drain.
-// Commit marks entries by count: the commit pointer advances by the number of stores the
-// broadcast retires. Each entry takes its branch mask at allocation and keeps it current
-// with resolve_mask; a branch kill is the AND-OR of that mask with kill_mask (a committed
-// store holds no bit). The operations performed at the ROB head compare the registered
-// identifier of the entry at the commit pointer (cmt_rob_q) with the registered head
-// identifier of wh_commit_if, and carry an empty branch mask (nothing older is in flight).
-// Pipe 0 writes an entry's address half (x_*, with the privilege the store executed in) and
-// its data half (d_*) in its address stage, in one cycle or apart, in either order. Two
-// search ports (one per pipe) find, for a load, the youngest older store that overlaps it (a
-// CBO: any load of its line) or is its predicted producer (s_dep_i) without an address yet,
-// and return a wh_lsu_pkg::sq_verdict_e with the forwarding word; s_wait_cmt_o tells that the
-// store found has committed (its ROB identifier must not be compared by age). A store whose
-// DTLB lookup missed is offered for an address replay (rp_*) after a walk; one answered
-// dirty_wait (D clear) once it is the oldest uncommitted store and was the ROB head in the
-// previous cycle (its record has dirty_ok); an entry that commits in a flush cycle stays.
-// drain_* presents the oldest committed store or CBO with its operation and privilege; hd_*
-// the oldest uncommitted AMO, SC or device store at the ROB head with nothing committed ahead
-// (performed there, so a bus error is precise), skipping a firing entry; store_info_o shows
-// the oldest uncommitted store; trig_o: the trigger chains on an entry's match bits.
+// program order by rename, committed in order (the commit pointer advances by the count of
+// stores the broadcast retires), drained in order through the store port, and freed when the
+// cache has taken the store (an AMO/SC performed at the ROB head: at commit). Each entry
+// keeps its branch mask current with resolve_mask; a kill (AND-OR with kill_mask) frees the
+// uncommitted entries it names, committed ones hold no bit and always drain. Operations
+// performed at the ROB head compare the registered identifier at the commit pointer
+// (cmt_rob_q) with the registered head of wh_commit_if and carry an empty branch mask.
+// Pipe 0 writes an entry's address half (x_*, with the store's privilege) and data half
+// (d_*) in its address stage, together or apart, in either order. Two search ports (one per
+// pipe) find for a load the youngest older store that overlaps it (a CBO: any load of its
+// line) or is its predicted producer (s_dep_i) without an address, and return an
+// sq_verdict_e with the forwarding word (s_wait_cmt_o: the store found has committed, so its
+// age is not compared). A store whose DTLB lookup missed is offered for replay (rp_*) after
+// a walk; one answered dirty_wait once it is the oldest uncommitted store and was the ROB
+// head in the previous cycle; an entry that commits in a flush cycle stays. drain_*: the
+// oldest committed store or CBO; hd_*: the oldest uncommitted AMO, SC or device store at the
+// ROB head with nothing committed ahead (a bus error is precise), skipping a firing entry;
+// store_info_o: the oldest uncommitted store; trig_o: the trigger chains of each entry.
 module wh_lsu_sq
   import wh_pkg::*;
   import wh_cfg_pkg::*;

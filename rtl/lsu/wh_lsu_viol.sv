@@ -1,26 +1,21 @@
 // Memory-ordering violation search and the store completion port (complete_o[2]).
-//
-// A store leaves pipe 0's W stage (st_*, cycle t+1 after its address was written into the
-// store queue in t). V1 (t+2): every load-queue entry is compared with it (younger, data
-// already obtained, same 8-byte word and intersecting bytes (a cache-block operation: same
-// line), not forwarded from a younger
-// store; a load that forwarded from a committed store shows no forwarding, since that store
-// is older than every store in flight and its ROB identifier may lie outside the ROB's
-// window, where an age compare is wrong); the match vector is registered. V2 (t+3): the
-// oldest match in ring order from the load-queue head. V3 (t+4): the completion register
-// drives complete_o[2]: the report of the violating load (refetch) when one was found, else
-// the store's own completion, else one owed completion. A store whose completion lost the
-// port to a report, or whose data is not in the store queue yet, owes it (one bit per
-// store-queue entry) and completes in a later cycle in which the port is free and its data
-// is known, so no store completes before the report of a violation it caused, nor before its
-// data part, a faulting store too (its fault is kept with the owed bit). A store whose trigger
-// chains fire on its entry's match bits (sq_trig_i, address and data triggers) completes with
-// the breakpoint, before a misalignment or fault of its address; an AMO, SC or device store
-// (completed at the head) comes here only for that. An owed completion keeps the store's
-// flush_after request (a store that set D at the ROB head). Kills drop every stage's work and
-// owed completions of freed entries: each stage keeps the branch mask of what it holds (the
-// store's, or the reported load's) current with resolve_mask and drops it when the mask meets
-// kill_mask; owed completions follow the store-queue entry's kill (sq_kill_i).
+// A store leaves pipe 0's W stage (st_*, in t+1 after its address was written in t).
+// V1 (t+2): every load-queue entry is compared with it (younger, data already obtained, same
+// 8-byte word with intersecting bytes, or for a cache-block operation the same line; not
+// forwarded from a younger store; a load that forwarded from a committed store shows no
+// forwarding, since that store is older than all in flight and its ROB identifier may lie
+// outside the ROB's window); the match vector is registered. V2 (t+3): the oldest match in
+// ring order from the load-queue head. V3 (t+4): the completion register drives
+// complete_o[2]: the violating load's report (refetch) if one was found, else the store's
+// completion, else one owed completion. A store that lost the port to a report, or whose
+// data is not in the queue yet, owes its completion (one bit per entry, fault kept with it)
+// and sends it in a later free cycle once its data is known: no store completes before the
+// report of a violation it caused, nor before its data. A store whose trigger chains fire
+// (sq_trig_i) completes with the breakpoint, before a fault of its address; an AMO, SC or
+// device store (completed at the head) comes here only for that. An owed completion keeps
+// the store's flush_after. Kills: each stage keeps the branch mask of what it holds (the
+// store's, or the reported load's) current with resolve_mask and drops it when the mask
+// meets kill_mask; owed completions follow the store-queue entry's kill (sq_kill_i).
 module wh_lsu_viol
   import wh_pkg::*;
   import wh_cfg_pkg::*;
