@@ -349,7 +349,8 @@ Each region (``mem_region_t``) has:
 * ``executable``: instructions may be fetched. The instruction cache reads an executable
   region in whole lines and keeps them until FENCE.I, also when the region is a device
   region: an executable device region must be read-only memory without read side effects (a
-  boot ROM).
+  boot ROM), and must answer 4-beat INCR line reads, which carry AxCACHE ``4'b1111`` there
+  too (the instruction cache does not know the region's type).
 
 An address outside every valid region raises an access fault (fetch, load, store, AMO, or
 the access whose page walk reads it; page tables must lie in a cacheable region), as does a

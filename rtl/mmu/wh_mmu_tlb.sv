@@ -53,8 +53,6 @@ module wh_mmu_tlb
   for (genvar p = 0; p < Ports; p++) begin : gen_port
     logic [Entries-1:0] match;
     logic [Entries-1:0] match_first;
-    logic [IdxWidth-1:0] unused_match_idx;  // the one-hot form is used
-    logic unused_match_any;  // lookup_hit_o is the OR of match
     for (genvar e = 0; e < Entries; e++) begin : gen_cmp
       assign match[e] = valid_q[e] && tlb_match(
           entry_q[e].vpn,
@@ -65,14 +63,12 @@ module wh_mmu_tlb
           lookup_asid_i
       );
     end
-    wh_prio_enc #(
-        .N(Entries)
-    ) i_match_first (
-        .req_i   (match),
-        .onehot_o(match_first),
-        .idx_o   (unused_match_idx),
-        .valid_o (unused_match_any)
-    );
+    // Lowest-numbered match: each entry masked by the OR of the entries below it (an OR tree
+    // per entry, log depth, rather than the carry chain of a two's-complement isolate).
+    assign match_first[0] = match[0];
+    for (genvar e = 1; e < Entries; e++) begin : gen_first
+      assign match_first[e] = match[e] && !(|match[e-1:0]);
+    end
     assign lookup_hit_o[p] = |match;
     wh_onehot_mux #(
         .T(tlb_entry_t),

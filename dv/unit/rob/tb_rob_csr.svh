@@ -595,9 +595,10 @@ endtask
 // 100 MHz bench clock; time counts up one a source cycle and jumps now and then (software
 // writing mtime). Checked every core cycle out of reset: the crossed value never runs
 // backwards, is never ahead of the source, and is at most TimeLagCycles core cycles old.
-// Twice in the run the system-clock reset alone is asserted for TimeSysRstCycles source
-// cycles (an AXI-side reset; integration guide, "Reset"): the crossed value holds, never runs
-// backwards, and is again at most TimeLagCycles old 2 * TimeLagCycles cycles after it.
+// Twice in the run (2,000 and 6,000 source cycles out of core reset) the system-clock reset
+// alone is asserted for TimeSysRstCycles source cycles (an AXI-side reset; integration guide,
+// "Clocks and resets"): the crossed value holds, never runs backwards, and is again at most
+// TimeLagCycles old 2 * TimeLagCycles cycles after it.
 // ---------------------------------------------------------------------------------------
 localparam int unsigned TimeLagCycles = 8;
 localparam int unsigned TimeSysRstCycles = 10;
@@ -620,8 +621,8 @@ initial begin
 end
 
 always @(posedge t_sys_clk) begin
-  t_sys_cycles++;
-  if (!rst && (t_sys_cycles % 20000 == 10000)) begin
+  if (!rst) t_sys_cycles++;
+  if (!rst && (t_sys_cycles == 2000 || t_sys_cycles == 6000)) begin
     t_sys_only = TimeSysRstCycles;
     t_sys_resets++;
   end else if (t_sys_only > 0) begin
