@@ -91,6 +91,9 @@ Structures and sizes
        and the first store's 6-bit offset (flops)
      - 8
      - 2
+   * - Parked-prefetch slot: a line address, its privilege and a valid bit (flops)
+     - 34 + 2 bits
+     - 34 + 2 bits
    * - Write-back buffer entries, 64 bytes each (flops)
      - 4
      - 2
@@ -255,12 +258,16 @@ Page end
   next page's first line (above). While loads and stores run untranslated (effective
   privilege M, ``cross_ok_i``), the next physical page is the program's next page, and such a
   stream starts a stream in the next page at once (in another slot, from its first line), so
-  the demand stream finds its lines requested when it crosses the page.
+  the demand stream finds its lines requested when it crosses the page. Such a stream has no
+  demand position yet (a flag per stream): any demand access of its page is ahead of it, and
+  its next line is moved past the demand only once a demand access has reached the page, so
+  its first line is requested too.
 
 Issue and lookup
   A prefetch (of the stream whose turn it is) is offered only while the MSHR file has room
-  for it (``room_o``: an MSHR free; two within 64 cycles of a store-port miss or of a demand
-  miss refused for want of an MSHR, or while a store waits for one). The offer is decided
+  for it (``room_o``: an MSHR free, two within 64 cycles of a store-port miss or of a demand
+  miss refused for want of an MSHR or while a store waits for one; or the parked-prefetch
+  slot empty, see below). The offer is decided
   from registered state only, so the load requests of the cycle (which arrive at the end of
   the address stage, after the adder, the TLB, PMP and the branch kill) reach no prefetcher
   state: in T the prefetcher offers the line to both load pipes. Each pipe takes it when
@@ -274,12 +281,27 @@ Issue and lookup
   load otherwise: T+1 tag compare; a hit drops it, a miss merges into a live MSHR (dropped)
   or allocates one. Near such misses (``pf_keep``) the MSHR file lets a
   prefetch allocate only while two MSHRs are available at that point of its fixed-order
-  allocation, so one MSHR stays for demand misses and stores; otherwise a prefetch may take the last one (at
-  120 cycles a round trip a stream needs all eight), and a demand miss to another line waits
-  for the next install. The lookup's outcome is registered and acted on in T+2: a refused
-  prefetch (tag write in T, install engine busy, no MSHR) rewinds its stream to its line,
-  which is requested again; a request issued in the cycles after it then finds its line in an
-  MSHR and is dropped. The T+2 response goes to no
+  allocation, so one MSHR stays for demand misses and stores; otherwise a prefetch may take
+  the last one (at 120 cycles a round trip a stream needs all eight), and a demand miss to
+  another line waits for the next install.
+
+  A prefetch that misses and finds no MSHR it may take parks its line in the MSHR file's
+  one-entry parked-prefetch slot (line and privilege) when the slot is empty and no demand or
+  store lookup of the cycle has that line (when both pipes looked the offer up, the two
+  lookups share the slot); the lookup counts as done. The slot allocates the lowest free MSHR
+  as the first requester of a cycle, before the lookups, under the prefetch's rule (not while
+  a store waits for an MSHR, one MSHR left free near ``pf_keep`` misses), from flops only: in
+  the cycle an install has freed an MSHR, that MSHR starts its read, without waiting for an
+  idle load pipe (the loads the install wakes take both pipes for several cycles) and for the
+  lookup's two cycles. A lookup in that cycle of the same line shares the new MSHR. A demand
+  or store lookup of the parked line empties the slot (the lookup allocates, or is refused and
+  retries), so the parked line is never also in an MSHR or the arrays; a prefetch lookup of
+  it is done. The slot refilled, the prefetcher offers its next line again.
+
+  The lookup's outcome is registered and acted on in T+2: a refused prefetch (tag write in T,
+  install engine busy, no MSHR and the slot full) rewinds its stream to its line, which is
+  requested again; a request issued in the cycles after it then finds its line in an MSHR and
+  is dropped. The T+2 response goes to no
   port (the walker's response routing skips it), and its lookup does not count in
   ``EV_DCACHE_MISS``.
 
@@ -290,7 +312,8 @@ Install
   the same line. A prefetch refill with a bus error is not installed (see Errors).
 
 Counting
-  ``EV_DC_PREFETCH`` counts prefetches that allocated an MSHR (issued), ``EV_DC_PREFETCH_HIT``
+  ``EV_DC_PREFETCH`` counts prefetches that allocated an MSHR (issued: a prefetch lookup's
+  allocation, or the parked slot's), ``EV_DC_PREFETCH_HIT``
   demand accesses that reached a line the stream had already requested (useful: counted once
   per line as the furthest demand position passes it; a requested line evicted before use
   would still count). ``wh_dcache_prefetch`` also keeps both counts in counters that the unit
@@ -307,7 +330,10 @@ Timing
   synthesis) gives a longest path of 15 cells, 1,665 ps, from the next-request position of a
   stream through the issue choice and the rewinds to its next value; the same mapping of the
   previous prefetcher gave 1,367 ps inside the module, to which the load request's arrival at
-  the end of the address stage was added.
+  the end of the address stage was added. The parked-prefetch slot allocates from flops (its
+  valid bit, the MSHR states, the store's wait, ``pf_keep``) ahead of the lookups; parking adds
+  a line compare and a multiplexer after the allocation of the lookup cycle to the pipes'
+  ``lk_ok`` and ``lk_full`` (not timed on its own).
 
 Write-back buffer
 -----------------

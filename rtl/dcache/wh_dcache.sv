@@ -211,7 +211,8 @@ module wh_dcache
   logic          [              P-1:0]                 lk_demand;  // pipe lookups that miss
   logic          [              P-1:0]                 lk_alloc;
   logic                                                mshr_room;
-  logic                                                pf_ev_issued;
+  logic          [                1:0]                 pf_ev_issued;
+  logic                                                mshr_pend_alloc;
   logic          [              P-1:0]                 pf_ev_useful;
   logic          [                2:0]                 ar_size_q;
   logic                                                ar_cacheable_q;
@@ -474,6 +475,7 @@ module wh_dcache
       .lk_alloc_o   (lk_alloc),
       .any_free_o   (mshr_any_free),
       .room_o       (mshr_room),
+      .pend_alloc_o (mshr_pend_alloc),
       .store_wait_i (mshr_store_wait),
       .st_write_i   (st_lk_write),
       .st_probe_i   (st_lk_probe),
@@ -533,26 +535,27 @@ module wh_dcache
   wh_dcache_prefetch #(
       .Enable(PrefetchEnable)
   ) u_prefetch (
-      .clk_i      (clk_i),
-      .rst_i      (rst_i),
-      .room_i     (mshr_room),
-      .cross_ok_i (ctrl_i.ld_st_priv == PRIV_M),
-      .pf_pipe_o  (pf_pipe),
-      .pf_paddr_o (pf_paddr),
-      .pf_take_i  (pf_take),
-      .pf_s1_o    (pf_s1),
-      .s1_demand_i(pf_demand),
-      .s1_miss_i  (pf_miss),
-      .s1_line_i  ({lk_line[1], lk_line[0]}),
-      .s1_hit_i   (pf_hit),
-      .lk_ok_i    (lk_ok[P-1:0]),
-      .lk_alloc_i (lk_alloc),
-      .st_demand_i(st_tr_valid),
-      .st_miss_i  (st_tr_miss),
-      .st_line_i  (st_tr_line),
-      .pf_resp_o  (pf_resp),
-      .ev_issued_o(pf_ev_issued),
-      .ev_useful_o(pf_ev_useful)
+      .clk_i       (clk_i),
+      .rst_i       (rst_i),
+      .room_i      (mshr_room),
+      .pend_alloc_i(mshr_pend_alloc),
+      .cross_ok_i  (ctrl_i.ld_st_priv == PRIV_M),
+      .pf_pipe_o   (pf_pipe),
+      .pf_paddr_o  (pf_paddr),
+      .pf_take_i   (pf_take),
+      .pf_s1_o     (pf_s1),
+      .s1_demand_i (pf_demand),
+      .s1_miss_i   (pf_miss),
+      .s1_line_i   ({lk_line[1], lk_line[0]}),
+      .s1_hit_i    (pf_hit),
+      .lk_ok_i     (lk_ok[P-1:0]),
+      .lk_alloc_i  (lk_alloc),
+      .st_demand_i (st_tr_valid),
+      .st_miss_i   (st_tr_miss),
+      .st_line_i   (st_tr_line),
+      .pf_resp_o   (pf_resp),
+      .ev_issued_o (pf_ev_issued),
+      .ev_useful_o (pf_ev_useful)
   );
 
   wh_dcache_wbb u_wbb (

@@ -1,23 +1,22 @@
 // Miss status holding registers of the L1 data cache, each with a 64-byte line buffer.
-//
 // Lookup (combinational, in the lookup cycle of a load pipe or the store port): a miss whose
 // line matches a live MSHR merges into it; otherwise a free MSHR is allocated (requesters in
-// order 0, 1, 2; a later requester missing on a line allocated by an earlier one in the same
-// cycle shares it); with none free, lk_full_o. While store_wait_i is high the load pipes may
-// merge but not allocate, so a waiting store gets the next MSHR. A prefetch lookup
-// (lk_pf_i) allocates only while two MSHRs are still available when pf_keep_i (a store
-// missed lately: one stays for it), else while one is; lk_alloc_o marks the lookups that
-// allocated, room_o that a prefetch may allocate.
-// AR: the lowest MSHR waiting to request, whose line is not in the write-back buffer, offers
-// ar_valid_o; ar_taken_i accepts it. R beats (r_valid_i for an MSHR tag) fill the line
-// buffer in order; the last beat makes the MSHR full. The install engine takes the lowest
+// order 0, 1, 2; a later one missing on a line an earlier one allocated shares it); with none
+// free, lk_full_o. While store_wait_i is high the load pipes may merge but not allocate. A
+// prefetch lookup (lk_pf_i) allocates only while two MSHRs are available when pf_keep_i,
+// else while one is; without one it parks its line in a one-entry slot, which allocates the
+// next MSHR to free under the same rule, first in its cycle, from flops (pend_alloc_o); a
+// demand or store lookup of the parked line empties the slot. lk_alloc_o: lookups that
+// allocated; room_o: a prefetch may allocate or park. AR: the lowest MSHR waiting to request,
+// its line not in the write-back buffer (ar_valid_o, ar_taken_i). R beats (by MSHR tag) fill
+// the line buffer in order; the last makes the MSHR full. The install engine takes the lowest
 // full MSHR (fill_mshr_o), reads it through fill_sel_i (fill_err_o: a beat had a bus error)
-// and frees it (fill_done_i). Store bytes (merge_*, one 8-byte word a cycle) are written
-// into a live MSHR's line buffer and marked; later R beats keep the marked bytes, so the
-// install writes the stores over the refill (fill_dirty_o: the line is dirty). st_pend_o: some
-// MSHR holds store bytes. An MSHR the store port allocates holds its read back (write
-// validate): stores writing the line whole make it full without a read; a load, walker or
-// probe merging into it, or HoldCycles cycles, send the read. A probe (st_probe_i) allocates none.
+// and frees it (fill_done_i). Store bytes (merge_*, one word a cycle) are written into a live
+// MSHR's line buffer and marked; R beats keep the marked bytes (fill_dirty_o: the line is
+// dirty; st_pend_o: some MSHR holds store bytes). An MSHR the store port allocates holds its
+// read (write validate): stores writing the whole line make it full without a read; a load,
+// walker or probe merging into it, or HoldCycles cycles, send the read. A probe (st_probe_i)
+// allocates none.
 module wh_dcache_mshr
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -36,7 +35,8 @@ module wh_dcache_mshr
     output dc_mshr_id_t [DcLookups-1:0] lk_mshr_o,
     output logic [DcLoadPipes-1:0] lk_alloc_o,  // load pipe p allocated
     output logic any_free_o,
-    output logic room_o,  // a prefetch may allocate
+    output logic room_o,  // a prefetch may allocate or park
+    output logic pend_alloc_o,  // the parked prefetch allocated an MSHR
     input logic store_wait_i,  // store port waits for an MSHR
     input logic st_write_i,  // the store port's lookup is a store's
     input logic st_probe_i,  // ... it matches only, never allocates
@@ -110,6 +110,18 @@ module wh_dcache_mshr
   logic [N-1:0] ar_ok;
   logic [N-1:0] full;
   logic [N-1:0] alloc_set;  // allocated this cycle
+  // Parked prefetch: its line, the privilege of its lookup, the MSHR it allocates this cycle
+  logic pend_valid_q;
+  dc_line_addr_t pend_line_q;
+  logic pend_priv_q;
+  logic pend_alloc;
+  logic [N-1:0] pend_onehot;
+  logic pend_drop;  // a demand or store lookup of the parked line
+  logic park;  // a prefetch lookup parks its line
+  dc_line_addr_t park_line;
+  logic park_priv;
+  logic [DcLookups-1:0] raw_ok;  // lookup outcome before parking
+  logic [DcLookups-1:0] raw_full;
   logic [DcLookups-1:0][N-1:0] alloc_onehot;
   dc_line_addr_t [N-1:0] alloc_line;
 
@@ -165,22 +177,36 @@ module wh_dcache_mshr
     end
   end
   assign any_free_o = |free;
-  assign room_o = pf_keep_i ? (|(free & (free - 1'b1))) : (|free);
+  assign room_o = (pf_keep_i ? (|(free & (free - 1'b1))) : (|free)) || !pend_valid_q;
+
+  // The parked prefetch allocates the lowest free MSHR before the lookups of the cycle, from
+  // flops only (the slot, the free states, the store's wait and pf_keep_i), under the
+  // prefetch's rule: not while a store waits, one MSHR left free while pf_keep_i.
+  assign pend_alloc = pend_valid_q && !store_wait_i &&
+                      (pf_keep_i ? (|(free & (free - 1'b1))) : (|free));
+  assign pend_onehot = pend_alloc ? lowest(free) : '0;
+  assign pend_alloc_o = pend_alloc;
 
   // Lookup and allocation, requesters in fixed order
   always_comb begin
     logic [N-1:0] avail;
     logic [N-1:0] m_live;
     logic [N-1:0] m_new;
-    avail        = free;
-    alloc_set    = '0;
+    avail        = free & ~pend_onehot;
+    alloc_set    = pend_onehot;
     alloc_onehot = '0;
     alloc_line   = line_q;
     alloc_priv   = priv_q;
-    lk_ok_o      = '0;
-    lk_full_o    = '0;
-    lk_mshr_o    = '0;
-    load_merge   = '0;
+    for (int i = 0; i < N; i++) begin
+      if (pend_onehot[i]) begin
+        alloc_line[i] = pend_line_q;
+        alloc_priv[i] = pend_priv_q;
+      end
+    end
+    raw_ok     = '0;
+    raw_full   = '0;
+    lk_mshr_o  = '0;
+    load_merge = '0;
     for (int r = 0; r < DcLookups; r++) begin
       for (int i = 0; i < N; i++) begin
         m_live[i] = live[i] && (line_q[i] == lk_line_i[r]);
@@ -188,21 +214,24 @@ module wh_dcache_mshr
       end
       if (lk_valid_i[r]) begin
         if (|m_live) begin
-          lk_ok_o[r]   = 1'b1;
+          raw_ok[r] = 1'b1;
           lk_mshr_o[r] = enc(m_live);
           if (((r != DcLookupStore) && !lk_pf_i[r]) || ((r == DcLookupStore) && !st_write_i)) begin
             load_merge = load_merge | m_live;
           end
         end else if (|m_new) begin
-          lk_ok_o[r]   = 1'b1;
+          raw_ok[r] = 1'b1;
           lk_mshr_o[r] = enc(m_new);
         end else if ((r == DcLookupStore) && st_probe_i) begin
           // A cache-block management operation only looks: no MSHR holds the line
-          lk_ok_o[r] = 1'b0;
+          raw_ok[r] = 1'b0;
+        end else if (lk_pf_i[r] && pend_valid_q && (pend_line_q == lk_line_i[r])) begin
+          // A prefetch of the parked line: done already
+          raw_ok[r] = 1'b1;
         end else if ((|avail) && (!store_wait_i || (r == DcLookupStore)) &&
                      (!lk_pf_i[r] || !pf_keep_i || (|(avail & (avail - 1'b1))))) begin
           alloc_onehot[r] = lowest(avail);
-          lk_ok_o[r]      = 1'b1;
+          raw_ok[r]       = 1'b1;
           lk_mshr_o[r]    = enc(alloc_onehot[r]);
           alloc_set       = alloc_set | alloc_onehot[r];
           avail           = avail & ~alloc_onehot[r];
@@ -213,9 +242,63 @@ module wh_dcache_mshr
             end
           end
         end else begin
-          lk_full_o[r] = 1'b1;
+          raw_full[r] = 1'b1;
         end
       end
+    end
+  end
+
+  // Parking: the lowest prefetch lookup that found no MSHR it may take keeps its line while
+  // the slot is empty and no demand or store lookup of the cycle has that line (a demand
+  // lookup may allocate where a prefetch may not). Both pipes' lookups of one offer share it.
+  // The slot is emptied by its allocation, or by a demand or store lookup of its line (that
+  // lookup allocates, or misses and retries), so the parked line is never in the arrays or in
+  // an MSHR.
+  always_comb begin
+    park      = 1'b0;
+    park_line = lk_line_i[0];
+    park_priv = lk_priv_i[0];
+    for (int r = DcLoadPipes - 1; r >= 0; r--) begin
+      if (lk_valid_i[r] && lk_pf_i[r] && raw_full[r]) begin
+        park      = !pend_valid_q;
+        park_line = lk_line_i[r];
+        park_priv = lk_priv_i[r];
+      end
+    end
+    pend_drop = 1'b0;
+    for (int r = 0; r < DcLookups; r++) begin
+      if (lk_valid_i[r] && !lk_pf_i[r] && (lk_line_i[r] == park_line)) begin
+        park = 1'b0;
+      end
+      if (lk_valid_i[r] && !lk_pf_i[r] && (lk_line_i[r] == pend_line_q)) begin
+        pend_drop = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    lk_ok_o   = raw_ok;
+    lk_full_o = raw_full;
+    for (int r = 0; r < DcLoadPipes; r++) begin
+      if (park && lk_pf_i[r] && raw_full[r] && (lk_line_i[r] == park_line)) begin
+        lk_ok_o[r]   = 1'b1;
+        lk_full_o[r] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      pend_valid_q <= 1'b0;
+    end else begin
+      pend_valid_q <= park || (pend_valid_q && !pend_alloc && !pend_drop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (park) begin
+      pend_line_q <= park_line;
+      pend_priv_q <= park_priv;
     end
   end
 

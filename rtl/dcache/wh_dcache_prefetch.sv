@@ -5,8 +5,8 @@
 // TrainDepth such misses in its page starts a stream (in the slot started longest ago); a
 // stream that has requested its page's last line continues on a demand miss to the next
 // page's first line, or, while accesses are untranslated (cross_ok_i), starts that stream at
-// once. Demand loads and stores, hits included, ahead of a stream's furthest demand line move
-// it forward. Store misses start no stream (write validate, wh_dcache_mshr). Each stream asks
+// once (with no demand line yet, so its first line is asked for). Demand loads and stores,
+// hits included, ahead of a stream's furthest demand line move it forward. Store misses start no stream (write validate, wh_dcache_mshr). Each stream asks
 // for the lines up to Distance beyond its furthest demand line, never past its page, the
 // streams in turn, one offer a cycle while the MSHR file has room (room_i).
 // Offer, cycle T, from registered state only: the line is offered to every load pipe
@@ -14,8 +14,8 @@
 // (pf_take_i, registered here only). T+1 sees from flops whether some pipe took it, and
 // rewinds the stream to that line if none did. Taken: T+1 looked up like a load (no data bank
 // read; a second pipe that took it merges into the first's MSHR); a hit or a live MSHR drops
-// it, a miss allocates an MSHR (one stays for demand misses); the outcome, registered,
-// rewinds a refused prefetch in T+2. pf_resp_o marks the pipes' T+2 responses (to no port).
+// it, a miss allocates an MSHR (one stays for demand misses) or parks in the MSHR file's
+// slot; the outcome, registered, rewinds a refused prefetch in T+2. pf_resp_o marks the pipes' T+2 responses (to no port).
 // Events (ev_*, T+2, also kept in two counters the unit bench reads): prefetches that
 // allocated an MSHR, and demand accesses that reached a line a stream had requested.
 module wh_dcache_prefetch
@@ -27,28 +27,29 @@ module wh_dcache_prefetch
 ) (
     input  logic                            clk_i,
     input  logic                            rst_i,
-    input  logic                            room_i,       // a prefetch may allocate an MSHR
-    input  logic                            cross_ok_i,   // untranslated: pages run on
+    input  logic                            room_i,        // a prefetch may allocate or park
+    input  logic                            pend_alloc_i,  // a parked prefetch took an MSHR
+    input  logic                            cross_ok_i,    // untranslated: pages run on
     // Prefetch offer in T, and whether it took its pipe (registered here only)
-    output logic          [DcLoadPipes-1:0] pf_pipe_o,    // pipe p is offered the prefetch
+    output logic          [DcLoadPipes-1:0] pf_pipe_o,     // pipe p is offered the prefetch
     output paddr_t                          pf_paddr_o,
-    input  logic          [DcLoadPipes-1:0] pf_take_i,    // the offer on pipe p took the pipe
+    input  logic          [DcLoadPipes-1:0] pf_take_i,     // the offer on pipe p took the pipe
     // Lookup cycle T+1 of the pipes
-    output logic          [DcLoadPipes-1:0] pf_s1_o,      // pipe p looks up a prefetch
-    input  logic          [DcLoadPipes-1:0] s1_demand_i,  // pipe p looks up a demand load
-    input  logic          [DcLoadPipes-1:0] s1_miss_i,    // ... that missed
+    output logic          [DcLoadPipes-1:0] pf_s1_o,       // pipe p looks up a prefetch
+    input  logic          [DcLoadPipes-1:0] s1_demand_i,   // pipe p looks up a demand load
+    input  logic          [DcLoadPipes-1:0] s1_miss_i,     // ... that missed
     input  dc_line_addr_t [DcLoadPipes-1:0] s1_line_i,
-    input  logic          [DcLoadPipes-1:0] s1_hit_i,     // valid tag hit, not refused early
-    input  logic          [DcLoadPipes-1:0] lk_ok_i,      // MSHR merged or allocated
-    input  logic          [DcLoadPipes-1:0] lk_alloc_i,   // MSHR allocated
+    input  logic          [DcLoadPipes-1:0] s1_hit_i,      // valid tag hit, not refused early
+    input  logic          [DcLoadPipes-1:0] lk_ok_i,       // MSHR merged or allocated
+    input  logic          [DcLoadPipes-1:0] lk_alloc_i,    // MSHR allocated
     // Store pipeline lookup (L stage)
     input  logic                            st_demand_i,
     input  logic                            st_miss_i,
     input  dc_line_addr_t                   st_line_i,
     // Response cycle T+2
-    output logic          [DcLoadPipes-1:0] pf_resp_o,    // pipe p answers a prefetch
+    output logic          [DcLoadPipes-1:0] pf_resp_o,     // pipe p answers a prefetch
     // Events: a prefetch allocated an MSHR; demand accesses reaching a requested line first
-    output logic                            ev_issued_o,
+    output logic          [            1:0] ev_issued_o,
     output logic          [DcLoadPipes-1:0] ev_useful_o
 );
 
@@ -100,6 +101,8 @@ module wh_dcache_prefetch
   pos_t          [   Streams-1:0]              st_next_q;  // next position to request
   page_t         [   Streams-1:0]              st_cont_page_q;  // the page a stream continues in
   logic          [   Streams-1:0]              st_spawned_q;  // it has started a stream there
+  logic          [   Streams-1:0]              st_nodem_q;  // started ahead of the demand
+  logic          [   Streams-1:0]              st_moved;  // a demand access moves it
   logic          [   Streams-1:0]              spawn_cand;
   logic                                        spawn;
   sid_t                                        spawn_src;
@@ -146,7 +149,7 @@ module wh_dcache_prefetch
   pos_t                                        pf_s2_pos_q;
   sid_t                                        pf_s2_sid_q;
   logic                                        pf_retry;
-  logic                                        issued;
+  logic          [           1:0]              issued;
   logic          [         P-1:0]              useful;
   logic          [          31:0]              issued_count_q;
   logic          [          31:0]              useful_count_q;
@@ -199,7 +202,10 @@ module wh_dcache_prefetch
       for (int s = 0; s < Streams; s++) begin
         in_page[t][s] = st_valid_q[s] && (src_page[t] == st_page_q[s]);
         dm_pos[t][s] = st_desc_q[s] ? ~src_idx[t] : src_idx[t];
-        ahead[t][s] = src_demand[t] && in_page[t][s] && (dm_pos[t][s] > st_dem_q[s]);
+        // A stream started ahead of the demand (spawned) has no demand position yet: every
+        // access of its page is ahead, its first line included.
+        ahead[t][s] = src_demand[t] && in_page[t][s] &&
+                      ((dm_pos[t][s] > st_dem_q[s]) || st_nodem_q[s]);
         // A stream that requested the last line of its page continues in the next page (in
         // its direction) on a demand miss to that page's first line.
         cont[t][s]    = src_miss[t] && st_valid_q[s] && st_next_q[s][IdxBits] &&
@@ -341,14 +347,19 @@ module wh_dcache_prefetch
   // When both pipes took the offer, the second lookup of the line merges into the MSHR the
   // first allocated: the prefetch is refused only when no pipe found or allocated the line.
   assign pf_retry = (|pf_s2_q) && !(|(pf_s2_q & (s1_hit_q | lk_ok_q)));
-  assign issued = |(pf_s2_q & lk_alloc_q);
+  // Issued: a lookup that allocated (T+2), and a parked prefetch that allocated (wh_dcache_mshr)
+  assign issued = 2'(|(pf_s2_q & lk_alloc_q)) + 2'(pend_alloc_i);
 
   // Stream next state: the demand advance, the issue, the retry, then a new stream
   always_comb begin
     for (int s = 0; s < Streams; s++) begin
       idx_t far;
       far = st_dem_q[s];
+      st_moved[s] = 1'b0;
       for (int t = 0; t < Sources; t++) begin
+        if (ahead[t][s]) begin
+          st_moved[s] = 1'b1;
+        end
         if (ahead[t][s] && (dm_pos[t][s] > far)) begin
           far = dm_pos[t][s];
         end
@@ -365,7 +376,8 @@ module wh_dcache_prefetch
         st_next_d[s] = pf_s2_pos_q;
       end
       st_dem_d[s] = far;
-      if (pos_t'(far) >= st_next_d[s]) begin
+      // The demand passed the next line (a spawned stream's first line only once demanded)
+      if ((!st_nodem_q[s] || st_moved[s]) && (pos_t'(far) >= st_next_d[s])) begin
         st_next_d[s] = pos_t'(far) + 1'b1;
       end
       if (new_valid && (new_slot == sid_t'(s))) begin
@@ -385,6 +397,7 @@ module wh_dcache_prefetch
       st_dem_q      <= '0;
       victim_q      <= '0;
       st_spawned_q  <= '0;
+      st_nodem_q    <= '0;
       rr_q          <= '0;
       offered_q     <= 1'b0;
       pf_s1_q       <= '0;
@@ -404,6 +417,11 @@ module wh_dcache_prefetch
           st_spawned_q[s] <= 1'b0;
         end else if (spawn && (spawn_src == sid_t'(s))) begin
           st_spawned_q[s] <= 1'b1;
+        end
+        if (new_valid && (new_slot == sid_t'(s))) begin
+          st_nodem_q[s] <= spawn;
+        end else if (st_moved[s]) begin
+          st_nodem_q[s] <= 1'b0;
         end
       end
       if (offer) begin

@@ -681,7 +681,7 @@ module tb;
   localparam longint unsigned EvictBase = 64'h8090_0000;  // lines that evict the dirty ones
   localparam int unsigned ErrWbLines = DcacheWbEntries;  // write-backs answered with SLVERR
   localparam int unsigned ErrStLines = (DcacheMshrs < 4) ? DcacheMshrs : 4;  // stores lost
-  localparam int unsigned ErrTrials = 26;
+  localparam int unsigned ErrTrials = 84;
   int unsigned ev_bus_err;  // EV_BUS_ERROR of the data cache
   logic trial_on;
   bit trial_seen_b;
@@ -991,7 +991,7 @@ module tb;
     int unsigned short_trials = 0;
     mem_latency = 10;
     for (int unsigned n = 0; n < ErrTrials; n++) begin
-      err_burst_trial(int'(n % 13) - 2, n, presented, counted);
+      err_burst_trial(int'(n % 28) - 2, n, presented, counted);
       total_counted += counted;
       if (presented < ErrStLines + ErrWbLines) begin
         short_trials++;
