@@ -187,8 +187,8 @@ Structures and sizes
      - 20 + 3 + 3 + 38 bits
      - 20 + 3 + 3 + 38 bits
    * - Direction counters (rows x counters), RAM words (rows a word), global history bits
-     - 512 x 8, 128 x 64 bits (4), 32
-     - 64 x 8, 32 x 32 bits (2), 18
+     - 512 x 8, 128 x 64 bits (4), 9
+     - 64 x 8, 32 x 32 bits (2), 6
    * - Return stack entries
      - 16
      - 8
@@ -208,24 +208,16 @@ with end slot 0, which is where fetch must stop and turn. A lookup hits a way wh
 valid, the tag matches and the end slot is at or after the block's start offset. Several ways
 may hit one block (one branch each).
 
-Direction prediction is gshare: the row index (R bits, 9 at vision-host, 6 at bringup-min) is
-the block address bits [4+R-1:4] XOR the hash of a history term (``GhistWidth`` bits: 32 at
-vision-host, so that a loop of up to about 30 trips sees its previous exit, 18 at
-bringup-min); each row holds eight 2-bit counters, one per parcel. The hash
-(``ghist_hash``) is linear: history bit j = c x R + r goes to row bit r, and for c > 0 also
-to row bit (r + 2c) mod R, so that each chunk of R history bits lands on its own set of bit
-pairs and any single history bit that differs changes the row (a plain fold, bit j to row bit
-j mod R, maps the last exit of a 24-trip loop seen at distance 24 and at distance 15 to the
-same row at vision-host). History bit 0 maps to row bit 0 alone. The history term
+Direction prediction is gshare: the row index is the block address bits [4+H-1:4] XOR a
+history term (H bits); each row holds eight 2-bit counters, one per parcel. The history term
 of block n is the history before block n-1, shifted by one, with the outcome of block n-1
 (1 when it ended with a predicted taken branch) in bit 0. When block n-1 held a predicted
 branch that is exactly the global history before block n; when it held none, the history
 was not shifted and the term differs from it by that shift (``bht_row`` in
 ``wh_fetch_pkg``). This is the history lagged by one block: in the prediction loop the next
-block's RAM word address takes only registered history (the hash of the P1 register
-``ghist_q``, shifted, computed beside the BTB read and compare), XORed with the next PC, and
-the late P1 outcome reaches only bit 0 of the row, a word select bit that the counter table
-registers and applies after its RAM read. Neither the shift decision
+block's RAM word address takes only registered history (the P1 register ``ghist_q``), XORed
+with the next PC, and the late P1 outcome reaches only bit 0 of the row, a word select bit
+that the counter table registers and applies after its RAM read. Neither the shift decision
 (whether block n-1 held a branch in range) nor the first-taken outcome lies between the
 BTB compare and the RAM address. Each FTQ entry records, besides its history, whether the
 block before it held a predicted branch (``prev_br``), so training recomputes the same row;
@@ -290,33 +282,31 @@ buffer, return stack and training records stay in flops (several read ports, or 
 FTQ
 ---
 
-Each entry holds: block start PC (with its start offset), global history, the return stack
-checkpoint before the block; the prediction (taken, end slot, kind, way, target, slots with a
-hit, the raw tag match and end slot of every way); and a pre-decode record written by the
-aligner (which parcels start a 32-bit instruction, the end parcel of every instruction
-delivered, whether the whole block has been cut, and the end slot of the first call in the
-block). Pointers carry a wrap bit: head (oldest live entry), prediction pointer (next entry to
-allocate) and fetch pointer (next entry to request). Commit moves the head to the ``ftq_idx``
-of its youngest retiring instruction, which frees every older entry: the release is a pointer
-move (a select of the youngest valid slot and its wrap bit) from ``wh_commit_if``, which the
-ROB drives from flops one cycle after its commit decision; no ROB identifier is compared. The head
-entry itself is
-freed in the next cycle once the aligner has cut its whole block and the last retired
-instruction is its last delivered one (its ordinal, counted in retirement order, is one less
-than the number of delivered instructions); an entry cut short by a redirect is freed when a
-later entry's instruction retires. Prediction runs at most 8 blocks ahead of the fetch pointer
-(``PredAhead``): the FTQ holds the blocks between fetch and commit, and a predictor further
-ahead would only run deeper down wrong paths. A redirect from entry X keeps X and moves the
-prediction and fetch pointers to X+1; the
-new path starts in X+1 in the same cycle. Branch and decode redirects must name a live entry
-(the checker asserts it). A commit redirect taken with an empty ROB (``commit_i.head_valid``
-low) carries a stale index, which may even fall inside the live range: such a redirect, and
-any redirect index outside the live entries, restarts after the head (the entry of the last
-retired instruction, or the one after it; nothing retires in that cycle). The history and
-return stack are then repaired from the head entry's record, the nearest to the committed
-state that the FTQ holds; this affects prediction only. Taking a stale index
-inside the live range as real would move the pointers past entries that never retire and, with
-the FTQ full, stop fetch for good.
+Each entry holds: block start PC (with its start offset), global history and whether the block
+before held a predicted branch, the return stack checkpoint before the block; the prediction
+(taken, end slot, kind, way, target, slots with a hit, the raw tag match and end slot of every
+way); and a pre-decode record written by the aligner (which parcels start a 32-bit instruction,
+the end parcel of every instruction delivered, whether the whole block has been cut, and the
+end slot of the first call in the block). Pointers carry a wrap bit: head (oldest live entry),
+prediction pointer (next entry to allocate) and fetch pointer (next entry to request). Commit
+moves the head to the ``ftq_idx`` of its youngest retiring instruction, which frees every older
+entry: the release is a pointer move (a select of the youngest valid slot and its wrap bit)
+from ``wh_commit_if``, which the ROB drives from flops one cycle after its commit decision; no
+ROB identifier is compared. The head entry itself is freed in the next cycle once the aligner
+has cut its whole block and the last retired instruction is its last delivered one (its
+ordinal, counted in retirement order, is one less than the number of delivered instructions);
+an entry cut short by a redirect is freed when a later entry's instruction retires. Prediction
+runs at most 8 blocks ahead of the fetch pointer (``PredAhead``): the FTQ holds the blocks
+between fetch and commit, and a predictor further ahead would only run deeper down wrong paths.
+A redirect from entry X keeps X and moves the prediction and fetch pointers to X+1; the new
+path starts in X+1 in the same cycle. Branch and decode redirects must name a live entry (the
+checker asserts it). A commit redirect taken with an empty ROB (``commit_i.head_valid`` low)
+carries a stale index, which may even fall inside the live range: such a redirect, and any
+redirect index outside the live entries, restarts after the head (the entry of the last retired
+instruction, or the one after it; nothing retires in that cycle). The history and return stack
+are then repaired from the head entry's record, the nearest to the committed state that the FTQ
+holds; this affects prediction only. Taking a stale index inside the live range as real would
+move the pointers past entries that never retire and, with the FTQ full, stop fetch for good.
 
 Training
 --------
@@ -521,3 +511,14 @@ second half 0.333 against 0.334 at bringup-min (bound 0.34) and 0.094 against 0.
 vision-host; the five-trip loop of ``+loop_only`` stays without a misprediction in both
 configurations, and the loop rows of the directed runs are the same as before in both
 (``+long_loop``: 0.111 at bringup-min, 0.083 at vision-host).
+
+A longer global history hashed into the row (32 blocks at vision-host, 18 at bringup-min;
+history bit c x R + r to row bits r and (r + 2c) mod R) was built, measured and not kept.
+In the unit bench it lowered the random program's loop rate to 0.034 (vision-host) and 0.117
+(bringup-min) and ``+long_loop`` to 0.029 and 0.048. On the kernels at vision-host (``make
+run`` with the 100-cycle memory, grouping on) the matrix multiply's inner-loop exits became
+predictable (620 to 90 mispredicts, 36,278 to 31,714 cycles in the front-end run) but sort's
+data-dependent branches lost what the short history had learned (1,853 to 3,086
+mispredicts, IPC 1.239 to 0.979) and CRC went from 3 to 31 mispredicts (46,011 to 46,059
+cycles): the geometric mean fell. A single gshare table cannot serve both; a loop predictor
+or tables of several history lengths would.

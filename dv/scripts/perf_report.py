@@ -202,7 +202,10 @@ def main():
         print(f"topdown: {len(lines) - bad} exact, {bad} failed")
         return 1 if bad else 0
     perf = load(sys.argv[1])
-    frontend = load(sys.argv[2]) if len(sys.argv) > 2 else None
+    frontend = None
+    if len(sys.argv) > 2:
+        # A missing file leaves every kernel not measured (a FRONTEND FAIL line each).
+        frontend = load(sys.argv[2]) if os.path.exists(sys.argv[2]) else {}
     rows = []
     infos = []
 

@@ -49,12 +49,6 @@ module wh_fetch_bpu
 
   localparam slot_t LastSlot = slot_t'(FetchParcels - 1);
 
-  // ghist_hash pairs each history chunk c > 0 at distance 2c within the row.
-  if (GhistWidth < BhtRowWidth || 2 * ((GhistWidth - 1) / BhtRowWidth) >= BhtRowWidth)
-  begin : gen_ghist_check
-    $error("wh_fetch_bpu: GhistWidth must be BhtRowWidth .. BhtRowWidth * ((BhtRowWidth + 1) / 2)");
-  end
-
   // P1 and pending state
   logic                            p1_valid_q;
   xlen_t                           p1_pc_q;
@@ -98,7 +92,6 @@ module wh_fetch_bpu
   ghist_t                          p1_ghist;
   logic                            p1_has_br;
   logic       [   BhtRowWidth-1:0] p1_row;
-  logic       [   BhtRowWidth-1:0] p1_hist_hash;
 
   // P0
   logic                            s0_valid;
@@ -164,19 +157,15 @@ module wh_fetch_bpu
     end
   end
 
-  // Hash of the shifted registered history, from flops beside the BTB read and compare.
-  assign p1_hist_hash = ghist_hash({ghist_q[GhistWidth-2:0], 1'b0});
-
   // One history bit per block that holds a predicted branch in range.
-  assign p1_has_br = |(hit_slots & range_mask);
-  assign p1_ghist = p1_has_br ? {ghist_q[GhistWidth-2:0], p1_taken} : ghist_q;
+  assign p1_has_br  = |(hit_slots & range_mask);
+  assign p1_ghist   = p1_has_br ? {ghist_q[GhistWidth-2:0], p1_taken} : ghist_q;
   // Counter row of the next block (bht_row of its PC, p1_ghist and p1_has_br, written so that
   // neither p1_has_br nor the shift is on the path): the RAM address bits XOR registered
   // history; the late p1_taken reaches only bit 0, a word select bit that goes to a flop.
-  assign p1_row     = p1_next_pc[BlockOffWidth+:BhtRowWidth] ^ p1_hist_hash ^
-                      {{(BhtRowWidth - 1) {1'b0}}, p1_taken};
+  assign p1_row     = p1_next_pc[BlockOffWidth+:BhtRowWidth] ^ {ghist_q[GhistWidth-2:0], p1_taken};
 
-  assign pred_we_o = p1_valid_q && !redirect_i.valid && !flush_i;
+  assign pred_we_o  = p1_valid_q && !redirect_i.valid && !flush_i;
   assign pred_idx_o = p1_idx_q;
   always_comb begin
     pred_o           = '0;

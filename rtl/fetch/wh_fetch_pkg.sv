@@ -29,10 +29,7 @@ package wh_fetch_pkg;
   // Direction counters: BhtEntries 2-bit counters as rows of FetchParcels.
   localparam int unsigned BhtRows = BhtEntries / FetchParcels;
   localparam int unsigned BhtRowWidth = $clog2(BhtRows);
-  // Global history, in blocks with a predicted branch, longer than the row and hashed into it
-  // (ghist_hash): 32 at vision-host, so that a loop of up to about 30 trips sees its previous
-  // exit; three times the row width (18) at bringup-min.
-  localparam int unsigned GhistWidth = (BhtRows >= 512) ? 32 : 3 * BhtRowWidth;
+  localparam int unsigned GhistWidth = BhtRowWidth;
   // Rows packed in one counter RAM word: 128 words of 64 bits (fakeregfile_128x64) from 512
   // rows, 32 words of 32 bits (within fakeregfile_32x46) from fewer.
   localparam int unsigned BhtRowsPerWord = (BhtRows >= 512) ? BhtRows / 128 : BhtRows / 32;
@@ -153,28 +150,12 @@ package wh_fetch_pkg;
   // (the previous block's P1 result); bit 0 of the row is a word select bit, which the
   // counter table registers and applies after its RAM read, so the RAM address takes only
   // registered history (the history lagged by one block).
-  // History hash into a row: bit j = c * BhtRowWidth + r of the history goes to row bit r,
-  // and for c > 0 also to row bit (r + 2c) mod BhtRowWidth, so that the bits of every chunk
-  // land on distinct pairs and a single history bit that differs always changes the row.
-  // Linear: history bit 0 maps to row bit 0 alone.
-  function automatic logic [BhtRowWidth-1:0] ghist_hash(ghist_t h);
-    logic [BhtRowWidth-1:0] r;
-    r = '0;
-    for (int unsigned j = 0; j < GhistWidth; j++) begin
-      r[j%BhtRowWidth] ^= h[j];
-      if (j >= BhtRowWidth) begin
-        r[(j%BhtRowWidth+2*(j/BhtRowWidth))%BhtRowWidth] ^= h[j];
-      end
-    end
-    return r;
-  endfunction
-
   // blk_bits: the block address bits [BlockOffWidth+BhtRowWidth-1:BlockOffWidth].
   function automatic logic [BhtRowWidth-1:0] bht_row(logic [BhtRowWidth-1:0] blk_bits,
                                                      ghist_t ghist, logic prev_br);
     ghist_t h;
     h = prev_br ? ghist : {ghist[GhistWidth-2:0], 1'b0};
-    return blk_bits ^ ghist_hash(h);
+    return blk_bits ^ h;
   endfunction
 
   function automatic xlen_t sext_vaddr(logic [VaddrBits-1:0] va);
