@@ -426,6 +426,77 @@ least, 6.4 on average in sort. The fall-through guess after a redirect gains 0.3
 nothing measurable on the others; without the same-line condition, wrong guesses started
 refills and cost the matrix multiply 3 %.
 
+Front-end share of the kernels
+------------------------------
+
+``make perf`` ends with a front-end report per kernel (``make perf-frontend``, FRONTEND lines):
+each of the four kernels is built again with the four counters of its measured region on
+front-end events, in two sets (``EV_FETCH_BUBBLE``, ``EV_ICACHE_MISS``, ``EV_MISP_RECOVERY``,
+``EV_BR_MISPREDICT``; ``EV_FTQ_FULL``, ``EV_DECODE_REDIRECT``, ``EV_BR_MISP_DIR``,
+``EV_BR_MISP_TARGET``), and run at vision-host with the 100-cycle memory, grouping on. The
+event numbers of a set are larger than a compressed load-immediate takes, so the variant's
+region sits 2 to 4 bytes from the main build's and its cycle count differs from it by up to
+1.3 %. Measured on this unit with the lagged history (the figures of the main runs: sort
+IPC 1.239, CRC 1.125, list walk 1.271, matrix multiply 2.750):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kernel
+     - Cycles
+     - Fetch empty, decode ready
+     - Mispredicts (x 4 cycles F0 to D1)
+     - Decode redirects
+     - I-cache misses
+     - FTQ full
+     - Mean recovery (EV_MISP_RECOVERY / EV_BR_MISPREDICT)
+   * - sort
+     - 42,212
+     - 7,302 (17.3 %)
+     - 1,853 (7,412)
+     - 10
+     - 3
+     - 0
+     - 7.62
+   * - CRC
+     - 46,011
+     - 11
+     - 3 (12)
+     - 0
+     - 0
+     - 0
+     - 10.67
+   * - list walk
+     - 17,507
+     - 157 (0.9 %)
+     - 60 (240)
+     - 0
+     - 0
+     - 0
+     - 6.00
+   * - matrix multiply
+     - 36,278
+     - 2,489 (6.9 %)
+     - 620 (2,480)
+     - 0
+     - 0
+     - 0
+     - 8.00
+
+The cycles in which fetch left a ready decode empty are no more than the refill that the
+redirects explain (the stage map's four cycles from F0 to D1 each): beyond it at most 9
+cycles a kernel remain for taken-branch turns, the aligner and I-cache misses, and the FTQ
+(64 entries) is never full.
+Nearly all of sort's mispredicts (1,833) and all of the matrix multiply's are in direction:
+sort's data-dependent comparisons and the exit of the matrix multiply's 24-trip inner loop,
+which the 9-bit history cannot reach. The front end's share of the kernels is therefore the
+direction predictor's accuracy and the redirect refill, not fetch bubbles: the fall-through
+guess dropped on a taken P1 prediction and the branches a block loses beyond the BTB ways
+cost nothing measurable on these kernels at vision-host. A longer history fixes the loop
+exits but not the sort (Verification, below); the requirements defer a predictor of several
+history lengths to the next release. Instructions per FTQ entry are not reported: no event
+counts FTQ entries.
+
 Synonyms and the cache index
 ----------------------------
 
@@ -445,6 +516,8 @@ Not built yet
 * When fetch has caught up with prediction and P1 predicts a taken branch, the fall-through
   guess is dropped and the target block is requested a cycle later (a bubble); a guess of the
   taken target would put the BTB compare and target select in front of the ITLB request.
+  On the kernels this costs at most 9 cycles each (Front-end share of the kernels).
+* No event counts FTQ entries, so instructions per FTQ entry are not measured.
 * The training records still find a record whose entry commit frees by comparing FTQ
   pointers with the head after this cycle's commit (one compare per record), not from a
   count; the FTQ head itself moves by pointer.
