@@ -368,6 +368,8 @@ module wh_fetch_align
     redirect_i.kind,
     ra_start_i.ghist,
     ra_start_i.prev_br,
+    ra_start_i.run,
+    ra_start_i.run_prev,
     ra_start_i.ras_tos,
     ra_start_i.ras_cnt,
     ra_start_i.ras_top,

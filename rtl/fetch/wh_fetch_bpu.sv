@@ -49,6 +49,11 @@ module wh_fetch_bpu
 
   localparam slot_t LastSlot = slot_t'(FetchParcels - 1);
 
+  // run_hash places the taken run above row bit 0.
+  if (BhtRowWidth <= RunWidth) begin : gen_run_check
+    $error("wh_fetch_bpu: the counter row needs more bits than the taken run");
+  end
+
   // P1 and pending state
   logic                            p1_valid_q;
   xlen_t                           p1_pc_q;
@@ -58,6 +63,10 @@ module wh_fetch_bpu
   ghist_t                          ghist_q;
   ghist_t                          ghist_d;
   logic                            pend_prev_br_q;
+  run_t                            run_q;
+  run_t                            run_d;
+  run_t                            run_prev_d;
+  run_t                            pend_run_prev_q;
   logic                            prev_br_d;
   logic       [   BhtRowWidth-1:0] bht_row_d;
 
@@ -92,6 +101,7 @@ module wh_fetch_bpu
   ghist_t                          p1_ghist;
   logic                            p1_has_br;
   logic       [   BhtRowWidth-1:0] p1_row;
+  logic       [   BhtRowWidth-1:0] p1_run_term;  // from flops, beside the BTB read
 
   // P0
   logic                            s0_valid;
@@ -158,14 +168,17 @@ module wh_fetch_bpu
   end
 
   // One history bit per block that holds a predicted branch in range.
-  assign p1_has_br  = |(hit_slots & range_mask);
-  assign p1_ghist   = p1_has_br ? {ghist_q[GhistWidth-2:0], p1_taken} : ghist_q;
+  assign p1_has_br = |(hit_slots & range_mask);
+  assign p1_ghist = p1_has_br ? {ghist_q[GhistWidth-2:0], p1_taken} : ghist_q;
   // Counter row of the next block (bht_row of its PC, p1_ghist and p1_has_br, written so that
   // neither p1_has_br nor the shift is on the path): the RAM address bits XOR registered
-  // history; the late p1_taken reaches only bit 0, a word select bit that goes to a flop.
-  assign p1_row     = p1_next_pc[BlockOffWidth+:BhtRowWidth] ^ {ghist_q[GhistWidth-2:0], p1_taken};
+  // history and the taken-run term of the registered run; the late p1_taken reaches only
+  // bit 0, a word select bit that goes to a flop.
+  assign p1_run_term = run_hash(run_q);
+  assign p1_row = p1_next_pc[BlockOffWidth+:BhtRowWidth] ^ p1_run_term ^
+                  {ghist_q[GhistWidth-2:0], p1_taken};
 
-  assign pred_we_o  = p1_valid_q && !redirect_i.valid && !flush_i;
+  assign pred_we_o = p1_valid_q && !redirect_i.valid && !flush_i;
   assign pred_idx_o = p1_idx_q;
   always_comb begin
     pred_o           = '0;
@@ -186,15 +199,17 @@ module wh_fetch_bpu
   // ---------------------------------------------------------------------------------------
   ghist_t                   rep_ghist;
   logic   [BhtRowWidth-1:0] rep_row;
+  logic   [BhtRowWidth-1:0] rep_run_term;
   logic                     rep_push;
   logic                     rep_pop;
   xlen_t                    rep_ret_addr;
 
   assign rep_ghist = (redirect_i.kind != BR_NONE) ?
                      {rr_start_i.ghist[GhistWidth-2:0], redirect_i.taken} : rr_start_i.ghist;
+  assign rep_run_term = run_hash(rr_start_i.run);
   assign rep_row = bht_row(
       redirect_i.pc[BlockOffWidth+:BhtRowWidth], rep_ghist, redirect_i.kind != BR_NONE
-  );
+  ) ^ rep_run_term;
   assign rep_push = redirect_i.taken && ((redirect_i.kind == BR_CALL) ||
                     (redirect_i.kind == BR_CORET)) && rr_dec_i.call_valid;
   assign rep_pop = redirect_i.taken && ((redirect_i.kind == BR_RET) ||
@@ -217,6 +232,20 @@ module wh_fetch_bpu
 
   always_comb begin
     if (redirect_i.valid) begin
+      run_d = (redirect_i.kind != BR_NONE) ? run_next(rr_start_i.run, redirect_i.taken) :
+          rr_start_i.run;
+      run_prev_d = rr_start_i.run;
+    end else if (p1_valid_q) begin
+      run_d      = p1_has_br ? run_next(run_q, p1_taken) : run_q;
+      run_prev_d = run_q;
+    end else begin
+      run_d      = run_q;
+      run_prev_d = pend_run_prev_q;
+    end
+  end
+
+  always_comb begin
+    if (redirect_i.valid) begin
       prev_br_d = (redirect_i.kind != BR_NONE);
     end else if (p1_valid_q) begin
       prev_br_d = p1_has_br;
@@ -231,7 +260,8 @@ module wh_fetch_bpu
     end else if (p1_valid_q) begin
       bht_row_d = p1_row;
     end else begin
-      bht_row_d = bht_row(pend_pc_q[BlockOffWidth+:BhtRowWidth], ghist_q, pend_prev_br_q);
+      bht_row_d = bht_row(pend_pc_q[BlockOffWidth+:BhtRowWidth], ghist_q, pend_prev_br_q) ^
+          run_hash(pend_run_prev_q);
     end
   end
 
@@ -259,6 +289,8 @@ module wh_fetch_bpu
   assign alloc_rec_o.pc        = s0_pc;
   assign alloc_rec_o.ghist     = ghist_d;
   assign alloc_rec_o.prev_br   = prev_br_d;
+  assign alloc_rec_o.run       = run_d;
+  assign alloc_rec_o.run_prev  = run_prev_d;
   assign alloc_rec_o.ras_tos   = ras_tos_next;
   assign alloc_rec_o.ras_cnt   = ras_cnt_next;
   assign alloc_rec_o.ras_top   = ras_top_next;
@@ -269,6 +301,7 @@ module wh_fetch_bpu
       p1_valid_q   <= 1'b0;
       pend_valid_q <= 1'b1;
       ghist_q      <= '0;
+      run_q        <= '0;
     end else if (flush_i) begin
       p1_valid_q   <= 1'b0;
       pend_valid_q <= 1'b0;
@@ -276,17 +309,20 @@ module wh_fetch_bpu
       p1_valid_q   <= alloc_i;
       pend_valid_q <= s0_valid && !alloc_i;
       ghist_q      <= ghist_d;
+      run_q        <= run_d;
     end
   end
 
   // The reset PC enters through the pending register.
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
-      pend_pc_q      <= boot_addr_i;
-      pend_prev_br_q <= 1'b0;
+      pend_pc_q       <= boot_addr_i;
+      pend_prev_br_q  <= 1'b0;
+      pend_run_prev_q <= '0;
     end else if (s0_valid && !alloc_i) begin
-      pend_pc_q      <= s0_pc;
-      pend_prev_br_q <= prev_br_d;
+      pend_pc_q       <= s0_pc;
+      pend_prev_br_q  <= prev_br_d;
+      pend_run_prev_q <= run_prev_d;
     end
   end
 
@@ -370,6 +406,7 @@ module wh_fetch_bpu
     redirect_i.ftq_idx,
     redirect_i.keep_ibuf,
     rr_start_i.prev_br,
+    rr_start_i.run_prev,
     rr_pred_i.end_slot,
     rr_pred_i.kind,
     rr_pred_i.target,

@@ -50,6 +50,11 @@ package wh_fetch_pkg;
 
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [GhistWidth-1:0] ghist_t;
+  // Taken run: conditional and unconditional predicted-taken branches in a row (blocks with a
+  // branch whose outcome was taken), saturating. A loop of up to 31 trips thus tells each
+  // iteration from the others even where the history, all ones, cannot (run_hash).
+  localparam int unsigned RunWidth = 5;
+  typedef logic [RunWidth-1:0] run_t;
   typedef logic [RasPtrWidth-1:0] ras_ptr_t;
   typedef logic [RasCntWidth-1:0] ras_cnt_t;
   typedef logic [OrdWidth-1:0] ord_t;
@@ -79,6 +84,8 @@ package wh_fetch_pkg;
     xlen_t                     pc;         // first instruction of the block (start offset [3:1])
     ghist_t                    ghist;      // global history before the block
     logic                      prev_br;    // the block before held a predicted branch
+    run_t                      run;        // taken run before the block
+    run_t                      run_prev;   // taken run before the block before
     ras_ptr_t                  ras_tos;    // return stack top slot before the block
     ras_cnt_t                  ras_cnt;    // return stack depth before the block
     logic [BtbTargetWidth-1:0] ras_top;    // return address at the top, bits [38:1]
@@ -156,6 +163,27 @@ package wh_fetch_pkg;
     ghist_t h;
     h = prev_br ? ghist : {ghist[GhistWidth-2:0], 1'b0};
     return blk_bits ^ h;
+  endfunction
+
+  // Term of the taken run in the counter row: the run in the upper row bits once it is longer
+  // than the history term shows (GhistWidth - 1 bits of the lagged history are all ones),
+  // else 0, so that a row of branchy code stays the plain gshare row. Bit 0 stays clear.
+  localparam int unsigned RunShift = BhtRowWidth - RunWidth;
+  function automatic logic [BhtRowWidth-1:0] run_hash(run_t r);
+    return (r >= run_t'(GhistWidth - 1)) ? {r, {RunShift{1'b0}}} : '0;
+  endfunction
+
+  // The taken run after a block with a predicted branch.
+  function automatic run_t run_next(run_t r, logic taken);
+    run_t n;
+    if (!taken) begin
+      n = '0;
+    end else if (r == '1) begin
+      n = r;
+    end else begin
+      n = r + 1'b1;
+    end
+    return n;
   endfunction
 
   function automatic xlen_t sext_vaddr(logic [VaddrBits-1:0] va);

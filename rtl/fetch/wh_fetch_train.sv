@@ -179,8 +179,8 @@ module wh_fetch_train
     new_rec.entry.slot = upd_slot;
     new_rec.entry.target = upd_target_i[VaddrBits-1:1];
     new_rec.bht_we = (upd_kind_i == BR_COND);
-    new_rec.row =
-        bht_row(ru_start_i.pc[BlockOffWidth+:BhtRowWidth], ru_start_i.ghist, ru_start_i.prev_br);
+    new_rec.row = bht_row(ru_start_i.pc[BlockOffWidth+:BhtRowWidth], ru_start_i.ghist,
+                          ru_start_i.prev_br) ^ run_hash(ru_start_i.run_prev);
     new_rec.taken = upd_taken_i;
     for (int w = BtbWays - 1; w >= 0; w--) begin
       if (upd_same[w]) begin
@@ -320,6 +320,7 @@ module wh_fetch_train
     ru_start_i.ras_cnt,
     ru_start_i.ras_top,
     ru_start_i.ras_below,
+    ru_start_i.run,
     ru_pred_i.kind,
     ru_pred_i.way,
     ru_pred_i.target,
