@@ -186,9 +186,10 @@ Structures and sizes
    * - BTB entry in RAM (one 64-bit word): partial tag, kind, end slot, target bits [38:1]
      - 20 + 3 + 3 + 38 bits
      - 20 + 3 + 3 + 38 bits
-   * - Direction counters (rows x counters), RAM words (rows a word), global history bits
-     - 512 x 8, 128 x 64 bits (4), 9
-     - 64 x 8, 32 x 32 bits (2), 6
+   * - Direction counters (rows x counters), RAM words (rows a word), global history bits,
+       taken-run bits
+     - 512 x 8, 128 x 64 bits (4), 9, 5
+     - 64 x 8, 32 x 32 bits (2), 6, 5
    * - Return stack entries
      - 16
      - 8
@@ -223,7 +224,20 @@ BTB compare and the RAM address. Each FTQ entry records, besides its history, wh
 block before it held a predicted branch (``prev_br``), so training recomputes the same row;
 a redirect from entry X gives the new block the term of X's history shifted with the
 redirecting instruction's outcome (when it is a branch), and a P0 PC that waits in the
-pending register keeps its flag with it. Rows are packed
+pending register keeps its flag with it.
+
+The row also takes a taken-run term. The taken run counts the blocks in a row whose predicted
+branch was taken (5 bits, saturating at 31; a block with a not-taken branch clears it, a
+block without a branch leaves it). Once the run before block n-1 reaches ``GhistWidth`` - 1
+(8 at vision-host, 5 at bringup-min), where the history term is all ones and tells one
+iteration of a loop from the next no longer, the run is XORed into the row's upper bits
+(``run_hash``: bits [8:4] at vision-host, [5:1] at bringup-min; bit 0 stays the late
+outcome's); below that the term is 0 and the row is the plain gshare row. So a loop of up
+to 31 trips predicts its exit, with the run, like the history, lagged by one block: the row of
+block n takes the registered run before block n-1, from flops beside the BTB read. Each FTQ
+entry keeps the run before its block (repair: a redirect from X restores X's run and applies
+the redirecting branch's outcome) and the run before the block before (training recomputes
+the row). Rows are packed
 into RAM words (four rows, 64 bits, at vision-host; two rows, 32 bits, at bringup-min): the
 lookup reads the word and selects its row from the registered low row bits, and a training
 update rewrites the whole word by read-modify-write (Training, below). A conditional hit is taken
@@ -436,8 +450,9 @@ front-end events, in two sets (``EV_FETCH_BUBBLE``, ``EV_ICACHE_MISS``, ``EV_MIS
 ``EV_BR_MISP_TARGET``), and run at vision-host with the 100-cycle memory, grouping on. The
 event numbers of a set are larger than a compressed load-immediate takes, so the variant's
 region sits 2 to 4 bytes from the main build's and its cycle count differs from it by up to
-1.3 %. Measured on this unit with the lagged history (the figures of the main runs: sort
-IPC 1.239, CRC 1.125, list walk 1.271, matrix multiply 2.750):
+1.3 %. Measured with ``make perf`` on this unit with the lagged history, before the
+taken-run term (the figures of the main runs: sort IPC 1.239, CRC 1.125, list walk 1.271,
+matrix multiply 2.750; geometric mean 1.486):
 
 .. list-table::
    :header-rows: 1
@@ -492,10 +507,21 @@ sort's data-dependent comparisons and the exit of the matrix multiply's 24-trip 
 which the 9-bit history cannot reach. The front end's share of the kernels is therefore the
 direction predictor's accuracy and the redirect refill, not fetch bubbles: the fall-through
 guess dropped on a taken P1 prediction and the branches a block loses beyond the BTB ways
-cost nothing measurable on these kernels at vision-host. A longer history fixes the loop
-exits but not the sort (Verification, below); the requirements defer a predictor of several
-history lengths to the next release. Instructions per FTQ entry are not reported: no event
-counts FTQ entries.
+cost nothing measurable on these kernels at vision-host. Instructions per FTQ entry are not
+reported: no event counts FTQ entries.
+
+The taken-run term (Structures and sizes) was built for the matrix multiply's loop exits.
+Measured with ``make run`` of each kernel as ``make perf`` runs it (vision-host, 100-cycle
+memory, grouping on), on a bench built from this RTL before two of its signals were given
+names (``p1_run_term``, ``rep_run_term``; the unit bench gave the same cycle counts before
+and after): sort 42,455 cycles, IPC 1.234 (1,878 mispredicts, 1,853 before); CRC 46,022,
+1.124 (537 mispredicts, 3 before: its data-dependent branch now breaks runs that the loop's
+rows see, at no cost in cycles); list walk 18,023, 1.223 (138 mispredicts, 52 before);
+matrix multiply 31,411, 3.218 (83 mispredicts, 620 before); geometric mean 1.529 against
+the requirements' 1.5 (1.486 before). In the front-end runs: fetch left a ready decode empty
+7,389 cycles in sort, 2,146 in CRC, 390 in the list walk and 298 in the matrix multiply.
+``make perf`` as a whole (its other targets, the second versions of the kernels, grouping off
+and the FTQ-full and decode-redirect counts) was not run with the taken-run term.
 
 Synonyms and the cache index
 ----------------------------
@@ -518,6 +544,12 @@ Not built yet
   taken target would put the BTB compare and target select in front of the ITLB request.
   On the kernels this costs at most 9 cycles each (Front-end share of the kernels).
 * No event counts FTQ entries, so instructions per FTQ entry are not measured.
+* The taken run counts the taken branches of any branch in a row, so a data-dependent branch
+  inside a loop breaks it and moves the loop's rows: CRC's mispredicts rose from 3 to 537 and
+  the list walk's from 52 to 138 with the term (the matrix multiply's fell from 620 to 83). A
+  run per branch (a loop predictor) is not built.
+* ``make perf`` as a whole has not been run with the taken-run term (Front-end share of the
+  kernels).
 * The training records still find a record whose entry commit frees by comparing FTQ
   pointers with the head after this cycle's commit (one compare per record), not from a
   count; the FTQ head itself moves by pointer.
@@ -569,9 +601,10 @@ construction: ``+leaf_calls`` (a caller making ``RasEntries`` + 4 leaf calls in 
 levels deep, with random-behaviour branches in the leaves: no return mispredicted after
 warm-up), ``+coroutine`` (``RasEntries`` rounds of call, coroutine swap back and forth and
 return inside a called function: no return or swap mispredicted), ``+long_loop`` (a 24-trip
-loop, predicted with many iterations in flight: at most one misprediction per exit, measured
-0.042), ``+conflict`` (loops in blocks that all map to one BTB set, twice as many branches as
-ways: the instruction stream stays correct while the set is replaced). The first two fail on
+loop, predicted with many iterations in flight: at most one misprediction per exit; with the
+taken-run term no misprediction in the second half in either configuration), ``+conflict``
+(loops in blocks that all map to one BTB set, twice as many branches as ways: the instruction
+stream stays correct while the set is replaced). The first two fail on
 the linked stack whose allocation pointer never moved back and on a stack without the swap.
 Throughput of the random program: 0.85 instructions per cycle
 (vision-host, 85 % decode readiness, 10 % slow I-cache answers) and 0.74 (bringup-min). The
@@ -583,7 +616,9 @@ The lagged history term was measured with ``make test-fetch`` against the tree b
 second half 0.333 against 0.334 at bringup-min (bound 0.34) and 0.094 against 0.089 at
 vision-host; the five-trip loop of ``+loop_only`` stays without a misprediction in both
 configurations, and the loop rows of the directed runs are the same as before in both
-(``+long_loop``: 0.111 at bringup-min, 0.083 at vision-host).
+(``+long_loop``: 0.111 at bringup-min, 0.083 at vision-host). With the taken-run term as
+well (as built): random program 0.173 at bringup-min and 0.045 at vision-host,
+``+long_loop`` 0.000 in both, ``+conflict`` 0.488 and 0.575.
 
 A longer global history hashed into the row (32 blocks at vision-host, 18 at bringup-min;
 history bit c x R + r to row bits r and (r + 2c) mod R) was built, measured and not kept.
@@ -593,5 +628,5 @@ run`` with the 100-cycle memory, grouping on) the matrix multiply's inner-loop e
 predictable (620 to 90 mispredicts, 36,278 to 31,714 cycles in the front-end run) but sort's
 data-dependent branches lost what the short history had learned (1,853 to 3,086
 mispredicts, IPC 1.239 to 0.979) and CRC went from 3 to 31 mispredicts (46,011 to 46,059
-cycles): the geometric mean fell. A single gshare table cannot serve both; a loop predictor
-or tables of several history lengths would.
+cycles): the geometric mean fell. The taken-run term (Structures and sizes) gives the loop
+exits without lengthening the history of branchy code.
