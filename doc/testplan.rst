@@ -1137,7 +1137,21 @@ JTAG: each DMI access is two 41-bit scans, and each pin write is held 5 ns of si
 Bus Access (the hart has just left reset, so no cache holds a line of it) and reads and writes
 everything else through the program buffer; OpenOCD does not translate addresses (the
 sessions run in M mode). Each check fails when it has not ended within ``DEBUGGER_TIMEOUT``
-(1200 s), five times its longest time measured on a loaded machine.
+(1200 s), more than ten times the GDB check's time on a loaded machine.
+
+Measured on an 8-core machine shared with other builds (load average 14 to 24), one run each:
+
+* ``gdb.bringup-min`` (``make debugger-check CONFIG=bringup-min DEBUGGER=gdb``): 194 s with
+  tck at 50 MHz and the image loaded through the program buffer (551,203 remote_bitbang
+  requests, 1.39 million core cycles), 105 s after (490,603 requests, 0.62 million cycles).
+  CI had measured 231 s against the former 240 s limit.
+* ``openocd.bringup-min``: 50 s before (the same session started by hand, OpenOCD at debug
+  level 3), 31 s after (``make openocd.bringup-min``).
+* A mutant on a unit bench, ``mutant.d06`` (``test-biu``): 57 s without the cache
+  (``make mutant.d06 OBJCACHE=``, the copy's build 51.6 s), 12 s with it once ``test-biu`` had
+  filled it (the build 7.8 s, 15 of 17 compilations from the cache).
+* A mutant on the top-level bench and the whole ``make test`` at 8 checks at a time were not
+  measured; see the known issues of the project for the ``.ci/run`` that was.
 
 Not run yet
 -----------

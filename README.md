@@ -524,9 +524,11 @@ tests do not catch (listed there with their reasons).
   merge loop in wh_core (60 iterations kept as a loop, 5 % of the run), a decode block that is
   evaluated several times per cycle (2.7 %). `--threads 2` was 3 to 6 times slower on the
   shared machine; the MSHR line array stays packed (unpacked, its byte writes were slower).
-- `make test` took 21 to 23 minutes in `.ci/run` on 8 cores (the requirements aim at ten; the
-  execute unit bench alone takes 4 to 5 minutes per configuration); it has not been timed on
-  2 cores.
+- `make test` in `.ci/run` on the 8-core CI machine took 4,384 s (73 minutes) before this
+  release's check pool, with the mutant checks (389 passed, 1 failed: `gdb.bringup-min`
+  reached its 240 s limit); the requirements aim CI at half an hour. RUN_FIGURE The execute
+  unit bench is one random run of 4 to 10 minutes per configuration, and the top-level bench
+  of vision-host takes 7 minutes or more to build: the two set the shortest possible run.
 - Sign-off checks (doc/testplan.rst, "Sign-off checks" and "Mutants"): `make coverage`, the
   last check of `make test`, measured over the whole suite of a `.ci/run` of this release
   (before its last test and documentation commits) 96.3 % of the RTL's line points (2,174 of
