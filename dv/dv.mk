@@ -102,7 +102,7 @@ TB_PKGS    := dv/model/wh_model_pkg.sv dv/env/wh_dv_pkg.sv
 TB_IFS     := dv/tb/wh_tb_axi_if.sv dv/tb/wh_tb_irq_if.sv dv/tb/wh_tb_trace_if.sv \
               dv/tb/wh_tb_jtag_if.sv
 TB_IFS     += dv/tb/wh_tb_etrace_if.sv dv/tb/wh_tb_perf_if.sv
-TB_SOURCES := dv/tb/tb.sv dv/tb/wh_elf_loader.c dv/tb/wh_jtag_rbb.c
+TB_SOURCES := dv/tb/wh_tb_axi_chk.sv dv/tb/tb.sv dv/tb/wh_elf_loader.c dv/tb/wh_jtag_rbb.c
 # Cover points of the specification's corner cases, bound into wh_core.
 TB_COV     := dv/coverage/wh_core_cov.sv dv/coverage/wh_core_cov_bind.sv
 # Every unit's bound checker runs in the top-level bench (assertions on).
@@ -112,6 +112,8 @@ TB_CHECKERS := $(sort $(wildcard dv/assertions/*/*_chk.sv)) \
 TB_PIPEVIEW := dv/pipeview/wh_pipeview_mon.sv dv/pipeview/wh_pipeview_bind.sv
 # Destination values of retiring instructions for the scoreboard (the trace has none).
 TB_RDMON    := dv/env/wh_rd_value_mon.sv dv/env/wh_rd_value_mon_bind.sv
+# The bench's top-down slot classifier, compared with the counters by the counter check.
+TB_RDMON    += dv/env/wh_topdown_mon.sv dv/env/wh_topdown_mon_bind.sv
 TB_FILES_rtl  = $(CONFIG_DEFINES_$(CONFIG)) -f $(FLIST_$(CONFIG)) $(TB_CHECKERS) $(TB_IFS) $(TB_PKGS) \
                 $(TB_COV) $(TB_PIPEVIEW) $(TB_RDMON) $(TB_SOURCES)
 AXI_LATENCY ?= 100
@@ -480,7 +482,9 @@ debugger-check: $(TB_BIN) $(BOOT_ELF) $(DV_PROGS)/openocd_target.elf
 # configuration, and the CRC kernel through the test helpers' window at vision-host. Each
 # run's top-down categories must add up to the dispatch width times the window's cycles
 # exactly (dv/scripts/perf_report.py --topdown); for the program, the slots per cycle its
-# driver derived (aux0) must be that width and the driver's verdict (aux1) must be 1.
+# driver derived (aux0) must be that width and the driver's verdict (aux1) must be 1. Each
+# run also compares the counters' five slot categories, cycle by cycle, with the bench's own
+# classifier (wh_topdown_mon, +topdown_classifier=1).
 # ------------------------------------------------------------------------------------------
 SW_TOPDOWN_ELF  := $(DV_PROGS)/sw_topdown.elf
 TOPDOWN_CHECKS   = $(addprefix topdown.,$(CONFIGS)) topdown-kernel.vision-host
@@ -506,7 +510,8 @@ topdown-run: $(TB_BIN) $(BOOT_ELF)
 # $(1) = configuration, $(2) = ELF, $(3) = output file, $(4) = extra shell check
 define dv_topdown_check
   @mkdir -p $(BUILD)/topdown; rc=0; \
-  $(MAKE) --no-print-directory -s topdown-run CONFIG=$(1) ELF=$(2) > $(3) || rc=$$?; \
+  $(MAKE) --no-print-directory -s topdown-run CONFIG=$(1) ELF=$(2) \
+    RUN_ARGS="+topdown_classifier=1" > $(3) || rc=$$?; \
   cat $(3); python3 dv/scripts/perf_report.py --topdown $(3) || rc=1; $(4) \
   [ $$rc -eq 0 ]
 endef

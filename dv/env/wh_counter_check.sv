@@ -4,17 +4,22 @@
 // program does with mcountinhibit, dcsr.stopcount or the mode filters). At the end of a run
 // the event totals must agree with the commit stream (doc/registers.rst, "Performance
 // events"):
-// - EV_EXCEPTION and EV_INTERRUPT equal the exceptions and interrupts taken (debug-mode
-//   entries are neither);
-// - EV_INSTRET and EV_TD_DISPATCHED are at least the retirements, EV_BR_RESOLVED at least the
-//   retired conditional branches, EV_LOAD and EV_STORE at least the retired loads and stores
-//   (LR, SC, AMO and cache-block operations excluded; an event that counts executions also
-//   counts wrong-path and replayed ones, so only the lower bound is exact);
+// - EV_INSTRET ("instructions retired") equals the retirements, EV_EXCEPTION and
+//   EV_INTERRUPT the exceptions and interrupts taken (debug-mode entries are neither);
+// - events whose definition counts speculative work are bounded below only:
+//   EV_TD_DISPATCHED (renamed into the ROB, flushed instructions included) by the
+//   retirements, EV_BR_RESOLVED (resolved, wrong-path branches included) by the retired
+//   conditional branches, EV_LOAD and EV_STORE (executed: wrong-path and replayed accesses
+//   included) by the retired loads and stores (LR, SC, AMO and cache-block operations
+//   excluded);
 // - EV_MOP_REF_CYCLE, EV_MOP_REF_LASTARR and EV_MOP_REF_SPLIT each at most EV_MOP_REFUSED,
 //   EV_STLF at most EV_LOAD, and EV_TD_DISP_RECOVERY = EV_TD_DISPATCHED + EV_TD_RECOVERY;
 // - the five top-down slot events add up to W x EV_CYCLES exactly between a sample
 //   TopDownBaseSample cycles after reset and the end (each cycle's slots are counted in the
-//   next cycle, so the edges of the run are left out).
+//   next cycle, so the edges of the run are left out), and, with +topdown_classifier=1 (the
+//   top-down checks), from that sample on each cycle's five increments equal, category by
+//   category, those of the bench's own classifier (wh_topdown_mon, written from "Top-down
+//   accounting"), on the vif's td_expect.
 // Alignment: at the falling edge of cycle C the trace port shows the retirements of cycle
 // C-1, the scoreboard has checked those of C-2 (the monitor samples the port at the rising
 // edge, before it changes), and the increments sampled are those of cycle C; a snapshot
@@ -40,6 +45,7 @@ class wh_counter_check;
   longint unsigned branches;
   longint unsigned loads;
   longint unsigned stores;
+  longint unsigned amos;  // LR, SC and AMO (the A extension)
   longint unsigned exceptions;
   longint unsigned interrupts;
   // Event totals, and the snapshot of counts and totals at the last sample.
@@ -52,10 +58,18 @@ class wh_counter_check;
   protected int unsigned samples;
   protected longint unsigned td_base;
   protected longint unsigned cycles_base;
+  // The bench classifier's totals per top-down category, and the cycles where it disagreed.
+  localparam int unsigned TdCategories = 5;
+  protected longint unsigned td_model[TdCategories];
+  protected longint unsigned td_core[TdCategories];
+  protected longint unsigned td_mismatches;
+  bit td_compare;  // +topdown_classifier=1
 
   function new(virtual wh_tb_perf_if vif, wh_scoreboard sb);
+    int unsigned v;
     this.vif = vif;
-    this.sb  = sb;
+    this.sb = sb;
+    td_compare = $value$plusargs("topdown_classifier=%d", v) && v != 0;
   endfunction
 
   protected function void fail(string msg);
@@ -82,6 +96,10 @@ class wh_counter_check;
     return i[6:0] == 7'b0100011;
   endfunction
 
+  static function bit is_amo(bit [31:0] i, bit rvc);
+    return !rvc && i[6:0] == 7'b0101111;
+  endfunction
+
   // A record the scoreboard has checked (a retirement or a trap).
   function void count(wh_retire_t r);
     if (r.trap) begin
@@ -94,6 +112,14 @@ class wh_counter_check;
     if (is_branch(r.instr, r.rvc)) branches++;
     if (is_load(r.instr, r.rvc)) loads++;
     if (is_store(r.instr, r.rvc)) stores++;
+    if (is_amo(r.instr, r.rvc)) amos++;
+  endfunction
+
+  // The share of the checked retirements that are loads, stores, LR, SC and AMOs, in percent
+  // (printed by the test as the run's mix; a random run may require a minimum).
+  function real memory_percent();
+    if (retired == 0) return 0.0;
+    return 100.0 * real'(loads + stores + amos) / real'(retired);
   endfunction
 
   protected function void sample ();
@@ -106,8 +132,43 @@ class wh_counter_check;
       td_base = top_down_slots(snap_total);
       cycles_base = snap_total[EventIndexWidth'(wh_pkg::EV_CYCLES)];
     end
+    if (td_compare && samples >= TopDownBaseSample) compare_top_down();
     samples++;
     foreach (total[e]) total[e] += longint'(vif.inc[e]);
+  endfunction
+
+  // This cycle's top-down increments against the bench classifier's counts of the same cycle.
+  protected function void compare_top_down();
+    bit differ = 1'b0;
+    for (int k = 0; k < TdCategories; k++) begin
+      longint unsigned core_inc = longint'(vif.inc[wh_pkg::EV_TD_DISPATCHED+k]);
+      longint unsigned model_inc = longint'(vif.td_expect[k]);
+      td_core[k] += core_inc;
+      td_model[k] += model_inc;
+      differ |= core_inc != model_inc;
+    end
+    if (!differ) return;
+    td_mismatches++;
+    if (td_mismatches == 1) begin
+      fail($sformatf(
+           "top-down slots at sample %0d: core %0d/%0d/%0d/%0d/%0d, %s",
+           samples,
+           vif.inc[wh_pkg::EV_TD_DISPATCHED],
+           vif.inc[wh_pkg::EV_TD_RECOVERY],
+           vif.inc[wh_pkg::EV_TD_FRONTEND],
+           vif.inc[wh_pkg::EV_TD_MEMORY],
+           vif.inc[wh_pkg::EV_TD_CORE],
+           $sformatf(
+               "bench classifier %0d/%0d/%0d/%0d/%0d (dispatched/recovery/front-end/%s",
+               vif.td_expect[0],
+               vif.td_expect[1],
+               vif.td_expect[2],
+               vif.td_expect[3],
+               vif.td_expect[4],
+               "memory/core)"
+           )
+           ));
+    end
   endfunction
 
   // The five top-down slot events of the totals `t`.
@@ -127,12 +188,16 @@ class wh_counter_check;
     branches = 0;
     loads = 0;
     stores = 0;
+    amos = 0;
     exceptions = 0;
     interrupts = 0;
     foreach (total[e]) total[e] = 0;
     foreach (total_prev[e]) total_prev[e] = 0;
     sampled = 1'b0;
     samples = 0;
+    foreach (td_model[k]) td_model[k] = 0;
+    foreach (td_core[k]) td_core[k] = 0;
+    td_mismatches = 0;
   endfunction
 
   protected function longint unsigned ev_total(wh_pkg::perf_event_e ev);
@@ -179,6 +244,15 @@ class wh_counter_check;
     return errors == 0;
   endfunction
 
+  // The classifier comparison's totals (with +topdown_classifier=1), printed at every end.
+  function void report_top_down();
+    if (!td_compare) return;
+    $display("TOPDOWN-CLASSIFIER core %0d/%0d/%0d/%0d/%0d bench %0d/%0d/%0d/%0d/%0d %s %0d",
+             td_core[0], td_core[1], td_core[2], td_core[3], td_core[4], td_model[0], td_model[1],
+             td_model[2], td_model[3], td_model[4],
+             "(dispatched/recovery/front-end/memory/core), cycles that differ:", td_mismatches);
+  endfunction
+
   // End of run: returns 0 after a mismatch.
   function bit check();
     longint unsigned td_sum;
@@ -189,7 +263,7 @@ class wh_counter_check;
     end
     equal(wh_pkg::EV_EXCEPTION, snap_count[4], "exceptions in the commit stream");
     equal(wh_pkg::EV_INTERRUPT, snap_count[5], "interrupts in the commit stream");
-    at_least(wh_pkg::EV_INSTRET, snap_count[0], "retirements");
+    equal(wh_pkg::EV_INSTRET, snap_count[0], "retirements in the commit stream");
     at_least(wh_pkg::EV_TD_DISPATCHED, snap_count[0], "retirements");
     at_least(wh_pkg::EV_BR_RESOLVED, snap_count[1], "retired conditional branches");
     at_least(wh_pkg::EV_LOAD, snap_count[2], "retired loads");

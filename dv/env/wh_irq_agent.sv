@@ -10,6 +10,11 @@
 // The agent keeps the last HistCycles cycles of what it drove (lines and time), for the
 // scoreboard's interrupt checks (wh_irq_checker): which lines were high at some cycle of a
 // window, which were high through all of it, and the time at its start.
+// It also monitors the lines where the core's CSR file sees them (after its synchronizer) and
+// keeps the cycle and levels of the last ReadHist CSR reads: a retired CSR instruction read
+// mip with the levels of the last read at or before its retirement (lines_read_by), which
+// is what the scoreboard gives the model, so a program that polls a line is checked read by
+// read, wherever the read falls relative to the line's change.
 class wh_irq_agent;
 
   localparam int unsigned HistCycles = 64;
@@ -23,6 +28,11 @@ class wh_irq_agent;
   longint unsigned hold_cycles = 200;
   protected bit [63:0] hist_lines[HistCycles];  // indexed by slot(cycle)
   protected bit [63:0] hist_time[HistCycles];
+  // CSR reads seen at the CSR file: cycle and levels (an mip image) of the last ReadHist.
+  localparam int unsigned ReadHist = 16;
+  protected longint unsigned read_cycle[ReadHist];
+  protected bit [63:0] read_lines[ReadHist];
+  protected longint unsigned reads;
 
   function new(virtual wh_tb_irq_if vif);
     this.vif = vif;
@@ -46,6 +56,26 @@ class wh_irq_agent;
     bit [63:0] v = '0;
     foreach (raise_at[i]) if (level(i)) v[i] = 1'b1;
     return v & wh_irq_device::LineMask;
+  endfunction
+
+  // The CSR file's synchronized lines as an mip image.
+  protected function bit [63:0] csr_file_lines();
+    bit [63:0] v = '0;
+    v[11] = vif.csr_lines[3] === 1'b1;
+    v[7]  = vif.csr_lines[2] === 1'b1;
+    v[3]  = vif.csr_lines[1] === 1'b1;
+    v[9]  = vif.csr_lines[0] === 1'b1;
+    return v;
+  endfunction
+
+  // Levels the last CSR read at or before cycle `c` saw; the levels driven now when no read
+  // of that age is known.
+  function bit [63:0] lines_read_by(longint unsigned c);
+    for (longint unsigned k = reads; k > 0 && reads - k < ReadHist; k--) begin
+      int unsigned i = int'((k - 1) % ReadHist);
+      if (read_cycle[i] <= c) return read_lines[i];
+    end
+    return lines();
   endfunction
 
   static function int unsigned slot(longint unsigned c);
@@ -92,6 +122,12 @@ class wh_irq_agent;
   function void tick();
     bit [63:0] v;
     cycle++;
+    // The CSR file's read of the cycle that just ended (sampled before the edge's updates).
+    if (vif.csr_read === 1'b1) begin
+      read_cycle[int'(reads%ReadHist)] = cycle;
+      read_lines[int'(reads%ReadHist)] = csr_file_lines();
+      reads++;
+    end
     dev.tick(cycle);
     v         = lines();
     m_ext_d   = v[11];

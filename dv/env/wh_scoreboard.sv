@@ -72,6 +72,8 @@ class wh_scoreboard;
   // (the bus-error interrupt 24) are interrupts.
   localparam bit [4:0] DebugTraceCauseLast = 5'd21;
   localparam bit [31:0] DretEncoding = 32'h7B20_0073;
+  // Cycles from an instruction's retirement to the monitor cycle that checks it (the trace).
+  localparam longint unsigned ReadLag = 2;
 
   static function bit debug_entry(wh_retire_t d);
     return d.interrupt && d.cause >= DebugTraceCauseBase && d.cause <= DebugTraceCauseLast;
@@ -176,9 +178,12 @@ class wh_scoreboard;
   protected function void check_retire(wh_retire_t d);
     wh_retire_t m;
     bit same;
-    // mip reads see the levels the agent drives now (stable around the programs' reads).
+    // A read of mip or sip sees the levels the core's CSR file had at the instruction's read:
+    // the last read at or before its retirement, ReadLag cycles before the monitor's cycle
+    // (the trace shows a retirement two cycles later; a younger CSR instruction reads at
+    // least two cycles after the older one retired).
     if (irq != null) begin
-      model.set_irq_lines(irq.lines());
+      model.set_irq_lines(irq.lines_read_by(irq.cycle > ReadLag ? irq.cycle - ReadLag : 0));
       model.set_time(irq.vif.mtime);
     end
     if (irq_chk != null) begin

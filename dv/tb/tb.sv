@@ -3,7 +3,9 @@
 // At the end it reads the core's counters by hierarchical name (dut.u_hpm.mcycle and
 // dut.u_hpm.minstret, register plus pending increment; with minstret and three event
 // increments for the E-Trace checker, the merged event vector for the counter check and the
-// destination values of the bound wh_rd_value_mon: the bench's only hierarchical references)
+// destination values of the bound wh_rd_value_mon, the slot counts of the bound
+// wh_topdown_mon and the CSR file's synchronized interrupt lines: the bench's only
+// hierarchical references)
 // and prints the one RESULT line. Plusargs:
 // those of wh_test, plus +config=<name> for the RESULT line. With
 // +reset_at=<cycle> both resets are asserted again once, in the middle of AXI traffic, and
@@ -65,6 +67,9 @@ module tb;
   // reset hold random values in a run from random initial state).
   assign trace.rst = rst || (jtag.ndmreset === 1'b1);
   assign jtag.rst = rst;
+  // The AXI fabric's reset: the system reset, or the core's ndmreset_o (which the integration
+  // guide wires to the resets of the rest of the SoC, the fabric included).
+  assign axi.rst = sys_rst || (jtag.ndmreset === 1'b1);
   // The E-Trace checker's counter values: minstret and three event increments, by
   // hierarchical name like the end-of-run counter reads.
   assign etrace.rst = trace.rst;
@@ -80,6 +85,15 @@ module tb;
   // The counter check's event increments, likewise.
   assign perf.rst = trace.rst;
   assign perf.inc = dut.u_hpm.i_wh_hpm_chk.events_now;
+  // The interrupt lines as the CSR file sees them (after its synchronizer) and its read strobe:
+  // the model gives a CSR read the levels the core's read had.
+  assign irq.csr_lines = dut.u_rob.i_csr.i_irq.lines;
+  assign irq.csr_read = dut.u_rob.i_csr.i_irq.rd_valid_i;
+  // The bench's own top-down slot classification (wh_topdown_mon, bound into the core).
+  assign perf.td_expect = dut.u_topdown_mon.slots_q;
+
+  // AXI4 handshake and stability rules at the core's master port.
+  wh_tb_axi_chk u_axi_chk (.axi(axi));
 
   wh_core dut (
       .clk_i                (clk),
@@ -118,9 +132,9 @@ module tb;
       .axi_aw_len_o         (axi.aw_len),
       .axi_aw_size_o        (axi.aw_size),
       .axi_aw_burst_o       (axi.aw_burst),
-      .axi_aw_lock_o        (),
-      .axi_aw_cache_o       (),
-      .axi_aw_prot_o        (),
+      .axi_aw_lock_o        (axi.aw_lock),
+      .axi_aw_cache_o       (axi.aw_cache),
+      .axi_aw_prot_o        (axi.aw_prot),
       .axi_w_valid_o        (axi.w_valid),
       .axi_w_ready_i        (axi.w_ready),
       .axi_w_data_o         (axi.w_data),
@@ -137,9 +151,9 @@ module tb;
       .axi_ar_len_o         (axi.ar_len),
       .axi_ar_size_o        (axi.ar_size),
       .axi_ar_burst_o       (axi.ar_burst),
-      .axi_ar_lock_o        (),
-      .axi_ar_cache_o       (),
-      .axi_ar_prot_o        (),
+      .axi_ar_lock_o        (axi.ar_lock),
+      .axi_ar_cache_o       (axi.ar_cache),
+      .axi_ar_prot_o        (axi.ar_prot),
       .axi_r_valid_i        (axi.r_valid),
       .axi_r_ready_o        (axi.r_ready),
       .axi_r_id_i           (axi.r_id),

@@ -1,7 +1,10 @@
 // Bench side of the core's AXI4 master port (sys_clk_i domain), driven by the AXI slave agent.
+// rst is the AXI fabric's reset (the system reset or the core's ndmreset_o), for the protocol
+// checker.
 interface wh_tb_axi_if (
     input logic clk
 );
+  logic         rst;
   logic         aw_valid;
   logic         aw_ready;
   logic [  2:0] aw_id;
@@ -9,6 +12,9 @@ interface wh_tb_axi_if (
   logic [  7:0] aw_len;
   logic [  2:0] aw_size;
   logic [  1:0] aw_burst;
+  logic         aw_lock;
+  logic [  3:0] aw_cache;
+  logic [  2:0] aw_prot;
   logic         w_valid;
   logic         w_ready;
   logic [127:0] w_data;
@@ -25,6 +31,9 @@ interface wh_tb_axi_if (
   logic [  7:0] ar_len;
   logic [  2:0] ar_size;
   logic [  1:0] ar_burst;
+  logic         ar_lock;
+  logic [  3:0] ar_cache;
+  logic [  2:0] ar_prot;
   logic         r_valid;
   logic         r_ready;
   logic [  2:0] r_id;

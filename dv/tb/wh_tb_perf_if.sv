@@ -4,6 +4,9 @@
 interface wh_tb_perf_if (
     input logic clk
 );
-  logic              rst;  // the bench's core reset: the increments mean nothing then
-  wh_pkg::perf_inc_t inc;
+  logic                         rst;  // the bench's core reset: the increments mean nothing then
+  wh_pkg::perf_inc_t            inc;
+  // The bench classifier's top-down slot counts of the cycle whose classification inc holds
+  // (events EV_TD_DISPATCHED to EV_TD_CORE, in that order).
+  logic              [4:0][2:0] td_expect;
 endinterface
