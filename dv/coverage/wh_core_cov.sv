@@ -1,9 +1,9 @@
 // Cover points of the corner cases of the specification, bound into wh_core
 // (wh_core_cov_bind.sv). It watches rename's dispatch to the issue queue (which pairs formed,
 // by head and tail PC; which entries wait on a load), the issue of pairs, the merged
-// performance events, the page walkers' D-cache port and the commit trace. Each point is a
-// one-cycle event: a `cover property` (read with verilator_coverage) and a count printed as
-// `COVER <name> <count>` at the end of the run; the counts are also kept in
+// performance events, the branch kill, the page walkers' D-cache port and the commit trace.
+// Each point is a one-cycle event: a `cover property` (read with verilator_coverage) and a
+// count printed as `COVER <name> <count>` at the end of the run; the counts are also kept in
 // wh_dv_pkg::core_cover, where the test checks the points a corner program requires. What
 // each point can and cannot observe is in the test plan. No latency; no handshakes (inputs
 // only).
@@ -23,6 +23,9 @@ module wh_core_cov
     input logic         [            1:0]       issue_is_pair_i,
     // Performance events, merged
     input perf_inc_t                            perf_inc_i,
+    // Branch kill from the branch unit
+    input logic                                 br_kill_i,
+    input rob_id_t                              br_rob_id_i,
     // Page walkers' D-cache load port
     input logic                                 ptw_req_i,
     input logic                                 ptw_resp_valid_i,
@@ -88,6 +91,7 @@ module wh_core_cov
     CovCsrInFlight,
     CovIrqAtCsr,
     CovCsrAfterMispredict,
+    CovJalKill,
     CovCount
   } cov_e;
 
@@ -108,6 +112,8 @@ module wh_core_cov
   // PCs of CSR accesses dispatched; a mispredict seen and no dispatch since.
   bit csr_pc[bit [63:0]];
   bit after_mispredict;
+  // ROB entries whose latest dispatch was a JAL (a branch kill names the entry that killed).
+  bit jal_rob[int];
 
   function automatic bit walk_busy();
     return last_walk_cycle != 0 && cycle - last_walk_cycle <= WalkHoldCycles;
@@ -126,6 +132,8 @@ module wh_core_cov
       if (dispatch_valid_i[i] && dispatch_ready_i) begin
         iq_dispatch_t e = dispatch_entry_i[i];
         any = 1'b1;
+        jal_rob[int'(e.head.rob_id)] = e.head.op == OP_JAL;
+        if (e.is_pair) jal_rob[int'(e.tail.rob_id)] = e.tail.op == OP_JAL;
         if (!e.is_pair && e.head.fu == FU_CSR) begin
           csr_pc[e.head.pc] = 1'b1;
           if (i > 0) h[CovCsrInFlight] = 1'b1;
@@ -214,6 +222,10 @@ module wh_core_cov
       if (ptw_req_i || ptw_resp_valid_i) last_walk_cycle = cycle;
       watch_dispatch(h);
       if (perf_inc_i[EV_BR_MISPREDICT] != 0) after_mispredict = 1'b1;
+      // A JAL corrected in execute: its kill (a JAL decode redirected never kills).
+      if (br_kill_i && jal_rob.exists(int'(br_rob_id_i)) && jal_rob[int'(br_rob_id_i)]) begin
+        h[CovJalKill] = 1'b1;
+      end
       for (int p = 0; p < 2; p++) begin
         if (issue_valid_i[p] && issue_is_pair_i[p] && ((issue_uop_i[p].rs1_valid && load_tag_live(
                 issue_uop_i[p].rs1_preg
@@ -283,6 +295,7 @@ module wh_core_cov
   cover property (@(posedge clk_i) hit[CovCsrInFlight]);
   cover property (@(posedge clk_i) hit[CovIrqAtCsr]);
   cover property (@(posedge clk_i) hit[CovCsrAfterMispredict]);
+  cover property (@(posedge clk_i) hit[CovJalKill]);
 
   final begin
     cov_e e;

@@ -10,6 +10,8 @@ bind wh_core wh_core_cov u_core_cov (
     .issue_uop_i       (issue.uop),
     .issue_is_pair_i   (issue.is_pair),
     .perf_inc_i        (u_hpm.i_wh_hpm_chk.events_now),
+    .br_kill_i         (flush.br_kill),
+    .br_rob_id_i       (flush.br_rob_id),
     .ptw_req_i         (dc_ptw.req_valid),
     .ptw_resp_valid_i  (dc_ptw.resp_valid),
     .trace_valid_i     (trace_valid_o),
