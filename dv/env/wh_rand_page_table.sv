@@ -79,6 +79,17 @@ class wh_rand_page_table;
     return 1'b1;
   endfunction
 
+  // Physical address of the leaf entry that maps va at `level` (0 when none does).
+  function bit [63:0] leaf_slot(bit [63:0] va, int unsigned level);
+    bit [63:0] table_pa = root;
+    for (int lvl = Levels - 1; lvl > int'(level); lvl--) begin
+      bit [63:0] e = mem.read(table_pa + 64'({va[12+9*lvl+:9], 3'b000}), 8);
+      if (!e[0] || (e[3:1] != 0)) return '0;
+      table_pa = {8'h0, e[53:10], 12'h0};
+    end
+    return table_pa + 64'({va[12+9*level+:9], 3'b000});
+  endfunction
+
   function bit [63:0] satp(bit [15:0] asid);
     return {SatpModeSv39, asid, root[55:12]};
   endfunction

@@ -4,7 +4,14 @@
 // * an address computed just before its load or store;
 // * counted loops of dependent single-cycle ALU operations (loop counter x24), run 8 to 39
 //   times, so that MOP pointers train and pairs form;
+// * counted loops of loads, stores and AMOs at the data base (with a few ALU operations), run
+//   4 to 15 times, where the data base is one the segment's mode may access (a loop at a
+//   faulting base would retire mostly handler instructions), so that a quarter or more of
+//   the retirements are loads, stores and AMOs;
 // * LR/SC pairs on the data base, sometimes with an ALU operation between them;
+// * in S-mode, page tables changed at run time: a leaf entry of a data window rewritten
+//   (another pool page, other permissions, U, A or D), through the page-table pool's
+//   mapping, then SFENCE.VMA (all addresses, or the window's) and a load through the window;
 // * in S-mode, code written at run time: a random ALU instruction stored through a writable
 //   alias of the code (`alias_delta` bytes above it) or at its own address, FENCE.I, then the
 //   patched word, which held another instruction when the program was loaded;
@@ -22,12 +29,20 @@ class wh_rand_priv_body extends wh_rand_program;
 
   bit s_mode;
   bit sstc;  // menvcfg.STCE: S-mode may write stimecmp
+  bit data_accessible;  // the segment's data base is one its mode may load and store at
   bit [63:0] alias_delta;  // S-mode code: a writable alias at pc + va_delta + alias_delta
   // Per segment: draws of the stream.
   int unsigned draws = 400;
   // Counts of what was emitted (for the report).
   int unsigned loops;
+  int unsigned mem_loops;
   int unsigned patches;
+  int unsigned pte_updates;
+  // Data windows whose leaf entries S-mode rewrites: the window's VA, the VA (in S-mode) of
+  // its leaf entry, and the entries it may write (full PTE values).
+  bit [63:0] pte_window_va[$];
+  bit [63:0] pte_slot_va[$];
+  bit [63:0] pte_values[$];
 
   function new(wh_sparse_mem mem);
     super.new(mem);
@@ -51,6 +66,63 @@ class wh_rand_priv_body extends wh_rand_program;
     emit(i_type(12'hFFF, RegLoop, 3'b000, RegLoop, 7'b0010011));  // addi x24, x24, -1
     emit(b_type(13'(top - pc), 5'd0, RegLoop, 3'b001));  // bnez x24, top
     loops++;
+  endfunction
+
+  // A counted loop of memory accesses at the data base: loads of every size, stores, AMOs
+  // and a few ALU operations on the loaded values.
+  protected function void emit_mem_loop();
+    int unsigned body = 3 + roll(6);
+    int unsigned iters = 4 + roll(12);
+    bit [4:0] amo_funct5[4] = '{5'b00001, 5'b00000, 5'b01000, 5'b11100};
+    bit [63:0] top;
+    emit(i_type(12'(iters), 5'd0, 3'b000, RegLoop, 7'b0010011));  // li x24, iters
+    top = pc;
+    for (int unsigned i = 0; i < body; i++) begin
+      bit [4:0] rd = pick_rd();
+      bit [2:0] size = 3'(roll(4));
+      bit [11:0] off = 12'((roll(32)) * 8);
+      int unsigned kind = roll(10);
+      if (kind < 5) begin  // load, signed or unsigned
+        bit [2:0] f3 = (size != 3'd3 && roll(2) == 0) ? (size | 3'b100) : size;
+        emit(i_type(off, RegData, f3, rd, 7'b0000011));
+        last_rd = rd;
+      end else if (kind < 8) begin
+        emit(s_type(off, pick_src(), RegData, size));
+      end else if (kind < 9) begin  // AMO at the data base (aligned)
+        emit({
+             amo_funct5[roll(4)],
+             2'b00,
+             pick_src(),
+             RegData,
+             (roll(2) != 0) ? 3'b011 : 3'b010,
+             rd,
+             7'b0101111
+             });
+        last_rd = rd;
+      end else begin
+        emit(r_type(7'b0, 5'(roll(n_regs + 1)), last_rd, 3'b000, rd, 7'b0110011));  // add
+        last_rd = rd;
+      end
+    end
+    emit(i_type(12'hFFF, RegLoop, 3'b000, RegLoop, 7'b0010011));  // addi x24, x24, -1
+    emit(b_type(13'(top - pc), 5'd0, RegLoop, 3'b001));  // bnez x24, top
+    mem_loops++;
+  endfunction
+
+  // S-mode: a data window's leaf entry rewritten, SFENCE.VMA, a load through the window.
+  protected function void emit_pte_update();
+    int unsigned w = roll(pte_window_va.size());
+    bit [63:0] value = pte_values[roll(pte_values.size())];
+    bit [4:0] rd = pick_rd();
+    emit_li(RegTmp, 32'(value));
+    emit_li(RegLoop, 32'(pte_slot_va[w]));
+    emit(s_type(12'd0, RegTmp, RegLoop, 3'b011));  // sd x25, 0(x24)
+    emit_li(RegTmp, 32'(pte_window_va[w]));
+    if (roll(2) == 0) emit({7'b0001001, 5'd0, 5'd0, 3'b000, 5'd0, 7'b1110011});  // all
+    else emit({7'b0001001, 5'd0, RegTmp, 3'b000, 5'd0, 7'b1110011});  // the window's page
+    emit(i_type(12'((roll(32)) * 8), RegTmp, 3'(roll(4)), rd, 7'b0000011));
+    last_rd = rd;
+    pte_updates++;
   endfunction
 
   protected function void emit_lr_sc();
@@ -143,15 +215,23 @@ class wh_rand_priv_body extends wh_rand_program;
   function void emit_segment(bit [63:0] data_va);
     emit_li(RegData, 32'(data_va));
     for (int unsigned i = 0; i < draws; i++) begin
-      int unsigned pick = roll(25);
+      int unsigned pick = roll(33);
       unique case (pick)
-        0, 1, 2, 3, 4, 5, 6, 7: emit_alu();
-        8, 9, 10, 11: emit_mem();
+        0, 1, 2, 3, 4, 5: emit_alu();
+        6, 7, 8, 9, 10, 11: emit_mem();
         12, 13, 14: emit_control();
         15, 16: emit_rvc();
-        17, 18: emit_loop();
-        19: emit_lr_sc();
-        20: emit_addr_pair();
+        17: emit_loop();
+        18, 19, 20, 21, 22, 23, 24: begin
+          if (data_accessible) emit_mem_loop();
+          else emit_mem();
+        end
+        25: emit_lr_sc();
+        26, 27: emit_addr_pair();
+        28: begin
+          if (s_mode && pte_window_va.size() != 0) emit_pte_update();
+          else emit_mem();
+        end
         default: emit_priv_system();
       endcase
     end

@@ -2,13 +2,19 @@
 // segments, written straight into a memory from a fixed seed (wh_rand_program::roll and
 // rnd32, one call per field).
 // Layout (physical; virtual where translated):
-//   0x8000_0000  M-mode setup: mtvec, one PMP entry over all memory, medeleg and mideleg (a
-//                random nonempty choice each), mie (the six standard interrupts), stvec,
-//                counter enables, menvcfg (STCE and ADUE drawn per seed), a counter of pairs
-//                formed that does not count in M (mhpmevent3 with MINH), satp with a random
-//                ASID, random x1..x23; then an ECALL, whose handler enters the first segment.
-//   0x8000_4000  M-mode trap handler; 0x8000_6000 exit: a store to tohost of 1 (pass), or of
-//                fail code 2 when no pair formed in S or U (with grouping on).
+//   0x8000_0000  M-mode setup: mtvec (direct or vectored, drawn per seed), PMP (below),
+//                medeleg and mideleg (a random nonempty choice each), mie (the six standard
+//                interrupts), stvec (direct or vectored), counter enables, menvcfg (STCE and
+//                ADUE drawn per seed), a counter of pairs formed that does not count in M
+//                (mhpmevent3 with MINH), satp with a random ASID, loads, stores and an AMO
+//                with mstatus.MPRV set (MPP = S, then U: translated and checked as S and U),
+//                random x1..x23; then an ECALL, whose handler enters the first segment.
+//   0x8000_4000  M-mode trap handler (after a table of 32 jumps to it when vectored);
+//                0x8000_6000 exit: MPRV accesses again, then a store to tohost of 1 (pass),
+//                or of fail code 2 when no pair formed in S or U (with grouping on).
+// PMP: four entries, in priority order: pool page 3 read-only (NAPOT), pool page 2 with a
+// per-seed choice of no access, RW or RX (TOR over entries 1 and 2), then all memory RWX
+// (NAPOT). The M-mode accesses are not restricted (no L bit).
 //   0x8001_0000  tohost.  0x8008_0000 page tables (wh_rand_page_table).
 //   0x8010_0000  segment table and the scheduler's acknowledge doubleword; VA 0x0010_0000.
 //   0x8020_0000  S code 2 MiB page (VA 0x0020_0000, RWX, not U): S-mode handler, S segments;
@@ -19,9 +25,13 @@
 //                other not) and through eight 4 KiB windows at VA
 //                0x1000_0000 + n * 4 KiB on random pool pages (aliases) with random
 //                permissions (R, RW, RWX, X only, W only: reserved), U, and A or D clear.
-// Segments (wh_rand_priv_body) end with an ECALL; the table lists `entries` visits in random
-// order, each with its mode (now and then the other one, whose fetch faults), the status bits
-// SIE, SUM and MXR, and software interrupts to raise (SSIP; STIP without Sstc). Handlers:
+// Segments (wh_rand_priv_body) take their data base in an accessible mapping seven times in
+// eight (the 1 GiB page whose U bit fits the segment's mode, on pool pages 0 and 1), else in
+// any window; S segments rewrite the windows' leaf entries at run time (through the page
+// tables' address in the 1 GiB page S may access). Segments end with an ECALL; the table
+// lists `entries` visits in random order, each with its mode (now and then the other one,
+// whose fetch faults), the status bits SIE, SUM and MXR, and software interrupts to raise
+// (SSIP; STIP without Sstc). Handlers:
 // wh_rand_trap_gen. Interrupts come from the interrupt scheduler (wh_irq_scheduler) on the
 // acknowledge doubleword, from the table's software bits, from the stream (sip, stimecmp).
 class wh_rand_priv_program;
@@ -53,6 +63,20 @@ class wh_rand_priv_program;
   localparam int unsigned Windows = 8;
   localparam int unsigned MaxEntries = 119;
   localparam bit [63:0] SegmentAlign = 64'h1000;
+  // Vectored trap vectors: 32 jumps to the handler, which follows them.
+  localparam int unsigned VectorEntries = 32;
+  localparam bit [63:0] VectorBytes = 64'h80;
+  // mstatus fields of the MPRV accesses.
+  localparam int unsigned MstatusMpp = 11;
+  localparam int unsigned MstatusMprv = 17;
+  // PMP: pool page 3 read-only, pool page 2 with a choice per seed.
+  localparam int unsigned PmpReadOnlyPage = 3;
+  localparam int unsigned PmpChoicePage = 2;
+  localparam bit [7:0] PmpR = 8'h01;
+  localparam bit [7:0] PmpW = 8'h02;
+  localparam bit [7:0] PmpX = 8'h04;
+  localparam bit [7:0] PmpTor = 8'h08;
+  localparam bit [7:0] PmpNapot = 8'h18;
   localparam bit [11:0] EvMopPaired = 12'd9;
   localparam int unsigned FailNoPairs = 2;
   // Registers of the setup: x30 and x29 (the M handler's).
@@ -78,6 +102,9 @@ class wh_rand_priv_program;
   bit sstc;
   bit adue;
   bit giga_user;
+  bit m_vectored;
+  bit s_vectored;
+  bit [7:0] pmp_choice;  // permissions of pool page PmpChoicePage
   bit [63:0] medeleg;
   bit [63:0] mideleg;
   bit [15:0] asid;
@@ -121,6 +148,15 @@ class wh_rand_priv_program;
     sstc = (wh_rand_program::roll(2)) != 0;
     adue = (wh_rand_program::roll(2)) != 0;
     giga_user = (wh_rand_program::roll(2)) != 0;
+    m_vectored = (wh_rand_program::roll(2)) != 0;
+    s_vectored = (wh_rand_program::roll(2)) != 0;
+    unique case (wh_rand_program::roll(
+        3
+    ))
+      0: pmp_choice = 8'h0;
+      1: pmp_choice = PmpR | PmpW;
+      default: pmp_choice = PmpR | PmpX;
+    endcase
     asid = 16'(wh_rand_program::rnd32());
     medeleg = '0;
     foreach (mdel[i]) if (wh_rand_program::roll(2) == 0) medeleg[mdel[i]] = 1'b1;
@@ -167,23 +203,108 @@ class wh_rand_priv_program;
       if (wh_rand_program::roll(6) == 0) f &= ~wh_rand_page_table::PteA;
       void'(pt.map(WindowVa + 64'(w) * 4096, DataPool + 64'(page) * 4096, 0, f));
       data_vas.push_back(WindowVa + 64'(w) * 4096);
+      body.pte_window_va.push_back(WindowVa + 64'(w) * 4096);
+      body.pte_slot_va.push_back(s_view(pt.leaf_slot(WindowVa + 64'(w) * 4096, 0)));
+    end
+    // Entries S-mode may write into a window's leaf: any pool page, the permissions above,
+    // U, and A or D clear now and then.
+    for (int unsigned k = 0; k < 16; k++) begin
+      bit [7:0] f = choices[wh_rand_program::roll(7)] | wh_rand_page_table::PteV;
+      int unsigned page = wh_rand_program::roll(DataPages);
+      if (wh_rand_program::roll(2) == 0) f |= u;
+      if (wh_rand_program::roll(4) == 0) f &= ~wh_rand_page_table::PteD;
+      if (wh_rand_program::roll(6) == 0) f &= ~wh_rand_page_table::PteA;
+      body.pte_values.push_back(wh_rand_page_table::pte(DataPool + 64'(page) * 4096, f));
     end
     for (int unsigned i = 0; i < DataPages * 4096; i += 8)
     mem.write(DataPool + i, 8, {wh_rand_program::rnd32(), wh_rand_program::rnd32()});
+  endfunction
+
+  // The address in S-mode of physical address pa (in the 1 GiB page without U).
+  protected function bit [63:0] s_view(bit [63:0] pa);
+    return (giga_user ? GigaHighVa : GigaVa) + (pa - GigaPa);
+  endfunction
+
+  // The data base of a segment: seven times in eight on pool pages 0 and 1 through the 1 GiB
+  // page whose U bit fits the mode, else any data address.
+  protected function bit [63:0] pick_data_va(bit s_mode, output bit accessible);
+    bit user_page_is_low = giga_user;  // GigaVa carries U when giga_user is set
+    bit [63:0] giga = (s_mode ^ user_page_is_low) ? GigaVa : GigaHighVa;
+    accessible = wh_rand_program::roll(8) != 0;
+    if (!accessible) return data_vas[wh_rand_program::roll(data_vas.size())];
+    return giga + (DataPool - GigaPa) + 64'(wh_rand_program::roll(
+        2
+    )) * 4096 + 64'(wh_rand_program::roll(
+        4
+    )) * 256;
+  endfunction
+
+  // A table of VectorEntries jumps at pc to the handler that follows it.
+  protected function void emit_vectors();
+    bit [63:0] handler = e.pc + VectorBytes;
+    for (int unsigned i = 0; i < VectorEntries; i++) begin
+      bit [20:0] off = 21'(handler - e.pc);
+      e.emit({off[20], off[10:1], off[11], off[19:12], 5'd0, 7'b1101111});  // j handler
+    end
+  endfunction
+
+  // Loads, stores and an AMO with mstatus.MPRV set and MPP = S, then U, at data bases of
+  // that mode (a fault goes to the M handler, which skips the access). Uses x1..x5.
+  protected function void emit_mprv_accesses();
+    for (int m = 0; m < 2; m++) begin
+      bit s_mode = m == 0;
+      bit user_page_is_low = giga_user;
+      bit [63:0] base = ((s_mode ^ user_page_is_low) ? GigaVa : GigaHighVa) +
+          (DataPool - GigaPa) + 64'(wh_rand_program::roll(
+          2
+      )) * 4096;
+      e.emit_li(T0, 32'h3);
+      slli(T0, MstatusMpp);
+      e.emit(wh_rand_program::csr_op(12'h300, T0, 3'b011, 5'd0));  // csrc mstatus, MPP
+      e.emit_li(T0, (32'(s_mode) << MstatusMpp) | (32'h1 << MstatusMprv));
+      e.emit(wh_rand_program::csr_op(12'h300, T0, 3'b010, 5'd0));  // csrs mstatus, MPP, MPRV
+      e.emit_li(T1, 32'(base));
+      for (int k = 0; k < 6; k++) begin
+        bit [11:0] off = 12'((wh_rand_program::roll(32)) * 8);
+        bit [ 4:0] r = 5'(1 + k % 5);
+        unique case (wh_rand_program::roll(
+            3
+        ))
+          0: e.emit(wh_rand_program::i_type(off, T1, 3'(wh_rand_program::roll(4)), r, 7'b0000011));
+          1: e.emit(wh_rand_program::s_type(off, r, T1, 3'(wh_rand_program::roll(4))));
+          default: e.emit({5'b00000, 2'b00, r, T1, 3'b011, r, 7'b0101111});  // amoadd.d
+        endcase
+      end
+      e.emit_li(T0, 32'h1);
+      slli(T0, MstatusMprv);
+      e.emit(wh_rand_program::csr_op(12'h300, T0, 3'b011, 5'd0));  // csrc mstatus, MPRV
+    end
+  endfunction
+
+  // The four PMP entries (see the header).
+  protected function void emit_pmp();
+    bit [63:0] ro = DataPool + 64'(PmpReadOnlyPage) * 4096;
+    bit [63:0] lo = DataPool + 64'(PmpChoicePage) * 4096;
+    bit [31:0] cfg = {PmpNapot | PmpR | PmpW | PmpX, PmpTor | pmp_choice, 8'h0, PmpNapot | PmpR};
+    li_csr(12'h3B0, 32'((ro >> 2) | 64'h1FF));  // pmpaddr0: NAPOT 4 KiB
+    li_csr(12'h3B1, 32'(lo >> 2));  // pmpaddr1: TOR base
+    li_csr(12'h3B2, 32'((lo + 4096) >> 2));  // pmpaddr2: TOR top
+    li_csr(12'h3B3, 32'hFFFF_FFFF);  // pmpaddr3: all ones (NAPOT, all memory)
+    li_csr(12'h3A0, cfg);
   endfunction
 
   protected function void emit_setup();
     e.pc = CodeBase;
     e.va_delta = '0;
     e.emit_la(T0, MHandlerAddr);
+    e.emit(wh_rand_program::i_type(12'(m_vectored), T0, 3'b110, T0, 7'b0010011));  // ori MODE
     csrw(12'h305, T0);  // mtvec
-    li_csr(12'h3B0, 32'hFFFF_FFFF);  // pmpaddr0: all ones (NAPOT, all memory)
-    li_csr(12'h3A0, 32'h1F);  // pmpcfg0: NAPOT, RWX
+    emit_pmp();
     li_csr(12'h14D, 32'hFFFF_FFFF);  // stimecmp: all ones before STCE
     li_csr(12'h302, 32'(medeleg));
     li_csr(12'h303, 32'(mideleg));
     li_csr(12'h304, 32'hAAA);  // mie
-    li_csr(12'h105, 32'(SCodeVa));  // stvec: the S handler at the start of the S code
+    li_csr(12'h105, 32'(SCodeVa) | 32'(s_vectored));  // stvec: the start of the S code
     li_csr(12'h306, 32'hF);  // mcounteren: CY, TM, IR, HPM3
     li_csr(12'h106, 32'(wh_rand_program::roll(8)));  // scounteren
     e.emit_li(T0, {29'h0, sstc, 2'b00});
@@ -205,6 +326,7 @@ class wh_rand_priv_program;
     e.emit(wh_rand_program::r_type(7'b0, T1, T0, 3'b110, T0, 7'b0110011));
     csrw(12'h180, T0);  // satp
     e.emit(32'h1200_0073);  // sfence.vma
+    emit_mprv_accesses();
     for (int r = 1; r < 24; r++) e.emit_li(5'(r), wh_rand_program::rnd32());
     e.emit(32'h0000_0073);  // ecall: the handler enters the first segment
   endfunction
@@ -212,6 +334,7 @@ class wh_rand_priv_program;
   protected function void emit_exit();
     e.pc = ExitAddr;
     e.va_delta = '0;
+    emit_mprv_accesses();
     if (require_pairs) begin
       e.emit(wh_rand_program::csr_op(12'hB03, 5'd0, 3'b010, T1));  // csrr mhpmcounter3
       e.emit(wh_rand_program::r_type(7'b0, T1, 5'd0, 3'b011, T1, 7'b0110011));  // sltu
@@ -229,6 +352,7 @@ class wh_rand_priv_program;
     bit [63:0] u_next = UCodePa;
     // The S handler first, at the start of the S code page (stvec).
     e.pc = SCodePa;
+    if (s_vectored) emit_vectors();
     traps.emit_s(TableVa, TableVa + AckOffset, entries, SCodeVa - SCodePa);
     s_next = (e.pc + SegmentAlign) & ~(SegmentAlign - 1);
     body.sstc = sstc;
@@ -237,7 +361,7 @@ class wh_rand_priv_program;
     for (int unsigned i = 0; i < n_segments; i++) begin
       segment_t s;
       s.s_mode = (i % 2) == 0;
-      s.data_va = data_vas[wh_rand_program::roll(data_vas.size())];
+      s.data_va = pick_data_va(s.s_mode, body.data_accessible);
       body.s_mode = s.s_mode;
       body.pc = s.s_mode ? s_next : u_next;
       body.va_delta = s.s_mode ? (SCodeVa - SCodePa) : (UCodeVa - UCodePa);
@@ -272,7 +396,7 @@ class wh_rand_priv_program;
 
   function string describe();
     return $sformatf(
-        "segments %0d entries %0d sstc %0d adue %0d medeleg 0x%h mideleg 0x%h loops %0d patches %0d",
+        "segments %0d entries %0d sstc %0d adue %0d medeleg 0x%h mideleg 0x%h loops %0d %s",
         n_segments,
         entries,
         sstc,
@@ -280,7 +404,15 @@ class wh_rand_priv_program;
         medeleg[15:0],
         mideleg[15:0],
         body.loops,
-        body.patches
+        $sformatf(
+            "memory loops %0d patches %0d pte updates %0d vectored m %0d s %0d pmp page2 0x%h",
+            body.mem_loops,
+            body.patches,
+            body.pte_updates,
+            m_vectored,
+            s_vectored,
+            pmp_choice
+        )
     );
   endfunction
 
@@ -294,6 +426,7 @@ class wh_rand_priv_program;
     emit_segments();
     write_table();
     e.pc = MHandlerAddr;
+    if (m_vectored) emit_vectors();
     traps.emit_m(TablePa, ack_addr(), entries, ExitAddr);
     emit_setup();
     emit_exit();

@@ -327,12 +327,12 @@ class wh_rand_program;
         foreach (words[w]) emit(words[w]);
         continue;
       end
-      pick = roll(18);
+      pick = roll(24);
       unique case (pick)
-        0, 1, 2, 3, 4, 5, 6, 7: emit_alu();
-        8, 9, 10, 11: emit_mem();
-        12, 13, 14: emit_control();
-        15, 16: emit_rvc();
+        0, 1, 2, 3, 4: emit_alu();
+        5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16: emit_mem();
+        17, 18, 19: emit_control();
+        20, 21: emit_rvc();
         default: emit_system();
       endcase
     end

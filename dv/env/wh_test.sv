@@ -62,6 +62,9 @@ class wh_test;
   bit pass;
   wh_rand_priv_program priv_gen;  // the random privileged program, when one runs
   int random_seed;
+  bit random_seed_set;  // the program is a generated stream
+  // Share of a random stream's retirements that are loads, stores and AMOs, at least.
+  localparam int unsigned MinRandomMemoryPercent = 25;
 
   function new(virtual wh_tb_axi_if axi_vif, virtual wh_tb_irq_if irq_vif,
                virtual wh_tb_trace_if trace_vif, virtual wh_tb_jtag_if jtag_vif);
@@ -105,6 +108,7 @@ class wh_test;
       // The stream's seed, spread over the generator's seed space.
       void'($urandom(seed * 32'h9E37_79B9 + 32'h7F4A_7C15));
       random_seed = seed;
+      random_seed_set = 1'b1;
       priv_gen = new(axi_mem);
       priv_gen.require_pairs = grouping != "off";
       if ($value$plusargs("random_len=%d", len)) priv_gen.entries = len;
@@ -119,6 +123,7 @@ class wh_test;
       wh_rand_program gen = new(axi_mem);
       bit [63:0] entry;
       void'($urandom(seed));
+      random_seed_set = 1'b1;
       if ($value$plusargs("random_len=%d", len)) gen.n_instr = len;
       entry = gen.generate_program();
       elf_path = $sformatf("random-seed-%0d", seed);
@@ -295,6 +300,7 @@ class wh_test;
     pass = pass && etrace.errors == 0;
     // The counters are compared only for a program that passed (a mismatch ends checking).
     if (sb.done && sb.pass && ctr.errors == 0) void'(ctr.check());
+    ctr.report_top_down();
     if (sb.done && sb.pass && ctr.errors == 0 && prog.elf != null)
       void'(ctr.check_program(prog.elf, model_mem, grouping == "off"));
     pass = pass && ctr.errors == 0;
@@ -322,6 +328,18 @@ class wh_test;
     if (reset_at != 0 && !restarted) begin
       pass   = 1'b0;
       reason = {reason, " the run ended before the reset"};
+    end
+    // The mix of the checked retirements; a random stream must reach the memory system.
+    $display("MIX retired=%0d loads=%0d stores=%0d amo=%0d memory=%.1f%%", ctr.retired, ctr.loads,
+             ctr.stores, ctr.amos, ctr.memory_percent());
+    if (random_seed_set && ctr.memory_percent() < real'(MinRandomMemoryPercent) && pass) begin
+      pass = 1'b0;
+      reason = $sformatf(
+          "%s random stream: %.1f%% loads, stores and AMOs, below %0d%%",
+          reason,
+          ctr.memory_percent(),
+          MinRandomMemoryPercent
+      );
     end
     $display("IRQ-CHECK taken %0d longest wait %0d retirements (bound %0d)",
              sb.irq_chk.taken.sum(), sb.irq_chk.max_wait, wh_irq_checker::TakeBound);
