@@ -45,6 +45,16 @@ AXI4 slave agent (``wh_axi_slave``)
   beat, burst type INCR or WRAP, size within the bus width) are checked by the agent and
   fail the run.
 
+AXI4 protocol checker (``wh_tb_axi_chk``, ``dv/tb/``)
+  Concurrent assertions at the core's master port, written from the AMBA AXI4
+  specification ("Handshake process"), in every top-level run: on AR and AW, VALID stays high
+  and every field (ID, address, length, size, burst, lock, cache, protection) stays stable
+  from a cycle with VALID and not READY to the handshake; on W, VALID and WDATA, WSTRB, WLAST
+  likewise; on R and B the bench slave's VALID and payload likewise; no master VALID or READY
+  unknown outside reset. Off while the fabric's reset (the system reset, or the core's
+  ``ndmreset_o``, which the integration guide wires to the fabric) is high and for 4 system
+  cycles after it. A failed assertion stops the run (``bench crashed`` in its RESULT line).
+
 Interrupt agent (``wh_irq_agent``) and interrupt sources (``wh_irq_device``)
   Drives the four interrupt levels a platform's ACLINT and PLIC drive (machine external,
   timer and software, supervisor external) and ``time_i``; STIP comes from software or Sstc
@@ -288,8 +298,14 @@ Reference model (``dv/model/``, package ``wh_model_pkg``)
   (``ENABLE_ADUE`` in ``dv/tests/common/sv39.h``).
 
   The trace's store data is compared up to the access size (bytes above it carry no
-  meaning). ``mip`` reads see the interrupt levels the agent drives when the record is
-  checked; programs read ``mip`` only while the levels are stable.
+  meaning). A CSR instruction sees the interrupt levels the core's CSR file had at its read:
+  the agent monitors the lines after the CSR file's synchronizer and the file's read strobe
+  (``wh_tb_irq_if``), keeps the cycle and levels of the last 16 reads, and the scoreboard
+  gives the model those of the last read at or before the instruction's retirement (two
+  cycles before the monitor cycle that checks it: the trace shows a retirement two cycles
+  later, and a younger CSR instruction reads at least two cycles after an older one retires).
+  A program may poll a line while it changes, and every read is checked
+  (``irq_poll.S``).
 
 Scoreboard (``wh_scoreboard``)
   For each monitor transaction it steps the model and compares PC, instruction bits,
@@ -314,6 +330,8 @@ Random instruction streams (``wh_rand_program``)
   handler that skips the trapping instruction, and RVC instructions (arithmetic, moves,
   shifts, immediates, forward ``c.beqz``/``c.bnez``/``c.j``; no compressed loads or stores),
   after which 32-bit instructions sit at 2-byte boundaries. Checked by the model only.
+  Memory draws are 12 of every 24 (loads, stores and AMOs; misaligned ones trap and are
+  skipped), so that a quarter or more of the retirements reach the memory system.
   Every draw of the generators goes through a function (``wh_rand_program::roll`` and
   ``rnd32``): Verilator 5.052 evaluates equal expressions over ``$urandom`` in one block
   once (a loop it unrolls included), so that two ``$urandom % 2`` in a block, or one in a
@@ -330,9 +348,14 @@ Random privileged programs (``wh_rand_priv_program``, ``+random_priv=1``)
   draws per seed: ``medeleg`` (a nonempty subset of instruction-address misaligned,
   illegal instruction, breakpoint, load and store misaligned, ECALL from U and the three
   page faults), ``mideleg`` (nonempty, of SSI, SEI and, with Sstc, STI), ``menvcfg.STCE`` and
-  ``menvcfg.ADUE``, ``scounteren``, the ASID; it sets one PMP entry over all memory, ``mie``
-  with all six standard interrupts, and ``mhpmevent3`` = pairs formed with MINH, a counter
-  of the pairs formed in S and U. 16 segments (8 S, 8 U) of 150 draws each end in ECALL; a
+  ``menvcfg.ADUE``, ``scounteren``, the ASID, direct or vectored ``mtvec`` and ``stvec``
+  (vectored: a table of 32 jumps to the handler, interrupts entering at BASE + 4 x cause) and
+  the permissions of one PMP region; it sets four PMP entries (pool page 3 read-only, NAPOT;
+  pool page 2 with no access, RW or RX, TOR; all memory RWX, NAPOT, last in priority),
+  ``mie`` with all six standard interrupts, and ``mhpmevent3`` = pairs formed with MINH, a
+  counter of the pairs formed in S and U. With ``mstatus.MPRV`` set and MPP = S, then U, it
+  makes six loads, stores and AMOs at a data base of that mode (translated and checked as S
+  and U), in the setup and again in the exit code. 16 segments (8 S, 8 U) of 150 draws each end in ECALL; a
   table of 48 visits in random order (each with its mode, now and then the other one, whose
   fetch faults; SIE, SUM and MXR; SSIP or, without Sstc, STIP to raise) drives the handlers,
   which enter each visit with MRET or SRET. Handlers: an ECALL or an instruction fetch fault
@@ -340,12 +363,19 @@ Random privileged programs (``wh_rand_priv_program``, ``+random_priv=1``)
   instruction, an interrupt clears its source (``mip``/``sip`` software bit, ``stimecmp``
   set to all ones, a store of the cause's bit to the scheduler's acknowledge doubleword).
   The S handler runs in S and is preempted by M-level interrupts; each handler has its own
-  registers. Segments draw the stream of ``wh_rand_program`` on x1..x23 plus counted loops
-  of dependent ALU operations (8 to 39 times: MOP pointers train, pairs form), LR/SC pairs,
+  registers. A segment's data base is, seven times in eight, on pool page 0 or 1 through the
+  1 GiB page whose U bit fits its mode (accessible), else any data address (windows
+  included). Segments draw the stream of ``wh_rand_program`` on x1..x23 plus counted loops
+  of dependent ALU operations (8 to 39 times: MOP pointers train, pairs form), counted loops
+  of loads of every size, stores, AMOs and a few ALU operations at an accessible data base
+  (4 to 15 times), LR/SC pairs,
   an address computed just before its load or store (a pair whose tail may fault), and, in
   S, ``sstatus.SIE`` set and cleared, ``sip.SSIP``, ``stimecmp`` a few ticks ahead (with
   Sstc), SFENCE.VMA in its four forms followed by a load and a second SFENCE.VMA (which may
-  race the load's walk), WFI, and code written at run time (a store of an instruction word
+  race the load's walk), page tables changed at run time (a data window's leaf entry
+  rewritten with another pool page, permissions, U, A or D through the tables' address in
+  the 1 GiB page S may access, then SFENCE.VMA of all addresses or of the window's page, and
+  a load through the window), WFI, and code written at run time (a store of an instruction word
   through the writable alias or at its own address, FENCE.I, then the patched word, which
   held another instruction before, and a consumer of its result, so that a pair formed on an
   earlier visit is stale); in U and S, EBREAK, illegal words, MRET in S and SRET in
@@ -356,6 +386,11 @@ Random privileged programs (``wh_rand_priv_program``, ``+random_priv=1``)
   exceptions and interrupts taken in S (delegated), interrupts taken per cause (SSI, MSI,
   STI, MTI, SEI, MEI), fetches from the 2 MiB pages, data accesses through the 1 GiB pages,
   page faults, FENCE.I in S, store-conditionals below M.
+
+Memory mix of the random streams
+  Every run prints ``MIX retired=N loads=L stores=S amo=A memory=P%`` (the checked
+  retirements: loads, stores and the A extension's LR, SC and AMO, compressed forms
+  included); a generated stream (``random``, ``random-mem``, ``random-su``) fails below 25 %.
 
 Interrupt scheduler (``wh_irq_scheduler``)
   In the interrupt sources of the agent: every 100 to 1,500 core cycles (its own xorshift
@@ -388,7 +423,10 @@ Interrupt checks (``wh_irq_checker``, every top-level run)
   eight cycles of four retirements. Each run prints ``IRQ-CHECK taken N longest wait M
   retirements (bound 32)`` in ``bench.log``: the longest wait over the ``random-su`` runs
   was 13 retirements (``make random-su.<config>.<seed>``, seeds 31 to 36 on both
-  configurations).
+  configurations) with the earlier, ALU-heavy streams; with the memory-heavy streams it is
+  9 to 12 at bringup-min, and every vision-host seed exceeds the bound in a loop of loads,
+  stores and AMOs (a known issue: the core defers an interrupt while slot 0 is a load or
+  store and retires the run behind it).
 
 Test class (``wh_test``)
   Reads the plusargs, builds and connects the agents, loads the ELF or generates a random
@@ -424,11 +462,15 @@ zicboz_zicbop_sstc_sscofpmf_svpbmt_svadu --priv=msu --pmpregions=16`` (8 on brin
 format.
 ``dv/scripts/spike_compare.py`` compares the two logs from the ELF entry (Spike's boot ROM
 lines and the stub's lines are skipped) up to and including the store to ``tohost``: PC,
-instruction bits, destination register write, and memory writes where both logs have them.
-Counter reads are compared by register number only, and so is every value derived from one:
-the script marks the registers and memory bytes written from a counter value and treats an
-instruction that may read a marked register (every source field is assumed read) or loads a
-marked byte the same way; a store of such a value is compared by address only. A missing
+instruction bits, destination register write, and memory writes (a store in one log and not
+in the other is a mismatch). Counter reads are compared by register number only, and so is
+every value derived from one: the script marks a register or memory byte written from a
+counter value while the two logs hold different values there (a write of equal values
+unmarks it) and treats an instruction that reads a marked register or loads a marked byte
+the same way; a store of such a value is compared by address only. Source registers are
+decoded per opcode (R, I, S, B forms, AMO, LR, the CSR register forms, SFENCE.VMA, CBO; the
+compressed forms by their expansion, so ``x2`` is a source of the stack-pointer forms only),
+never from every register field. A missing
 Spike binary fails the run, and ``RESULT pass`` requires the comparison to have run and
 matched for every program built with gcc (debug-mode programs up to their first debug-mode
 entry, see below); a run without it says so and fails. Only the generated random streams
@@ -461,14 +503,18 @@ compared per context (``--ctx``), in order within each, since where a process is
 depends on time and what each process executes does not (``os_kernel.S``).
 
 Firmware that probes the hart (OpenSBI) takes other paths where a value legally differs from
-Spike's: ``--warl`` accepts a divergence only after a branch or jump, common to both logs,
-that reads a marked value (a counter, mtime, or a CSR of the list ``WARL_CSRS`` in the script,
+Spike's: ``--warl`` accepts a divergence only after a branch or jump (JAL, JALR, a
+conditional branch, C.J, C.JR, C.JALR, C.BEQZ, C.BNEZ; never C.MV or C.ADD), common to both
+logs, that read a marked value (the reasons listed are those of the values it read, decided
+before its own destination is written) (a counter, mtime, or a CSR of the list ``WARL_CSRS`` in the script,
 each with its reason: hpm counters and event selectors writable on the core and hardwired on
 Spike, medeleg and mideleg masks, mseccfg and the
 trigger registers that Spike has and the core does not), or a trap on one side only of an
 access to such a CSR. The logs are resynchronized at the nearest point where both run the
-same 16 PCs, everything either side wrote on the way is marked, and a store through a
-marked pointer is compared by count only (the firmware's heap can differ). The result line
+same 16 PCs; the registers the two paths leave different and every byte either side wrote
+on the way are marked, every unmarked register must then hold the same value in both logs
+(else the comparison fails at the resynchronization), and a store through a marked pointer
+is compared by count only (the firmware's heap can differ). The result line
 gives the number of divergences and of causes; ``compare.txt`` of the run lists each cause
 with its count and each divergence. Any other difference fails as before.
 
@@ -724,6 +770,10 @@ Privilege at a mode switch     ``fetch_priv.S`` (first fetch after an ecall from
                                U delegated to S)
 mip.SEIP                       ``seip_sticky.S`` (software bit, line from the PLIC's S
                                context, CSRRS/CSRRC while the line is high, line dropped)
+Polling an interrupt line      ``irq_poll.S`` (mip, then sip with SEI delegated, polled
+                               while the mailbox raises and lowers the S external line,
+                               24 + 8 rounds with delays sweeping 1..48 cycles, interrupts
+                               disabled: each read checked at the level the CSR file had)
 Fetch fault tval               ``stval_straddle.S`` (32-bit instruction across into an
                                unmapped page and into non-existent memory: tval = pc + 2)
 SFENCE.VMA and fetch           ``sfence_refetch.S`` (code remaps its own page, four forms)
@@ -736,7 +786,14 @@ PMP                            ``pmp.S`` (4 KiB NAPOT entries: the lowest matchi
                                writes). NA4 is not selectable at the 4 KiB grain and is
                                checked in the ROB bench only; TOR in ``os_kernel.S``
 JAL corrected in execute       ``jal_far.S`` (target across the 2 MiB boundary at
-                               0x8020_0000, older branches waiting on divides)
+                               0x8020_0000, older branches waiting on divides; decode
+                               redirects these, the branch unit never corrects one);
+                               ``jal_exec_kill.S`` (a JALR trained to 0x8000_0800 rewritten
+                               into a JAL to 0x8020_0800: the stale target matches the JAL's
+                               bits 20..1 and the pc's bits 63..21, which decode accepts, so
+                               only the branch unit corrects it, with older branches
+                               waiting on divides and writes in flight; requires
+                               ``CovJalKill``)
 Return stack                   ``ras_leaf.S`` (16 two-deep leaf calls and coroutine
                                returns: zero mispredicts once trained, EV_BR_MISPREDICT)
 Random streams                 ``make test-random`` (seeds 1..8 on both configurations, from
@@ -771,6 +828,18 @@ Top-down accounting            ``topdown.<config>``: ``sw_topdown.c`` (built wit
                                helpers' window; ``make perf``: every kernel run;
                                ``wh_topdown_chk``: the five counts add up to DecodeWidth
                                every cycle of every top-level run, cover of each category
+                               (true by construction: it cannot show a misplaced slot);
+                               in the three top-down checks, the bench's own classifier
+                               (``wh_topdown_mon``, from the register reference, "Top-down
+                               accounting", on decode's handshake, the ROB allocation, the
+                               branch kill and flush, the ROB head and rename's
+                               load/store-queue stall event) gives every cycle's five
+                               counts, compared with the counters' increments category by
+                               category, cycle by cycle (``TOPDOWN-CLASSIFIER`` line: both
+                               totals and the cycles that differ). It counts the slots of
+                               rename's dispatch stage RN2 (rename unit, "Group handling and
+                               timing"): RN2 holds a group from the cycle after decode's
+                               handshake until a cycle with decode's ready
 Instruction trace port         ``wh_etrace_chk`` in every top-level run: block order, trap
                                only on the newest block and block 0, itype 0 only on the
                                newest block, sizes, halfwords equal to the commit trace's,
@@ -800,14 +869,17 @@ Counter cross-check            the same checker at the end of every top-level pr
                                stopcount), the events always. ``wh_counter_check`` (the
                                scoreboard hands it every record it has checked) at the end
                                of every top-level run, from the sums of every event's
-                               increments since reset: ``EV_EXCEPTION`` and
-                               ``EV_INTERRUPT`` equal the checked exceptions and
-                               interrupts; ``EV_INSTRET`` and ``EV_TD_DISPATCHED`` are at
-                               least the retirements, ``EV_BR_RESOLVED`` at least the
-                               retired conditional branches, ``EV_LOAD`` and ``EV_STORE`` at
-                               least the retired loads and stores (these count executions,
-                               wrong-path and replayed ones too, so only the lower bound is
-                               exact); each refusal reason at most ``EV_MOP_REFUSED``,
+                               increments since reset: ``EV_INSTRET`` (its definition:
+                               instructions retired) equals the checked retirements,
+                               ``EV_EXCEPTION`` and ``EV_INTERRUPT`` the checked exceptions
+                               and interrupts; events whose definition counts speculative
+                               work are bounded below only: ``EV_TD_DISPATCHED`` (renamed,
+                               flushed instructions included) by the retirements,
+                               ``EV_BR_RESOLVED`` (resolved, wrong-path branches included)
+                               by the retired conditional branches, ``EV_LOAD`` and
+                               ``EV_STORE`` (executed, wrong-path and replayed accesses
+                               included) by the retired loads and stores; each refusal
+                               reason at most ``EV_MOP_REFUSED``,
                                ``EV_STLF`` at most ``EV_LOAD``; ``EV_TD_DISP_RECOVERY`` =
                                ``EV_TD_DISPATCHED`` + ``EV_TD_RECOVERY``; the five slot
                                events add up to W x ``EV_CYCLES`` exactly from the 16th
@@ -981,6 +1053,10 @@ Tail``                                                       a pair's tail after
 ``CovCsrAfterMispredict``  ``csr_nodrain.S``                 a CSR access in the first group
                                                              dispatched after a mispredict;
                                                              cannot see wrong-path CSR ops
+``CovJalKill``             ``jal_exec_kill.S``               a branch kill whose ROB entry
+                                                             was last dispatched as a JAL (a
+                                                             JAL corrected in execute); a
+                                                             JAL decode redirects never kills
 =========================  ================================  =================================
 
 A program requires a point with ``REQUIRE_COVER`` (``test_macros.h``: at least once) or
@@ -1102,6 +1178,33 @@ commit log, Spike's log, the bench output and ``coverage.dat`` in
 
 Not run yet
 -----------
+
+* The checks that can fail (AXI protocol checker, top-down classifier, exact
+  ``EV_INSTRET``, interrupt levels at the CSR file's read, ``CovJalKill``, the Spike
+  comparison's store, source-register and marking rules, the random streams' 25 % memory
+  mix) were each shown to fail on the fault they are for, planted in a scratch copy of the
+  tree (never in the product): ARCACHE changed and WVALID withdrawn while waiting at the top
+  level (``AxiArPayloadStable_A``, ``AxiWValidHeld_A``), memory-bound slots counted as core
+  bound in ``wh_topdown`` (61,991 cycles differ in ``sw_topdown`` at bringup-min, against
+  4,068 unmutated; its categories still add up), ``EV_INSTRET`` counting one more on every
+  trap (``deleg.S``), SEIP read one cycle late in ``wh_csr_irq`` (``irq_poll.S``: core 0,
+  model 0x200), decode redirecting every JAL whose prediction differs from its target
+  (``jal_exec_kill.S``: ``CovJalKill`` not hit), and the Spike comparison on hand-made log
+  pairs (a missing store, a compressed instruction that does not read ``x2``, a counter value
+  that agrees, a C.MV before a divergence). Before the interrupt-line change ``irq_poll.S``
+  failed on the bench with the mismatch it is written for. With these checks the following
+  were run: ``random.bringup-min.1`` to ``8`` (memory 29.8 % to 31.8 %),
+  ``random-mem.bringup-min.21``, ``random-su.bringup-min.31`` to ``36`` (30.3 % to 43.0 %),
+  ``random.vision-host.1`` and ``2``, ``random-su.vision-host.31`` to ``36`` (all fail: an
+  interrupt waits more than 32 retirements behind loads and stores at the ROB head, a known
+  issue), ``prog.*.irq_poll``, ``prog.*.jal_exec_kill``, ``progalt.bringup-min.irq_poll``,
+  ``progalt.bringup-min.jal_exec_kill``, ``prog.bringup-min.hpm_events``,
+  ``prog.vision-host.hpm_events``, ``prog.bringup-min.counter_write``,
+  ``prog.bringup-min.corner_irq_pair``, ``prog.vision-host.crc``, ``reset.bringup-min``,
+  ``debug.bringup-min.debug_progbuf`` and ``debug_step``, ``topdown.bringup-min``,
+  ``topdown.vision-host`` and ``topdown-kernel.vision-host`` (fail: known issue),
+  ``make lint-bench`` and ``make lint-format``. The OpenSBI checks (``--warl``) were not run
+  with the changed comparison; ``make test`` as a whole was not run.
 
 * The OpenSBI checks are not in ``make test`` (the boot takes about 6.6 million
   instructions: 8 minutes of simulation on bringup-min, about as long on vision-host, then
