@@ -463,7 +463,8 @@ format.
 ``dv/scripts/spike_compare.py`` compares the two logs from the ELF entry (Spike's boot ROM
 lines and the stub's lines are skipped) up to and including the store to ``tohost``: PC,
 instruction bits, destination register write, and memory writes (a store in one log and not
-in the other is a mismatch). Counter reads are compared by register number only, and so is
+in the other is a mismatch; a CBO.ZERO matches when Spike's 64 logged byte writes are zeros
+within its block, which the bench's record does not list: later loads check the line). Counter reads are compared by register number only, and so is
 every value derived from one: the script marks a register or memory byte written from a
 counter value while the two logs hold different values there (a write of equal values
 unmarks it) and treats an instruction that reads a marked register or loads a marked byte

@@ -4,7 +4,8 @@
 Both logs are compared from the first instruction at the ELF entry (Spike's boot ROM and the
 bench's boot stub come before it) up to and including the store to tohost: PC, instruction
 bits, destination register and value, and memory writes (a store in one log and not in the
-other is a mismatch). Reads of counters and implementation identifiers, and loads of the
+other is a mismatch; a CBO.ZERO, whose 64 zero bytes Spike logs and the bench's record does
+not, matches when Spike's writes are zeros within its block). Reads of counters and implementation identifiers, and loads of the
 CLINT's mtime (the bench's platform time is not Spike's), are compared by register number
 only, and so is every value computed from them: a register or memory byte written from such a
 value is marked while the two logs hold different values there (a value that agrees unmarks
@@ -250,6 +251,15 @@ def is_control(instr):
     return (instr & 0x7F) in BRANCH_OPCODES
 
 
+CBO_BLOCK = 64
+
+
+def is_cbo_zero(instr):
+    """CBO.ZERO (Zicboz): MISC-MEM, funct3 2, immediate 4."""
+    return instr & 3 == 3 and (instr & 0x7F) == 0x0F and (instr >> 12) & 7 == 2 and \
+        (instr >> 20) == 4
+
+
 def is_exit(data):
     return data != 0 and (data >> 56) == 0
 
@@ -332,7 +342,11 @@ class Compare:
         return "; ".join(origins) if origins else None
 
     def writes_match(self, s, b, derived):
-        """Whether the memory writes of both records agree (a write in one log only never does)."""
+        """Whether the memory writes of both records agree (a write in one log only never does,
+        but for CBO.ZERO: Spike logs the block's bytes, the bench's record carries none)."""
+        if is_cbo_zero(s.instr) and not b.writes and s.writes:
+            base = s.writes[0][0] & ~(CBO_BLOCK - 1)
+            return all(d == 0 and base <= a < base + CBO_BLOCK for a, d in s.writes)
         if len(s.writes) != len(b.writes):
             return False
         if derived and self.warl:
