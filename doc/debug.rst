@@ -36,7 +36,7 @@ Specification
      * - Register (DMI address)
        - Implemented
      * - data0, data1 (0x04, 0x05)
-       - 32 bits each; also in the hart's memory map (hartinfo.dataaccess 1)
+       - 32 bits each; also in the hart's memory map at DebugBase + 0x388
      * - dmcontrol (0x10)
        - haltreq, resumereq, ackhavereset, hartsello (10 bits stored; hartselhi and hasel 0),
          setresethaltreq, clrresethaltreq, ndmreset, dmactive. hartreset is not implemented
@@ -46,7 +46,11 @@ Specification
          running, unavail (the hart is in reset), nonexistent (hartsel not 0), resumeack,
          havereset; all and any are equal (one selected hart).
      * - hartinfo (0x12)
-       - nscratch 2, dataaccess 1, datasize 2, dataaddr 0x388
+       - nscratch 1 (dscratch0, for the program buffer's own use within one command;
+         dscratch1 belongs to the debug ROM). At DebugBase 0: dataaccess 1, datasize 2,
+         dataaddr 0x388. At any other base the data registers are not reachable relative to
+         x0, so dataaccess, datasize and dataaddr read 0 (a debugger then uses the abstract
+         commands only, which need no address).
      * - abstractcs (0x16)
        - progbufsize 8, datacount 2, busy, cmderr (write 1 to clear)
      * - command (0x17)
@@ -91,11 +95,17 @@ Specification
 Debug memory region
 -------------------
 
-The region is ``wh_cfg_pkg::DebugBase`` (0) to ``DebugBase + DebugSize`` (4 KiB). The debug
-ROM and the abstract-command program address the flags and data registers relative to x0
-(12-bit immediates) so no hart register is needed to hold the base; ``wh_dm`` therefore
-checks at elaboration that DebugBase is 0, and that the ROM entries are the configuration's
-DebugHaltOffset (0x800) and DebugExceptionOffset (0x808). Map (offsets from DebugBase):
+The region is ``wh_cfg_pkg::DebugBase`` (0 in both shipped configurations) to ``DebugBase +
+DebugSize`` (4 KiB). The debug ROM and the abstract-command program address the flags and
+data registers relative to an AUIPC, so the region works at any 4 KiB-aligned base inside the
+device region: the register that holds the address first moves its own value to
+``dscratch0`` (the specification's suggested use of the scratch registers). ``wh_dm`` checks
+at elaboration that DebugBase is aligned to DebugSize and lies in the device region, that the
+ROM entries are the configuration's DebugHaltOffset (0x800) and DebugExceptionOffset (0x808),
+and that the abstract-command program runs on into the program buffer. A build sets another
+base with the define ``WH_DEBUG_BASE`` (a decimal address); the bench's
+``debugbase.bringup-min.<name>`` checks (part of ``make test``) run every debug test with the
+region at 0x1_0000. Map (offsets from DebugBase):
 
 .. list-table::
    :header-rows: 1
@@ -104,7 +114,7 @@ DebugHaltOffset (0x800) and DebugExceptionOffset (0x808). Map (offsets from Debu
      - Contents
      - Hart access
    * - 0x100
-     - HALTED: the ROM writes it on entering the park loop
+     - HALTED: the ROM writes it on every turn of the park loop
      - write (any byte of the word)
    * - 0x104
      - GOING: the ROM takes the go request
@@ -118,8 +128,8 @@ DebugHaltOffset (0x800) and DebugExceptionOffset (0x808). Map (offsets from Debu
    * - 0x200
      - FLAGS: bit 0 go, bit 1 resume
      - read
-   * - 0x340-0x35f
-     - abstract-command program (8 words)
+   * - 0x330-0x35f
+     - abstract-command program (12 words)
      - read, execute
    * - 0x360-0x37f
      - program buffer (progbuf0..7)
@@ -130,10 +140,7 @@ DebugHaltOffset (0x800) and DebugExceptionOffset (0x808). Map (offsets from Debu
    * - 0x388, 0x38c
      - data0, data1
      - read, write
-   * - 0x390-0x397
-     - save slot of s0 (used by the ROM and the CSR programs)
-     - read, write
-   * - 0x800-0x83f
+   * - 0x800-0x87f
      - debug ROM (halt entry 0x800, exception entry 0x808)
      - read, execute
 
@@ -141,24 +148,45 @@ Every other offset reads 0 and ignores writes. Reads have no side effect, so the
 cache's line fills and next-line prefetches in the region are harmless.
 
 Debug ROM (``wh_dm_rom``, a constant table of hand-written machine code with its assembly in
-the comments): the halt entry jumps to the common entry, the exception entry first writes
-EXCEPTION; the entry saves s0 in the save slot and writes HALTED, then polls FLAGS. On go it
-writes GOING, restores s0, executes FENCE.I (so no stale instruction-cache line or MOP
-pointer of an earlier program survives) and jumps to 0x340; on resume it writes RESUMING,
-restores s0 and executes DRET.
+the comments). While the hart is halted its s0 waits in ``dscratch0`` and s0 holds an AUIPC
+result inside the region.
 
-Abstract-command program (8 words at 0x340, built from the executing command; word 7 is
-EBREAK, or a NOP with postexec so that the program buffer at 0x360 follows):
+* Halt entry (0x800, also EBREAK in debug mode): ``csrw dscratch0, s0``, then the park loop.
+* Exception entry (0x808): ``dscratch1`` tells whether s0 is the hart's. It is 1 only while
+  an abstract CSR write holds the hart's s0 in ``dscratch0`` and the value to write in s0;
+  then ``dscratch0`` is kept. Otherwise (an exception in the program buffer, or in a CSR read,
+  which traps before it changes a register) s0 at the exception is the hart's (as the program
+  buffer left it) and goes to ``dscratch0``. The entry then writes EXCEPTION. Both entries
+  clear ``dscratch1``.
+* Park loop: writes HALTED and reads FLAGS on every turn. Writing HALTED on every turn lets
+  a debug module that was reset (dmactive 0, then 1) while the hart was halted see the halt
+  again within one turn, so a debugger that reconnects finds the hart halted and can resume
+  it (OpenOCD 0.12 toggles dmactive when it examines a target).
+* On go: writes GOING, restores s0 from ``dscratch0``, executes FENCE.I (so no stale
+  instruction-cache line or MOP pointer of an earlier program survives) and jumps to 0x330.
+* On resume: writes RESUMING, restores s0 and executes DRET.
 
-* GPR read: ``sd/sw xN, 0x388(x0)``; GPR write: ``ld/lw xN, 0x388(x0)``.
-* CSR read: ``sd s0, 0x390(x0)``, ``csrr s0, csr``, ``sd/sw s0, 0x388(x0)``,
-  ``ld s0, 0x390(x0)``; CSR write: the same with ``ld/lw s0, 0x388(x0)`` and
-  ``csrw csr, s0``.
+Abstract-command program (12 words at 0x330, built from the executing command; word 11 is
+EBREAK, or a NOP with postexec so that the program buffer at 0x360 follows). The pointer
+register p is s0, or s1 when the command accesses s0:
+
+* GPR xN: ``csrw dscratch0, p``, ``auipc p, 0``, ``sd/sw xN`` (read) or ``ld/lw xN``
+  (write) at data0 relative to p, ``csrr p, dscratch0``.
+* CSR read: ``csrw dscratch0, s0``, ``csrw dscratch1, s1``, ``csrr s1, csr``,
+  ``auipc s0, 0``, ``sd/sw s1`` at data0, ``csrr s0, dscratch0``, ``csrr s1, dscratch1``,
+  ``csrwi dscratch1, 0``. A CSR that traps does so before s0 or s1 change.
+* CSR write: ``csrw dscratch0, s0``, ``csrwi dscratch1, 1``, ``auipc s0, 0``, ``ld/lw s0``
+  from data0, ``csrw csr, s0``, ``csrr s0, dscratch0``, ``csrwi dscratch1, 0``. If the CSR
+  write traps (a read-only CSR such as ``mhartid``: cmderr 3), the exception entry sees
+  ``dscratch1`` = 1 and keeps the hart's s0, so s0 is the hart's value afterwards.
 * Without transfer: NOPs (postexec runs the program buffer).
 
-The program returns through EBREAK to the halt entry; the HALTED write that follows the
+The program returns through EBREAK to the halt entry; the first HALTED write after the
 command's GOING ends it (busy 0). An EXCEPTION write while busy sets cmderr 3 first (stores
-reach the debug module in program order, so the data write of a read lands before HALTED).
+reach the debug module in program order, so the data write of a read lands before HALTED,
+and a HALTED write of the park loop issued before GOING lands while go is still set).
+A debugger's program buffer may use ``dscratch0`` within one command (hartinfo.nscratch 1);
+its value does not survive the return to the park loop.
 
 Trigger module: data match and the compare rules
 ------------------------------------------------
@@ -278,15 +306,20 @@ the bus interface unit answers the same port. Nothing of the region reaches AXI.
 Clock domains and resets
 ------------------------
 
-* The TAP runs on ``jtag_tck_i``. It is reset by ``jtag_trst_ni`` (asynchronous, active low)
-  or the core's reset, through a ``wh_rst_sync`` on TCK: the assertion is immediate, the
-  release happens on the second TCK rising edge after both are inactive (and a debugger that
-  does not drive TRST resets the TAP with five TCK cycles of TMS high). TCK-domain
+* The TAP runs on ``jtag_tck_i``. Its state and IR are reset by ``jtag_trst_ni``
+  (asynchronous, active low) through a ``wh_rst_sync`` on TCK, or by the TAP's own
+  Test-Logic-Reset (five TCK cycles with TMS high, for a debugger that does not drive TRST);
+  never by the core's reset, so a debugger's session (its selected instruction, its TAP
+  state) survives a reset of the core. The assertion is immediate, the release happens on the
+  second TCK rising edge after TRST is inactive. TCK-domain
   registers are reset on TCK edges only: ``jtag_tdo_o`` and ``jtag_tdo_oe_o`` are defined
   from the first falling edge of TCK after reset.
 * DMI crossing: requests and responses cross in two ``wh_async_fifo`` (depth 4) between TCK
-  and ``clk_i``. Both halves are reset from one source (TRST, the core's reset, or
-  dmihardreset) through a ``wh_rst_sync`` per domain; the core side also stays in reset until
+  and ``clk_i``. Both halves are reset by TRST, the core's reset or dmihardreset. Each
+  asynchronous source passes its own ``wh_rst_sync`` in the domain it resets before the
+  sources are ORed (TCK side: TRST and the core's reset synchronized to TCK, ORed with the
+  TCK-domain dmihardreset register; core side: the core's reset, ORed with TRST and
+  dmihardreset each synchronized to ``clk_i``); the core side also stays in reset until
   the TCK side's reset has been released (that level crosses through a ``wh_sync``), so
   before TCK has run the core side takes nothing from the crossing, whatever state the TCK
   side powered up in. One request is in flight at a time; a
@@ -317,6 +350,8 @@ Interfaces
   interface unit); ``ndmreset_o``.
 * ``wh_dm``: ``wh_dmi_if.slave``; two read ports and one write port of the debug memory.
 * ``wh_dtm``: the JTAG pins and ``wh_dmi_if.master``.
+* ``wh_dbg_if.hart_halted`` is not used: the halted state comes from the ROM's HALTED
+  writes (every turn of the park loop) and its RESUMING write.
 
 Until the hart's side consumes ``wh_dbg_if`` in the ROB, ``wh_core`` drives the ROB's
 ``sys.debug_req`` from ``halt_req`` (``reset_halt`` is not used and the hart reports

@@ -103,8 +103,9 @@ system bus access, and the debug memory region the hart runs from in debug mode.
      - sampled on the rising edge of TCK
    * - ``jtag_trst_ni``
      - TAP reset, asynchronous, active low (tie high if unused: five TCK cycles with TMS
-       high reset the TAP); the core's ``rst_i`` also resets the TAP. The TAP's registers
-       take the reset on TCK edges; without TCK the DMI crossing stays idle
+       high reset the TAP); the core's ``rst_i`` does not reset the TAP, so a debugger's
+       session survives a reset of the core. The TAP's registers take the reset on TCK
+       edges; without TCK the DMI crossing stays idle
    * - ``jtag_tdo_o``, ``jtag_tdo_oe_o``
      - TDO, changing on the falling edge of TCK; its output enable, high in Shift-IR and
        Shift-DR
@@ -122,7 +123,8 @@ With ``DmiPort = 1`` the JTAG inputs are unused and ``jtag_tdo_o``, ``jtag_tdo_o
 with ``DmiPort = 0`` the flat request inputs are unused, ``dmi_req_ready_o`` and
 ``dmi_resp_valid_o`` are 0.
 
-Resets: ``jtag_trst_ni`` and ``rst_i`` reset the TAP and the DMI crossing; ``rst_i`` resets
+Resets: ``jtag_trst_ni`` (or the TAP's Test-Logic-Reset) resets the TAP; ``jtag_trst_ni`` and
+``rst_i`` reset the DMI crossing, each through its own reset synchronizer; ``rst_i`` resets
 the debug module. dmcontrol.ndmreset resets every unit of the core except the debug unit (the
 hart, the caches, the MMU and the bus interface unit, whose AXI-side half follows through its
 reset synchronizers) and raises ``ndmreset_o``: wire ``ndmreset_o`` to the resets of the rest
@@ -135,7 +137,11 @@ the device region. It is served inside the IP (debug ROM, abstract-command progr
 buffer, data registers, the hart's flags; the map is on the debug unit's page) and never
 appears on AXI: no slave may be placed there for the core. Debug-mode entry jumps to
 ``DebugBase + 0x800``, an exception in debug mode to ``DebugBase + 0x808``. The debug ROM
-addresses the region relative to x0, so DebugBase must be 0 (checked at elaboration).
+addresses the region relative to AUIPC, so an integrator may move it to any 4 KiB-aligned
+base inside the device region (change ``DebugBase``, or define ``WH_DEBUG_BASE`` as a decimal
+address for the build); the alignment and the placement are checked at elaboration. At a base
+other than 0, hartinfo reports dataaccess 0 (the data registers are not reachable relative
+to x0); debuggers use the abstract commands, which need no address.
 
 System bus access: the debug module reads and writes memory over the AXI port (a third client
 of the bus interface unit: machine-mode, device single transfers of 1 to 8 bytes, AxPROT[0]

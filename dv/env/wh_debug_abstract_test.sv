@@ -3,7 +3,8 @@
 // every GPR is read (64 bits) and compared with the model; GPRs and CSRs are written with
 // 64-bit values and read back (against the written value and the model); a 32-bit read gives
 // the low half; a 128-bit access fails with cmderr 2; a nonexistent CSR fails (cmderr 2 or
-// 3); write with transfer and postexec runs the program buffer on the written value;
+// 3); a write of read-only mhartid fails with cmderr 3 and leaves s0 (the register a CSR
+// write moves its value through) as it was; write with transfer and postexec runs the program buffer on the written value;
 // abstractauto (autoexecdata on data0) repeats the
 // last command on each data0 write: a store loop fills dbg_buf, which the program checks
 // after release. Writes to s3..s5 are checked by the program too.
@@ -20,6 +21,7 @@ class wh_debug_abstract_test extends wh_debug_seq;
   localparam bit [11:0] CsrMisa = 12'h301;
   localparam bit [11:0] CsrMstatus = 12'h300;
   localparam bit [11:0] CsrUnimplemented = 12'h7FF;
+  localparam bit [11:0] CsrMhartid = 12'hF14;
 
   function new();
     name = "abstract";
@@ -78,6 +80,16 @@ class wh_debug_abstract_test extends wh_debug_seq;
     dbg.reg_read({4'h0, CsrUnimplemented}, v, cmderr);
     check(cmderr inside {wh_debug_agent::CmderrNotSupported, wh_debug_agent::CmderrException},
           $sformatf("read of CSR 0x7ff: cmderr %0d, expected 2 or 3", cmderr));
+    // A CSR write that traps (mhartid is read-only): cmderr 3, and the hart's s0, which the
+    // write moves the value through, is the program's -8 again (read here, and checked by
+    // the program after the release).
+    dbg.reg_write({4'h0, CsrMhartid}, 64'h5A5A_5A5A_0000_0001, cmderr);
+    check(cmderr == wh_debug_agent::CmderrException, $sformatf(
+          "write of read-only mhartid: cmderr %0d, expected 3", cmderr));
+    dbg.read_gpr(RomScratchReg, v);
+    check(v == 64'hFFFF_FFFF_FFFF_FFF8, $sformatf(
+          "s0 read 0x%h after a trapped CSR write, the program's -8", v));
+    check_gpr(RomScratchReg, "after a trapped CSR write");
     // Write with postexec: a0 = w, then the program buffer adds 1.
     pb(words, wh_rv_asm::addi(RegA0, RegA0, 1));
     pb(words, wh_rv_asm::Ebreak);

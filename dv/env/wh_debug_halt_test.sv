@@ -4,7 +4,8 @@
 // ackhavereset leaves anyhavereset and allhavereset clear; each halt shows allhalted
 // and anyhalted with running clear, haltsum0 bit 0, dcsr.cause 3 and dpc equal to the model's;
 // each resume is acknowledged (allresumeack, anyresumeack) and the hart runs again; a halt
-// request while halted changes nothing. Program:
+// request while halted changes nothing; dmactive 0 then 1 while halted leaves the hart
+// halted (allhalted) and resumable. Program:
 // debug_halt.S.
 class wh_debug_halt_test extends wh_debug_seq;
 
@@ -20,6 +21,8 @@ class wh_debug_halt_test extends wh_debug_seq;
   virtual task body();
     bit [31:0] st;
     bit [31:0] v;
+    bit [31:0] halted_bits = (32'h1 << wh_debug_agent::StAllhalted) |
+        (32'h1 << wh_debug_agent::StAnyhalted);
     dbg.read_status(st);
     $display("DEBUG-TEST halt: dmstatus 0x%h at connection", st);
     check(st[wh_debug_agent::StAllrunning] && st[wh_debug_agent::StAnyrunning], $sformatf(
@@ -56,6 +59,13 @@ class wh_debug_halt_test extends wh_debug_seq;
     check(st[wh_debug_agent::StAllhalted], $sformatf("dmstatus 0x%h after haltreq while halted", st
           ));
     check_entry(3, model.csr.dpc, "halt request while halted");
+    // dmactive 0 then 1 while halted (a debugger that connects again, as OpenOCD does when it
+    // examines a target): the debug module is reset but the hart stays halted, so the new
+    // session sees allhalted and can run commands and resume.
+    dbg.activate();
+    dbg.wait_status(halted_bits, halted_bits, "allhalted after dmactive 0 then 1", st);
+    check(!st[wh_debug_agent::StAnyrunning], $sformatf(
+          "dmstatus 0x%h: running after dmactive 0 then 1 while halted", st));
     dbg.write_gpr(RegS2, Magic);
     release_phase(1);
   endtask

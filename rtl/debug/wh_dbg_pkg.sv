@@ -78,7 +78,7 @@ package wh_dbg_pkg;
   localparam int unsigned HartselWidth = DmcHartselLoHi - DmcHartselLoLo + 1;
 
   localparam logic [3:0] DmVersion = 4'd2;  // dmstatus.version: 0.13
-  localparam logic [3:0] DmNscratch = 4'd2;  // hartinfo.nscratch: dscratch0 and dscratch1
+  localparam logic [3:0] DmNscratch = 4'd1;  // hartinfo.nscratch: dscratch0 (dscratch1: ROM)
 
   // abstractcs.cmderr
   typedef enum logic [2:0] {
@@ -131,23 +131,23 @@ package wh_dbg_pkg;
   } sberror_e;
 
   // ---------------------------------------------------------------------------------------
-  // Debug memory region: offsets from DebugBase. The hart reaches the flags, the data
-  // registers and the save slot with x0-relative loads and stores (12-bit immediates), so
-  // DebugBase must be 0 (checked at elaboration in wh_dm).
+  // Debug memory region: offsets from DebugBase (4 KiB aligned, anywhere in the device
+  // region). The debug ROM and the abstract-command program reach it base-relative: auipc
+  // gives a register the region's address, after the register's own value has been moved to
+  // dscratch0 (hartinfo.nscratch 1: dscratch1 is the debug ROM's).
   // ---------------------------------------------------------------------------------------
   localparam int unsigned DmOffsetWidth = 12;  // 4 KiB region
   typedef logic [DmOffsetWidth-1:0] dm_offset_t;
-  localparam dm_offset_t DmemHalted = 12'h100;  // hart writes: entered the park loop
+  localparam dm_offset_t DmemHalted = 12'h100;  // hart writes: in the park loop (every turn)
   localparam dm_offset_t DmemGoing = 12'h104;  // hart writes: took the go request
   localparam dm_offset_t DmemResuming = 12'h108;  // hart writes: took the resume request
   localparam dm_offset_t DmemException = 12'h10c;  // hart writes: exception in debug mode
   localparam dm_offset_t DmemFlags = 12'h200;  // hart reads: bit 0 go, bit 1 resume
-  localparam dm_offset_t DmemAbstract = 12'h340;  // abstract-command program, 8 words
+  localparam dm_offset_t DmemAbstract = 12'h330;  // abstract-command program, 12 words
   localparam dm_offset_t DmemProgbuf = 12'h360;  // program buffer, 8 words
   localparam dm_offset_t DmemImpebreak = 12'h380;  // EBREAK after the program buffer
   localparam dm_offset_t DmemData0 = 12'h388;  // data0, data1
-  localparam dm_offset_t DmemSave = 12'h390;  // 8-byte save slot of s0
-  localparam dm_offset_t DmemRom = 12'h800;  // debug ROM, 16 words
+  localparam dm_offset_t DmemRom = 12'h800;  // debug ROM, 32 words
 
   // The address lies in the debug memory region (served inside the IP, never on AXI)
   function automatic logic in_debug_region(logic [PAddrWidth-1:0] addr);
@@ -156,8 +156,15 @@ package wh_dbg_pkg;
 
   localparam int unsigned FlagGo = 0;
   localparam int unsigned FlagResume = 1;
-  localparam int unsigned AbstractWords = 8;
-  localparam int unsigned RomWords = 16;
+  localparam int unsigned AbstractWords = 12;
+  localparam int unsigned RomWords = 32;
+  localparam int unsigned RomBeats = RomWords / 4;
+  localparam int unsigned RomBeatWidth = $clog2(RomBeats);
+  localparam int unsigned AbstractBeats = AbstractWords / 4;
+
+  // hartinfo.dataaccess: the data registers are shadowed at an address a debugger's program
+  // buffer reaches relative to x0 (a signed 12-bit offset), which holds at DebugBase 0 only.
+  localparam logic DmDataAccess = (DebugBase == '0);
 
   // Beat (16-byte) index of a region offset
   localparam int unsigned BeatIdxWidth = DmOffsetWidth - 4;
@@ -169,24 +176,34 @@ package wh_dbg_pkg;
   localparam logic [31:0] InstrNop = 32'h0000_0013;  // addi x0, x0, 0
   localparam logic [31:0] InstrEbreak = 32'h0010_0073;  // ebreak
   localparam logic [4:0] RegS0 = 5'd8;
+  localparam logic [4:0] RegS1 = 5'd9;
   localparam logic [2:0] Funct3Word = 3'b010;  // lw, sw
   localparam logic [2:0] Funct3Double = 3'b011;  // ld, sd
   localparam logic [6:0] OpcodeLoad = 7'b0000011;
   localparam logic [6:0] OpcodeStore = 7'b0100011;
+  localparam logic [6:0] OpcodeAuipc = 7'b0010111;
   localparam logic [6:0] OpcodeSystem = 7'b1110011;
   localparam logic [2:0] Funct3Csrrw = 3'b001;
   localparam logic [2:0] Funct3Csrrs = 3'b010;
+  localparam logic [2:0] Funct3Csrrwi = 3'b101;
+  localparam logic [11:0] CsrDscratch0 = 12'h7b2;
+  localparam logic [11:0] CsrDscratch1 = 12'h7b3;
 
-  // rd <- mem[x0 + offset] (lw or ld)
-  function automatic logic [31:0] instr_load(logic [2:0] funct3, logic [4:0] rd,
-                                             dm_offset_t offset);
-    return {offset, 5'd0, funct3, rd, OpcodeLoad};
+  // rd <- mem[rs1 + offset] (lw or ld)
+  function automatic logic [31:0] instr_load(logic [2:0] funct3, logic [4:0] rd, logic [4:0] rs1,
+                                             logic [11:0] offset);
+    return {offset, rs1, funct3, rd, OpcodeLoad};
   endfunction
 
-  // mem[x0 + offset] <- rs2 (sw or sd)
-  function automatic logic [31:0] instr_store(logic [2:0] funct3, logic [4:0] rs2,
-                                              dm_offset_t offset);
-    return {offset[11:5], rs2, 5'd0, funct3, offset[4:0], OpcodeStore};
+  // mem[rs1 + offset] <- rs2 (sw or sd)
+  function automatic logic [31:0] instr_store(logic [2:0] funct3, logic [4:0] rs2, logic [4:0] rs1,
+                                              logic [11:0] offset);
+    return {offset[11:5], rs2, rs1, funct3, offset[4:0], OpcodeStore};
+  endfunction
+
+  // auipc rd, 0 (rd <- the instruction's own address)
+  function automatic logic [31:0] instr_auipc(logic [4:0] rd);
+    return {20'd0, rd, OpcodeAuipc};
   endfunction
 
   // csrrs rd, csr, x0 (csrr)
@@ -197,6 +214,11 @@ package wh_dbg_pkg;
   // csrrw x0, csr, rs1 (csrw)
   function automatic logic [31:0] instr_csrw(logic [11:0] csr, logic [4:0] rs1);
     return {csr, rs1, Funct3Csrrw, 5'd0, OpcodeSystem};
+  endfunction
+
+  // csrrwi x0, csr, uimm (csrwi)
+  function automatic logic [31:0] instr_csrwi(logic [11:0] csr, logic [4:0] uimm);
+    return {csr, uimm, Funct3Csrrwi, 5'd0, OpcodeSystem};
   endfunction
 
 endpackage

@@ -37,11 +37,15 @@ module wh_dm
 
   localparam int unsigned NdmresetCycles = 16;
 
-  if (DebugBase != '0) begin : gen_chk_base
-    $error("wh_dm: the debug ROM addresses the region x0-relative; DebugBase must be 0");
-  end
   if (DebugSize != 40'h1000) begin : gen_chk_size
     $error("wh_dm: the debug memory map fills a 4 KiB region");
+  end
+  if ((DebugBase & (DebugSize - 1)) != '0) begin : gen_chk_base_align
+    $error("wh_dm: DebugBase must be aligned to the region's 4 KiB");
+  end
+  if (DebugBase < DeviceBase || DebugBase + DebugSize > DeviceBase + DeviceSize)
+  begin : gen_chk_base_device
+    $error("wh_dm: the debug memory region must lie inside the device region");
   end
   if (DmDataWords != 2 || DmProgbufWords != 8) begin : gen_chk_words
     $error("wh_dm: the memory map holds 2 data words and 8 program-buffer words");
@@ -49,6 +53,9 @@ module wh_dm
   if (DebugHaltOffset != 40'(DmemRom) || DebugExceptionOffset != 40'(DmemRom + 12'h8))
   begin : gen_chk_entry
     $error("wh_dm: the debug ROM's entries are at 0x800 and 0x808");
+  end
+  if (DmemAbstract + 12'(4 * AbstractWords) != DmemProgbuf) begin : gen_chk_abstract
+    $error("wh_dm: the abstract-command program must run on into the program buffer");
   end
 
   logic                           acc_valid;
@@ -164,7 +171,6 @@ module wh_dm
   // Debug memory
   // ---------------------------------------------------------------------------------------
   wh_dm_mem i_mem (
-      .clk_i        (clk_i),
       .rd0_beat_i   (mem_rd0_beat_i),
       .rd0_data_o   (mem_rd0_data_o),
       .rd1_beat_i   (mem_rd1_beat_i),

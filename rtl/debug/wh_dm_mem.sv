@@ -3,16 +3,15 @@
 // (data-cache router). Map (offsets from DebugBase, documented in the debug unit's page):
 // 0x100 HALTED, 0x104 GOING, 0x108 RESUMING, 0x10c EXCEPTION (written by the debug ROM; a
 // write of any byte of the word is the event), 0x200 FLAGS (bit 0 go, bit 1 resume),
-// 0x340 abstract-command program (8 words), 0x360 program buffer (8 words), 0x380 EBREAK
-// (implicit, after the program buffer), 0x388 data0, 0x38c data1, 0x390 s0 save slot
-// (8 bytes), 0x800 debug ROM (16 words); every other offset reads 0 and ignores writes.
+// 0x330 abstract-command program (12 words), 0x360 program buffer (8 words), 0x380 EBREAK
+// (implicit, after the program buffer), 0x388 data0, 0x38c data1, 0x800 debug ROM
+// (32 words); every other offset reads 0 and ignores writes.
 // Reads have no side effect, so line fills and next-line prefetches of the instruction
-// cache are harmless. Latency: reads combinational; a write takes effect at the clock edge
-// (events are one-cycle pulses in the cycle of the write).
+// cache are harmless. Latency: combinational (events and data-register writes are one-cycle
+// pulses in the cycle of the write; the registers they change sit in wh_dm_regs).
 module wh_dm_mem
   import wh_dbg_pkg::*;
 (
-    input  logic                               clk_i,
     // Read ports
     input  dm_beat_t                           rd0_beat_i,
     output logic     [            127:0]       rd0_data_o,
@@ -43,27 +42,25 @@ module wh_dm_mem
   localparam dm_beat_t BeatAbstract = DmemAbstract[DmOffsetWidth-1:4];
   localparam dm_beat_t BeatProgbuf = DmemProgbuf[DmOffsetWidth-1:4];
   localparam dm_beat_t BeatData = DmemImpebreak[DmOffsetWidth-1:4];
-  localparam dm_beat_t BeatSave = DmemSave[DmOffsetWidth-1:4];
   localparam dm_beat_t BeatRom = DmemRom[DmOffsetWidth-1:4];
 
-  logic [ 63:0] save_q;
   logic [127:0] rom0;
   logic [127:0] rom1;
 
   wh_dm_rom i_rom0 (
-      .beat_i(rd0_beat_i[1:0]),
+      .beat_i(rd0_beat_i[RomBeatWidth-1:0]),
       .data_o(rom0)
   );
 
   wh_dm_rom i_rom1 (
-      .beat_i(rd1_beat_i[1:0]),
+      .beat_i(rd1_beat_i[RomBeatWidth-1:0]),
       .data_o(rom1)
   );
 
   function automatic logic [127:0] read_beat(dm_beat_t beat, logic [127:0] rom);
     logic [127:0] d;
     d = '0;
-    if (beat[BeatIdxWidth-1:2] == BeatRom[BeatIdxWidth-1:2]) begin
+    if (beat[BeatIdxWidth-1:RomBeatWidth] == BeatRom[BeatIdxWidth-1:RomBeatWidth]) begin
       d = rom;
     end else begin
       unique case (beat)
@@ -73,10 +70,10 @@ module wh_dm_mem
         end
         BeatAbstract:     d = abstract_i[3:0];
         BeatAbstract + 1: d = abstract_i[7:4];
+        BeatAbstract + 2: d = abstract_i[11:8];
         BeatProgbuf:      d = progbuf_i[3:0];
         BeatProgbuf + 1:  d = progbuf_i[7:4];
         BeatData:         d = {data_i[1], data_i[0], 32'h0, InstrEbreak};
-        BeatSave:         d[63:0] = save_q;
         default:          d = '0;
       endcase
     end
@@ -95,13 +92,8 @@ module wh_dm_mem
   assign data_we_o = (wr_valid_i && (wr_beat_i == BeatData)) ? wr_strb_i[15:8] : '0;
   assign data_wdata_o = wr_data_i[127:64];
 
-  // The s0 save slot: datapath bytes written by the debug ROM and the abstract program
-  always_ff @(posedge clk_i) begin
-    for (int b = 0; b < 8; b++) begin
-      if (wr_valid_i && (wr_beat_i == BeatSave) && wr_strb_i[b]) begin
-        save_q[8*b+:8] <= wr_data_i[8*b+:8];
-      end
-    end
-  end
+  // The low half of a beat holds only the event words and the read-only EBREAK.
+  logic unused_wr_low;
+  assign unused_wr_low = ^wr_data_i[63:0];
 
 endmodule

@@ -5,9 +5,10 @@
 // Run control: halt_req_o is haltreq (or a pending halt on reset) as a level; the hart is
 // halted from its HALTED write to its RESUMING write. resumereq sets the resume flag, which
 // the ROM takes (RESUMING: resumeack). A command that passes its checks sets busy and the
-// go flag; the ROM takes go (GOING), runs FENCE.I and the program at 0x340 (and the program
-// buffer after it with postexec) and returns through EBREAK to the park loop, whose HALTED
-// write ends the command (EXCEPTION before it sets cmderr 3).
+// go flag; the ROM takes go (GOING), runs FENCE.I and the program at 0x330 (and the program
+// buffer after it with postexec) and returns through EBREAK to the park loop, whose first
+// HALTED write after GOING ends the command (EXCEPTION before it sets cmderr 3). The park
+// loop writes HALTED on every turn, so halted is set again after a dmactive reset.
 // Halt on reset: with resethaltreq set, a reset of the hart leaves a halt request with
 // reset_halt_o set, held until the hart reports the halt.
 // Latency: a register access is answered in its cycle (rdata_o combinational), its effect
@@ -47,7 +48,10 @@ module wh_dm_regs
     output logic     [              1:0][31:0] data_o
 );
 
-  localparam logic [11:0] DataAddr = DmemData0;  // hartinfo.dataaddr (x0-relative)
+  // hartinfo.dataaddr (relative to x0) and datasize: given only where x0 reaches the data
+  // registers (DmDataAccess)
+  localparam logic [11:0] DataAddr = DmDataAccess ? DmemData0 : 12'h000;
+  localparam logic [3:0] DataSize = DmDataAccess ? 4'(DmDataWords) : 4'd0;
 
   logic                                 dmactive_q;
   logic                                 dm_rst;
@@ -148,8 +152,8 @@ module wh_dm_regs
       end
       DmHartinfo: begin
         acc_rdata_o[23:20] = DmNscratch;
-        acc_rdata_o[16] = 1'b1;  // dataaccess: data registers in memory
-        acc_rdata_o[15:12] = 4'd2;  // datasize
+        acc_rdata_o[16] = DmDataAccess;  // dataaccess: data registers in memory
+        acc_rdata_o[15:12] = DataSize;  // datasize
         acc_rdata_o[11:0] = DataAddr;
       end
       DmAbstractcs: begin
@@ -360,14 +364,27 @@ module wh_dm_regs
   assign progbuf_o = progbuf_q;
 
   // ---------------------------------------------------------------------------------------
-  // Abstract-command program (8 words at 0x340), built from the executing command. The
-  // registers are reached x0-relative; a CSR is moved through s0, saved in the save slot.
+  // Abstract-command program (12 words at 0x330), built from the executing command. The data
+  // registers are reached relative to an auipc in a pointer register whose value waits in
+  // dscratch0 (s0, or s1 when s0 is the register accessed). A CSR read moves the value through
+  // s1 (saved in dscratch1), a CSR write through s0; the write's csrw is the one instruction
+  // that can trap with a register not the hart's, so dscratch1 = 1 marks it for the debug
+  // ROM's exception entry, which then keeps the hart's s0 from dscratch0. Every program
+  // leaves dscratch1 0 before a program buffer (postexec) runs.
   // ---------------------------------------------------------------------------------------
+  localparam logic [11:0] GprDataOffset = DmemData0 - (DmemAbstract + 12'h4);  // auipc: word 1
+  localparam logic [11:0] CsrRdDataOffset = DmemData0 - (DmemAbstract + 12'hc);  // word 3
+  localparam logic [11:0] CsrWrDataOffset = DmemData0 - (DmemAbstract + 12'h8);  // word 2
+
   logic       exec_gpr;
   logic [2:0] exec_funct3;
+  logic [4:0] exec_reg;
+  logic [4:0] gpr_ptr;
 
   assign exec_gpr    = (exec_q.regno[15:5] == RegnoGprBase[15:5]);
   assign exec_funct3 = (exec_q.aarsize == AarSize64) ? Funct3Double : Funct3Word;
+  assign exec_reg    = exec_q.regno[4:0];
+  assign gpr_ptr     = (exec_reg == RegS0) ? RegS1 : RegS0;
 
   // The command type and size checks were made at the start.
   logic unused_exec;
@@ -380,15 +397,29 @@ module wh_dm_regs
     end
     abstract_o[AbstractWords-1] = exec_q.postexec ? InstrNop : InstrEbreak;
     if (exec_q.transfer && exec_gpr) begin
-      abstract_o[0] = exec_q.write ? instr_load(exec_funct3, exec_q.regno[4:0], DmemData0) :
-          instr_store(exec_funct3, exec_q.regno[4:0], DmemData0);
+      abstract_o[0] = instr_csrw(CsrDscratch0, gpr_ptr);
+      abstract_o[1] = instr_auipc(gpr_ptr);
+      abstract_o[2] = exec_q.write ? instr_load(exec_funct3, exec_reg, gpr_ptr, GprDataOffset) :
+          instr_store(exec_funct3, exec_reg, gpr_ptr, GprDataOffset);
+      abstract_o[3] = instr_csrr(CsrDscratch0, gpr_ptr);
+    end else if (exec_q.transfer && exec_q.write) begin
+      abstract_o[0] = instr_csrw(CsrDscratch0, RegS0);
+      abstract_o[1] = instr_csrwi(CsrDscratch1, 5'd1);
+      abstract_o[2] = instr_auipc(RegS0);
+      abstract_o[3] = instr_load(exec_funct3, RegS0, RegS0, CsrWrDataOffset);
+      abstract_o[4] = instr_csrw(exec_q.regno[11:0], RegS0);
+      abstract_o[5] = instr_csrr(CsrDscratch0, RegS0);
+      abstract_o[6] = instr_csrwi(CsrDscratch1, 5'd0);
     end else if (exec_q.transfer) begin
-      abstract_o[0] = instr_store(Funct3Double, RegS0, DmemSave);
-      abstract_o[1] = exec_q.write ? instr_load(exec_funct3, RegS0, DmemData0) :
-          instr_csrr(exec_q.regno[11:0], RegS0);
-      abstract_o[2] = exec_q.write ? instr_csrw(exec_q.regno[11:0], RegS0) :
-          instr_store(exec_funct3, RegS0, DmemData0);
-      abstract_o[3] = instr_load(Funct3Double, RegS0, DmemSave);
+      // A trap of the csrr leaves s0 and s1 the hart's, whatever dscratch1 holds then.
+      abstract_o[0] = instr_csrw(CsrDscratch0, RegS0);
+      abstract_o[1] = instr_csrw(CsrDscratch1, RegS1);
+      abstract_o[2] = instr_csrr(exec_q.regno[11:0], RegS1);
+      abstract_o[3] = instr_auipc(RegS0);
+      abstract_o[4] = instr_store(exec_funct3, RegS1, RegS0, CsrRdDataOffset);
+      abstract_o[5] = instr_csrr(CsrDscratch0, RegS0);
+      abstract_o[6] = instr_csrr(CsrDscratch1, RegS1);
+      abstract_o[7] = instr_csrwi(CsrDscratch1, 5'd0);
     end
   end
 

@@ -7,10 +7,11 @@
 // the request is in flight (which sets the sticky busy error), or the sticky error. dtmcs:
 // version 1, abits 7, dmistat (the sticky error), idle hint; dmireset clears the sticky
 // error, dmihardreset resets both FIFOs and forgets the request in flight.
-// Resets: the TAP is reset by trst_ni (asynchronous, active low) or the core's reset,
-// through a wh_rst_sync on tck (released on the second tck edge after both are inactive);
-// the DMI crossing by the same sources or dmihardreset, through a wh_rst_sync per domain.
-// The core side also waits for the tck side's release (its reset level through a wh_sync):
+// Resets: the TAP (its state and IR) is reset by trst_ni (asynchronous, active low, through
+// a wh_rst_sync on tck) or by its own Test-Logic-Reset, never by the core's reset, so a
+// debugger's session survives a reset of the core. The DMI state and crossing are reset by
+// trst_ni, the core's reset or dmihardreset: each asynchronous source passes its own
+// wh_rst_sync in the domain it resets before the sources are ORed. The core side also waits for the tck side's release (its reset level through a wh_sync):
 // tck-domain registers are only reset on tck edges, so until tck has run the core side takes
 // nothing from the crossing.
 // Latency: a request reaches the debug module 3 to 4 core cycles after its Update-DR; the
@@ -43,9 +44,11 @@ module wh_dtm
   localparam int unsigned FifoDepth = 4;
   localparam int unsigned DrWidth = DmiWidth;
 
-  logic                         tap_rst_src;
+  logic                         trst_async;
   logic                         tap_rst;
-  logic                         dmi_rst_src;
+  logic                         core_rst_tck;
+  logic                         trst_clk;
+  logic                         hardreset_clk;
   logic                         dmi_rst_tck;
   logic                         dmi_rst_clk;
   logic                         tck_rst_clk;
@@ -77,28 +80,38 @@ module wh_dtm
   logic                         resp_push_ready;
 
   // ---------------------------------------------------------------------------------------
-  // Resets
+  // Resets: each asynchronous source has its own synchronizer in each domain it resets; the
+  // OR is taken of synchronized levels only. The TAP sees TRST alone.
   // ---------------------------------------------------------------------------------------
-  assign tap_rst_src = !trst_ni || rst_i;
-  assign dmi_rst_src = tap_rst_src || hardreset_q;
+  assign trst_async = !trst_ni;
 
-  wh_rst_sync i_tap_rst (
+  wh_rst_sync i_trst_tck (
       .clk_i      (tck_i),
-      .rst_async_i(tap_rst_src),
+      .rst_async_i(trst_async),
       .rst_o      (tap_rst)
   );
 
-  wh_rst_sync i_dmi_rst_tck (
+  wh_rst_sync i_core_rst_tck (
       .clk_i      (tck_i),
-      .rst_async_i(dmi_rst_src),
-      .rst_o      (dmi_rst_tck)
+      .rst_async_i(rst_i),
+      .rst_o      (core_rst_tck)
   );
 
-  wh_rst_sync i_dmi_rst_clk (
+  wh_rst_sync i_trst_clk (
       .clk_i      (clk_i),
-      .rst_async_i(dmi_rst_src),
-      .rst_o      (dmi_rst_clk)
+      .rst_async_i(trst_async),
+      .rst_o      (trst_clk)
   );
+
+  wh_rst_sync i_hardreset_clk (
+      .clk_i      (clk_i),
+      .rst_async_i(hardreset_q),
+      .rst_o      (hardreset_clk)
+  );
+
+  // hardreset_q is a tck-domain register, rst_i a core-domain level.
+  assign dmi_rst_tck = tap_rst || core_rst_tck || hardreset_q;
+  assign dmi_rst_clk = rst_i || trst_clk || hardreset_clk;
 
   // The tck side's reset is set asynchronously and released on tck edges only, so it is a
   // known level from the core's reset on; the core side stays in reset until it is released.

@@ -1,7 +1,7 @@
 // JTAG TAP controller of the debug transport module (IEEE 1149.1 state machine) with the
 // 5-bit instruction register, in the tck domain.
-// State: advances on each rising edge of tck_i by tms_i; rst_i (trst_n or the core's reset,
-// synchronized to tck) holds Test-Logic-Reset. Test-Logic-Reset loads IDCODE into the IR.
+// State: advances on each rising edge of tck_i by tms_i; rst_i (trst_n synchronized to tck,
+// never the core's reset) holds Test-Logic-Reset. Test-Logic-Reset loads IDCODE into the IR.
 // Strobes: capture_dr_o, shift_dr_o, update_dr_o are high in the Capture-DR, Shift-DR and
 // Update-DR states; the data register acts on the rising edge that leaves the state.
 // Capture-IR loads 5'b00001 (the two low bits fixed by IEEE 1149.1).
