@@ -421,15 +421,18 @@ events, so that over any window they add up to W x cycles exactly:
   full flush (trap, interrupt, refetch, ordering violation, serialising CSR write, xRET,
   FENCE.I, SFENCE.VMA), and every following cycle until rename holds an instruction of the
   new path.
-* ``EV_TD_FRONTEND`` (56): empty slots of any other cycle in which rename held nothing, or
-  took every instruction it held (the decode group was shorter than W, or was the rest of a
-  group split earlier).
-* ``EV_TD_MEMORY`` (57): empty slots of a cycle in which rename held instructions it did not
-  take (a full ROB, issue queue, free list or checkpoint pool, a wait for the ROB to drain, a
-  FENCE holding loads, a run ended by a serialising instruction), when the ROB head is a load,
-  store or AMO that does not retire in that cycle (a cache miss, a page walk, a store waiting
-  to drain) or rename waits for load or store queue entries.
+* ``EV_TD_MEMORY`` (57): empty slots of any other cycle in which the back end could not take
+  them: rename held instructions it did not take, or was not ready for decode's input whether
+  or not decode offered any (a full ROB, issue queue, free list or checkpoint pool, a wait for
+  the ROB to drain, a FENCE holding loads, a run ended by a serialising instruction), when the
+  ROB head is a load, store or AMO that does not retire in that cycle (a cache miss, a page
+  walk, a store waiting to drain) or rename waits for load or store queue entries.
 * ``EV_TD_CORE`` (58): empty slots of such a cycle otherwise.
+* ``EV_TD_FRONTEND`` (56): empty slots the back end could have taken: those of any other
+  cycle, in which rename took every instruction it held and was ready for more (decode offered
+  nothing, or a group shorter than W, or the rest of a group split earlier). Back-end stalls
+  are classified first, so a cycle in which decode offers nothing while rename is stalled is
+  back-end bound, not front-end bound.
 * ``EV_TD_DISP_RECOVERY`` (59): ``EV_TD_DISPATCHED`` + ``EV_TD_RECOVERY`` in one counter, so
   that the breakdown needs four programmable counters.
 

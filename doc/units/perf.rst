@@ -104,16 +104,21 @@ Per cycle: n dispatched slots (0..W) and W - n empty ones. A recovery flag is se
 flush and cleared in the first cycle in which rename holds an instruction (decode drops its
 group on either, so that instruction is of the new path). The empty slots of a cycle are
 recovery slots when the cycle has a kill or flush or the flag is set and rename holds nothing;
-otherwise front-end bound when rename holds nothing or takes the last slots of its group;
-otherwise (rename holds instructions it did not take) memory bound when the head waits on a
-load or store or rename waits on the LQ or SQ, core bound if not. The head signals are the
+otherwise back-end bound when the back end could not take them: rename was not ready for
+decode's input (its ready does not depend on decode's valid, so this holds whether or not
+decode offered a group) or held a group and dispatched nothing of it; back-end bound slots
+are memory bound when the head waits on a load or store or rename waits on the LQ or SQ,
+core bound if not; otherwise (rename took all it held and was ready for more) front-end
+bound. Back-end stalls are classified before the front end, as the register reference's
+definition of front-end bound (slots the back end could have taken) asks. The head signals are the
 commit broadcast's: the head at the end of the previous cycle and slot 0 of the retirements
 decided then, so "the head waits" is judged on the head one cycle before the rename signals
 it is combined with. The five counts (and their sum ``EV_TD_DISP_RECOVERY``) of the slots of
 cycle C reach the monitor in C+1, which registers them at its input, and its counters in C+3.
 Exactly one category takes the empty slots, so the five add up to W each cycle; the bound
 checker (``dv/assertions/perf/``) asserts that every cycle, that rename dispatched nothing in a
-kill or flush cycle, and covers each category.
+kill or flush cycle and that no slot is front-end bound in a cycle in which rename was not
+ready, and covers each category and a back-end stall while decode offers nothing.
 
 Structures: the input registers (about 12 flops), a recovery flag; a popcount of the dispatch
 slots.

@@ -1,10 +1,12 @@
 // Top-down accounting of dispatch slots: every cycle gives DecodeWidth slots at rename, and
 // each slot is counted in exactly one category: dispatched (an instruction renamed into the
 // ROB, each half of a pair counts), recovery (empty after a branch kill or a full flush, until
-// rename holds an instruction of the new path), front-end bound (empty while rename took all
-// it had), memory bound or core bound (empty while rename held instructions it could not
-// take: memory bound when the ROB head is a load or store that does not retire this cycle or
-// rename waits for load or store queue entries, core bound otherwise).
+// rename holds an instruction of the new path), memory bound or core bound (empty while the
+// back end could not take a group: rename held instructions it could not take, or refused
+// decode's input whether or not decode offered any; memory bound when the ROB head is a load
+// or store that does not retire this cycle or rename waits for load or store queue entries,
+// core bound otherwise), front-end bound (empty slots the back end could have taken: rename
+// took all it held and was ready for more).
 // Inputs are the interface signals between decode, rename, the ROB and the load-store unit,
 // registered at the input, so that no rename, kill or commit logic reaches the
 // classification; the ROB head signals are the commit broadcast's (the head and the
@@ -104,7 +106,7 @@ module wh_topdown
   inc_t n_disp;
   inc_t n_empty;
   logic fire;
-  logic backend;  // rename held instructions it did not take
+  logic backend;  // the back end could not take the empty slots
   logic memory;
 
   always_comb begin
@@ -116,8 +118,10 @@ module wh_topdown
 
   assign n_empty = inc_t'(DecodeWidth) - n_disp;
   assign fire    = dispatch_q[0];
-  // Rename took nothing of the group it held, or ended its run before the end of the group.
-  assign backend = has_work && (fire ? !decode_ready_q : 1'b1);
+  // Back-end stalls are classified before the front end: rename was not ready for decode's
+  // input (decode_ready does not depend on decode_valid), or held a group and dispatched
+  // nothing of it.
+  assign backend = !decode_ready_q || (has_work && !fire);
   assign memory  = lsq_stall_q || (head_valid_q && head_mem_q && !head_retire_q);
 
   inc_t rec_inc;

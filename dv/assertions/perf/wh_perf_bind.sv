@@ -14,16 +14,18 @@ module wh_perf_bind;
   );
 
   bind wh_topdown wh_topdown_chk i_wh_topdown_chk (
-      .clk_i       (clk_i),
-      .rst_i       (rst_i),
-      .kill        (kill),
-      .dispatch    (dispatch_q),
-      .disp_inc    (n_disp),
-      .rec_inc     (rec_inc),
-      .fe_inc      (fe_inc),
-      .mem_inc     (mem_inc),
-      .core_inc    (core_inc),
-      .disp_rec_inc(perf_o.inc[wh_pkg::EV_TD_DISP_RECOVERY])
+      .clk_i         (clk_i),
+      .rst_i         (rst_i),
+      .kill          (kill),
+      .dispatch      (dispatch_q),
+      .decode_valid_q(decode_valid_q),
+      .decode_ready_q(decode_ready_q),
+      .disp_inc      (n_disp),
+      .rec_inc       (rec_inc),
+      .fe_inc        (fe_inc),
+      .mem_inc       (mem_inc),
+      .core_inc      (core_inc),
+      .disp_rec_inc  (perf_o.inc[wh_pkg::EV_TD_DISP_RECOVERY])
   );
 
 endmodule

@@ -1,8 +1,10 @@
 // Checker for wh_topdown, bound to the module type: every cycle the slot counts of the
 // classified (registered) cycle add up to DecodeWidth, at most one empty-slot category is
 // non-zero, the combined event is the sum of dispatched and recovery slots, and rename
-// dispatched nothing in a kill or flush cycle (the recovery accounting relies on it). Cover
-// points: each category counts at least once.
+// dispatched nothing in a kill or flush cycle (the recovery accounting relies on it), and no
+// slot is front-end bound in a cycle in which rename was not ready for decode's input
+// (front-end bound slots are those the back end could have taken). Cover points: each
+// category counts at least once, and a back-end stall counts while decode offers nothing.
 module wh_topdown_chk
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -11,6 +13,8 @@ module wh_topdown_chk
     input logic                   rst_i,
     input logic                   kill,
     input logic [DecodeWidth-1:0] dispatch,
+    input logic                   decode_valid_q,
+    input logic                   decode_ready_q,
     input logic [            2:0] disp_inc,
     input logic [            2:0] rec_inc,
     input logic [            2:0] fe_inc,
@@ -40,6 +44,8 @@ module wh_topdown_chk
   ) <= 1);
   TdDispRecovery_A :
   assert property (@(posedge clk_i) disable iff (rst_i) disp_rec_inc == 3'(disp_inc + rec_inc));
+  TdFrontendOnlyWhenReady_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) (fe_inc != 0) |-> decode_ready_q);
   TdNoDispatchOnKill_A :
   assert property (@(posedge clk_i) disable iff (rst_i) kill |-> (dispatch == '0));
 
@@ -51,6 +57,9 @@ module wh_topdown_chk
   cover property (@(posedge clk_i) disable iff (rst_i) fe_inc != 0);
   TdMemory_C :
   cover property (@(posedge clk_i) disable iff (rst_i) mem_inc != 0);
+  TdBackendWithoutInput_C :
+  cover property (@(posedge clk_i) disable iff (rst_i)
+    !decode_valid_q && !decode_ready_q && ((mem_inc != 0) || (core_inc != 0)));
   TdCore_C :
   cover property (@(posedge clk_i) disable iff (rst_i) core_inc != 0);
 
