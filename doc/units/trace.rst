@@ -33,7 +33,8 @@ Function
    encoding: JAL (C.J as JAL x0) and JALR (C.JR as JALR x0, C.JALR as JALR x1) after the
    specification's jump classification ("Jump classification and target inference": calls
    link x1 or x5, returns jump from x1 or x5 linking neither, a co-routine swap links one and
-   jumps from the other, jumps link x0, everything else is "other"; JAL is inferable, JALR
+   jumps from the other, jumps link x0, everything else is "other"; JAL and JALR with
+   rs1 = x0, whose target is the immediate alone, are inferable, every other JALR
    uninferable), MRET, SRET and DRET as 3; everything else 0.
 2. Block of each slot: the number of slots before it with a non-zero type (a prefix count).
    The instructions of block b are the retired slots with that number, so each block ends

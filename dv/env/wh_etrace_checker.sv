@@ -135,6 +135,11 @@ class wh_etrace_checker;
         return (rd == 5'd0) ? ItInfJump : ItOtherJal;
       end
       OpJalr: begin
+        // The target of JALR rd, imm(x0) is the immediate: inferable, classified as JAL.
+        if (rs1 == 5'd0) begin
+          if (link_rd) return ItInfCall;
+          return (rd == 5'd0) ? ItInfJump : ItOtherJal;
+        end
         if (link_rd && link_rs1 && rd != rs1) return ItSwap;
         if (link_rd) return ItUninfCall;
         if (link_rs1) return ItJumpReturn;
@@ -148,9 +153,12 @@ class wh_etrace_checker;
     endcase
   endfunction
 
-  // Target of a conditional branch or JAL (32-bit or compressed) at `pc`.
+  // Target of a conditional branch, JAL (32-bit or compressed) or JALR from x0 at `pc`.
   static function bit [63:0] direct_target(bit [63:0] pc, bit [31:0] i, bit rvc);
     bit [63:0] off;
+    if (!rvc && i[6:0] == OpJalr) begin  // JALR rd, imm(x0): the target is the immediate
+      return {{52{i[31]}}, i[31:21], 1'b0};
+    end
     if (rvc && i[15:13] == 3'b101) begin  // C.J
       off = {{53{i[12]}}, i[8], i[10:9], i[6], i[7], i[2], i[11], i[5:3], 1'b0};
     end else if (rvc) begin  // C.BEQZ, C.BNEZ

@@ -80,19 +80,22 @@ module wh_etrace
     return (r == 5'd1) || (r == 5'd5);
   endfunction
 
-  // JALR rd, rs1 after the jump classification of the specification.
+  // JAL rd after the jump classification of the specification.
+  function automatic itype_e jal_type(logic [4:0] rd);
+    if (is_link(rd)) return ITYPE_INF_CALL;
+    if (rd == 5'd0) return ITYPE_INF_JUMP;
+    return ITYPE_OTHER_INF;
+  endfunction
+
+  // JALR rd, rs1 after the jump classification of the specification. With rs1 = x0 the
+  // target is the immediate alone: the jump is inferable and typed as a JAL.
   function automatic itype_e jalr_type(logic [4:0] rd, logic [4:0] rs1);
+    if (rs1 == 5'd0) return jal_type(rd);
     if (is_link(rd) && is_link(rs1) && (rd != rs1)) return ITYPE_COROUTINE_SWAP;
     if (is_link(rd)) return ITYPE_UNINF_CALL;
     if (is_link(rs1)) return ITYPE_RETURN;
     if (rd == 5'd0) return ITYPE_UNINF_JUMP;
     return ITYPE_OTHER_UNINF;
-  endfunction
-
-  function automatic itype_e jal_type(logic [4:0] rd);
-    if (is_link(rd)) return ITYPE_INF_CALL;
-    if (rd == 5'd0) return ITYPE_INF_JUMP;
-    return ITYPE_OTHER_INF;
   endfunction
 
   // Conditional branches come typed from the ROB (taken or not); jumps and returns are

@@ -21,14 +21,14 @@ package wh_etrace_pkg;
     ITYPE_TRAP_RETURN    = 4'd3,   // MRET, SRET, DRET
     ITYPE_NOT_TAKEN      = 4'd4,   // conditional branch, not taken
     ITYPE_TAKEN          = 4'd5,   // conditional branch, taken
-    ITYPE_UNINF_CALL     = 4'd8,   // JALR linking x1 or x5
-    ITYPE_INF_CALL       = 4'd9,   // JAL linking x1 or x5
-    ITYPE_UNINF_JUMP     = 4'd10,  // JALR x0 from a register other than x1 and x5
-    ITYPE_INF_JUMP       = 4'd11,  // JAL x0, C.J
+    ITYPE_UNINF_CALL     = 4'd8,   // JALR linking x1 or x5, rs1 not x0
+    ITYPE_INF_CALL       = 4'd9,   // JAL (or JALR from x0) linking x1 or x5
+    ITYPE_UNINF_JUMP     = 4'd10,  // JALR x0 from a register other than x0, x1, x5
+    ITYPE_INF_JUMP       = 4'd11,  // JAL x0, C.J, JALR x0 from x0
     ITYPE_COROUTINE_SWAP = 4'd12,  // JALR x1, x5 and JALR x5, x1 (C.JALR x5)
     ITYPE_RETURN         = 4'd13,  // JALR from x1 or x5 linking neither
-    ITYPE_OTHER_UNINF    = 4'd14,  // JALR linking another register from another register
-    ITYPE_OTHER_INF      = 4'd15   // JAL linking a register other than x0, x1, x5
+    ITYPE_OTHER_UNINF    = 4'd14,  // JALR linking another register, rs1 not x0
+    ITYPE_OTHER_INF      = 4'd15   // JAL (or JALR from x0) linking another register
   } itype_e;
 
   localparam logic [PrivWidth-1:0] PrivDebug = 3'd4;  // debug mode
