@@ -1,7 +1,7 @@
 # OpenOCD session of the OpenOCD tests (run after openocd_whistler.cfg, with WH_STEP, WH_BP,
 # WH_BUF of openocd_target.S set on the command line): examine (init), halt, register reads
 # and writes, memory writes and reads (32 and 64 bits), a single step, a hardware breakpoint,
-# resume, reset halt. Each step echoes a line starting with WH- that the test looks for in
+# resume, reset halt. Register values are read from the hart (reg ... force). Each step echoes a line starting with WH- that the test looks for in
 # OpenOCD's output, next to OpenOCD's own lines.
 init
 poll
@@ -11,7 +11,9 @@ wait_halt 60000
 echo "WH-HALT [whistler.cpu curstate]"
 echo "WH-PC [reg pc]"
 reg a0 0x1122334455667788
-echo "WH-REG [reg a0]"
+# "force" reads the register from the hart (an abstract command), not OpenOCD's cache, which
+# holds the written value whether or not the write reached the hart.
+echo "WH-REG [reg a0 force]"
 echo "WH-REG [reg s1]"
 mww $WH_BUF 0xcafef00d
 echo "WH-MDW [mdw $WH_BUF]"
