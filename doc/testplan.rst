@@ -627,14 +627,27 @@ Performance                    ``perf_chain1.S``, ``perf_chains4.S``, ``perf_ldc
 Halt and resume                ``debug_halt.S`` (dmstatus all/any halted, running, resumeack,
                                havereset after ackhavereset, unavail; haltsum0; dcsr.cause 3
                                and dpc against the model, four rounds; a halt request while
-                               halted)
+                               halted; dmactive 0 then 1 while halted: allhalted again, the
+                               commands and the resume work)
 Halt on reset                  ``debug_reset.S`` (setresethaltreq, ndmreset: halt before the
                                first instruction, dcsr.cause 5, dpc = boot address, havereset
                                until ackhavereset; clrresethaltreq, then ndmreset runs)
 Abstract commands              ``debug_abstract.S`` (every GPR read against the model; 64-bit
                                GPR and CSR writes read back; 32-bit read; 128-bit cmderr 2;
-                               nonexistent CSR fails; write with postexec; abstractauto on
+                               nonexistent CSR fails; a write of read-only mhartid gives
+                               cmderr 3 and leaves s0 the program's, read by a command and
+                               checked by the program; write with postexec; abstractauto on
                                data0 filling memory)
+Debug region at another base   ``debugbase.bringup-min.<name>``: every debug test above with
+                               the bench built with the debug region at 0x1_0000
+                               (``WH_DEBUG_BASE``), Spike compared up to the first
+                               instruction there
+JTAG transport resets          ``make test-dtm`` (``tb_dtm.sv``, ``wh_dtm`` alone): IDCODE after
+                               Test-Logic-Reset and by instruction, dtmcs, DMI writes and
+                               reads; the core's reset with the dmi instruction selected and
+                               with a read in flight leaves the TAP state and IR (the next DR
+                               scan is a dmi access returning the written value), IDCODE and
+                               dtmcs; TRST resets the IR to IDCODE
 Program buffer                 ``debug_progbuf.S`` (64/32/8-bit loads against memory and
                                model, stores checked by the program; access fault, illegal
                                instruction and ECALL give cmderr 3 with mcause/mepc/mtval
@@ -770,13 +783,18 @@ Top-down accounting            ``topdown.<config>``: ``sw_topdown.c`` (built wit
                                ``topdown-kernel.vision-host``: ``crc.c`` through the test
                                helpers' window; ``make perf``: every kernel run;
                                ``wh_topdown_chk``: the five counts add up to DecodeWidth
-                               every cycle of every top-level run, cover of each category
+                               every cycle of every top-level run, no front-end bound slot
+                               while rename is not ready, cover of each category and of a
+                               back-end stall while decode offers nothing
 Instruction trace port         ``wh_etrace_chk`` in every top-level run: block order, trap
                                only on the newest block and block 0, itype 0 only on the
                                newest block, sizes, halfwords equal to the commit trace's,
                                the block after a not-taken branch or itype 0 sequential
                                (across cycles); cover of the itype codes and
                                of two blocks in a cycle; the program flow: next row
+JALR from x0 on the trace      ``etrace_jalr_x0.S``: JALR x1, x0 and t1 with rs1 = x0 (itype
+                               9, 11, 15, target the immediate, each an instruction access
+                               fault at the top of the address space), JALR from t2 (10, 8)
 E-Trace program flow           ``wh_etrace_checker`` in every top-level run (programs,
                                random streams, reset and debug runs): rebuilds each block's
                                instructions from ``iaddr``, ``iretire`` and the program image

@@ -54,7 +54,14 @@ C_CASES    := $(sort $(wildcard dv/tests/cases/*.c))
 ASM_ELFS   := $(patsubst dv/tests/cases/%.S,$(DV_PROGS)/%.elf,$(ASM_CASES))
 DEBUG_ELFS := $(patsubst dv/tests/cases/%.S,$(DV_PROGS)/%.elf,$(DEBUG_CASES))
 OPENOCD_ELFS := $(patsubst dv/tests/cases/%.S,$(DV_PROGS)/%.elf,$(OPENOCD_CASES))
-DEBUG_RANGE := 0x0:0xfff
+# DEBUG_BASE=<decimal address>: the bench is built with the debug region there instead of at
+# wh_cfg_pkg's DebugBase (WH_DEBUG_BASE), in a bench directory and run directories of its own;
+# the debugbase.bringup-min.<name> checks run every debug test so at DEBUG_BASE_ALT.
+DEBUG_BASE ?=
+DEBUG_BASE_ALT := 65536
+DEBUG_RANGE := $(if $(DEBUG_BASE),$(shell printf '0x%x:0x%x' $(DEBUG_BASE) \
+                 $$(($(DEBUG_BASE) + 4095))),0x0:0xfff)
+DEBUG_SUFFIX := $(if $(DEBUG_BASE),-debug$(DEBUG_BASE))
 # A debug program waits for the debugger forever on Spike: Spike runs this many instructions
 # (its interactive mode, `rs`), more than any bench log holds before its first debug entry.
 DEBUG_SPIKE_STEPS := 400000
@@ -90,13 +97,14 @@ RESET_AT_CYCLE := 3000
 RANDOM_CHECKS  = $(foreach c,$(CONFIGS),$(foreach s,$(RANDOM_SEEDS),random.$(c).$(s)))
 DEBUG_NAMES    = $(basename $(notdir $(DEBUG_ELFS)))
 DEBUG_CHECKS   = $(foreach c,$(CONFIGS),$(foreach p,$(DEBUG_NAMES),debug.$(c).$(p)))
-TOP_SERIAL    += programs $(TB_CHECKS)
+DEBUGBASE_CHECKS = $(foreach p,$(DEBUG_NAMES),debugbase.bringup-min.$(p))
+TOP_SERIAL    += programs $(TB_CHECKS) tb-debugbase
 TOP_TESTS     += test-model $(PROGRAM_CHECKS) $(PROGALT_CHECKS) $(RANDOM_CHECKS) \
-                 $(DEBUG_CHECKS) $(RESET_CHECKS)
+                 $(DEBUG_CHECKS) $(DEBUGBASE_CHECKS) $(RESET_CHECKS)
 
 # The bench builds against the product file list.
 DUT        := rtl
-TB_DIR      = $(BUILD)/tb-$(CONFIG)-$(DUT)
+TB_DIR      = $(BUILD)/tb-$(CONFIG)-$(DUT)$(DEBUG_SUFFIX)
 TB_BIN      = $(TB_DIR)/tb
 TB_PKGS    := dv/model/wh_model_pkg.sv dv/env/wh_dv_pkg.sv
 TB_IFS     := dv/tb/wh_tb_axi_if.sv dv/tb/wh_tb_irq_if.sv dv/tb/wh_tb_trace_if.sv \
@@ -112,7 +120,9 @@ TB_CHECKERS := $(sort $(wildcard dv/assertions/*/*_chk.sv)) \
 TB_PIPEVIEW := dv/pipeview/wh_pipeview_mon.sv dv/pipeview/wh_pipeview_bind.sv
 # Destination values of retiring instructions for the scoreboard (the trace has none).
 TB_RDMON    := dv/env/wh_rd_value_mon.sv dv/env/wh_rd_value_mon_bind.sv
-TB_FILES_rtl  = $(CONFIG_DEFINES_$(CONFIG)) -f $(FLIST_$(CONFIG)) $(TB_CHECKERS) $(TB_IFS) $(TB_PKGS) \
+DEBUG_BASE_DEFINE = $(if $(DEBUG_BASE),+define+WH_DEBUG_BASE=$(DEBUG_BASE))
+TB_FILES_rtl  = $(CONFIG_DEFINES_$(CONFIG)) $(DEBUG_BASE_DEFINE) -f $(FLIST_$(CONFIG)) \
+                $(TB_CHECKERS) $(TB_IFS) $(TB_PKGS) \
                 $(TB_COV) $(TB_PIPEVIEW) $(TB_RDMON) $(TB_SOURCES)
 AXI_LATENCY ?= 100
 RUN_ARGS    ?=
@@ -276,7 +286,7 @@ endef
 RUN_ELF = $(if $(ELF),$(ELF),$(DEFAULT_ELF))
 
 run: $(TB_BIN) $(BOOT_ELF) $(if $(ELF),,$(DEFAULT_ELF))
-	@$(call dv_run_one,$(RUN_ELF),$(BUILD)/run/$(CONFIG)-$(GROUPING)/$(notdir $(basename $(RUN_ELF))))
+	@$(call dv_run_one,$(RUN_ELF),$(BUILD)/run/$(CONFIG)-$(GROUPING)$(DEBUG_SUFFIX)/$(notdir $(basename $(RUN_ELF))))
 
 # Every program on both configurations.
 test-programs: programs
@@ -315,6 +325,15 @@ $(RESET_CHECKS): reset.%:
 
 $(DEBUG_CHECKS): debug.%:
 	$(RUN_PROGRAM_CHECK)
+
+# The debug tests with the debug region at DEBUG_BASE_ALT (the bench of bringup-min rebuilt).
+.PHONY: tb-debugbase $(DEBUGBASE_CHECKS)
+tb-debugbase:
+	@$(MAKE) --no-print-directory tb CONFIG=bringup-min DEBUG_BASE=$(DEBUG_BASE_ALT)
+
+$(DEBUGBASE_CHECKS): debugbase.%:
+	@$(MAKE) --no-print-directory -s run CONFIG=$(call CHECK_WORD,1,$*) \
+	  DEBUG_BASE=$(DEBUG_BASE_ALT) ELF=$(DV_PROGS)/$(call CHECK_WORD,2,$*).elf
 
 $(RANDOM_CHECKS): random.%:
 	@$(MAKE) --no-print-directory -s run-random CONFIG=$(call CHECK_WORD,1,$*) \

@@ -160,8 +160,13 @@ package wh_cfg_pkg;
   // and the hart's flags. Fetch from it is allowed (the only executable device addresses); data
   // accesses to it are uncached. Debug-mode entry jumps to DebugBase + DebugHaltOffset, an
   // exception in debug mode to DebugBase + DebugExceptionOffset. An integrator moves the region
-  // by changing DebugBase (4 KiB aligned, inside the device region).
+  // by changing DebugBase (4 KiB aligned, inside the device region); a build may also set it
+  // with WH_DEBUG_BASE (the bench runs its debug tests so at a second base).
+`ifdef WH_DEBUG_BASE
+  localparam logic [PAddrWidth-1:0] DebugBase = PAddrWidth'(`WH_DEBUG_BASE);
+`else
   localparam logic [PAddrWidth-1:0] DebugBase = 40'h00_0000_0000;
+`endif
   localparam logic [PAddrWidth-1:0] DebugSize = 40'h00_0000_1000;
   localparam logic [PAddrWidth-1:0] DebugHaltOffset = 40'h800;
   localparam logic [PAddrWidth-1:0] DebugExceptionOffset = 40'h808;
