@@ -543,9 +543,12 @@ Value  Name                  Counts
                              (top-down accounting, above)
 55     EV_TD_RECOVERY        empty dispatch slots from a kill or flush until rename holds an
                              instruction of the new path
-56     EV_TD_FRONTEND        empty dispatch slots while rename took all it held
-57     EV_TD_MEMORY          empty dispatch slots while rename held instructions and the ROB
-                             head waits on a load or store, or the LQ or SQ is full
-58     EV_TD_CORE            empty dispatch slots while rename held instructions, otherwise
+56     EV_TD_FRONTEND        empty dispatch slots while rename took all it held and was
+                             ready for more (slots the back end could have taken)
+57     EV_TD_MEMORY          empty dispatch slots while the back end could not take them
+                             (rename held instructions or was not ready) and the ROB head
+                             waits on a load or store, or the LQ or SQ is full
+58     EV_TD_CORE            empty dispatch slots while the back end could not take them,
+                             otherwise
 59     EV_TD_DISP_RECOVERY   EV_TD_DISPATCHED + EV_TD_RECOVERY
 =====  ====================  ==============================================================

@@ -459,7 +459,7 @@ tests do not catch (listed there with their reasons).
   compares exceptions and interrupts exactly, and retirements, branches, loads and stores as
   lower bounds (the events also count wrong-path and replayed work).
 - Top-down accounting: the slots rename leaves after it splits a group at a serialising
-  instruction are counted front-end bound; a stall with a load or store at the ROB head is
+  instruction are counted front-end bound when rename is ready again; a stall with a load or store at the ROB head is
   memory bound whatever resource stopped rename; the mode filters see the slots one cycle
   late (the increments are registered). A window stops every counter for a few tens of
   cycles at each end, so the C kernels' RESULT lines (mcycle, minstret) read a little below
