@@ -16,9 +16,9 @@ class wh_debug_seq;
   localparam int unsigned SyncTries = 16;
   localparam int unsigned SyncGapCycles = 400;
   // The debug ROM's scratch register (the debug module's documentation, "Debug ROM"): while
-  // the hart is halted the register holds the ROM's values and its own value sits in the
-  // ROM's save slot, where abstract commands read and write it; the ROM restores it before
-  // the program buffer and at resume. So the model's register is not the debugger's view
+  // the hart is halted the register holds the ROM's values and its own value sits in
+  // dscratch0, where abstract commands read and write it; the ROM restores it before the
+  // program buffer and at resume. So the model's register is not the debugger's view
   // while halted: tests check it against the program's value (and the program after resume).
   localparam int unsigned RomScratchReg = 8;
 

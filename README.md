@@ -478,9 +478,9 @@ tests do not catch (listed there with their reasons).
   (Spike with the one after it). While a load data trigger is enabled, every load completes
   one cycle later (measured by no test). The data-trigger compare paths (wh_lsu_trig,
   wh_lsu_ldtrig, the store queue's per-entry chains) have not been synthesized.
-- The debug memory region works only at DebugBase = 0 (wh_dm checks it at elaboration): the
-  debug ROM and the abstract-command program use x0-relative 12-bit addresses, and
-  hartinfo.dataaddr is relative to 0.
+- The debug memory region may sit at any 4 KiB-aligned DebugBase in the device region, but
+  at a base other than 0 hartinfo reports dataaccess 0 (the data registers are not reachable
+  relative to x0), so a debugger's program buffer cannot use them as scratch memory.
 - Platform: the interrupt lines pass a 2-cycle synchronizer; the platform-time crossing
   assumes both resets are asserted together.
 - The random privileged programs (`random-su.<config>.<seed>`) do not hit
