@@ -374,6 +374,18 @@ crossing FIFOs carry the common cells' FIFO checker.
 What was run
 ------------
 
+For the AUIPC-relative debug ROM, the trapped CSR write, the park loop's HALTED on every turn
+and the transport's resets: ``make lint`` (both configurations, and Verilator and slang on
+bringup-min with ``WH_DEBUG_BASE`` = 65536; slang with a misaligned base and with one outside
+the device region stops at the elaboration checks), ``make test-dtm`` (fails before the reset
+change: the IR read IDCODE after the core's reset), every ``debug.bringup-min.<name>`` check
+(``debug_abstract`` fails before the ROM change: s0 read back as the written value after the
+trapped ``mhartid`` write), every ``debugbase.bringup-min.<name>`` check (the ROM runs at
+0x1_0800), ``debug.vision-host.<name>`` for abstract, halt, progbuf, mode, step and reset,
+and ``openocd.bringup-min``, all passing. ``gdb.bringup-min``, ``openocd.vision-host`` and the
+other ``debug.vision-host`` checks were not run with these changes.
+
+Earlier runs of the unit:
 ``make lint``, ``make elab``, ``make test-biu``, ``make prog.vision-host.alu`` and
 ``make prog.bringup-min.crc`` with the debug unit in place (JTAG transport, its inputs idle).
 A JTAG session was simulated on bringup-min from a scratch copy of the bench (not part of
