@@ -185,6 +185,14 @@ package wh_cfg_pkg;
 
   localparam mem_region_t NoRegion = '{valid: 1'b0, base: '0, size: '0, default: 1'b0};
 
+  // The debug region's base in the shipped map: 0, or WH_DEBUG_BASE where a build defines it
+  // (the bench runs its debug tests at a second base so).
+`ifdef WH_DEBUG_BASE
+  localparam logic [PAddrWidth-1:0] DefaultDebugBase = PAddrWidth'(`WH_DEBUG_BASE);
+`else
+  localparam logic [PAddrWidth-1:0] DefaultDebugBase = 40'h00_0000_0000;
+`endif
+
   // Both shipped configurations: main memory at 2 GiB (2 GiB, cacheable, executable), the
   // device region below it (2 GiB, not executable), the debug region at 0.
   localparam mem_map_t DefaultMemMap = '{
@@ -206,7 +214,7 @@ package wh_cfg_pkg;
               executable: 1'b1
           }
       },
-      debug_base: 40'h00_0000_0000
+      debug_base: DefaultDebugBase
   };
 
   // Byte mask of the address bits a region compares (the bits above its size).
