@@ -180,14 +180,20 @@ add per cycle, so the 400 MHz clock is not the obstacle. What the scheme costs h
 tail and the next operation on the same lane then write back in the same cycle, which needs a
 second register-file write port, completion port and bypass source per lane (register file 6
 to 8 writes, every operand compare 6 to 8 sources, the ROB 4 to 6 completions a cycle), and a
-third register-file read port per lane. What it would give: only pairs gain, and the measured
-workload that asks for lane bandwidth, four interleaved add chains, forms no pairs at all,
-because the tail of each chain lies four instructions after its head, in the next rename group
-(``EV_MOP_REF_SPLIT``); its figure is set by the two-cycle loop for single operations (0.5 per
-chain), which stacked ALUs do not change. The third single-operation port (BRU, see the
-scheduler's document) costs no write port. Macro-op execution is therefore not built; with
-pairs formed across rename groups, it would raise the four-chain bound from 0.75 to 1.0 per
-chain (four-wide rename), an arithmetic bound, not a measurement.
+third register-file read port per lane.
+
+What is built instead: the third single-cycle port (BRU) has a waiting station as well, so
+three ports sequence pairs (ALU0, ALU1, BRU), each holding its port for the tail's cycle. BRU
+already has two read ports, a write port, a completion port and a bypass source, so the
+change adds no port to the register file, the bypass network or the ROB: one more waiting
+station, one more tail read of the payload and one more tail forward into the memory ports'
+bypass. BRU keeps its priorities: branches first, then single ALU operations, then pairs, so
+a pair takes BRU only in a cycle when neither a branch nor a single wants it (scheduler
+document, select stage). With four interleaved chains of pairs, three pairs every two cycles
+bound each chain at 0.75 instructions per cycle (the specification's target is 0.7);
+macro-op execution with stacked ALUs would raise that bound to 1.0, at the port costs above.
+Measured figures: the scheduler's unit bench (``make test-sched``, "pair chains") and ``make
+perf`` (perf_chains4), in the README and the architecture's performance section.
 
 ROB records
 -----------

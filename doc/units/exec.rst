@@ -2,8 +2,8 @@ Execute and bypass
 ==================
 
 The execute block ``wh_exec`` holds the physical register file, the write-back bypass network,
-two ALU lanes with waiting stations for macro-op pairs, the branch unit, the multiply/divide
-unit with the CSR port, and the register-read stage of the two memory ports. It receives the
+two ALU lanes and the branch port, each with a waiting station for macro-op pairs, the
+branch unit, the multiply/divide unit with the CSR port, and the register-read stage of the two memory ports. It receives the
 operations that the scheduler selected on its six issue ports and reports results to the ROB,
 the scheduler, fetch and the load-store unit. The macro-op execution datapath follows
 "Macro-op Scheduling and Execution", section 6.6.1 (sequencing the two instructions of a pair
@@ -51,7 +51,7 @@ Bypass sources are the write-back registers of ALU0, ALU1, BRU and MDU and the t
 number in RR and again in EX; the EX compare catches values that appear one cycle after RR,
 such as the tail of a pair that a consumer selected two cycles after the pair's select.
 Memory operations have no EX stage in this block, so their RR stage also forwards the result
-of a pair tail that is in a lane's EX stage in the same cycle (the only producer whose value
+of a pair tail that is in the EX stage of ALU0, ALU1 or BRU in the same cycle (the only producer whose value
 is not yet in a write-back register two cycles after its broadcast).
 
 An operand whose ``rsN_valid`` is clear reads as zero.
@@ -85,9 +85,15 @@ in S+3 and S+4. A tail may be:
   marked ``from_head``). The scheduler keeps MEM0 free in that cycle. The LSU completes the
   store.
 
-The BRU port uses the same lane module with the ALU and without the waiting station: it
-executes branches and, when the scheduler has no branch ready for it, single ALU operations
-(never a pair), with the same RR, EX and WB timing and the same broadcast at select + 1.
+The BRU port uses the same lane module with the ALU and the waiting station: it executes
+branches and, when the scheduler has no branch ready for it, single ALU operations and pairs
+(``is_pair[2]``, ``tail[2]``), with the same RR, EX and WB timing, the same tail sequencing
+and the same broadcast at select + 1. A pair with a store tail never arrives there (the
+scheduler steers those to ALU0 only), so the BRU lane's store outputs are left unconnected:
+agu slot 0 takes the store tails of ALU0 and ALU1. Its tail result goes to the memory ports'
+bypass like the lanes' (below). So three ports sequence pairs: a pair holds its port for two
+cycles (the tail reads its external operand on the port's read ports in S+2), and three
+ports carry up to three instructions a cycle as pairs, beside singles.
 
 Branch unit
 -----------
@@ -327,9 +333,9 @@ Assumptions on other units
   the previous cycle's broadcast as well as the current one).
 * Rename gives every operation its ``br_mask`` and every checkpointed branch ``has_ckpt``
   and its ``ckpt``; every branch that can mispredict in execute owns a checkpoint.
-* The scheduler selects nothing for an ALU lane in the cycle after a pair's select, keeps
-  MEM0 free when a store tail uses ``agu_o`` slot 0, and issues at most one store tail per
-  cycle.
+* The scheduler selects nothing for ALU0, ALU1 or BRU in the cycle after a pair's select
+  there, sends no pair with a store tail to BRU, keeps MEM0 free when a store tail uses
+  ``agu_o`` slot 0, and issues at most one store tail per cycle.
 * Pair heads are ALU operations; pair tails are ALU operations, branches or stores.
 * Stores, loads and AMOs complete through the LSU.
 

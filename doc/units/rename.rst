@@ -170,8 +170,11 @@ marks every CSR access, which rename refines):
   instruction fetch). A branch kill of the youngest such FENCE moves the wait to the killing
   branch (an older FENCE may still be in flight); ``flush_all`` ends the hold.
 
-The taken run is written only when the ROB and issue queue are ready, the load and store
-queues have enough free entries, the free list holds a register for every ``rd``, and enough
+The taken run is written only when the ROB and issue queue are ready (the issue queue only
+when a slot of the run needs an entry of its own: a tail attached to the previous cycle's
+pending head needs none, so a group of such tails is taken while the queue is full, and a
+pairing across groups survives a full queue), the load and store queues have enough free
+entries, the free list holds a register for every ``rd``, and enough
 checkpoints are free; otherwise nothing is written and the stall events count. Branches
 (conditional and JALR) take a checkpoint of the map after their own rename and of the free
 list head. A JAL takes one too unless it was predicted taken to its own target

@@ -56,7 +56,7 @@ split issue: address part issued, data part issued. The payload of the entry (th
 the tail's ``exec_uop_t``) sits in the payload storage at the same index.
 
 The payload storage has DecodeWidth dispatch write ports, DecodeWidth attach write ports (tails
-only) and eight read ports (six heads, two tails). The 1R1W RAM wrapper does not provide this:
+only) and nine read ports (six heads, three tails: ALU0, ALU1, BRU). The 1R1W RAM wrapper does not provide this:
 DecodeWidth banks times eight read copies of ``wh_ram_2p`` would hold about four times the
 bits, and the attach writes would need a second write port per bank. So each entry's head and
 tail are two enabled registers of their own (no reset), declared in a generate block per entry
@@ -66,7 +66,8 @@ memory; the reads are one-hot AND-OR multiplexers. The payload holds ``IqEntries
 leaves to inference stays under the flow's 4,096-bit limit (see What was run).
 
 Port classes come from the head's functional unit: FU_ALU and every pair go to ALU0/ALU1,
-FU_BRU to BRU (which also takes single FU_ALU operations, see the select stage), FU_MUL,
+or to BRU by the steering (see the select stage; a pair with a store tail only to ALU0), FU_BRU
+to BRU, FU_MUL,
 FU_DIV and FU_CSR to MDU, FU_LD to MEM0 or MEM1, FU_ST to MEM0. FU_SYS operations do not
 enter the issue queue (the ROB completes them); the checker asserts it.
 Broadcast class: a pair, FU_ALU and FU_BRU with a destination broadcast at select + 1, FU_MUL
@@ -90,9 +91,11 @@ For an operation selected in cycle S:
 
   - ALU0: ALU-class requests steered to ALU0, and those steered to ALU1 when ALU1 is blocked.
     ALU1 likewise.
-  - BRU: the branches when one requests; otherwise the single ALU operations steered to BRU
-    (never a pair: the port has no waiting station), so three single-cycle operations can be
-    selected in a cycle.
+  - BRU: the branches when one requests; otherwise the single ALU operations steered to BRU;
+    when neither requests, the pairs steered to BRU (never a pair with a store tail: only
+    ALU0 and ALU1 reach agu slot 0). So three single-cycle operations, or three pairs, can be
+    selected in a cycle; the BRU port has a waiting station like the lanes (see the execute
+    unit).
   - MDU: multiplies, divides and CSR ops (holds below).
   - MEM0: stores (AMO, LR/SC included) and the loads steered to MEM0, and those steered to
     MEM1 when MEM1 is blocked. MEM1: the loads steered to MEM1, and MEM0's when MEM0 is
@@ -105,14 +108,18 @@ For an operation selected in cycle S:
   on bus ALU0, ALU1 or BRU that readies a source that was not ready (the lowest bus when
   several hit): a single operation takes the producer's port, or BRU when the producer on a
   lane is a pair (``rr_pair_q``, registered: the lanes are left to pairs); a pair takes the
-  producer's lane (ALU0 for BRU), or the other lane when a pair is granted on that lane in the
-  same cycle (that lane is then occupied in the next one); a store-tail pair takes ALU0. A
-  single steered to BRU as a pair's consumer is marked (``bru_stay_q``): when it loses BRU to
-  another single it stays on BRU, so that such consumers queue on BRU and leave the lanes to
-  pairs; it moves on by the loss rule when BRU takes a branch or is blocked. An entry that requested and was granted on no port moves to the next port of
-  its class at the end of the cycle: ALU0, ALU1, BRU, ALU0 for single ALU operations; ALU0,
-  ALU1 for pairs and MEM0, MEM1 for loads; a store-tail pair stays on ALU0 (and a marked
-  single on BRU, above). Precedence: a
+  producer's port when the producer is a pair (BRU included), and ALU0 when the producer is
+  a single on BRU (BRU is left to singles), or the other lane (ALU0 for BRU) when a pair is
+  granted on that port in the same cycle (that port is then occupied in the next one); a
+  store-tail pair takes ALU0. A single steered to BRU as a pair's consumer is marked
+  (``bru_stay_q``): when it loses BRU to another single it stays on BRU, so that such
+  consumers queue on BRU and leave the lanes to pairs; it moves on by the loss rule when BRU
+  takes a branch or is blocked. An entry that requested and was granted on no port moves to
+  the next port of its class at the end of the cycle: ALU0, ALU1, BRU, ALU0 for single ALU
+  operations and pairs, MEM0, MEM1 for loads; a store-tail pair stays on ALU0 (and a marked
+  single on BRU, above). So a pair reaches BRU only after losing on both lanes, or by
+  following a pair producer there, and leaves it after losing to a single or a branch.
+  Precedence: a
   dispatch or attach write, then a wakeup, then a loss. So a dependent chain follows its
   producer's port, whose slot is free again when the consumer is ready, and contending chains
   spread over the ports within a few cycles. Age order holds within each port's vector: an
@@ -124,7 +131,7 @@ For an operation selected in cycle S:
   branch masks are registered at the end of S and the entry is freed (valid cleared) at the
   end of S, unless a source is in a load shadow (see Speculative load wakeup and replay).
 * Register-read stage (S+1): ``issue_o`` presents the payload read with the registered grant:
-  ``uop`` (the head), and on ALU ports ``is_pair`` and ``tail``, each with its branch mask
+  ``uop`` (the head), and on ALU0, ALU1 and BRU ``is_pair`` and ``tail``, each with its branch mask
   replaced by the current one (the payload's was written at dispatch; the registered mask
   without the bits of this cycle's ``resolve_mask``). ``issue_o.valid`` is masked in S+1 when
   the head's mask meets ``kill_mask`` or flush_all is high.
@@ -136,12 +143,13 @@ For an operation selected in cycle S:
 Port blocking (no select for the port in that cycle):
 
 * ``issue_o.port_block[p]`` high in cycle C.
-* ALU lane k in S+1 after a pair was selected on lane k in S (the lane sequences the tail).
+* ALU0, ALU1 or BRU in S+1 after a pair was selected on that port in S (its lane sequences
+  the tail).
 * MEM0 in S+2 after a pair with a store tail was selected in S (the lane sends the store on
   agu slot 0 in S+3, the slot a MEM0 operation selected in S+2 would use).
 
 A blocked ALU lane or memory port hands its steered requests to its partner for that cycle
-(see the select stage); BRU hands nothing on (its single ALU operations move on by the loss
+(see the select stage); BRU hands nothing on (its ALU-class requests move on by the loss
 rule).
 
 Divides alone are held back (multiplies and CSR ops still select on MDU) in S+1 after a
@@ -195,15 +203,16 @@ flops, the class and the kill (the AND of the entry's 16-bit branch mask with ``
 and a 16-input OR, three levels, beside the ready AND; ``kill_mask`` arrives from a register
 in execute). The port's request vector adds the steering AND and, for the lanes and the
 memory ports, the partner's steered requests under the registered or unit block (two levels);
-BRU's choice between branches and singles is a 2:1 select on a 48-input OR of the branch
-requests, formed beside the AND. The oldest of a vector is ``req[i] & ~|(req & older_i)``, a
+BRU's choice between branches, singles and pairs is a 3:1 priority select on two 48-input
+ORs (of the branch requests and of the single ALU requests steered to BRU), formed beside the
+AND: one level more than the lanes' vectors, and the ORs have the depth of the kill term. The oldest of a vector is ``req[i] & ~|(req & older_i)``, a
 48-input OR tree per entry (three levels of 4-input gates, five levels with the AND terms).
 Each port has exactly one such pass, and no port's pass reads another port's grant. The
 one-hot AND-OR of the destination tag, ROB identifier and masks into the select registers
-adds four levels. About 15 gate levels on every port (the earlier design had up to 27 on
+adds four levels. About 15 gate levels on every port (16 on BRU) (the earlier design had up to 27 on
 BRU, behind two serial lane passes and a ROB-identifier compare). The steering update reads
-the grants at the end of S into its own flops (a 6-input OR, the lanes' pair grants and a
-2-bit mux), off the loop.
+the grants at the end of S into its own flops (a 6-input OR, the pair grants of ALU0, ALU1
+and BRU and a 2-bit mux), off the loop.
 Allocation of free entries uses the same trees from the low and the high end of the free
 vector and reads only registered state.
 
@@ -280,8 +289,10 @@ as many interleaved chains as dispatch slots that alternate a pair formed across
 (the heads dispatched pending in one group, the tails attached in the next) and a single op
 using the pair's result (a chain advances at most three instructions every four cycles: the
 pair on a lane, the single on BRU; at vision-host the bench fails below 0.7 instructions per
-cycle per chain, the specification's figure for four interleaved chains; measured 0.748 at
-vision-host with four chains and 0.750 at bringup-min with two),
+cycle per chain, the specification's figure for four interleaved chains; measured 0.746 at
+vision-host with four chains), as many interleaved chains of pairs as dispatch slots (ALU0,
+ALU1 and BRU each take a pair every two cycles: at most 0.75 per chain with four chains; at
+vision-host the bench fails below 0.7; measured 0.727),
 random dependence graphs with pairs (with and without an instruction between head and tail),
 port blocks, divides, CSR ops, load misses, br_kill and flush_all, and a reset under traffic.
 The model selects with the steering rules of this document (per-port vectors, the hand-over
@@ -312,18 +323,22 @@ hit's shadow, squashed selects and squashed pairs all occurred. The model also d
 mispredicts) and the bench fails unless some recovery interval ended in a correct-path issue.
 The bound checker runs in the same bench.
 
-Top-level checks run with this scheduler, the execute unit's kill and resolve masks and
-rename's masks and attach path in the tree: ``prog.<config>.<program>`` for branch, crc, sort,
-jump, corner_pf_tail (bringup-min) and branch, crc, sort, corner_ldspec_pair, csr
-(vision-host), ``random.bringup-min.1``, ``random.bringup-min.3``, ``random.vision-host.3``,
-``progalt.bringup-min.sort`` and ``progalt.vision-host.sort``: all pass (Spike-matched where
-the program is Spike's). Not run: the rest of ``make test``. ``make perf`` on the same tree
-(the rename stages and the execute unit's registered branch broadcast included, so the change
-of a figure is not the scheduler's alone): perf_chain1 1.018 with grouping on and 0.516 off,
-perf_chains4 0.507 per chain (64 pairs formed, 8,128 refused: pairs across rename groups did
-not form at the top level in that tree, so the 0.7 figure stays missed there), the
-EV_MISP_RECOVERY mean 6.993 cycles, the kernel suite's geometric mean 1.463 (sort 1.276, CRC
-1.043, list 1.274, matrix multiply 2.706; target 1.5, missed).
+Top-level checks run with this scheduler (pairs on ALU0, ALU1 and BRU), the execute unit's
+BRU waiting station and rename's attach of a group of tails while the queue is full, on one
+tree: ``make test-sched`` at vision-host (pass, figures above), ``make test-rename`` (pass, both
+configurations), ``make lint`` (clean); at vision-host with grouping on, through the bench's
+``run`` target as ``make perf`` runs each program, Spike-matched: perf_chains4 0.588
+instructions per cycle per chain (3,541 cycles for 8,326 instructions, 2,213 pairs formed,
+243 refused; the specification's 0.7 is missed), sort 1.239, CRC 1.100, list 1.271, matrix
+multiply 2.747 (geometric mean 1.477; the requirements' 1.5 is missed). The results of
+``make test-sched`` at bringup-min, ``make test-exec.bringup-min``, ``prog.bringup-min.crc``,
+``random.bringup-min.5``, ``progalt.vision-host.sort`` and the rest of ``make perf`` are in the
+change's report, not here; the rest of ``make test`` was not run.
+
+Why the four-chain figure stays under 0.7: with every chain paired, three pair ports bound it
+at 0.75, and the unit bench reaches 0.727; at the top level only about half the adds pair
+(2,213 pairs of 4,096 possible: a pending head pairs only when its tail's group reaches rename
+in the next cycle), and the singles of a chain advance at 0.5.
 
 Performance events
 ------------------

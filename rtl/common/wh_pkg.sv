@@ -398,6 +398,21 @@ package wh_pkg;
     preg_t tag;
   } wakeup_t;
 
+  // Wakeup buses every consumer compares: the scheduler's four (ALU0, ALU1, BRU, multiplier),
+  // the divider and CSR port's one and the two load pipes' (wh_wakeup_if N=4, 1 and 2).
+  localparam int unsigned NumWakeupBuses = 7;
+
+  // Wakeup compare: the tag is on one of the buses this cycle (a PregWidth equality per bus
+  // and an OR over the buses, two to three levels after the bus registers).
+  function automatic logic wakeup_hit(preg_t tag, wakeup_t [NumWakeupBuses-1:0] buses);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned b = 0; b < NumWakeupBuses; b++) begin
+      hit = hit | (buses[b].valid & (buses[b].tag == tag));
+    end
+    return hit;
+  endfunction
+
   // Completion report to the ROB, one per write-back port and cycle.
   typedef struct packed {
     logic       valid;

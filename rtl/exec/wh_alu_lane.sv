@@ -1,6 +1,5 @@
-// Integer execution lane: register read, EX and write-back of one issue port. ALU0 and ALU1
-// use it with the ALU and the waiting station; port BRU uses it with the ALU (single
-// operations) and without the waiting station.
+// Integer execution lane: register read, EX and write-back of one issue port. ALU0, ALU1 and
+// port BRU use it with the ALU and the waiting station (BRU never receives a store tail).
 // Latency: an operation in RR in cycle R executes in R+1 and is in write-back in R+2, where it
 // completes and writes the register file at the end of the cycle. A pair's head follows that
 // timing; its tail waits in the waiting station in R, reads its external operands in R+1 on

@@ -1,6 +1,6 @@
-// Execute block: physical register file, write-back bypass network, ALU lanes 0 and 1 with
-// waiting stations, the branch port (branches and single ALU operations), the multiply/divide
-// unit with the CSR port, and the register-read stage of the memory ports.
+// Execute block: physical register file, write-back bypass network, ALU lanes 0 and 1 and the
+// branch port (branches, single ALU operations and pairs), each with a waiting station, the
+// multiply/divide unit with the CSR port, and the register-read stage of the memory ports.
 // Latency (operation selected in S, in RR here in S+1): EX in S+2, write-back in S+3 with
 // completion and the register-file write at the end of the cycle; multiply write-back in
 // S+5; divide write-back one cycle after its tag broadcast; memory operations leave on agu_o
@@ -71,8 +71,9 @@ module wh_exec
   localparam int unsigned NumRead = RdMem1 + 1;
   localparam int unsigned NumWrite = NumWbSources;
 
-  // Memory ports compare against the write-back sources and the two lanes' tail results.
-  localparam int unsigned NumMemBypass = NumWbSources + 2;
+  // Memory ports compare against the write-back sources and the tail results of ALU0, ALU1
+  // and BRU.
+  localparam int unsigned NumMemBypass = NumWbSources + 3;
 
   // Branch resolutions in training priority order.
   localparam int unsigned ResBru = 0;
@@ -156,7 +157,7 @@ module wh_exec
   // ALU lanes and the branch port
   // ---------------------------------------------------------------------------------------
   br_res_t   [NumRes-1:0] br_res;
-  bypass_t   [       1:0] tail_fwd;
+  bypass_t   [       2:0] tail_fwd;
   logic      [       1:0] st_valid;
   exec_uop_t [       1:0] st_uop;
   exec_uop_t [       1:0] mem_uop;
@@ -198,17 +199,17 @@ module wh_exec
     );
   end
 
-  bypass_t   unused_bru_tail_fwd;
   logic      unused_bru_st_valid;
   exec_uop_t unused_bru_st_uop;
   xlen_t     unused_bru_st_rs1;
   xlen_t     unused_bru_st_rs2;
 
-  // The BRU port executes branches and, when no branch is ready, single ALU operations; it has
-  // no waiting station, so pairs never arrive here.
+  // The BRU port executes branches and, when no branch is ready, single ALU operations and
+  // pairs. A pair with a store tail never arrives here (the scheduler steers it to ALU0), so
+  // its store outputs stay unused: agu slot 0 takes store tails of ALU0 and ALU1 only.
   wh_alu_lane #(
       .HasAlu   (1'b1),
-      .HasPair  (1'b0),
+      .HasPair  (1'b1),
       .NumBypass(NumWbSources)
   ) i_bru_lane (
       .clk_i          (clk_i),
@@ -219,15 +220,15 @@ module wh_exec
       .resolve_rr_i   (resolve_rr),
       .issue_valid_i  (issue_i.valid[PortBru]),
       .issue_uop_i    (issue_i.uop[PortBru]),
-      .issue_is_pair_i(1'b0),
-      .issue_tail_i   ('0),
+      .issue_is_pair_i(issue_i.is_pair[PortBru]),
+      .issue_tail_i   (issue_i.tail[PortBru]),
       .rf_addr_o      (rf_addr[RdBru+:2]),
       .rf_data_i      (rf_data[RdBru+:2]),
       .bypass_i       (wb_src),
       .wb_o           (wb_src[WbBru]),
       .complete_o     (complete_o.port[PortBru]),
       .br_res_o       (br_res[ResBru]),
-      .tail_fwd_o     (unused_bru_tail_fwd),
+      .tail_fwd_o     (tail_fwd[PortBru]),
       .st_valid_o     (unused_bru_st_valid),
       .st_uop_o       (unused_bru_st_uop),
       .st_rs1_o       (unused_bru_st_rs1),

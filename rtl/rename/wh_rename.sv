@@ -28,7 +28,7 @@ module wh_rename
           wh_perf_if.source      perf_o           // rename events
 );
 
-  localparam int unsigned NumWakeups = 7;
+  localparam int unsigned NumWakeups = NumWakeupBuses;
   localparam int unsigned SlotWidth = (DecodeWidth > 1) ? $clog2(DecodeWidth) : 1;
   localparam int unsigned CntWidth = $clog2(DecodeWidth + 1);
   localparam int unsigned CommitCntW = $clog2(CommitWidth + 1);
@@ -220,9 +220,7 @@ module wh_rename
     assign rn2_rd[j]           = s_uop[j].rd;
   end
 
-  wh_rename_lookup #(
-      .NumWakeups(NumWakeups)
-  ) i_lookup (
+  wh_rename_lookup i_lookup (
       .valid_i       (decode_i.valid),
       .uop_i         (decode_i.uop),
       .spec_map_i    (spec_map),
@@ -256,8 +254,7 @@ module wh_rename
   // RN2 register
   // ------------------------------------------------------------------------------------
   wh_rename_hold #(
-      .NumWakeups(NumWakeups),
-      .ClassBits (ClsBits)
+      .ClassBits(ClsBits)
   ) i_hold (
       .clk_i         (clk_i),
       .rst_i         (rst_i),
@@ -441,7 +438,8 @@ module wh_rename
         n_store = n_store + CntWidth'(is_store[j]);
         n_ckpt  = n_ckpt + CntWidth'(need_ckpt[j]);
         n_pairs = n_pairs + 3'(pair_head[j]);
-        any_iq  = any_iq || need_iq[j];
+        // A tail that attaches to last cycle's pending head takes no entry of its own.
+        any_iq  = any_iq || (need_iq[j] && !tail_here[j]);
       end
     end
   end

@@ -15,7 +15,7 @@ module wh_rename_hold
   import wh_pkg::*;
   import wh_cfg_pkg::*;
 #(
-    parameter  int unsigned NumWakeups = 7,
+    localparam int unsigned NumWakeups = NumWakeupBuses,
     parameter  int unsigned ClassBits  = 5,
     localparam int unsigned SlotWidth  = (DecodeWidth > 1) ? $clog2(DecodeWidth) : 1,
     localparam int unsigned CntWidth   = $clog2(DecodeWidth + 1)
@@ -83,15 +83,6 @@ module wh_rename_hold
   preg_t [DecodeWidth-1:0]                               prev_preg_q;
   preg_t [DecodeWidth-1:0]                               prev_tag_q;
 
-  function automatic logic woken_now(preg_t p);
-    logic hit;
-    hit = 1'b0;
-    for (int w = 0; w < NumWakeups; w++) begin
-      hit |= wakeup_i[w].valid && (wakeup_i[w].tag == p);
-    end
-    return hit;
-  endfunction
-
   function automatic logic retired_now(preg_t p);
     logic hit;
     hit = 1'b0;
@@ -125,11 +116,11 @@ module wh_rename_hold
           ext_tag_o[j][s]  = src_tag_q[j][s];
         end
         // Ready at dispatch: set before this cycle, or the tag is on a wakeup bus now.
-        ext_ready_o[j][s] = src_ready_q[j][s] || woken_now(ext_tag_o[j][s]);
+        ext_ready_o[j][s] = src_ready_q[j][s] || wakeup_hit(ext_tag_o[j][s], wakeup_i);
         // A source produced in this group gathers nothing until its producer is taken.
         ready_next[j][s] = !src_grp_q[j][s] &&
-            (ext_ready_o[j][s] || woken_now(ext_preg_o[j][s]) || retired_now(ext_preg_o[j][s]) ||
-             retired_now(ext_tag_o[j][s]));
+            (ext_ready_o[j][s] || wakeup_hit(ext_preg_o[j][s], wakeup_i) ||
+             retired_now(ext_preg_o[j][s]) || retired_now(ext_tag_o[j][s]));
       end
     end
     assign old_ext_o[j] = old_prev_q[j] ? prev_preg_q[old_idx_q[j]] : old_preg_q[j];

@@ -13,7 +13,7 @@ module wh_rename_lookup
   import wh_pkg::*;
   import wh_cfg_pkg::*;
 #(
-    parameter  int unsigned NumWakeups = 7,
+    localparam int unsigned NumWakeups = NumWakeupBuses,
     localparam int unsigned SlotWidth  = (DecodeWidth > 1) ? $clog2(DecodeWidth) : 1
 ) (
     // Decode group
@@ -69,10 +69,7 @@ module wh_rename_lookup
 
   function automatic logic set_now(preg_t p);
     logic hit;
-    hit = 1'b0;
-    for (int w = 0; w < NumWakeups; w++) begin
-      hit |= wakeup_i[w].valid && (wakeup_i[w].tag == p);
-    end
+    hit = wakeup_hit(p, wakeup_i);
     for (int k = 0; k < CommitWidth; k++) begin
       hit |= commit_valid_i[k] && (commit_preg_i[k] == p);
     end

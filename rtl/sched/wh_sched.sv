@@ -11,9 +11,9 @@
 // st_data name them).
 // Handshakes: dispatch_i.ready is high when DecodeWidth entries are free; rename writes only
 // then. issue_o has no backpressure: issue_o.port_block[p] stops select on port p that cycle.
-// A pair on ALU lane k blocks lane k in S+1, a store-tail pair MEM0 in S+2; a divide blocks
-// divides in S+1, issue_o.div_busy from S+2. A CSR op selects only at the ROB head
-// (commit_i.head_id), not two cycles after a multiply. An entry dispatched with tail_pending
+// A pair on ALU0, ALU1 or BRU blocks that port in S+1, a store-tail pair MEM0 in S+2; a
+// divide blocks divides in S+1, issue_o.div_busy from S+2. A CSR op selects only at the ROB
+// head (commit_i.head_id), not two cycles after a multiply. An entry dispatched with tail_pending
 // is not selectable in the next cycle, when dispatch_i.attach_valid may make it a pair.
 // kill_mask removes every operation whose branch mask shares a bit with it; flush_all removes
 // everything; resolve_mask clears bits in every held mask.
@@ -47,6 +47,9 @@ module wh_sched
   end
   if (spec_wakeup_i.N != LsuWakeups) begin : gen_spec_check
     $error("wh_sched: spec_wakeup_i must have %0d buses", LsuWakeups);
+  end
+  if (SchedWakeups + ExecWakeups + LsuWakeups != NumWakeupBuses) begin : gen_bus_count_check
+    $error("wh_sched: the wakeup buses must add up to wh_pkg::NumWakeupBuses");
   end
   if (IssuePorts != 6 || MulLatency != 3) begin : gen_port_check
     $error("wh_sched: built for six issue ports and a multiply latency of three");
@@ -98,9 +101,9 @@ module wh_sched
   iq_vec_t [IssuePorts-1:0] rr_sel_q;
   rob_id_t [IssuePorts-1:0] rr_rob_id_q;
   br_mask_t [IssuePorts-1:0] rr_mask_q;  // head's branch mask, current
-  br_mask_t [AluLanes-1:0] rr_tail_mask_q;
-  logic [AluLanes-1:0] rr_pair_q;
-  logic [AluLanes-1:0] lane_pair_grant;  // a pair granted on the lane this cycle
+  br_mask_t [PairPorts-1:0] rr_tail_mask_q;
+  logic [PairPorts-1:0] rr_pair_q;
+  logic [PairPorts-1:0] pair_grant;  // a pair granted on the port this cycle
   logic rr_st_addr_q;  // MEM0 in register read: store parts carried
   logic rr_st_data_q;
   logic [IssuePorts-1:0] rr_killed;
@@ -121,7 +124,7 @@ module wh_sched
   logic st_pair2_q;
   logic div_block_q;
   exec_uop_t [IssuePorts-1:0] rd_head;
-  exec_uop_t [AluLanes-1:0] rd_tail;
+  exec_uop_t [PairPorts-1:0] rd_tail;
   // Mispredict recovery measurement
   logic recov_q;
   rob_id_t recov_rob_id_q;
@@ -189,7 +192,7 @@ module wh_sched
       .flush_all_i       (flush_i.flush_all),
       .grant_i           (grant_any),
       .bus_pair_i        (rr_pair_q),
-      .lane_pair_grant_i (lane_pair_grant),
+      .pair_grant_i      (pair_grant),
       .bru_single_i      (~block[PortBru] & ~|req_bru),
       .valid_o           (valid),
       .write_slot_o      (write_slot),
@@ -218,11 +221,12 @@ module wh_sched
       .squash_o          (squash)
   );
 
-  // Port blocks of this cycle: the units' requests, lane occupancy by a pair selected in the
-  // previous cycle and agu slot 0 taken by a store-tail pair selected two cycles ago.
+  // Port blocks of this cycle: the units' requests, occupancy of ALU0, ALU1 or BRU by a pair
+  // selected there in the previous cycle and agu slot 0 taken by a store-tail pair selected
+  // two cycles ago.
   always_comb begin
     block = issue_o.port_block;
-    for (int unsigned k = 0; k < AluLanes; k++) begin
+    for (int unsigned k = 0; k < PairPorts; k++) begin
       block[k] = block[k] | (rr_valid_q[k] & rr_pair_q[k]);
     end
     block[PortMem0] = block[PortMem0] | st_pair2_q;
@@ -251,6 +255,7 @@ module wh_sched
 
   wh_sched_select i_select (
       .req_alu_i  (req_alu),
+      .is_pair_i  (is_pair),
       .req_bru_i  (req_bru),
       .req_mdu_i  (req_mdu_free),
       .req_ld_i   (req_ld),
@@ -264,8 +269,8 @@ module wh_sched
   );
 
   always_comb begin
-    for (int unsigned k = 0; k < AluLanes; k++) begin
-      lane_pair_grant[k] = |(grant[k] & is_pair);
+    for (int unsigned k = 0; k < PairPorts; k++) begin
+      pair_grant[k] = |(grant[k] & is_pair);
     end
   end
 
@@ -323,7 +328,7 @@ module wh_sched
       rr_pair_q  <= '0;
     end else begin
       rr_valid_q <= grant_valid;
-      rr_pair_q  <= lane_pair_grant;
+      rr_pair_q  <= pair_grant;
     end
   end
 
@@ -337,7 +342,7 @@ module wh_sched
     end
   end
 
-  for (genvar k = 0; k < AluLanes; k++) begin : gen_rr_tail
+  for (genvar k = 0; k < PairPorts; k++) begin : gen_rr_tail
     always_ff @(posedge clk_i) begin
       if (grant_valid[k]) begin
         rr_tail_mask_q[k] <= br_mask_resolve(sel_mask(grant[k], tail_mask), flush_i.resolve_mask);
@@ -384,7 +389,7 @@ module wh_sched
       rr_killed[p] = killed(rr_mask_q[p], flush_i.kill_mask, flush_i.flush_all);
       issue_o.valid[p] = rr_valid_q[p] & ~rr_killed[p] & ~rr_squash[p];
     end
-    for (int unsigned k = 0; k < AluLanes; k++) begin
+    for (int unsigned k = 0; k < PairPorts; k++) begin
       issue_o.is_pair[k] = rr_valid_q[k] & rr_pair_q[k];
     end
   end
@@ -396,7 +401,7 @@ module wh_sched
       issue_o.uop[p]         = rd_head[p];
       issue_o.uop[p].br_mask = br_mask_resolve(rr_mask_q[p], flush_i.resolve_mask);
     end
-    for (int unsigned k = 0; k < AluLanes; k++) begin
+    for (int unsigned k = 0; k < PairPorts; k++) begin
       issue_o.tail[k]         = rd_tail[k];
       issue_o.tail[k].br_mask = br_mask_resolve(rr_tail_mask_q[k], flush_i.resolve_mask);
     end

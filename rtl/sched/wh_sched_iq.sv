@@ -43,11 +43,11 @@ module wh_sched_iq
     input br_mask_t kill_mask_i,
     input br_mask_t resolve_mask_i,
     input logic flush_all_i,
-    // Entries selected this cycle (OR over ports), freed at the end of the cycle; per ALU
-    // lane, a pair on its bus this cycle and a pair granted on it this cycle
+    // Entries selected this cycle (OR over ports), freed at the end of the cycle; per pair
+    // port (ALU0, ALU1, BRU), a pair on its bus this cycle and a pair granted on it this cycle
     input iq_vec_t grant_i,
-    input logic [AluLanes-1:0] bus_pair_i,
-    input logic [AluLanes-1:0] lane_pair_grant_i,
+    input logic [PairPorts-1:0] bus_pair_i,
+    input logic [PairPorts-1:0] pair_grant_i,
     input logic bru_single_i,  // BRU may take a single ALU operation this cycle
     // Entry state
     output iq_vec_t valid_o,
@@ -163,16 +163,6 @@ module wh_sched_iq
     $error("wh_sched_iq: IqSources must be 3 and LsuWakeups 2");
   end
 
-  // Wakeup compare: a tag matches when any bus carries it this cycle.
-  function automatic logic tag_woken(preg_t tag, wakeup_t [WakeupBuses-1:0] buses);
-    logic hit;
-    hit = 1'b0;
-    for (int unsigned b = 0; b < WakeupBuses; b++) begin
-      hit = hit | (buses[b].valid & (buses[b].tag == tag));
-    end
-    return hit;
-  endfunction
-
   // ---------------------------------------------------------------------------------------
   // Dispatch: a slot writes when valid, the queue is ready and the head survives this cycle's
   // kill. Unused sources are ready; a tag broadcast this cycle readies its source here.
@@ -183,7 +173,7 @@ module wh_sched_iq
           disp_ready_i & ~flush_all_i & ~br_mask_killed(disp_entry_i[w].head.br_mask, kill_mask_i);
       for (int unsigned s = 0; s < IqSources; s++) begin
         disp_rdy[w][s] = ~disp_entry_i[w].src_valid[s] | disp_entry_i[w].src_ready[s] |
-            tag_woken(disp_entry_i[w].src_tag[s], wakeup_i);
+            wakeup_hit(disp_entry_i[w].src_tag[s], wakeup_i);
       end
     end
   end
@@ -342,7 +332,7 @@ module wh_sched_iq
   always_comb begin
     for (int unsigned w = 0; w < DecodeWidth; w++) begin
       attach_rdy[w] = ~attach_src_valid_i[w] | attach_src_ready_i[w] |
-          tag_woken(attach_src_tag_i[w], wakeup_i);
+          wakeup_hit(attach_src_tag_i[w], wakeup_i);
     end
   end
 
@@ -381,7 +371,7 @@ module wh_sched_iq
           spec_late_d[i][s] = 1'b0;
           spec_pipe_d[i][s] = spec_hit[i][s][1];
         end
-        if (tag_woken(src_tag_q[i][s], wakeup_i)) begin
+        if (wakeup_hit(src_tag_q[i][s], wakeup_i)) begin
           src_rdy_d[i][s] = 1'b1;
           spec_d[i][s]    = 1'b0;
         end
@@ -490,20 +480,15 @@ module wh_sched_iq
       steer_d[i] = steer_q[i];
       bru_stay_d[i] = bru_stay_q[i];
       if (lost[i] && !(bru_stay_q[i] && steer_q[i] == SP_BRU && bru_single_i)) begin
-        steer_d[i] = steer_after_loss(steer_q[i], is_pair_q[i], st_pair_q[i], pclass_q[i]);
+        steer_d[i] = steer_after_loss(steer_q[i], st_pair_q[i], pclass_q[i]);
         bru_stay_d[i] = 1'b0;
       end
       if (pclass_q[i] == PC_ALU) begin
         for (int b = PortBru; b >= int'(PortAlu0); b--) begin
           if (own_hit[i][b]) begin
             bru_stay_d[i] = ~is_pair_q[i] & (b < int'(AluLanes)) && bus_pair_i[b];
-            steer_d[i] = steer_at_wakeup(
-              unsigned'(b),
-              is_pair_q[i],
-              st_pair_q[i],
-              (b < int'(AluLanes)) && bus_pair_i[b],
-              lane_pair_grant_i
-            );
+            steer_d[i] = steer_at_wakeup(unsigned'(b), is_pair_q[i], st_pair_q[i], bus_pair_i[b],
+                                         pair_grant_i);
           end
         end
       end

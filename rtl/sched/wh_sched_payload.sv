@@ -1,9 +1,10 @@
 // Payload storage: the head and tail exec_uop_t of every issue-queue entry, at the entry's
 // index. DecodeWidth dispatch write ports, DecodeWidth attach write ports (a tail written into
 // the entry its head's slot wrote in the previous cycle), one head read per issue port and one
-// tail read per ALU lane. Each entry is a pair of enabled registers of its own (no reset), not
-// an element of one array, so synthesis keeps flops and infers no memory; the reads are
-// one-hot AND-OR multiplexers (see the scheduler's unit document for why no RAM wrapper).
+// tail read per pair port (ALU0, ALU1, BRU). Each entry is a pair of enabled registers of its
+// own (no reset), not an element of one array, so synthesis keeps flops and infers no memory;
+// the reads are one-hot AND-OR multiplexers (see the scheduler's unit document for why no RAM
+// wrapper).
 // Latency: written at the end of the dispatch or attach cycle; a read is combinational from
 // the registered one-hot grant, in the register-read stage. An entry freed at select and
 // written again in the register-read cycle still reads its old contents in that cycle.
@@ -25,7 +26,7 @@ module wh_sched_payload
     // Read ports: per issue port, the one-hot entry in the register-read stage
     input  iq_vec_t      [ IssuePorts-1:0]                  rd_sel_i,
     output exec_uop_t    [ IssuePorts-1:0]                  head_o,
-    output exec_uop_t    [   AluLanes-1:0]                  tail_o
+    output exec_uop_t    [  PairPorts-1:0]                  tail_o
 );
 
   // Register outputs of every entry, gathered for the read multiplexers.
@@ -75,7 +76,7 @@ module wh_sched_payload
       for (int unsigned p = 0; p < IssuePorts; p++) begin
         if (rd_sel_i[p][i]) head_o[p] = head_o[p] | head_all[i];
       end
-      for (int unsigned k = 0; k < AluLanes; k++) begin
+      for (int unsigned k = 0; k < PairPorts; k++) begin
         if (rd_sel_i[k][i]) tail_o[k] = tail_o[k] | tail_all[i];
       end
     end

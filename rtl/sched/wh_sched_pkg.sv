@@ -14,12 +14,14 @@ package wh_sched_pkg;
   localparam int unsigned PortMem0 = 4;
   localparam int unsigned PortMem1 = 5;
   localparam int unsigned AluLanes = 2;
+  // Ports with a waiting station that execute pairs: ALU0, ALU1 and BRU.
+  localparam int unsigned PairPorts = 3;
 
   // Wakeup buses: the scheduler's own (one per ALU0, ALU1, BRU, MDU), then execute, then LSU.
   localparam int unsigned SchedWakeups = 4;
   localparam int unsigned ExecWakeups = 1;
   localparam int unsigned LsuWakeups = 2;
-  localparam int unsigned WakeupBuses = SchedWakeups + ExecWakeups + LsuWakeups;
+  localparam int unsigned WakeupBuses = NumWakeupBuses;
 
   // Multiplier broadcast latency from select.
   localparam int unsigned MulLatency = 3;
@@ -30,8 +32,8 @@ package wh_sched_pkg;
 
   // Issue-port group an entry may be selected on.
   typedef enum logic [2:0] {
-    PC_ALU = 3'd0,  // ALU0 or ALU1 (single-cycle ops and every pair)
-    PC_BRU = 3'd1,  // BRU
+    PC_ALU = 3'd0,  // ALU0, ALU1 or BRU (single-cycle ops and every pair)
+    PC_BRU = 3'd1,  // BRU (branches)
     PC_MDU = 3'd2,  // MDU (multiply, divide, CSR)
     PC_LD  = 3'd3,  // MEM0 or MEM1
     PC_ST  = 3'd4   // MEM0 only (stores, AMOs, LR/SC)
@@ -77,16 +79,17 @@ package wh_sched_pkg;
   endfunction
 
   // Port an ALU-class or load entry requests (its steering): ALU0 or MEM0, ALU1 or MEM1, BRU.
-  // A pair is never steered to BRU (no waiting station there), a pair with a store tail only
-  // to ALU0 (one store-tail pair a cycle), a load only to MEM0 or MEM1.
+  // A pair with a store tail is steered only to ALU0 (one store-tail pair a cycle, and only
+  // ALU0 and ALU1 reach agu slot 0), a load only to MEM0 or MEM1.
   typedef enum logic [1:0] {
     SP_P0  = 2'd0,  // ALU0 (ALU class) or MEM0 (load)
     SP_P1  = 2'd1,  // ALU1 or MEM1
-    SP_BRU = 2'd2   // BRU (single ALU operations only)
+    SP_BRU = 2'd2   // BRU (single ALU operations and pairs without a store tail)
   } steer_e;
 
   // Steering at dispatch from slot w (and at a tail's attach, with is_pair set): single ALU
   // operations by w mod 3 (ALU0, ALU1, BRU), pairs and loads by w mod 2, store-tail pairs ALU0.
+  // Pairs start on the lanes and reach BRU by the wakeup and loss rules.
   function automatic steer_e steer_at_write(int unsigned w, logic is_pair, logic st_pair,
                                             port_class_e pc);
     steer_e st;
@@ -101,35 +104,37 @@ package wh_sched_pkg;
   endfunction
 
   // Steering of an ALU-class entry whose source is readied by the broadcast of issue port b
-  // (ALU0, ALU1 or BRU). A single operation takes the producer's port, or BRU when the
-  // producer is a pair (bus_pair: the lanes are then left to pairs). A pair takes the
-  // producer's lane (ALU0 for BRU), or the other lane when a pair was granted on that lane in
-  // this cycle (lane_pair_grant: that lane is occupied in the next one). A store-tail pair
-  // takes ALU0.
+  // (ALU0, ALU1 or BRU; bus_pair: the producer there is a pair). A single operation takes the
+  // producer's port, or BRU when the producer on a lane is a pair (the lanes are then left to
+  // pairs). A pair takes the producer's port when the producer is a pair, and ALU0 for a
+  // single producer on BRU (BRU is left to single operations); when a pair was granted on
+  // that port in this cycle (pair_grant: it is occupied in the next one), the pair takes the
+  // other lane instead (ALU0 for BRU). A store-tail pair takes ALU0.
   function automatic steer_e steer_at_wakeup(int unsigned b, logic is_pair, logic st_pair,
-                                             logic bus_pair, logic [1:0] lane_pair_grant);
+                                             logic bus_pair, logic [PairPorts-1:0] pair_grant);
     steer_e st;
-    int unsigned lane;
-    lane = (b == PortBru) ? PortAlu0 : b;
+    int unsigned port;
+    port = (b == PortBru && !bus_pair) ? PortAlu0 : b;
     if (st_pair) begin
       st = SP_P0;
     end else if (!is_pair) begin
       st = (b != PortBru && bus_pair) ? SP_BRU : steer_e'(b);
+    end else if (pair_grant[port]) begin
+      st = (port == PortAlu0) ? SP_P1 : SP_P0;
     end else begin
-      st = lane_pair_grant[lane] ? steer_e'(1 - lane) : steer_e'(lane);
+      st = steer_e'(port);
     end
     return st;
   endfunction
 
   // Steering after a cycle in which the entry requested and was not granted: the next port
-  // of its class (ALU0, ALU1, BRU for single ALU operations; ALU0, ALU1 for pairs; MEM0, MEM1
-  // for loads; a store-tail pair stays on ALU0).
-  function automatic steer_e steer_after_loss(steer_e cur, logic is_pair, logic st_pair,
-                                              port_class_e pc);
+  // of its class (ALU0, ALU1, BRU for single ALU operations and pairs; MEM0, MEM1 for loads;
+  // a store-tail pair stays on ALU0).
+  function automatic steer_e steer_after_loss(steer_e cur, logic st_pair, port_class_e pc);
     steer_e st;
     if (pc == PC_ALU && st_pair) begin
       st = SP_P0;
-    end else if (pc == PC_ALU && !is_pair) begin
+    end else if (pc == PC_ALU) begin
       st = (cur == SP_P0) ? SP_P1 : (cur == SP_P1) ? SP_BRU : SP_P0;
     end else begin
       st = (cur == SP_P0) ? SP_P1 : SP_P0;

@@ -20,6 +20,7 @@ bind wh_sched wh_sched_chk i_sched_chk (
     .disp_entry_i (dispatch_i.entry),
     .kill_mask_i  (flush_i.kill_mask),
     .is_pair_i    (is_pair),
+    .st_pair_i    (st_pair),
     .br_mask_i    (br_mask),
     .tail_mask_i  (tail_mask),
     .steer_p0_i   (steer_p0),

@@ -1,9 +1,9 @@
 // Scheduler checker, bound to wh_sched: one-hot grants per port, no entry granted twice, no
 // grant of an entry that is not valid and ready for that port or not steered to it, no select
-// on a blocked port, allocation of distinct free entries only when ready, no single ALU
-// operation on BRU while a branch requests, no kill that splits a pair, no grant of a head
-// waiting for its tail, a pending head that is a single ALU operation, and a MEM0 grant that
-// issues at least one part of a store.
+// on a blocked port, allocation of distinct free entries only when ready, no ALU-class
+// operation on BRU while a branch requests, no pair with a store tail on BRU, no kill that
+// splits a pair, no grant of a head waiting for its tail, a pending head that is a single ALU
+// operation, and a MEM0 grant that issues at least one part of a store.
 // Latency: all properties are checked in the cycle of the select or dispatch they describe.
 // Handshakes: inputs only.
 module wh_sched_chk
@@ -34,6 +34,7 @@ module wh_sched_chk
     // Kills and the pairs held
     input br_mask_t                       kill_mask_i,
     input iq_vec_t                        is_pair_i,
+    input iq_vec_t                        st_pair_i,
     input br_mask_t     [  IqEntries-1:0] br_mask_i,
     input br_mask_t     [  IqEntries-1:0] tail_mask_i,
     // Steering and heads waiting for their tails
@@ -58,7 +59,7 @@ module wh_sched_chk
 
   assign port_req[PortAlu0] = req_alu_i;
   assign port_req[PortAlu1] = req_alu_i;
-  assign port_req[PortBru] = req_bru_i | (req_alu_i & ~is_pair_i);
+  assign port_req[PortBru] = req_bru_i | (req_alu_i & ~st_pair_i);
   assign port_req[PortMdu] = req_mdu_i;
   assign port_req[PortMem0] = req_ld_i | req_st_i;
   assign port_req[PortMem1] = req_ld_i;
@@ -125,6 +126,10 @@ module wh_sched_chk
   StorePartIssued_A :
   assert property (@(posedge clk_i) disable iff (rst_i)
     (grant_i[PortMem0] & ~(st_addr_i | st_data_i)) == '0);
+
+  // Only ALU0 and ALU1 send a store tail to agu slot 0.
+  NoStoreTailOnBru_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) (grant_i[PortBru] & st_pair_i) == '0);
 
   NoSplitPair_A :
   assert property (@(posedge clk_i) disable iff (rst_i) split_pair == '0);

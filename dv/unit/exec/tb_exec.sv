@@ -148,7 +148,7 @@ module tb_exec;
   reg_check_t trace_exp[longint][$];  // checked in the register file's contents
   reg_check_t port_exp[longint][$];  // checked through the SFENCE.VMA read port (MDU idle)
   int cnt_port_checks;
-  longint lane_busy[2];  // RR cycle in which the lane holds a tail
+  longint lane_busy[3];  // RR cycle in which ALU0, ALU1 or BRU holds a tail
   bit mem0_taken[longint];  // RR cycles of MEM0 taken by a store tail
   logic mdu_blocked_prev;  // port_block[3] in the previous cycle
   logic div_busy_prev;  // div_busy in the previous cycle
@@ -179,6 +179,7 @@ module tb_exec;
   int cnt_flushes;
   int cnt_divs;
   int cnt_bru_alu;  // single ALU operations executed on the BRU port
+  int cnt_bru_pair;  // pairs executed on the BRU port
   int cnt_mul_in_div;  // multiplies issued while the divider is busy
   int cnt_div_wait;  // cycles a divide result waited for a multiply to leave write-back
   int cnt_div_next;  // divides issued one cycle after the divider became free
@@ -690,6 +691,7 @@ module tb_exec;
             default: cnt_pairs[2]++;
           endcase
           lane_busy[port] = cycle + 1;
+          if (port == 2) cnt_bru_pair++;
           if (i.tail.fu == FU_ST) mem0_taken[cycle+2] = 1'b1;
         end
       end
@@ -760,12 +762,14 @@ module tb_exec;
           for (int k = 0; k < 2; k++) begin
             if (port < 0 && !port_used[k] && lane_busy[k] != cycle) port = k;
           end
-          // A single ALU operation may also take the BRU port (no waiting station there).
-          if (port < 0 && i.kind == IkAlu && !port_used[2]) port = 2;
+          // A single ALU operation or a pair without a store tail may also take the BRU port
+          // (a waiting station there too; agu slot 0 takes store tails of ALU0 and ALU1 only).
+          if (port < 0 && !port_used[2] && lane_busy[2] != cycle && !i.tail_is_store()) port = 2;
           // A store tail takes agu slot 0 two cycles later: one per cycle, MEM0 kept free.
           if (i.tail_is_store() && store_tail_next) port = -1;
         end
-        IkBru: port = port_used[2] ? -1 : 2;
+        // The BRU port is empty in the cycle after a pair there, as for the lanes.
+        IkBru: port = (port_used[2] || lane_busy[2] == cycle) ? -1 : 2;
         IkMul: port = (port_used[3] || mdu_blocked_prev) ? -1 : 3;
         // A divide waits for the divider (div_busy, and the scheduler's own block in the
         // cycle after a divide's select), multiplies do not.
@@ -1498,7 +1502,7 @@ module tb_exec;
     csr_wanted  = 1'b0;
     generating  = 1'b0;
     chain_mode  = 0;
-    lane_busy   = '{-1, -1};
+    lane_busy   = '{-1, -1, -1};
     ckpts       = new();
     for (int p = 0; p < PhysRegs; p++) begin
       pstate[p]     = 0;
@@ -1574,8 +1578,8 @@ module tb_exec;
              cnt_mul_bypass);
     $display("exec: mispredicts %0d (tails %0d), multi-resolve %0d, RR kills %0d, flushes %0d",
              cnt_mispredicts, cnt_tail_mispredicts, cnt_multi_resolve, cnt_kills_rr, cnt_flushes);
-    $display("exec: divides %0d, CSR %0d, resets %0d, ALU operations on BRU %0d", cnt_divs,
-             cnt_csrs, cnt_resets, cnt_bru_alu);
+    $display("exec: divides %0d, CSR %0d, resets %0d, ALU operations on BRU %0d, pairs %0d",
+             cnt_divs, cnt_csrs, cnt_resets, cnt_bru_alu, cnt_bru_pair);
     $display("exec: multiplies during a divide %0d, divide results held %0d cycles, %0s %0d",
              cnt_mul_in_div, cnt_div_wait, "divides right after the divider freed", cnt_div_next);
     $display("exec: dependent add chain %.2f per cycle as single operations, %.2f as pairs",
@@ -1590,6 +1594,7 @@ module tb_exec;
         cnt_rr_bypass > 0 && cnt_ex_bypass > 0 && cnt_tail_fwd > 0 && cnt_mul_bypass > 0 &&
         cnt_tail_mispredicts > 0 && cnt_multi_resolve > 0 && cnt_kills_rr > 0 &&
         cnt_flushes > 0 && cnt_divs > 0 && cnt_csrs > 0 && cnt_resets > 0 && cnt_bru_alu > 0 &&
+        cnt_bru_pair > 0 &&
         cnt_mul_in_div > 0 && cnt_div_wait > 0 && cnt_div_next > 0 &&
         cnt_kill_with_resolve > 0 && cnt_resolve_dropped > 0 && cnt_resolve_mul > 0 &&
         cnt_resolve_div > 0 && cnt_ws_branch_kill > 0 && cnt_kill_div_dead > 0 &&

@@ -1038,7 +1038,13 @@ module tb_rename;
       nld += int'(need_iq(u) && u.fu == FU_LD);
       nst += int'(need_iq(u) && u.fu == FU_ST);
       nck += int'(need_ckpt(u));
-      anyiq |= need_iq(u);
+      // A tail of last cycle's pending head attaches to its entry and needs none of its own.
+      begin
+        logic attaches;
+        attaches = 1'b0;
+        foreach (xpend_q[i]) attaches |= (xpend_q[i].t == j);
+        anyiq |= need_iq(u) && !attaches;
+      end
     end
     exp_fire = (n != 0) && !kill_c && !flush_c && !m_serial_wait && rob_ready_c &&
                (iq_ready_c || !anyiq) && (nld <= LqEntries - lq_count) &&

@@ -17,6 +17,7 @@ class sched_gen;
   // `chains` interleaved chains (one per dispatch slot) that alternate a pair formed across
   // rename groups (heads pending in one group, tails attached in the next) and a single op
   localparam int ModeChainsMix = 4;
+  localparam int ModeChainsPair = 5;  // `chains` interleaved chains of pairs
   bit mix_singles;  // ModeChainsMix: the next group is the chains' single ops
   int unsigned chains = 1;
   // Pending heads written in the last cycle, per dispatch slot, and the producers older than
@@ -260,7 +261,8 @@ class sched_gen;
     if (!ready || remaining == 0) return;
     if (m.window() + 3 * DecodeWidth + 2 >= RobEntries) return;
     if (($urandom % 100) >= disp_pct) return;
-    n = (mode == ModeChainsAlu || mode == ModeChainsMix) ? DecodeWidth : 1 + $urandom % DecodeWidth;
+    n = (mode == ModeChainsAlu || mode == ModeChainsMix || mode == ModeChainsPair) ? DecodeWidth :
+        1 + $urandom % DecodeWidth;
     no_ckpt = 0;
     // The group after the pending heads is their tails: no entry of its own.
     if (mode == ModeChainsMix) begin
@@ -271,7 +273,7 @@ class sched_gen;
       int kind;
       if (m.free_tags.size() < 2) break;
       kind = (mode == ModeChainAlu || mode == ModeChainsAlu || mode == ModeChainsMix) ? 0 :
-          (mode == ModeChainPair) ? 7 : rand_kind();
+          (mode == ModeChainPair || mode == ModeChainsPair) ? 7 : rand_kind();
       if (mode != ModeRandom) begin
         op = build(kind, m.next_rob, 1);
         // One source: the previous op of the chain (`chains` ops earlier in program order).

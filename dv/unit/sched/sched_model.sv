@@ -21,11 +21,14 @@
 // pass. ALU-class entries and loads carry a steering (ALU0/MEM0, ALU1/MEM1, BRU): set at
 // dispatch from the slot (single ALU ops slot mod 3, pairs and loads slot mod 2, store-tail
 // pairs ALU0), set to the producer's port when an own broadcast of ALU0, ALU1 or BRU readies a
-// source that was not ready (a pair woken by BRU and a store-tail pair: ALU0), and moved to the
-// next port of the class after a cycle in which the entry requested and was not granted. ALU0
-// takes the oldest ALU-class request steered to it, and those steered to ALU1 when ALU1 is
-// blocked; ALU1 likewise. BRU takes the oldest branch, or with none the oldest single ALU op
-// steered to BRU. MEM0 takes the oldest store or load steered to it (and MEM1's loads when MEM1
+// source that was not ready (a single woken by a pair on a lane: BRU; a pair woken by a single
+// on BRU: ALU0; a pair whose port took a pair in that cycle: the other lane, ALU0 for BRU; a
+// store-tail pair: ALU0), and moved to the next port of the class (ALU0, ALU1, BRU) after a
+// cycle in which the entry requested and was not granted. ALU0 takes the oldest ALU-class
+// request steered to it, and those steered to ALU1 when ALU1 is blocked; ALU1 likewise. BRU
+// takes the oldest branch, with none the oldest single ALU op steered to BRU, with neither the
+// oldest pair steered to BRU. A pair selected on ALU0, ALU1 or BRU blocks that port in the
+// next cycle. MEM0 takes the oldest store or load steered to it (and MEM1's loads when MEM1
 // is blocked), MEM1 the oldest load steered to it (and MEM0's when MEM0 is blocked).
 //
 // Branch masks, from the architecture's branch-mask rules: every operation carries the bits of
@@ -51,7 +54,7 @@ class sched_model;
   bit [1:0] rr_cur_parts[NumPorts];  // store parts of the op ({data, address})
   bit [1:0] rr_next_parts[NumPorts];
   // Port blocks the scheduler derives from its own selects.
-  bit pair_prev[2];
+  bit pair_prev[3];
   bit st_pair_prev1;
   bit st_pair_prev2;
   bit div_prev;
@@ -157,7 +160,7 @@ class sched_model;
       rr_cur_parts[p] = 2'b11;
       rr_next_parts[p] = 2'b11;
     end
-    pair_prev      = '{0, 0};
+    pair_prev      = '{0, 0, 0};
     recov          = 0;
     st_pair_prev1  = 0;
     st_pair_prev2  = 0;
@@ -281,30 +284,30 @@ class sched_model;
     return 0;
   endfunction
 
-  // bus_pair: the producer on lane bus b is a pair; lane_pair: a pair was selected on the lane
-  // in this cycle.
-  function int steer_at_wakeup(int b, bit is_pair, bit st_pair, bit bus_pair, bit lane_pair[2]);
-    int lane = (b == 2) ? 0 : b;
+  // bus_pair: the producer on bus b is a pair; port_pair: a pair was selected on the port
+  // (ALU0, ALU1, BRU) in this cycle.
+  function int steer_at_wakeup(int b, bit is_pair, bit st_pair, bit bus_pair, bit port_pair[3]);
+    int port = (b == 2 && !bus_pair) ? 0 : b;
     if (st_pair) return 0;
     if (!is_pair) return (b != 2 && bus_pair) ? 2 : b;
-    return lane_pair[lane] ? 1 - lane : lane;
+    if (port_pair[port]) return (port == 0) ? 1 : 0;
+    return port;
   endfunction
 
-  function int steer_after_loss(int cur, bit is_pair, bit st_pair, int pclass);
+  function int steer_after_loss(int cur, bit st_pair, int pclass);
     if (pclass == CLS_ALU && st_pair) return 0;
-    if (pclass == CLS_ALU && !is_pair) return (cur + 1) % 3;
+    if (pclass == CLS_ALU) return (cur + 1) % 3;
     return (cur == 0) ? 1 : 0;
   endfunction
 
   // An own broadcast of ALU0, ALU1 or BRU this cycle that readies a source not ready before.
   function void wakeup_steer();
-    bit lane_pair[2];
+    bit port_pair[3];
     bit bus_pair [3];
-    for (int k = 0; k < 2; k++) begin
-      lane_pair[k] = (rr_next[k] != null) && rr_next[k].ent.is_pair;
+    for (int k = 0; k < 3; k++) begin
+      port_pair[k] = (rr_next[k] != null) && rr_next[k].ent.is_pair;
       bus_pair[k]  = (rr_cur[k] != null) && rr_cur[k].ent.is_pair;
     end
-    bus_pair[2] = 0;
     foreach (iq[i]) begin
       sched_op op = iq[i];
       if (op.pclass != CLS_ALU || op.disp_cycle >= cycle) continue;
@@ -313,8 +316,8 @@ class sched_model;
         for (int s = 0; s < IqSources; s++) begin
           if (op.ent.src_valid[s] && !op.ent.src_ready[s] && op.src_wr_cycle[s] < cycle &&
               op.ent.src_tag[s] == bus_now[b].tag && tag_bcast[bus_now[b].tag] == cycle) begin
-            op.steer = steer_at_wakeup(b, op.ent.is_pair, op.st_pair, bus_pair[b], lane_pair);
-            op.bru_stay = !op.ent.is_pair && bus_pair[b];
+            op.steer = steer_at_wakeup(b, op.ent.is_pair, op.st_pair, bus_pair[b], port_pair);
+            op.bru_stay = !op.ent.is_pair && b < 2 && bus_pair[b];
           end
         end
       end
@@ -480,7 +483,7 @@ class sched_model;
   // Checks of this cycle's outputs, before the kills of this cycle are applied to the model.
   // ---------------------------------------------------------------------------------------
   function void check_outputs(logic [NumPorts-1:0] iss_valid, exec_uop_t iss_uop[NumPorts],
-                              logic [1:0] iss_pair, exec_uop_t iss_tail[2], logic iss_st_addr,
+                              logic [2:0] iss_pair, exec_uop_t iss_tail[3], logic iss_st_addr,
                               logic iss_st_data, wakeup_t own_bus[OwnBuses], bit br_kill,
                               rob_id_t br_rob_id, br_mask_t kill_mask, br_mask_t resolve_mask,
                               bit flush_all, int unsigned ev_issued, int unsigned ev_full,
@@ -532,7 +535,7 @@ class sched_model;
                 op.describe()
                 ));
         end
-        if (p < 2) begin
+        if (p < 3) begin
           if (iss_pair[p] !== op.ent.is_pair) begin
             error($sformatf("port %0d is_pair %0b for %s", p, iss_pair[p], op.describe()));
           end else if (op.ent.is_pair && iss_tail[p] !== exp_tail) begin
@@ -721,6 +724,7 @@ class sched_model;
     logic [NumPorts-1:0] blk = unit_block;
     blk[0] |= pair_prev[0];
     blk[1] |= pair_prev[1];
+    blk[2] |= pair_prev[2];
     blk[PortMem0] |= st_pair_prev2;
     foreach (rr_next[p]) begin
       rr_next[p]       = null;
@@ -753,6 +757,11 @@ class sched_model;
       if (alu[i].steer == 1 || (alu[i].steer == 0 && blk[0])) req[1].push_back(alu[i]);
       if (alu[i].steer == 2 && !alu[i].ent.is_pair) req[2].push_back(alu[i]);
     end
+    if (req[2].size() == 0) begin
+      foreach (alu[i]) begin
+        if (alu[i].steer == 2 && alu[i].ent.is_pair && !alu[i].st_pair) req[2].push_back(alu[i]);
+      end
+    end
     if (bru.size() > 0) req[2] = bru;
     req[PortMdu]  = mdu;
     req[PortMem0] = st;
@@ -769,11 +778,11 @@ class sched_model;
       if (!selected_now(alu[i])) begin
         if (alu[i].bru_stay && alu[i].steer == 2 && !blk[2] && bru.size() == 0) continue;
         alu[i].bru_stay = 0;
-        alu[i].steer = steer_after_loss(alu[i].steer, alu[i].ent.is_pair, alu[i].st_pair, CLS_ALU);
+        alu[i].steer = steer_after_loss(alu[i].steer, alu[i].st_pair, CLS_ALU);
       end
     end
     foreach (ld[i]) begin
-      if (!selected_now(ld[i])) ld[i].steer = steer_after_loss(ld[i].steer, 0, 0, CLS_LD);
+      if (!selected_now(ld[i])) ld[i].steer = steer_after_loss(ld[i].steer, 0, CLS_LD);
     end
     // Record the selects and what they cause.
     st_pair_prev2 = st_pair_prev1;
@@ -787,7 +796,7 @@ class sched_model;
         !is_csr_op(rr_next[PortMdu]);
     for (int p = 0; p < NumPorts; p++) begin
       sched_op op = rr_next[p];
-      if (p < 2) pair_prev[p] = (op != null) && op.ent.is_pair;
+      if (p < 3) pair_prev[p] = (op != null) && op.ent.is_pair;
       if (op == null) continue;
       last_issue_cycle = 32'(cycle);
       if (p == 2 && op.pclass == CLS_ALU) bru_alu_selects++;

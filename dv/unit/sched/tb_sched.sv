@@ -130,7 +130,7 @@ module tb;
     br_mask_t kill_mask;
     br_mask_t resolve_mask;
     exec_uop_t uops[NumPorts];
-    exec_uop_t tails[2];
+    exec_uop_t tails[3];
     wakeup_t own[OwnBuses];
     bit ready;
     @(posedge clk);
@@ -269,6 +269,7 @@ module tb;
     real chains_interval;
     real chains_rate;
     real mix_rate;
+    real pairs_rate;
     int unsigned bad_chains;
     int unsigned seed;
     string cfg_name;
@@ -315,6 +316,18 @@ module tb;
     mix_rate = mix_chain_rate();
     if (DecodeWidth == 4 && mix_rate < 0.7) begin
       m.error($sformatf("mixed chains: %0.3f instructions per cycle per chain, below 0.7", mix_rate
+              ));
+    end
+
+    // Four interleaved chains of pairs: ALU0, ALU1 and BRU each take a pair every two cycles
+    // (the port sequences the tail in the next one), so the four chains share three pairs
+    // every two cycles, at most 0.75 instructions per cycle per chain; the target is at least
+    // 0.7.
+    gen.start(sched_gen::ModeChainsPair, 1200, DecodeWidth);
+    run_phase("pair chains");
+    pairs_rate = mix_chain_rate();
+    if (DecodeWidth == 4 && pairs_rate < 0.7) begin
+      m.error($sformatf("pair chains: %0.3f instructions per cycle per chain, below 0.7", pairs_rate
               ));
     end
 
@@ -410,7 +423,9 @@ module tb;
             chains_interval,
             chains_rate,
             $sformatf(
-                "mixed chains %0.3f instructions/cycle per chain; ", mix_rate
+                "mixed chains %0.3f, pair chains %0.3f instructions/cycle per chain; ",
+                mix_rate,
+                pairs_rate
             ),
             m.bru_alu_selects,
             $sformatf(
