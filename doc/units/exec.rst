@@ -283,7 +283,8 @@ Verification
 initial register values.
 
 ``tb_exec`` plays the scheduler, the ROB, the LSU and the CSR file. It generates a random
-program (single ALU operations, also on the BRU port, pairs with ALU, branch and store tails,
+program (single ALU operations and pairs without a store tail, also on the BRU port, which it
+leaves empty in the cycle after a pair there; pairs with ALU, branch and store tails,
 branches and jumps, multiplies, divides, loads, stores, CSR accesses with nothing older in flight),
 issues each operation
 at the earliest cycle the wakeup contract allows, and checks against its own model every
@@ -297,7 +298,8 @@ honours ``port_block`` and ``div_busy``; it fails unless multiplies issued while
 iterated, a divide result waited for a multiply to leave write-back, and a divide issued in
 the cycle after the divider became free. It also measures a chain of dependent adds issued
 at the earliest cycles (``make test-exec``, seed 1, both configurations): 0.49 per cycle as
-single operations and 0.97 per cycle as pairs (the bench fails below 0.45 and 0.9).
+single operations and 0.97 per cycle as pairs (the bench fails below 0.45 and 0.9). It fails
+unless pairs executed on the BRU port.
 
 The bench gives every operation the branch mask that rename would give it, from its own
 model of the checkpoints written from the architecture document (``tb_ckpt_pool``: the

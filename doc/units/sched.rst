@@ -330,10 +330,13 @@ configurations), ``make lint`` (clean); at vision-host with grouping on, through
 ``run`` target as ``make perf`` runs each program, Spike-matched: perf_chains4 0.588
 instructions per cycle per chain (3,541 cycles for 8,326 instructions, 2,213 pairs formed,
 243 refused; the specification's 0.7 is missed), sort 1.239, CRC 1.100, list 1.271, matrix
-multiply 2.747 (geometric mean 1.477; the requirements' 1.5 is missed). The results of
-``make test-sched`` at bringup-min, ``make test-exec.bringup-min``, ``prog.bringup-min.crc``,
-``random.bringup-min.5``, ``progalt.vision-host.sort`` and the rest of ``make perf`` are in the
-change's report, not here; the rest of ``make test`` was not run.
+multiply 2.747 (geometric mean 1.477; the requirements' 1.5 is missed; 1.485 before this
+change, CRC 1.125), perf_chain1 1.032, perf_ldchain_delta 3.000 cycles load to use,
+perf_recovery's EV_MISP_RECOVERY mean 8.002 cycles (all three met). Also passed on the same
+tree: ``make test-sched`` at bringup-min (mixed chains 0.750, two pair chains 0.865),
+``prog.bringup-min.crc``, ``random.bringup-min.5`` and ``progalt.vision-host.sort``.
+Not run: ``make perf`` as a whole (the grouping-off runs, the second kernel versions and the
+memory-system programs) and the rest of ``make test``.
 
 Why the four-chain figure stays under 0.7: with every chain paired, three pair ports bound it
 at 0.75, and the unit bench reaches 0.727; at the top level only about half the adds pair

@@ -907,6 +907,11 @@ module tb_exec;
     foreach (inflight[f]) inflight[f].resolve(rm);
   endfunction
 
+  // Resolution slot of a branch tail executed on port p (ALU0, ALU1 or BRU).
+  function automatic int tail_res_slot(int p);
+    return (p == 2) ? 0 : 1 + p;
+  endfunction
+
   // Resolutions of this cycle (EX of BRU operations and branch tails), in training order.
   task automatic resolve_cycle();
     tb_exec_inst res    [3];
@@ -919,7 +924,9 @@ module tb_exec;
       i = inflight[f];
       if (i.killed) continue;
       if (i.kind == IkBru && i.rr + 1 == cycle) res[0] = i;
-      if (i.tail_is_branch() && i.rr + 2 == cycle) res[1+i.port] = i;
+      // A branch tail resolves on its port: BRU's in the BRU slot (the port is empty in the
+      // cycle after a pair, so no BRU operation is in EX beside it), a lane's in the lane's.
+      if (i.tail_is_branch() && i.rr + 2 == cycle) res[tail_res_slot(i.port)] = i;
     end
     oldest = null;
     for (int r = 0; r < 3; r++) begin
