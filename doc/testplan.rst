@@ -1201,8 +1201,12 @@ Not run yet
   issue), ``prog.*.irq_poll``, ``prog.*.jal_exec_kill``, ``progalt.bringup-min.irq_poll``,
   ``progalt.bringup-min.jal_exec_kill``, ``prog.bringup-min.hpm_events``,
   ``prog.vision-host.hpm_events``, ``prog.bringup-min.counter_write``,
-  ``prog.bringup-min.corner_irq_pair``, ``prog.vision-host.crc``, ``reset.bringup-min``,
-  ``debug.bringup-min.debug_progbuf`` and ``debug_step``, ``topdown.bringup-min``,
+  ``prog.bringup-min.corner_irq_pair``, ``prog.bringup-min.amo``, ``prog.bringup-min.cbo``,
+  ``prog.vision-host.crc``, ``reset.*``, ``random.vision-host.3`` to ``8``,
+  ``debug.bringup-min.debug_progbuf``, ``debug_step``, ``debug_halt``, ``debug_ndmreset``,
+  ``debug.vision-host.debug_ndmreset``, ``make test-model`` (69 of 70 pass; ``cbo.S``
+  differs from Spike in an ``mtval`` value at instruction 16453, as with the comparison
+  before these changes), ``topdown.bringup-min``,
   ``topdown.vision-host`` and ``topdown-kernel.vision-host`` (fail: known issue),
   ``make lint-bench`` and ``make lint-format``. The OpenSBI checks (``--warl``) were not run
   with the changed comparison; ``make test`` as a whole was not run.
