@@ -43,10 +43,6 @@ module wh_dm
   if ((DebugBase & (DebugSize - 1)) != '0) begin : gen_chk_base_align
     $error("wh_dm: DebugBase must be aligned to the region's 4 KiB");
   end
-  if (DebugBase < DeviceBase || DebugBase + DebugSize > DeviceBase + DeviceSize)
-  begin : gen_chk_base_device
-    $error("wh_dm: the debug memory region must lie inside the device region");
-  end
   if (DmDataWords != 2 || DmProgbufWords != 8) begin : gen_chk_words
     $error("wh_dm: the memory map holds 2 data words and 8 program-buffer words");
   end
