@@ -140,7 +140,9 @@ store. The following are handled only in slot 0, alone:
   ``mideleg``; priority MEI, MSI, MTI, SEI, SSI, STI, machine level first): taken before slot 0,
   whether or not slot 0 is done, except when slot 0 is a load or store: a memory access at the
   head may already be under way to a device, so the interrupt is taken after it retires and
-  the access is never performed twice. Between the retirement of a pair's head and its tail
+  the access is never performed twice: once the access is done it retires alone and the
+  interrupt is taken on its successor in the same decision (as for a WFI), so a run of
+  accesses does not hold the interrupt back. Between the retirement of a pair's head and its tail
   this gives ``mepc`` = the tail; the tail re-executes alone after the handler. A legal WFI
   at the head is not interrupted: it retires in the cycle the interrupt is taken, and
   ``mepc`` or ``sepc`` is the instruction after it (privileged specification, "Wait for

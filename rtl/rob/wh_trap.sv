@@ -134,7 +134,7 @@ module wh_trap
     ACT_SRET,
     ACT_DRET,
     ACT_WFI_WAIT,
-    ACT_WFI_IRQ,    // retire a WFI and take the interrupt that woke it
+    ACT_RETIRE_IRQ, // retire slot 0 alone and take the interrupt on its successor
     ACT_CLEAN,      // FENCE.I: request the data-cache clean, stay at the head
     ACT_SFENCE      // SFENCE.VMA: request the TLB update, stay at the head
   } act_e;
@@ -190,6 +190,11 @@ module wh_trap
       // is taken after it retires, so that it is not performed twice. A WFI retires first
       // (below): the interrupt is taken on the instruction after it.
       act = ACT_IRQ;
+    end else if (irq_valid_i && head_mem && plain[0]) begin
+      // The memory access at the head is done: it retires alone and the interrupt is taken
+      // on its successor in the same decision, so a run of accesses cannot hold the
+      // interrupt back (each would otherwise be at the head in its turn).
+      act = ACT_RETIRE_IRQ;
     end else if (head_trig_i[0]) begin
       // Execute trigger with action 0: breakpoint exception, tval the instruction's address.
       // It is decided in the first cycle slot 0 is at the head, before a memory access
@@ -259,7 +264,7 @@ module wh_trap
         OP_WFI: begin
           if (wfi_legal) begin
             if (irq_valid_i) begin
-              act = ACT_WFI_IRQ;
+              act = ACT_RETIRE_IRQ;
             end else if (wfi_wake_i || halt_req_i || debug_mode_i) begin
               act = ACT_RETIRE;
             end else begin
@@ -323,16 +328,16 @@ module wh_trap
       retire_o[j] = run;
       store_seen = store_seen || head_entry_i[j].is_store;
     end
-    if (act inside {ACT_RETIRE, ACT_RETIRE_FL, ACT_MRET, ACT_SRET, ACT_DRET, ACT_WFI_IRQ}) begin
+    if (act inside {ACT_RETIRE, ACT_RETIRE_FL, ACT_MRET, ACT_SRET, ACT_DRET, ACT_RETIRE_IRQ}) begin
       retire_o[0] = 1'b1;
     end
   end
 
-  assign trap_o = (act == ACT_IRQ) || (act == ACT_WFI_IRQ) || (act == ACT_EXC);
-  assign trap_interrupt_o = (act == ACT_IRQ) || (act == ACT_WFI_IRQ);
+  assign trap_o = (act == ACT_IRQ) || (act == ACT_RETIRE_IRQ) || (act == ACT_EXC);
+  assign trap_interrupt_o = (act == ACT_IRQ) || (act == ACT_RETIRE_IRQ);
   assign trap_cause_o = trap_interrupt_o ? irq_cause_i : 5'(exc_cause);
   assign trap_tval_o = trap_interrupt_o ? '0 : exc_tval;
-  assign trap_epc_o = (act == ACT_WFI_IRQ) ? next_pc0 : e0.pc;
+  assign trap_epc_o = (act == ACT_RETIRE_IRQ) ? next_pc0 : e0.pc;
   assign mret_o = (act == ACT_MRET);
   assign sret_o = (act == ACT_SRET);
   assign debug_entry_o = (act == ACT_DEBUG);
@@ -350,7 +355,7 @@ module wh_trap
 
   always_comb begin
     unique case (act)
-      ACT_IRQ, ACT_WFI_IRQ, ACT_EXC: redirect_pc_o = trap_vector_i;
+      ACT_IRQ, ACT_RETIRE_IRQ, ACT_EXC: redirect_pc_o = trap_vector_i;
       ACT_MRET:                      redirect_pc_o = mepc_i;
       ACT_SRET:                      redirect_pc_o = sepc_i;
       ACT_DRET:                      redirect_pc_o = dpc_i;
