@@ -81,11 +81,15 @@ module wh_rob_chk
   assert property (@(posedge clk_i) disable iff (rst_i) flush_bcast |-> !bcast_head_valid);
   RobAllocWhenReady_A :
   assert property (@(posedge clk_i) disable iff (rst_i) (alloc_valid != '0) |-> alloc_ready);
+  // A trap retires nothing, except an interrupt taken on the successor of slot 0 when slot 0
+  // is a WFI or a finished memory access (which retires alone in that decision).
   RobTrapRetiresNothing_A :
   assert property (@(posedge clk_i) disable iff (rst_i)
                    trap |-> ((retire == '0) || (trap_interrupt && (retire == CommitWidth'(1)) &&
-                                                (head_entry[0].fu == FU_SYS) &&
-                                                (head_entry[0].op == OP_WFI))));
+                                                (((head_entry[0].fu == FU_SYS) &&
+                                                  (head_entry[0].op == OP_WFI)) ||
+                                                 head_entry[0].is_load ||
+                                                 head_entry[0].is_store))));
   // SFENCE.VMA retires only after the TLB update it requested (sfence pulse, then wait).
   RobSfenceAfterUpdate_A :
   assert property (@(posedge clk_i) disable iff (rst_i)
