@@ -261,7 +261,8 @@ Page end
   the demand stream finds its lines requested when it crosses the page. Such a stream has no
   demand position yet (a flag per stream): any demand access of its page is ahead of it, and
   its next line is moved past the demand only once a demand access has reached the page, so
-  its first line is requested too.
+  its first line is requested too; until then it asks for its first ``Distance`` lines (as
+  if its demand line were the one before the page).
 
 Issue and lookup
   A prefetch (of the stream whose turn it is) is offered only while the MSHR file has room
@@ -603,17 +604,17 @@ Measured by ``make test-dcache``, bytes per cycle:
    * - Unbounded stream
      - 4.50
      - 4.51
-     - 1.41
+     - 1.40
      - 1.39
    * - Windowed stream
-     - 3.95 (500 prefetches, 484 useful)
+     - 4.41 (511 prefetches, 509 useful)
      - 2.52
-     - 1.11 (506, 494)
+     - 1.15 (513, 511)
      - 0.54
    * - Store stream
-     - 5.18
+     - 5.19
      - 4.92
-     - 4.68
+     - 4.66
      - 4.72
    * - 512 stores that hit, cycles
      - 513
@@ -623,29 +624,30 @@ Measured by ``make test-dcache``, bytes per cycle:
 
 The windowed stream without the prefetcher matches the architecture's 2.5 bytes per cycle for
 32 loads in flight. With it the prefetcher takes every MSHR and the next page's stream starts
-before the demand reaches it (the bench runs in M mode). Before the prefetcher took its offer
-and its training from flops, the windowed stream ran at 4.16 (504, 504) at vision-host and
-1.12 (506, 501) at bringup-min: the offer now learns a cycle late that no pipe took its line,
-and the streams train a cycle after the lookups. With the offer on one pipe, predicted idle
-from the previous cycle (a version not kept), the vision-host figure was 3.60 (454, 403).
+before the demand reaches it (the bench runs in M mode). Before the parked-prefetch slot and
+the spawned stream's first line, the windowed stream ran at 3.95 (500, 484) at vision-host
+and 1.11 (506, 494) at bringup-min: a freed MSHR waited for a load pipe that the loads woken
+by the install held, and each new page's first line was a demand miss. The 512 stores that
+hit are timed from a cache with no refill in flight (the bench waits for the MSHRs to drain
+after the warming stores), as a refill installed during the burst takes the arrays from the
+store port for two cycles.
 
-On the core (``make perf``, vision-host, 100-cycle memory), bytes per cycle, with the offer to
-both pipes (this version) and, in brackets, the figures before the prefetcher's inputs were
-registered (the README's last run): ``perf_stream`` (one load per line) 4.095 (4.096), met;
-``perf_stream_dense`` (every doubleword) 3.940 (3.998), missed; ``perf_stream2`` (two
-interleaved streams) 3.981 (4.063), missed, where it was met before; ``perf_memset`` 4.925
-(4.925), met; ``perf_memcpy`` 3.084 (3.118) each way, met. ``perf_stream_dense`` issued 4,011
-prefetches of which 4,002 were used, ``perf_stream2`` 3,899 and 3,887 (1,497 load misses
-refused for want of an MSHR). The version with the offer on one predicted pipe measured
-4.094, 3.901, 3.906, 4.925 and 3.079.
+On the core (``make perf``, vision-host, 100-cycle memory), bytes per cycle, with the
+parked-prefetch slot and the spawned stream's first line and, in brackets, the README's last
+run: ``perf_stream`` (one load per line) 4.110 (4.097), met; ``perf_stream_dense`` (every
+doubleword) 4.142 (3.911), met; ``perf_stream2`` (two interleaved streams) 4.086 (3.978),
+met; ``perf_memset`` 4.925 (4.925), met; ``perf_memcpy`` 3.233 (3.127) each way, met.
+``perf_stream_dense`` issued 4,093 prefetches of which 4,085 were used (80 load misses refused
+for want of an MSHR, 862 before), ``perf_stream2`` 3,973 and 4,010 (1,509 refused, 1,784
+before). These are the figures of the whole ``make perf`` run before a spawned stream was
+limited to its first ``Distance`` lines (above); with that limit the programs run one by one
+on the same bench measured ``perf_stream`` 4.114, ``perf_stream_dense`` 4.142,
+``perf_stream2`` 4.078, ``perf_memset`` 4.925, ``perf_memcpy`` 3.233, and ``perf_ldchain``
+3.029 cycles a load again (3.037 without the limit: the spawned stream's one more line was
+installed during the chain); the whole ``make perf`` was not run again.
 
 Not built yet
 -------------
-
-* Streaming with every doubleword loaded and with two interleaved streams misses 4 bytes per
-  cycle at vision-host (``perf_stream_dense`` 3.940, ``perf_stream2`` 3.981, ``make perf``);
-  ``perf_stream2`` met it (4.063) before the prefetcher's offer and training were taken from
-  flops.
 
 * No stride detection; a stream crosses a page before a demand miss there only while accesses
   are untranslated.

@@ -319,8 +319,10 @@ module wh_dcache_prefetch
   // inside its page
   always_comb begin
     for (int s = 0; s < Streams; s++) begin
+      // Without a demand line yet (a spawned stream), its first Distance lines
       cand[s] = (Distance != 0) && st_valid_q[s] && !st_next_q[s][IdxBits] &&
-                ((st_next_q[s] - pos_t'(st_dem_q[s])) <= pos_t'(Distance));
+                (st_nodem_q[s] ? (st_next_q[s] < pos_t'(Distance)) :
+                                 ((st_next_q[s] - pos_t'(st_dem_q[s])) <= pos_t'(Distance)));
     end
     any_cand = (|cand) && room_i;
     pick = rr_q;

@@ -1075,6 +1075,11 @@ module tb;
     windowed  = 1'b0;
     // Stores that hit: warm 8 lines, then 512 stores over them, one a cycle
     store_burst(BurstBase, 64, 64, burst_cycles);
+    // The timed burst starts with no refill in flight (a line the prefetcher asked for at the
+    // end of the windowed stream would be installed during it)
+    while ((|dut.u_mshr.live) || dut.u_mshr.pend_valid_q) begin
+      @(posedge clk);
+    end
     store_burst(BurstBase, 64, 512, burst_cycles);
     if (burst_cycles > 512 + 2) begin
       $fatal(1, "FAIL dcache: 512 stores that hit took %0d cycles", burst_cycles);
