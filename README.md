@@ -283,17 +283,17 @@ Other measurements:
   core cycles per CPU second, against 8.8 to 9.7 s before this work's speed-up: MISSED.
   `--threads 2` took 20 to 42 s of wall time against 6 to 8 s (not adopted); -O3 was no
   faster than -O2. In the `make perf` run above `sim_speed` read 7,800 to 17,900.
-- `make test` runs 352 checks: lint and elab of both configurations and the format check,
-  the unit benches and the model against Spike, every program of dv/tests/cases (65) on each
-  configuration with grouping on and again with grouping off from random initial state, 8
-  random seeds, 4 random load/store seeds and 6 random privileged seeds (S and U modes,
-  interrupts) on each configuration, the debug tests (10 on each configuration), the OpenOCD
-  check on both and the GDB check on bringup-min, the top-down checks, a reset under AXI
-  traffic on each configuration and the pipeline-view check. The last `.ci/run` from a
-  fresh clone (8 cores, empty HOME) gave 352 passed, 0 failed, with no listed known failure,
-  in 22 minutes 18 seconds (with `pmp.S`); an earlier run had failed `test-model` on
-  `csr_nodrain` (the model counted the increment of an instruction that writes minstret),
-  fixed in the model.
+- `make test` runs 409 checks: lint and elab of both configurations and the format check,
+  the two top-level bench builds and the programs, the unit benches (one check per
+  configuration or variant built), the formal proofs and the model against Spike, every
+  program of dv/tests/cases on each configuration with grouping on and again with grouping
+  off from random initial state, 8 random seeds, 4 random load/store seeds and 6 random
+  privileged seeds (S and U modes, interrupts) on each configuration, the debug tests on each
+  configuration, the OpenOCD check on both and the GDB check on bringup-min, the top-down
+  checks, a reset under AXI traffic on each configuration, the pipeline-view check, the 30
+  mutants and, last, coverage. Its last complete `.ci/run` (on the CI machine, before this
+  release's check pool) gave 389 passed, 1 failed (`gdb.bringup-min` at its former 240 s
+  limit) in 4,384 s; see the known issues for its run time.
 
 ## Synthesis and timing (make synth)
 
@@ -526,9 +526,16 @@ tests do not catch (listed there with their reasons).
   shared machine; the MSHR line array stays packed (unpacked, its byte writes were slower).
 - `make test` in `.ci/run` on the 8-core CI machine took 4,384 s (73 minutes) before this
   release's check pool, with the mutant checks (389 passed, 1 failed: `gdb.bringup-min`
-  reached its 240 s limit); the requirements aim CI at half an hour. RUN_FIGURE The execute
-  unit bench is one random run of 4 to 10 minutes per configuration, and the top-level bench
-  of vision-host takes 7 minutes or more to build: the two set the shortest possible run.
+  reached its 240 s limit); the requirements aim CI at half an hour. One `.ci/run` of this
+  release from a fresh clone with JOBS=4 (4 checks at a time), on an 8-core machine shared
+  with eight other builds and a synthesis run (load average 15 to 26), was stopped unfinished
+  after 79 minutes: 25 of its 409 checks had ended (23 passed, 2 listed known failures, none
+  failed), each 3 to 9 times slower than in an earlier full local run (`tb.vision-host`
+  3,527 s against 427 s, `tb.bringup-min` 1,848 s against 202 s, `test-exec.vision-host`
+  3,093 s against 618 s). The half-hour aim is therefore not shown: `make test` on 8 cores
+  with the check pool has not been timed. The execute unit bench (one random run, about 10
+  minutes per configuration with its build) and the build of the vision-host top-level bench
+  (7 minutes or more) bound the shortest possible run.
 - Sign-off checks (doc/testplan.rst, "Sign-off checks" and "Mutants"): `make coverage`, the
   last check of `make test`, measured over the whole suite of a `.ci/run` of this release
   (before its last test and documentation commits) 96.3 % of the RTL's line points (2,174 of
