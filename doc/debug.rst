@@ -382,7 +382,7 @@ change: the IR read IDCODE after the core's reset), every ``debug.bringup-min.<n
 (``debug_abstract`` fails before the ROM change: s0 read back as the written value after the
 trapped ``mhartid`` write), every ``debugbase.bringup-min.<name>`` check (the ROM runs at
 0x1_0800), ``debug.vision-host.<name>`` for abstract, halt, progbuf, mode, step and reset,
-and ``openocd.bringup-min``, all passing. ``gdb.bringup-min``, ``openocd.vision-host`` and the
+``openocd.bringup-min`` and ``gdb.bringup-min``, all passing. ``openocd.vision-host`` and the
 other ``debug.vision-host`` checks were not run with these changes.
 
 Earlier runs of the unit:
