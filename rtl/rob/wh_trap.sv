@@ -121,22 +121,22 @@ module wh_trap
 
   // Slot 0 handling.
   typedef enum logic [3:0] {
-    ACT_NONE,       // nothing at the head, or the head is not done
-    ACT_RUN,        // retire a run of ordinary instructions
-    ACT_IRQ,        // take an interrupt
-    ACT_DEBUG,      // enter debug mode
-    ACT_EXC,        // take an exception
-    ACT_DEBUG_EXC,  // exception in debug mode: jump to the debug program
-    ACT_REFETCH,    // flush and restart at slot 0
-    ACT_RETIRE,     // retire slot 0 alone, no flush
-    ACT_RETIRE_FL,  // retire slot 0 alone, flush and restart after it
+    ACT_NONE,        // nothing at the head, or the head is not done
+    ACT_RUN,         // retire a run of ordinary instructions
+    ACT_IRQ,         // take an interrupt
+    ACT_DEBUG,       // enter debug mode
+    ACT_EXC,         // take an exception
+    ACT_DEBUG_EXC,   // exception in debug mode: jump to the debug program
+    ACT_REFETCH,     // flush and restart at slot 0
+    ACT_RETIRE,      // retire slot 0 alone, no flush
+    ACT_RETIRE_FL,   // retire slot 0 alone, flush and restart after it
     ACT_MRET,
     ACT_SRET,
     ACT_DRET,
     ACT_WFI_WAIT,
-    ACT_RETIRE_IRQ, // retire slot 0 alone and take the interrupt on its successor
-    ACT_CLEAN,      // FENCE.I: request the data-cache clean, stay at the head
-    ACT_SFENCE      // SFENCE.VMA: request the TLB update, stay at the head
+    ACT_RETIRE_IRQ,  // retire slot 0 alone and take the interrupt on its successor
+    ACT_CLEAN,       // FENCE.I: request the data-cache clean, stay at the head
+    ACT_SFENCE       // SFENCE.VMA: request the TLB update, stay at the head
   } act_e;
 
   act_e       act;
@@ -356,15 +356,15 @@ module wh_trap
   always_comb begin
     unique case (act)
       ACT_IRQ, ACT_RETIRE_IRQ, ACT_EXC: redirect_pc_o = trap_vector_i;
-      ACT_MRET:                      redirect_pc_o = mepc_i;
-      ACT_SRET:                      redirect_pc_o = sepc_i;
-      ACT_DRET:                      redirect_pc_o = dpc_i;
-      ACT_DEBUG:                     redirect_pc_o = DebugHaltAddr;
+      ACT_MRET:                         redirect_pc_o = mepc_i;
+      ACT_SRET:                         redirect_pc_o = sepc_i;
+      ACT_DRET:                         redirect_pc_o = dpc_i;
+      ACT_DEBUG:                        redirect_pc_o = DebugHaltAddr;
       ACT_DEBUG_EXC: begin
         redirect_pc_o = (exc_cause == EXC_BREAKPOINT) ? DebugHaltAddr : DebugExceptionAddr;
       end
-      ACT_REFETCH:                   redirect_pc_o = e0.pc;
-      default:                       redirect_pc_o = next_pc0;
+      ACT_REFETCH:                      redirect_pc_o = e0.pc;
+      default:                          redirect_pc_o = next_pc0;
     endcase
   end
 
