@@ -24,6 +24,7 @@ Whistler-CPU
    debug
    registers
    integration
+   ports
    synthesis
    pipeview
    testplan

@@ -2,7 +2,9 @@
 Integration
 ===========
 
-This section is for the SoC team that instantiates ``wh_core``.
+This section is for the SoC team that instantiates ``wh_core``. Every port and parameter,
+with its width, clock domain and value during reset, is listed in "Ports of wh_core"; this
+guide gives the rules that the SoC around the core must keep.
 
 Files
 =====
@@ -13,7 +15,8 @@ Files
 * The RAM wrappers ``wh_ram_1p`` and ``wh_ram_2p`` in ``rtl/common/`` are behavioural models.
   For synthesis on ASAP7 replace them with the versions in ``rtl/common/asap7/``, which map
   arrays over 4,096 bits to the platform's fakeram and fakeregfile macros.
-* ``syn/wh_core.sdc``: the clocks and I/O delays.
+* ``syn/wh_core.sdc``: the clocks, the clock-domain crossings and the I/O delays (see
+  "Timing constraints").
 
 Clocks and resets
 =================
@@ -95,11 +98,37 @@ imprecise bus error (see the register page).
 ``time_i`` is the platform's ``mtime`` in the ``sys_clk_i`` domain. It is sampled every
 ``sys_clk_i`` cycle into a dual-clock FIFO of the common cells and the last sample is kept in
 the core clock domain, 4 to 7 core cycles behind the port (the ROB bench checks 8 at most);
-``rdtime`` and the Sstc comparison read that value. ``time_i`` must not run backwards. ``wfi_o`` reports that the hart waits in
-WFI.
+``rdtime`` and the Sstc comparison read that value. ``time_i`` must not run backwards.
 
 Debug: ``halted_o`` is high while the hart is in debug mode. The debug module is the only
 source of halt requests; a debugger reaches it through the debug transport (next section).
+
+Clock gating around WFI
+=======================
+
+``wfi_o`` is 1 while a WFI waits at the ROB head for an interrupt: every older instruction
+has retired, but committed stores may still drain from the store queue, the data cache may
+still write back or refill lines, AXI transfers may be outstanding, and the front end may
+still fetch down the path after the WFI. The core gates no clock of its own. An integrator
+who stops ``clk_i`` while ``wfi_o`` is 1 must know that:
+
+* the interrupt lines are synchronized by ``wh_sync`` registers clocked by ``clk_i``, and the
+  wake-up decision (any pending and enabled interrupt, whatever ``mstatus.MIE``) is made in
+  the core clock domain: with ``clk_i`` stopped no interrupt reaches the hart. The SoC's
+  clock controller must restart ``clk_i`` from the raw interrupt levels (the OR of
+  ``irq_m_ext_i``, ``irq_m_timer_i``, ``irq_m_soft_i`` and ``irq_s_ext_i``) and from the Sstc
+  comparison, which is inside the core (``stimecmp`` against time): with Sstc in use, do not
+  stop ``clk_i``, or wake it from the platform timer before ``stimecmp`` falls due;
+* the debug module also runs on ``clk_i``: a halt request from the debugger (JTAG or DMI)
+  waits until the clock runs again, so keep ``clk_i`` running while a debugger is attached;
+* the AXI side keeps running on ``sys_clk_i``: responses wait in the bus interface unit's
+  FIFOs and the platform-time crossing drops samples while its FIFO is full (the core then
+  reads the latest time a few cycles after the clock restarts);
+* the core's own wake-up decision is a register of the core clock domain, two synchronizer
+  stages and one cycle after the line: the gate opens on the raw level, never on ``wfi_o``
+  (which falls only after the clock has run).
+
+The bench never stops ``clk_i``: gating around WFI has not been simulated.
 
 Debug
 =====
@@ -185,27 +214,49 @@ AXI4 master
 ===========
 
 128-bit data, 40-bit addresses, 3-bit IDs (8 read and 8 write IDs), in the ``sys_clk_i``
-domain. Cacheable accesses are whole 64-byte lines, INCR bursts of four 16-byte beats;
-device accesses are single beats of the access size. AxLOCK is 0: LR/SC and AMOs are
-performed in the L1 data cache and are atomic only with respect to this hart (no exclusive or
-atomic transactions on AXI). AxPROT[0] marks privileged accesses (M or S mode, page-table
-walks, write-backs): a load or a line refill takes the effective privilege of the access that
-caused it, a store (also one that drains from the store queue after a return to U mode) the
-privilege it executed with, an instruction fetch the privilege of the fetch; AxPROT[1] is
-``wh_core``'s ``AxiNonSecure`` parameter (0 by default: every access secure; 1: every access
-non-secure),
+domain. Cacheable accesses are whole 64-byte lines, INCR bursts of four 16-byte beats; device
+accesses are single beats of the access size. AxLOCK is 0: LR/SC and AMOs are performed in the
+L1 data cache and are atomic only with respect to this hart (no exclusive or atomic
+transactions on AXI). AxPROT[0] marks privileged accesses (M or S mode, page-table walks,
+write-backs): a load or a line refill takes the effective privilege of the access that caused
+it, a store (also one that drains from the store queue after a return to U mode) the privilege
+it executed with, an instruction fetch the privilege of the fetch; AxPROT[1] is ``wh_core``'s
+``AxiNonSecure`` parameter (0 by default: every access secure; 1: every access non-secure),
 AxPROT[2] marks instruction fetches. AxCACHE is ``4'b1111`` (write-back, allocate) for
 cacheable line transfers and ``4'b0000`` (device non-bufferable) for device accesses. The
-memory type decides which: main memory through a PMA page (or untranslated) is cacheable;
-a device region, and pages of Svpbmt type NC or IO, are accessed as device transfers (NC is
-not yet given the normal non-cacheable bufferable encoding ``4'b0011``). Cache-block
-operations (Zicbom, Zicboz) cause only line transfers: a refill, or the write-back of a
-dirty line by ``cbo.clean`` or ``cbo.flush``, whose B response the core waits for before the
-operation retires from the store queue, so a device write that software orders after it
-with a FENCE (a DMA start) reaches the bus after the data. Every AXI output leaves from a register in the ``sys_clk_i`` domain.
-Responses on different IDs may return in any order. SLVERR and DECERR become access faults on
-the instruction that caused the access (a load, an AMO, LR or SC, a device access, a fetch, or
-the access whose page walk failed); a refill that fails is not installed.
+memory type decides which: main memory through a PMA page (or untranslated) is cacheable; a
+device region, and pages of Svpbmt type NC or IO, are accessed as device transfers (NC is not
+yet given the normal non-cacheable bufferable encoding ``4'b0011``). Cache-block operations
+(Zicbom, Zicboz) cause only line transfers: a refill, or the write-back of a dirty line by
+``cbo.clean`` or ``cbo.flush``, whose B response the core waits for before the operation
+retires from the store queue, so a device write that software orders after it with a FENCE (a
+DMA start) reaches the bus after the data. Every AXI output leaves from a register in the
+``sys_clk_i`` domain. Responses on different IDs may return in any order. SLVERR and DECERR
+become access faults on the instruction that caused the access (a load, an AMO, LR or SC, a
+device access, a fetch, or the access whose page walk failed); a refill that fails is not
+installed.
+
+Further rules for the fabric and the slaves:
+
+* No AxQOS, AxREGION or AxUSER ports: tie the fabric's inputs to 0 (QoS 0, region 0).
+* W may lead AW. The AW and W channels cross from the core clock through separate FIFOs and
+  leave through separate register slices, so the first W beat of a write can appear on the
+  port before, with or after its AW. AW never waits for W nor W for AW, so a slave may hold
+  WREADY low until it has taken the AW, as AXI4 allows. W beats follow the order of the AWs.
+* The hart's device accesses are performed one at a time, non-speculatively: a device load
+  or store waits until it is the oldest instruction in the ROB, with no committed store
+  ahead of it, and the next device access starts only after its response (R or B). Each is
+  a single beat (``AxLEN`` 0) of the access size. The debug module's system bus accesses
+  are device transfers too, one at a time, but independent of the hart's.
+* Line transfers of cacheable regions may be speculative (see "Memory map", speculative
+  reads), up to 8 reads and 8 writes in flight, and complete in any order across IDs.
+* There is no coherence with other masters: the L1 data cache is write-back and snoops
+  nothing, and the instruction cache keeps its lines until FENCE.I. Software keeps shared
+  buffers consistent with the cache-block operations (Zicbom): ``cbo.clean`` or ``cbo.flush``
+  on each 64-byte line before a DMA engine reads a buffer, ``cbo.inval`` (or ``cbo.flush``)
+  before the core reads what a DMA engine wrote, each followed by a FENCE before the device
+  register access that starts or follows the transfer; FENCE.I after a DMA engine writes
+  code. Uncached device regions need none of this.
 
 Bus errors that can no longer be reported precisely go to the bus-error interface
 (``wh_bus_err_if``, from the bus interface unit to the CSR file): a committed store whose line
@@ -237,10 +288,10 @@ instructions of the debug program and the DRET are traced as retired instruction
 Instruction trace port
 ======================
 
-``etrace_*``: the instruction trace ingress port of "Efficient Trace for RISC-V" (chapter
-"Hart to encoder interface", section "Instruction Trace Interface"), for a trace encoder of
-that specification. It carries the same retirements as the commit trace, one cycle later (in
-cycle C+3 for a retirement decided in cycle C), in the core clock domain, from registers. There is no
+``etrace_*``: the instruction trace ingress port of "Efficient Trace for RISC-V" (chapter "Hart
+to encoder interface", section "Instruction Trace Interface"), for a trace encoder of that
+specification. It carries the same retirements as the commit trace, one cycle later (in cycle
+C+3 for a retirement decided in cycle C), in the core clock domain, from registers. There is no
 valid and no handshake: a cycle whose blocks all have ``iretire`` = 0 and ``itype`` = 0 is
 idle, and an encoder takes every other cycle as it comes.
 
@@ -382,6 +433,23 @@ Both shipped configurations use ``wh_cfg_pkg::DefaultMemMap``:
      - 4 KiB
      - served inside the IP, debug mode only (below)
 
+Speculative reads: every address of a cacheable region may be read without a program access
+to it, so the fabric must answer each such read (with OKAY, or with SLVERR or DECERR, never
+by hanging), including addresses with no memory behind them:
+
+* the instruction cache's next-line prefetch reads the 64-byte line after a demand miss or
+  after a prefetch-buffer hit, inside the demand line's 4 KiB page;
+* the data cache's stream prefetcher reads up to its distance in lines beyond a stream of
+  demand misses inside a 4 KiB page of a cacheable region; while accesses are untranslated
+  (M mode) it continues into the next page when that page is in a cacheable region;
+* loads, fetches and page walks on a mispredicted path, before the branch resolves, refill
+  lines of cacheable regions (device accesses wait for the ROB head and are never
+  speculative).
+
+A prefetch that receives an error is dropped without a trap. A region that holds memory only
+in part must therefore be declared as several smaller regions, or the fabric must decode the
+whole declared range.
+
 The debug region (``debug_base`` to ``debug_base`` + 4 KiB: the debug module's flags,
 program buffer, data registers and debug ROM) takes precedence over a region that contains
 it and never appears on AXI. It is readable, writable and executable, uncached, in debug mode
@@ -421,6 +489,38 @@ Parameters
    * - ``AxiNonSecure``
      - 0
      - AxPROT[1] of every AXI access (0: secure)
+
+Timing constraints
+==================
+
+``syn/wh_core.sdc`` is the constraint file the SoC carries for the core (times in
+picoseconds): three clocks, ``core_clk`` on ``clk_i`` (2,500), ``sys_clk`` on ``sys_clk_i``
+(4,000) and ``jtag_tck`` on ``jtag_tck_i`` (20,000), asynchronous to each other, and an
+external delay of a fifth of the port's clock period on every other port. Ports belong to a
+clock as follows: ``axi_*``, ``sys_rst_i`` and ``time_i`` to ``sys_clk``; ``jtag_*`` to
+``jtag_tck``; every other port, ``rst_i``, the static inputs and the asynchronous interrupt
+lines included, to ``core_clk``.
+
+Crossings: the clocks are not declared as exclusive groups (OpenSTA would then drop the
+max-delay bounds). Instead every path from another clock into a synchronizer register (the
+registers named ``sync_q`` of ``wh_sync`` and ``wh_rst_sync``) and every path out of an
+asynchronous FIFO's storage (``data_q`` of an instance named ``*fifo``) is bounded by
+``set_max_delay`` of one core-clock period with clock latency ignored, so that the Gray
+pointer bits arrive skewed by less than a step; hold checks between the clocks are false
+paths. Any other path between the clocks keeps the clocks' own setup relation and is
+reported as an unsynchronized crossing by the flow's checks. At the SoC level, keep these
+bounds on the core's crossing registers, and cut nothing else between the clocks.
+
+Resets: ``rst_i`` and ``sys_rst_i`` reach only the asynchronous set of their ``wh_rst_sync``
+registers (the only asynchronous pins in the design); every other register samples the
+synchronized reset as data, so its paths are ordinary synchronous paths of its domain, timed
+with the rest (a high-fanout net: the flow buffers it after placement). ``jtag_trst_ni`` is
+synchronized likewise in the TCK domain. The SoC's reset controller must hold each reset
+for the time in "Clocks and resets"; no recovery or removal check is needed on the core's
+inputs beyond its synchronizers.
+
+TDO is launched on the falling edge of TCK, so a probe that samples it on the next rising
+edge has half a period; the SDC times it against the rising edge of the full period.
 
 Debugging in simulation with OpenOCD
 ====================================
