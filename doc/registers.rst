@@ -76,7 +76,7 @@ Address     Name              Implemented fields (writable unless stated)   Rese
 0x3B0-3BF   pmpaddr0-15       physical address bits 55:2 (53:0); entries    0
                               past PmpRegions read 0
 0x7A0       tselect           0..TriggerCount (4); see "Trigger module"     0
-0x7A1       tdata1            the selected trigger's control; see below     0xF000000000000000
+0x7A1       tdata1            the selected trigger's control; see below     0x6000000000000000
 0x7A2       tdata2            the selected trigger's compare value; all     0
 0x7A3       tdata3            read 0, writes ignored                        0
 0x7A4       tinfo             read-only: version 1, the trigger's types     see below
@@ -205,15 +205,23 @@ accesses.
 mbuserr (0x7C1)
 ---------------
 
-Custom machine-mode record of the first bus error that cannot be reported precisely (an error
-response to a committed store or a write-back, a response whose ID or burst length matches no
-request in flight), from the memory system's bus-error interface.
+Custom machine-mode record of the first bus error that cannot be reported precisely, from the
+memory system's bus-error interface. A committed store is not itself a bus transfer: it
+drains into the data cache, and a store that misses merges into the MSHR of its line, whose
+refill then writes the line with the store's bytes. When that refill receives SLVERR or
+DECERR on a beat after committed stores have merged into it, the line is not installed and
+those stores are lost (KIND 0, ADDR the lowest byte the merged stores wrote). The other
+records are a write-back whose B response is an error (KIND 1, the line's address) and a
+response whose ID or burst length matches no request in flight (KIND 2). Device stores and
+the stores of AMO and SC are performed at the ROB head and report their errors precisely,
+as access faults.
 
 =======  ==========  ===================================================================
 Bits     Name        Function
 =======  ==========  ===================================================================
 63       VALID       1: an error is recorded; sticky, raises interrupt 24 while set
-61:60    KIND        0 store, 1 write-back, 2 protocol (unknown ID or wrong RLAST), 3 other
+61:60    KIND        0 committed store lost (its line's refill failed), 1 write-back,
+                     2 protocol (unknown ID or wrong RLAST), 3 not used
 39:0     ADDR        physical address of the access
 =======  ==========  ===================================================================
 
@@ -269,11 +277,11 @@ Trigger module
 --------------
 
 The trigger registers of the RISC-V debug specification ("RISC-V External Debug Support",
-chapter "Trigger Module"), with the match-control type 6 (``mcontrol6``) that OpenOCD 0.12
-and Spike also implement. ``tselect`` 0 to ``TriggerCount`` - 1 (``wh_cfg_pkg``, 4) are
-``mcontrol6`` address/data match triggers; ``tselect`` = ``TriggerCount`` is one ``icount`` trigger (type
-3). A write of a larger ``tselect`` keeps the old value, so a debugger's enumeration (write,
-read back, read ``tinfo``) finds TriggerCount + 1 triggers.
+chapter "Trigger Module"), with the match-control type 6 (``mcontrol6``) that OpenOCD 0.12 and
+Spike also implement. ``tselect`` 0 to ``TriggerCount`` - 1 (``wh_cfg_pkg``, 4) are
+``mcontrol6`` address/data match triggers; ``tselect`` = ``TriggerCount`` is one ``icount``
+trigger (type 3). A write of a larger ``tselect`` keeps the old value, so a debugger's
+enumeration (write, read back, read ``tinfo``) finds TriggerCount + 1 triggers.
 
 ``tinfo``: bits 31:24 version = 1 (the trigger module of the specification's 1.0 text, which
 defines ``mcontrol6``) and one info bit per type the trigger has: 0x0100_0040 on an
@@ -282,14 +290,16 @@ defines ``mcontrol6``) and one info bit per type the trigger has: 0x0100_0040 on
 match.
 
 ``tdata1`` common fields: type 63:60, dmode 59. A write whose type is the trigger's own type
-sets the fields below; any other type (0 included) frees the trigger: an ``mcontrol6``
-trigger then reads type 6 with every other field 0 except dmode (no access enabled: OpenOCD
-0.12 places hardware breakpoints only on triggers that read type 2 or 6), the ``icount``
-trigger type 15; a free trigger never fires. Out of reset every trigger is free. dmode is written only in debug mode (written from M it becomes 0); while a
-trigger's dmode is 1, writes of its ``tdata1`` and ``tdata2`` from M-mode are ignored. A
-write that sets dmode on a trigger chained from a trigger without dmode is ignored, and a
-write that clears dmode clears chain when the next trigger has dmode (the specification's
-rules, so M-mode software cannot take over a debugger's chain).
+sets the fields below; any other type (0 included) frees the trigger: an ``mcontrol6`` trigger
+then reads type 6 with every other field 0 except dmode (no access enabled: OpenOCD 0.12 places
+hardware breakpoints only on triggers that read type 2 or 6), the ``icount`` trigger type 15; a
+free trigger never fires. Out of reset every trigger is free and ``tselect`` is 0, so
+``tdata1`` reads 0x6000_0000_0000_0000 (a free ``mcontrol6`` trigger); at ``tselect`` 4 it
+reads 0xF000_0000_0000_0000 (the free ``icount`` trigger). dmode is written only in debug mode
+(written from M it becomes 0); while a trigger's dmode is 1, writes of its ``tdata1`` and
+``tdata2`` from M-mode are ignored. A write that sets dmode on a trigger chained from a trigger
+without dmode is ignored, and a write that clears dmode clears chain when the next trigger has
+dmode (the specification's rules, so M-mode software cannot take over a debugger's chain).
 
 ``mcontrol6`` (tselect 0..3):
 
@@ -455,23 +465,23 @@ The breakdown over a window of C cycles, with R = ``minstret`` (instructions ret
 * back-end bound = memory bound + core bound = ``EV_TD_MEMORY`` + ``EV_TD_CORE``
 * retiring + bad speculation + front-end bound + back-end bound = S exactly.
 
-Bad speculation counts the slots of instructions dispatched and later flushed (dispatched
-minus retired) plus the recovery slots. It is exact when nothing is in flight at the window's
-edges, which a window opened and closed by one ``mcountinhibit`` write each gives: that write
-(counter configuration) is renamed only into an empty ROB and flushes what follows it, so every instruction dispatched
-in the window retires or is flushed in it. Such a window also starts and stops every counter
-in the same cycle, which the exact sum needs; counters read one after the other while running
-are not from one cycle. The increments are registered (a cycle's slots are counted one cycle
-later, the first cycle after a window opens counts the cycle of the opening write), so the
-sum stays exact and the bad-speculation count stays that of the window's instructions. The
-opening write's own flush and refetch are recovery slots of the window, and the closing
-write's wait for an empty ROB is back-end bound: a window has a few tens of slots of its own. The
-privilege filters (MINH, SINH, UINH) apply to the counting cycle, one cycle after the slots.
-``sw/wh_perf.c`` (``wh_topdown_begin``, ``wh_topdown_end``) opens and closes such a window and
-computes the breakdown; the C kernels' measurement helpers do the same around each measured
-region (``make perf`` prints the breakdown of each kernel run). A window stops every counter
-for a few tens of cycles at each end (the CSR accesses that open and close it), so ``mcycle``
-and ``minstret`` then fall behind the cycles and retirements of the whole run.
+Bad speculation counts the slots of instructions dispatched and later flushed (dispatched minus
+retired) plus the recovery slots. It is exact when nothing is in flight at the window's edges,
+which a window opened and closed by one ``mcountinhibit`` write each gives: that write (counter
+configuration) is renamed only into an empty ROB and flushes what follows it, so every
+instruction dispatched in the window retires or is flushed in it. Such a window also starts and
+stops every counter in the same cycle, which the exact sum needs; counters read one after the
+other while running are not from one cycle. The increments are registered (a cycle's slots are
+counted one cycle later, the first cycle after a window opens counts the cycle of the opening
+write), so the sum stays exact and the bad-speculation count stays that of the window's
+instructions. The opening write's own flush and refetch are recovery slots of the window, and
+the closing write's wait for an empty ROB is back-end bound: a window has a few tens of slots
+of its own. The privilege filters (MINH, SINH, UINH) apply to the counting cycle, one cycle
+after the slots. ``sw/wh_perf.c`` (``wh_topdown_begin``, ``wh_topdown_end``) opens and closes
+such a window and computes the breakdown; the C kernels' measurement helpers do the same around
+each measured region (``make perf`` prints the breakdown of each kernel run). A window stops
+every counter for a few tens of cycles at each end (the CSR accesses that open and close it),
+so ``mcycle`` and ``minstret`` then fall behind the cycles and retirements of the whole run.
 
 Performance events
 ------------------
