@@ -15,29 +15,40 @@ Block diagram
 
 ::
 
-                     +---------------------------- wh_core -----------------------------+
-   boot_addr_i ----> | wh_fetch (FTQ, BTB, gshare, RAS) <--- redirects: branch/decode/commit
-                     |    |  ^ itlb                                                       |
-                     |    v  |           +--------+                                       |
-                     | wh_icache  <----- | wh_mmu | <--- dtlb0/dtlb1 ----+                |
-                     |    |              +--------+ ---- ptw ----+       |                |
-                     |    v                                      |       |                |
-                     | wh_decode (RVC, decode, MOP detect/table) |       |                |
-                     |    v                                      |       |                |
-                     | wh_rename (maps, free list, checkpoints,  |       |                |
-                     |            pair dependence conversion)    |       |                |
-                     |    |          |              |            |       |                |
-                     |    v          v              v            |       |                |
-                     | wh_sched    wh_rob <-------- wh_lsu ------+-------+                |
-                     | (IQ, 2-stage (commit, CSR,    (LQ, SQ) --> wh_dcache (MSHR, WBB)   |
-                     |  wakeup/     traps, trace)        ^          |                     |
-                     |  select,        ^                 |          v                     |
-                     |  payload RAM)   |                 |       wh_biu (AXI4, async) ----+--> AXI4
-                     |    v            |                 |          ^                     |   (sys_clk_i)
-                     | wh_exec (PRF, ALU lanes with waiting stations, BRU, MUL, DIV)      |
-                     |                                     wh_icache ---------------------|
-                     | wh_hpm (counters) <--- events of every unit                        |
-                     +--------------------------------------------------------------------+
+              +---------------------------- wh_core -----------------------------+
+  boot_addr_i | wh_fetch (BTB, gshare, RAS, FTQ, IFU, aligner) <-- redirects     |
+          --> |    |  ^ itlb                          (branch, decode, commit)   |
+              |    v  |          +--------+                                      |
+              | wh_icache <----- | wh_mmu | <------ dtlb0, dtlb1 (from wh_lsu)   |
+              |    |             +--------+ ------- ptw ------+                  |
+              |    v                                          |                  |
+              | wh_decode (RVC, decode, MOP detect and table) |                  |
+              |    v                                          |                  |
+              | wh_rename (maps, free list, checkpoints,      |                  |
+              |            pair dependence conversion)        |                  |
+              |    |             |              |             v                  |
+              |    v             v              v        wh_dcache               |
+              | wh_sched       wh_rob <------ wh_lsu ---> (MSHRs, WBB,           |
+              | (IQ, two-stage (commit, CSRs, (LQ, SQ)     stream                |
+              |  wakeup and     traps, trace    ^          prefetch)             |
+              |  select,        register)       |             |                  |
+              |  payload RAM)                   |             v                  |
+              |    v                            |   wh_dbg routers: the debug    |
+              | wh_exec (PRF, ALU lanes with    |   region, I-cache, D-cache     |
+              |  waiting stations, BRU, MUL,    |   and SBA clients              |
+              |  DIV) --------------------------+             v                  |
+              |                                    wh_biu (AXI4, async FIFOs) ---+--> AXI4
+              |                                                                  |   (sys_clk_i)
+              | wh_etrace: instruction trace ingress port (E-Trace) -------------+--> etrace_*
+              | commit trace register (in wh_rob) -------------------------------+--> trace_*
+              | wh_csr_time: platform time crossing (async FIFO) <---------------+--- time_i
+              | wh_sync on each interrupt line (in the CSR file) <---------------+--- irq_*_i
+              | wh_dbg: JTAG DTM or flat DMI; debug module (halt, resume,        |<-> jtag_*,
+              |         abstract commands, program buffer, SBA) -----------------+--> dmi_*,
+              |                                                                  |   ndmreset_o
+              | wh_topdown: dispatch-slot accounting ---> events                 |
+              | wh_hpm: mcycle, minstret, 8 hpmcounters <--- events of each unit |
+              +------------------------------------------------------------------+
 
 Every arrow is a SystemVerilog interface in ``rtl/interfaces/`` connected by name in
 ``rtl/top/wh_core.sv``; the top level itself has flat ports.
@@ -58,17 +69,18 @@ pipeline is cut to; a unit's document gives its own stages within it.
      - Work
      - Timing budget and rule
    * - F0
-     - next-PC select (redirect, prediction, sequential), BTB and direction-predictor read
-       address, FTQ push
-     - every redirect target arrives from a flop of its source (execute, decode, commit); a
-       4:1 PC mux and a 48-bit increment; RAM address set-up
+     - fetch request: the block address (a redirect PC, or the FTQ entry at the fetch
+       pointer), ITLB lookup, I-cache request with the physical address
+     - every redirect target arrives from a flop of its source (execute, decode, commit) and
+       the other candidates are registers, so no pointer arithmetic precedes the ITLB; a 4:1
+       PC mux, the 32-entry fully associative ITLB compare, the physical-address mux; RAM
+       address set-up
    * - F1
-     - I-cache tag and data array read (synchronous RAMs), ITLB lookup, MOP pointer table
-       read (``wh_mop_lookup_if`` request from the F1 block-address flop)
+     - I-cache tag and data array read (synchronous RAMs), MOP pointer table read
+       (``wh_mop_lookup_if`` request from the F1 block-address flop)
      - one RAM access
    * - F2
-     - tag compare, way select; BTB/predictor result forms the next fetch block; MOP pointers
-       of the block captured
+     - tag compare, way select, response to fetch; MOP pointers of the block captured
      - 40-bit compare and a 4:1 way mux
    * - F3
      - parcel alignment and RVC boundaries into the fetch buffer; each slot takes the pointer
@@ -110,6 +122,16 @@ pipeline is cut to; a unit's document gives its own stages within it.
    * - CM+1
      - commit broadcast, flush and commit redirect, all from flops
      - each consumer applies counts or masks in one or two levels
+
+Branch prediction is decoupled from these stages and runs ahead of them into the fetch target
+queue (FTQ: 64 entries at vision-host, 8 at bringup-min), one fetch block a cycle, in two
+stages of its own: P0 selects the next prediction PC (a redirect, the previous block's
+predicted target or its fall-through) and reads the BTB and the direction counters with it
+(synchronous RAMs); P1 finds the first predicted-taken slot of the block and its target (the
+return stack for a return), writes the block's prediction into the FTQ and feeds the next P0
+PC in the same cycle. Fetch (F0) reads the FTQ entry at its fetch pointer; when it has caught
+up with prediction it requests the P1 block's fall-through as a guess, which it keeps only if
+P1 predicts no taken branch. A full FTQ holds the P0 PC.
 
 A dependent single-cycle consumer issues two cycles after its producer (the wakeup/select loop
 is two stages); a macro-op pair issues as one entry and executes its two instructions on
@@ -262,7 +284,7 @@ Unit boundaries and interfaces
      - per retirement group: PCs, instructions, itype, destination writes, store, trap
    * - ``wh_prf_read_if``
      - ROB -> execute
-     - commit-trace reads of the register file
+     - SFENCE.VMA's rs1 and rs2, read at the ROB head on the MDU's two read ports
    * - ``wh_store_info_if``
      - LSU -> ROB
      - the oldest uncommitted store, for the trace
@@ -336,7 +358,7 @@ elaborated and tested.
      - 16
      - 4
    * - FTQ / BTB (ways) / direction counters / RAS
-     - 16 / 512 (4) / 4096 / 16
+     - 64 / 512 (4) / 4096 / 16
      - 8 / 64 (2) / 512 / 8
    * - MOP pointer table (fetch blocks)
      - 512
@@ -354,7 +376,8 @@ elaborated and tested.
      - 64 B, 16 B
      - 64 B, 16 B
    * - Register-file ports
-     - 11 operand reads + 4 trace reads, 6 writes
+     - 11 reads (two each for ALU0, ALU1, BRU, MDU, MEM0; one for MEM1), 6 writes (ALU0,
+       ALU1, BRU, MDU, two loads)
      - same
    * - Latencies
      - ALU 1, branch 1, MUL 3, DIV up to 66, load 3 (AGU + 2)
@@ -482,8 +505,8 @@ doubleword loaded, two interleaved streams)
   Distance = ceil(120 / 16) = 8 lines, capped at the MSHRs (8 at vision-host, 2 at
   bringup-min). Degree: one prefetch request a cycle, the streams in turn, on a load pipe the
   load ports leave idle, while an MSHR is free (two within 64 cycles of a store miss or of a
-  demand miss refused for want of an MSHR, so those keep one). At 120 cycles a round trip, 8 lines in flight carry 4.3 B/cycle and 7 only
-  3.7, so the prefetcher may take every MSHR. A stream stops at its 4 KiB page (addresses are
+  demand miss refused for want of an MSHR, so those keep one). At 120 cycles a round trip,
+  8 lines in flight carry 4.3 B/cycle and 7 only 3.7, so the prefetcher may take every MSHR. A stream stops at its 4 KiB page (addresses are
   physical); when accesses are untranslated (M mode) the next physical page is the program's
   next page, and a stream that has requested its last line starts the next page's stream at
   once, so no page begins with a demand miss at full latency. Two streams together stay
