@@ -506,11 +506,12 @@ doubleword loaded, two interleaved streams)
   bringup-min). Degree: one prefetch request a cycle, the streams in turn, on a load pipe the
   load ports leave idle, while an MSHR is free (two within 64 cycles of a store miss or of a
   demand miss refused for want of an MSHR, so those keep one). At 120 cycles a round trip,
-  8 lines in flight carry 4.3 B/cycle and 7 only 3.7, so the prefetcher may take every MSHR. A stream stops at its 4 KiB page (addresses are
-  physical); when accesses are untranslated (M mode) the next physical page is the program's
-  next page, and a stream that has requested its last line starts the next page's stream at
-  once, so no page begins with a demand miss at full latency. Two streams together stay
-  within the same 8 MSHRs, so the bound holds for every shape.
+  8 lines in flight carry 4.3 B/cycle and 7 only 3.7, so the prefetcher may take every MSHR.
+  A stream stops at its 4 KiB page (addresses are physical); when accesses are untranslated
+  (M mode) the next physical page is the program's next page, and a stream that has requested
+  its last line starts the next page's stream at once, so no page begins with a demand miss
+  at full latency. Two streams together stay within the same 8 MSHRs, so the bound holds for
+  every shape.
 
 Stores that hit (target one a cycle)
   The store queue presents its oldest committed store; the data cache accepts one a cycle and
