@@ -318,8 +318,46 @@ words (one read gives ten or more entries) instead of 6-bit ones.
 Results
 =======
 
-Figures from ``make synth`` runs on this machine (shared with other builds), on the RTL of
-the commit that adds this page.
+Figures from ``make synth`` runs on this machine (shared with other builds). The runs are
+listed in order below, each on the RTL of its time; the latest of each configuration is
+summarized first.
+
+.. list-table:: Latest ``make synth`` run of each configuration (before placement)
+   :header-rows: 1
+
+   * - Figure
+     - bringup-min (fourth run)
+     - vision-host (second run)
+   * - core_clk 400 MHz setup WNS, slow corner
+     - -150.3 ps: not met
+     - -2,717.4 ps: not met
+   * - core_clk setup TNS (endpoints)
+     - -458.3 ps (55,426)
+     - -30,508,099 ps (158,127)
+   * - core_clk hold WNS
+     - +47.8 ps slow, -2.0 ps fast (TNS -89.4 ps)
+     - +67.2 ps slow, +7.4 ps fast
+   * - sys_clk 250 MHz setup WNS, slow corner
+     - +2,029.9 ps
+     - +2,820.5 ps
+   * - clock crossings (max delay), slow corner
+     - +1,152.7 ps
+     - +762.3 ps
+   * - area / cells / flops / macros
+     - 76,397.6 um2 / 569,946 / 55,883 / 27
+     - 251,175 um2 / 1,677,572 / 152,534 / 115
+   * - worst path
+     - the registered branch kill mask (``u_exec``) to an event register of ``u_hpm``, 55
+       levels
+     - the ROB head pointer to the CSR file's interrupt state, 100 levels
+   * - wall clock (shared machine)
+     - 54 min synthesis, 7 min timing
+     - 203 min
+
+vision-host has not been synthesized on the RTL of the third and fourth runs (the commit
+paths cut, the stage map): its figures are those of an older RTL, whose worst paths the
+later changes removed at bringup-min. Neither configuration meets 400 MHz at the slow corner
+before placement; no layout has been run (there is no ``make pnr`` target yet).
 
 bringup-min
 -----------
