@@ -1,7 +1,7 @@
 /* Whistler-CPU performance counter driver (machine mode): program one of the eight
  * programmable counters with an event, start, stop and read it; read mcycle and minstret;
  * start and stop several counters in the same cycle; measure the top-down breakdown of
- * dispatch slots over a window (doc/registers.rst, "Top-down accounting"). */
+ * dispatch slots over a window ("Registers", section "Top-down accounting"). */
 #ifndef WH_PERF_H
 #define WH_PERF_H
 

@@ -1,5 +1,5 @@
 /* Whistler-CPU control and status registers: addresses, fields and performance event
- * numbers (see doc/registers.rst). Usable from C and from assembly. */
+ * numbers (document "Registers"). Usable from C and from assembly. */
 #ifndef WH_CSR_H
 #define WH_CSR_H
 
@@ -225,7 +225,8 @@
 #define WH_EV_DC_PREFETCH     51
 #define WH_EV_DC_PREFETCH_HIT 52
 #define WH_EV_BUS_ERROR       53
-/* Top-down accounting of dispatch slots (DecodeWidth a cycle); see doc/registers.rst */
+/* Top-down accounting of dispatch slots, DecodeWidth a cycle ("Registers", "Top-down
+ * accounting") */
 #define WH_EV_TD_DISPATCHED   54
 #define WH_EV_TD_RECOVERY     55
 #define WH_EV_TD_FRONTEND     56
