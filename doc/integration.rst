@@ -123,7 +123,8 @@ who stops ``clk_i`` while ``wfi_o`` is 1 must know that:
   waits until the clock runs again, so keep ``clk_i`` running while a debugger is attached;
 * the AXI side keeps running on ``sys_clk_i``: responses wait in the bus interface unit's
   FIFOs and the platform-time crossing drops samples while its FIFO is full (the core then
-  reads the latest time a few cycles after the clock restarts);
+  reads the latest time a few cycles after the clock restarts); an error response that
+  arrives meanwhile raises the bus-error interrupt only after the clock restarts;
 * the core's own wake-up decision is a register of the core clock domain, two synchronizer
   stages and one cycle after the line: the gate opens on the raw level, never on ``wfi_o``
   (which falls only after the clock has run).
