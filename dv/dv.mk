@@ -492,7 +492,8 @@ debugger-check: $(TB_BIN) $(BOOT_ELF) $(DV_PROGS)/openocd_target.elf
 # configuration, and the CRC kernel through the test helpers' window at vision-host. Each
 # run's top-down categories must add up to the dispatch width times the window's cycles
 # exactly (dv/scripts/perf_report.py --topdown); for the program, the slots per cycle its
-# driver derived (aux0) must be that width and the driver's verdict (aux1) must be 1.
+# driver derived (aux0) must be that width, the driver's verdict (aux1) must be 1, and so must
+# the verdict of its start and stop checks (branches).
 # ------------------------------------------------------------------------------------------
 SW_TOPDOWN_ELF  := $(DV_PROGS)/sw_topdown.elf
 TOPDOWN_CHECKS   = $(addprefix topdown.,$(CONFIGS)) topdown-kernel.vision-host
@@ -526,7 +527,9 @@ endef
 $(addprefix topdown.,$(CONFIGS)): topdown.%: $(SW_TOPDOWN_ELF)
 	$(call dv_topdown_check,$*,$(SW_TOPDOWN_ELF),$(BUILD)/topdown/sw_topdown-$*.txt,\
 	  grep -q ' aux0=$(TOPDOWN_WIDTH_$*) aux1=1 ' $(BUILD)/topdown/sw_topdown-$*.txt || \
-	  { echo "topdown: driver width or verdict wrong"; rc=1; };)
+	  { echo "topdown: driver width or verdict wrong"; rc=1; }; \
+	  grep -q ' branches=1 ' $(BUILD)/topdown/sw_topdown-$*.txt || \
+	  { echo "topdown: driver start or stop check failed"; rc=1; };)
 
 topdown-kernel.vision-host: topdown-kernel.%: $(DV_PROGS)/crc.elf
 	$(call dv_topdown_check,$*,$(DV_PROGS)/crc.elf,$(BUILD)/topdown/crc-$*.txt,)
