@@ -780,6 +780,13 @@ Top-down accounting            ``topdown.<config>``: ``sw_topdown.c`` (built wit
                                helpers' window; ``make perf``: every kernel run;
                                ``wh_topdown_chk``: the five counts add up to DecodeWidth
                                every cycle of every top-level run, cover of each category
+Counter driver start and stop  ``topdown.<config>``: ``sw_topdown.c`` after its window:
+                               ``wh_perf_start`` clears a preset ``mhpmcounter3`` counting
+                               retired instructions, the count lies within 64 of
+                               ``minstret``'s advance over the start, a loop and the stop,
+                               ``wh_perf_stop`` keeps it through a second loop, counter
+                               numbers outside 3..10 are refused; the verdict in the run's
+                               block (``branches=1``)
 Instruction trace port         ``wh_etrace_chk`` in every top-level run: block order, trap
                                only on the newest block and block 0, itype 0 only on the
                                newest block, sizes, halfwords equal to the commit trace's,
