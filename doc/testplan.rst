@@ -866,6 +866,13 @@ Top-down accounting            ``topdown.<config>``: ``sw_topdown.c`` (built wit
                                rename's dispatch stage RN2 (rename unit, "Group handling and
                                timing"): RN2 holds a group from the cycle after decode's
                                handshake until a cycle with decode's ready
+Counter driver start and stop  ``topdown.<config>``: ``sw_topdown.c`` after its window:
+                               ``wh_perf_start`` clears a preset ``mhpmcounter3`` counting
+                               retired instructions, the count lies within 64 of
+                               ``minstret``'s advance over the start, a loop and the stop,
+                               ``wh_perf_stop`` keeps it through a second loop, counter
+                               numbers outside 3..10 are refused; the verdict in the run's
+                               block (``branches=1``)
 Instruction trace port         ``wh_etrace_chk`` in every top-level run: block order, trap
                                only on the newest block and block 0, itype 0 only on the
                                newest block, sizes, halfwords equal to the commit trace's,
