@@ -1283,9 +1283,10 @@ Not run yet
   failed on the bench with the mismatch it is written for. With these checks the following
   were run: ``random.bringup-min.1`` to ``8`` (memory 29.8 % to 31.8 %),
   ``random-mem.bringup-min.21``, ``random-su.bringup-min.31`` to ``36`` (30.3 % to 43.0 %),
-  ``random.vision-host.1`` and ``2``, ``random-su.vision-host.31`` to ``36`` (all fail: an
-  interrupt waits more than 32 retirements behind loads and stores at the ROB head, a known
-  issue), ``prog.*.irq_poll``, ``prog.*.jal_exec_kill``, ``progalt.bringup-min.irq_poll``,
+  ``random.vision-host.1`` and ``2``, ``random-su.vision-host.31`` to ``36`` (all failed: an
+  interrupt waited more than 32 retirements behind runs of loads and stores at the ROB head;
+  the ROB now retires a finished access at the head alone and takes the interrupt on its
+  successor, after which ``random-su.vision-host.31`` passes), ``prog.*.irq_poll``, ``prog.*.jal_exec_kill``, ``progalt.bringup-min.irq_poll``,
   ``progalt.bringup-min.jal_exec_kill``, ``prog.bringup-min.hpm_events``,
   ``prog.vision-host.hpm_events``, ``prog.bringup-min.counter_write``,
   ``prog.bringup-min.corner_irq_pair``, ``prog.bringup-min.amo``, ``prog.bringup-min.cbo``,
