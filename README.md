@@ -92,7 +92,9 @@ console line. `make opensbi-model` runs the model alone on it. These checks are 
 
 - 4-wide fetch, decode, rename and commit (2-wide in bringup-min).
 - Front end: decoupled fetch target queue (64 entries at vision-host, so the ROB bounds the
-  window), set-associative tagged BTB with branch kinds, gshare direction predictor with
+  window), set-associative tagged BTB with branch kinds, gshare direction predictor indexed with the
+  global history lagged by one block (the previous block's outcome selects a word of the
+  row read) and a run count of consecutive taken blocks once the history saturates, with
   speculative history repaired from the FTQ, circular return stack with the coroutine hint,
   repaired from checkpoints of its top two entries, training only from retired branches
   (counters by read-modify-write), RVC alignment across 16-byte fetch blocks into a fetch
@@ -120,15 +122,16 @@ console line. `make opensbi-model` runs the model alone on it. These checks are 
   accesses its successor set names.
 - Scheduler: 48-entry issue queue (a pair is one entry), wakeup and select in two stages,
   age-matrix select over 6 ports in one pass per port (2 ALU lanes, branch, multiply/divide/
-  CSR, 2 memory pipes; ALU-class entries and loads carry a registered steering to a port, and
-  the branch port also takes single ALU operations when no branch requests),
+  CSR, 2 memory pipes; ALU-class entries and loads carry a registered steering to a port; the
+  branch port takes branches first, then single ALU operations, then pairs, so three ports
+  sequence pairs),
   payload RAM that sequences a pair's head and tail on consecutive cycles, a plain store's
   address part and data part issued apart, each when its operand is ready, speculative wakeup
   of load consumers assuming a hit with squash and replay of the woken entries (a pair
   included) on a miss, bank conflict or TLB miss.
 - Execute: register file (11 reads, 6 writes a cycle) with bypass at register read and execute, two ALU lanes each with a
-  waiting station for a pair's tail (ALU, branch or store tail), branch unit with oldest-first
-  mispredict arbitration, 3-cycle pipelined multiplier, iterative divider with early out that
+  waiting station for a pair's tail (ALU, branch or store tail), branch unit with a waiting
+  station of its own (ALU or branch tail) and oldest-first mispredict arbitration, 3-cycle pipelined multiplier, iterative divider with early out that
   no longer blocks multiplies on its port.
 - Load-store unit: 32-entry load queue, 24-entry store queue (address and data halves written
   apart), store-to-load forwarding with a partial-overlap wait and a wait for the data of a
@@ -140,14 +143,16 @@ console line. `make opensbi-model` runs the model alone on it. These checks are 
   CBCFE and CBZE rules) queued and drained in order with the stores, Zicbop prefetch hints;
   a store to a page whose D bit is clear waits for the ROB head, so only a store that commits
   sets D, and the instructions after it are refetched; a store keeps the privilege it
-  executed with for AxPROT.
+  executed with for AxPROT; a load's data-cache request does not wait for the branch kill of
+  its cycle (a killed load's request is cancelled one cycle later from a register); both
+  memory pipes come from one generate loop.
 - L1 data cache: 32 KiB, 8-way, write-back, banked for two load ports, 8 MSHRs with
   secondary-miss merging, write-back buffer with refill hazard checks; committed stores
   drain one a cycle (pipelined tag check and read-modify-write, the previous store's word
   forwarded), a store miss merges its bytes into an MSHR and later stores go on past it, a
   store-allocated line is not read when the stores write it whole (write validate); a stream
   prefetcher with four streams (two interleaved streams both train), moved by loads and
-  stores; FENCE.I writes back every dirty line before fetch restarts; clean, flush,
+  stores, whose line waits in a one-entry slot for the next free MSHR when none is free; FENCE.I writes back every dirty line before fetch restarts; clean, flush,
   invalidate and zero of one block for the cache-block operations (cbo.zero allocates the
   line without reading memory).
 - MMU: Sv39 with 32-entry I/D TLBs with ASIDs, a shared L2 TLB holding 4 KiB, 2 MiB and
@@ -156,11 +161,18 @@ console line. `make opensbi-model` runs the model alone on it. These checks are 
   walk retried when the PTE changed; D set only for a store at the ROB head; the TLB entries
   refreshed with the new bits) or Svade faults (menvcfg.ADUE), Svpbmt memory types, PMP (16 / 8 entries, 4 KiB granularity, TOR, NAPOT,
   lock) on fetch, loads, stores, AMOs and page-walk accesses, permission checks at the
-  privilege of each cycle, and sfence.vma clearing exactly the entries it names.
+  privilege of each cycle, and sfence.vma clearing exactly the entries it names; an L1 TLB
+  fill invalidates every entry it overlaps (a superpage over smaller pages and the reverse).
+  Physical memory attributes from a table of regions that is a `wh_core` parameter
+  (`MemMap`: base, size, cacheable or device, executable; checked at elaboration; 40-bit
+  physical addresses), used by fetch, the load-store checks, the walker and the
+  prefetcher; the debug region is reachable in debug mode only (an access fault otherwise).
 - ROB, commit and traps: 128 entries, 4 retirements a cycle, each half of a pair retired on
   its own; the commit decision is registered and its retirements, flush and redirect are
-  broadcast from flops the next cycle; M/S/U CSRs, delegation, interrupts (between a pair's halves too), WFI (an interrupt
-  that wakes it is taken after it retires), SFENCE.VMA restarting fetch after the TLBs are
+  broadcast from flops the next cycle; M/S/U CSRs, delegation, interrupts (between a pair's halves too; behind a finished
+  memory access at the head, which retires alone with the interrupt taken on its
+  successor), WFI (an interrupt that wakes it is taken after it retires), mtvec reset to the
+  boot address (or a parameter's value), SFENCE.VMA restarting fetch after the TLBs are
   updated, tval = pc + 2 for a fetch fault on the second half of an instruction, debug mode
   (halt request from the debug module, halt on reset, EBREAK, single step, DRET; dcsr with
   stopcount and stoptime, dscratch0/1), Sdtrig triggers (four mcontrol6 triggers matching
@@ -173,15 +185,20 @@ console line. `make opensbi-model` runs the model alone on it. These checks are 
   completion, SLVERR/DECERR reported as access faults (a failed refill is not installed),
   imprecise errors and slave protocol errors to a bus-error interface, one asynchronous FIFO
   per channel to the 250 MHz clock, AXI outputs from registers; AxPROT's privileged bit from
-  the access's privilege and its instruction bit on fetches; a read and a write of one
+  the access's privilege, its instruction bit on fetches and its secure bit from the
+  `AxiNonSecure` parameter; a read and a write of one
   line are never in flight together (the later waits for the B or the last R beat).
 - Debug (RISC-V External Debug Support 0.13.2): JTAG debug transport module (IDCODE, dtmcs,
   dmi, BYPASS; TCK crossed through the common cells) or flat DMI ports; debug module with
   run control, halt on reset, ndmreset (reset output to the SoC), Access Register abstract
   commands for GPRs and CSRs, an 8-word program buffer with an implicit EBREAK, autoexec, and
   system bus access over AXI (8 to 64 bits) while the hart runs; the debug ROM, program
-  buffer and data registers in a 4 KiB region served inside the IP (documentation: "Debug
-  unit"); `make debug-sim` runs the bench with a remote_bitbang JTAG server for OpenOCD and
+  buffer and data registers in a 4 KiB region served inside the IP at any 4 KiB-aligned
+  base (its ROM addresses relative to AUIPC; s0 kept in dscratch0, so a trapping abstract
+  CSR write leaves it intact; HALTED reported on every turn of the park loop, so a debug
+  module reset by dmactive finds the halted hart; documentation: "Debug unit"); the JTAG
+  TAP reset only by TRST or its Test-Logic-Reset, each reset source through its own
+  synchronizer; `make debug-sim` runs the bench with a remote_bitbang JTAG server for OpenOCD and
   GDB (configuration in doc/integration.rst).
 - Performance monitor (every unit's events registered at its input): mcycle, minstret, 8
   programmable hpmcounters with Sscofpmf (overflow
