@@ -17,7 +17,8 @@
 // Imprecise errors from the data cache (dcache_err_i) are injected during the traffic and
 // must come out on bus_err_o unchanged; EV_BUS_ERROR counts every reported error.
 // Checks: every byte read, every error flag, tags, beat counts, AXI attributes and ID use (in
-// the models), the final memory against the reference, and the BIU's beat counters.
+// the models), write strobes within the lanes of each burst's address and size (AXI4), the
+// final memory against the reference, and the BIU's beat counters.
 module tb_biu;
 
   import wh_pkg::*;
@@ -269,6 +270,19 @@ module tb_biu;
       .r_data_o    (axi_r_data),
       .r_resp_o    (axi_r_resp),
       .r_last_o    (axi_r_last)
+  );
+
+  tb_biu_axi_lanes i_lanes (
+      .clk_i     (sys_clk),
+      .rst_i     (sys_rst),
+      .aw_valid_i(axi_aw_valid),
+      .aw_ready_i(axi_aw_ready),
+      .aw_addr_i (axi_aw_addr),
+      .aw_size_i (axi_aw_size),
+      .w_valid_i (axi_w_valid),
+      .w_ready_i (axi_w_ready),
+      .w_strb_i  (axi_w_strb),
+      .w_last_i  (axi_w_last)
   );
 
   initial begin

@@ -4,7 +4,7 @@
 BIU_SRCS := $(shell cat rtl/common/common.f rtl/interfaces/interfaces.f rtl/biu/biu.f \
   dv/assertions/common/common_chk.f dv/assertions/biu/biu_chk.f) \
   dv/unit/biu/tb_biu_pkg.sv dv/unit/biu/tb_biu_client.sv dv/unit/biu/tb_biu_axi_slave.sv \
-  dv/unit/biu/tb_biu.sv
+  dv/unit/biu/tb_biu_axi_lanes.sv dv/unit/biu/tb_biu.sv
 BIU_RUNS := "+core_ps=2500 +sys_ps=4000" "+core_ps=2500 +sys_ps=2530" \
   "+core_ps=2500 +sys_ps=9700" "+core_ps=2500 +sys_ps=1900" "+core_ps=2500 +sys_ps=4000 +stream" \
   "+core_ps=2500 +sys_ps=4000 +reset_mid" "+core_ps=2500 +sys_ps=7100 +reset_mid" \
