@@ -7,6 +7,7 @@ class wh_debug_tests;
     wh_debug_reset_test reset_t;
     wh_debug_abstract_test abstract_t;
     wh_debug_progbuf_test progbuf_t;
+    wh_debug_dmrom_test dmrom_t;
     wh_debug_sba_test sba_t;
     wh_debug_step_test step_t;
     wh_debug_trigger_test trigger_t;
@@ -29,6 +30,10 @@ class wh_debug_tests;
       "progbuf": begin
         progbuf_t = new();
         return progbuf_t;
+      end
+      "dmrom": begin
+        dmrom_t = new();
+        return dmrom_t;
       end
       "sba": begin
         sba_t = new();

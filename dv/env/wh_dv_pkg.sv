@@ -47,6 +47,7 @@ package wh_dv_pkg;
   `include "wh_debug_reset_test.sv"
   `include "wh_debug_abstract_test.sv"
   `include "wh_debug_progbuf_test.sv"
+  `include "wh_debug_dmrom_test.sv"
   `include "wh_debug_sba_test.sv"
   `include "wh_debug_step_test.sv"
   `include "wh_debug_trigger_test.sv"
