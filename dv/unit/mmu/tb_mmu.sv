@@ -629,6 +629,7 @@ module tb_mmu;
   `include "tb_mmu_test_svade_pbmt.svh"
   `include "tb_mmu_test_l2.svh"
   `include "tb_mmu_test_fence_walk.svh"
+  `include "tb_mmu_test_fence_l2.svh"
 
   initial begin
     if (!$value$plusargs("phases=%d", num_phases)) num_phases = 150;
@@ -706,6 +707,7 @@ module tb_mmu;
     test_svade_pbmt();
     test_l2();
     test_fence_walk();
+    if ($test$plusargs("fence_l2")) test_fence_l2();
     if (errors == 0) begin
       $display("PASS mmu answers %0d walks %0d", done[0] + done[1] + done[2], walks);
       $finish;
