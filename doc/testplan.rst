@@ -1070,7 +1070,7 @@ missing term, a wrong index or operand, an off-by-one. The catching check is the
 that runs the line in the smallest configuration (a unit bench, else a bringup-min program).
 
 Run (each row once with ``dv/scripts/mutant.sh``, on the RTL the table was drawn from):
-21 of 30 killed. Killed by unit benches: c01, c02, c03, c06, c08, c11, c13, c14, d01, d02,
+21 of 30 killed at first; 24 of 30 with the later checks below. Killed by unit benches: c01, c02, c03, c06, c08, c11, c13, c14, d01, d02,
 d03, d04, d05, d06, d09, d10, d11, d12, d13, d14; by a top-level check: d15
 (``debug.bringup-min.debug_halt``). Two survivors got new bench phases written from the
 units' pages, which kill them: ``test-biu``'s stray run checks that each protocol error names
@@ -1080,15 +1080,39 @@ gained a directed test of sfence.vma 0 to 9 cycles after a request whose pointer
 rewritten; it passes on the design and does not kill c07. A new program,
 ``counter_write.S``, reads written minstret, mhpmcounter3 and mcycle values back
 (``prog.bringup-min.counter_write`` passes); it does not kill c09.
-Survivors, in the known-issues list with their reasons: c04 (``test-biu``,
-``prog.bringup-min.irq``), c05 (``test-dcache-bringup-min``; a prefetch slot choice), c07
-(``test-mmu``, ``prog.bringup-min.corner_sfence_fencei``), c09 (``prog.bringup-min.csr``,
-``test-rob.bringup-min``, ``prog.bringup-min.counter_write``), c10 (``debug.bringup-min.debug_sba``), d07 (``test-mmu``,
-``prog.bringup-min.corner_sfence_fencei``; the mutant only starts a held fence a cycle
-earlier), d08 (``debug.bringup-min.debug_progbuf``). Waived (two): c12, a cut at slot 0 that
-the MOP formation check never makes (an eqy run over ``wh_decode`` did not finish in 15
-minutes, so it is not proved), and c15, a parameter check that no shipped configuration
-trips (run against ``elab-bringup-min``).
+Three later survivors got checks written from the specifications, which kill them (each
+``make mutant.<id>`` run once, exit 0, and the check run on the design, where it passes):
+
+* c04 (the AXI address of a request with its low four bits cleared): ``test-biu`` checks
+  every W beat's strobes against the byte lanes its burst's address and size allow (AMBA
+  AXI4, narrow transfers and write strobes); the narrow device writes at unaligned
+  addresses then fail.
+* d08 (the data side's read port of the debug memory returning the instruction side's ROM
+  beat): ``debug.bringup-min.debug_dmrom`` reads the 16 debug ROM words with program-buffer
+  loads, in ascending and in descending order, and checks them against what the debug
+  unit's page says the ROM does (a jump at the halt entry, the EXCEPTION write at the
+  exception entry, the HALTED, GOING and RESUMING writes, the FLAGS load, the s0 save and
+  restore, one FENCE.I and one DRET).
+* c10 (a debug-region B response dropped when the bus interface unit answers the same port
+  in its cycle): ``prog.bringup-min.dbgmem_store_wb`` stores to data0 of the debug region
+  after stores that evict dirty lines, at delays that sweep 0 to 240 cycles, each followed
+  by a fence; the dropped response trips the router checker's held-response assertion.
+
+For c07 (a walk may start in the cycle of an sfence.vma) ``test-mmu-fence-l2`` was written:
+a data-side load leaves a leaf in the shared L2 TLB, the leaf is rewritten, and the fetch
+side asks for the page 0 to 5 cycles before a fence (of every entry, or of the page's
+address); every answer after the fence cycle must carry the new leaf. It fails on the design
+at vision-host (with the fence 5 cycles after the request the answer takes more than 500
+cycles; not analysed), so it is in the known-issues list and cannot decide the mutant.
+
+Survivors, in the known-issues list with their reasons: c05 (``test-dcache-bringup-min``; a
+prefetch slot choice), c07 (``test-mmu``, ``prog.bringup-min.corner_sfence_fencei``), c09
+(``prog.bringup-min.csr``, ``test-rob.bringup-min``, ``prog.bringup-min.counter_write``),
+d07 (``test-mmu``, ``prog.bringup-min.corner_sfence_fencei``; the mutant only starts a held
+fence a cycle earlier). Waived (two): c12, a cut at slot 0 that the MOP formation check never
+makes (an eqy run over ``wh_decode`` did not finish in 15 minutes, so it is not proved), and
+c15, a parameter check that no shipped configuration trips (run against
+``elab-bringup-min``). No equivalence proof was run for a survivor.
 
 Not run: ``make mutants`` as a whole; the rows after other units' later changes.
 
