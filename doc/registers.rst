@@ -424,28 +424,37 @@ vectored mode an interrupt goes to BASE + 4 x cause.
 Top-down accounting
 -------------------
 
-Every cycle gives W = DecodeWidth dispatch slots at rename (4 at vision-host, 2 at
-bringup-min), and ``wh_topdown`` (``rtl/perf/``) counts each slot in exactly one of five
-events, so that over any window they add up to W x cycles exactly:
+Every cycle gives W = DecodeWidth dispatch slots at rename's dispatch stage RN2 (4 at
+vision-host, 2 at bringup-min; rename unit, "Group handling and timing": RN2 holds the group
+that rename takes slots from, and decode's output register, which RN1 works on, is not part
+of it), and ``wh_topdown`` (``rtl/perf/``) counts each slot in exactly one of five events, so
+that over any window they add up to W x cycles exactly. Rename is ready for decode's input
+(``decode_i.ready``) in a cycle where RN2 is empty or takes its last slots, except in a kill or
+flush cycle; so outside recovery, rename is not ready exactly when RN2 holds instructions it
+does not take in that cycle.
 
 * ``EV_TD_DISPATCHED`` (54): slots of instructions rename dispatched into the ROB (each half
   of a macro-op pair is one slot).
 * ``EV_TD_RECOVERY`` (55): empty slots of a recovery cycle: the cycle of a branch kill or a
   full flush (trap, interrupt, refetch, ordering violation, serialising CSR write, xRET,
-  FENCE.I, SFENCE.VMA), and every following cycle until rename holds an instruction of the
-  new path.
+  FENCE.I, SFENCE.VMA), and every following cycle until RN2 holds an instruction of the new
+  path (a cycle in which the first group of the new path is in decode's output register and
+  RN2 is still empty is a recovery cycle).
 * ``EV_TD_MEMORY`` (57): empty slots of any other cycle in which the back end could not take
-  them: rename held instructions it did not take, or was not ready for decode's input whether
-  or not decode offered any (a full ROB, issue queue, free list or checkpoint pool, a wait for
-  the ROB to drain, a FENCE holding loads, a run ended by a serialising instruction), when the
-  ROB head is a load, store or AMO that does not retire in that cycle (a cache miss, a page
-  walk, a store waiting to drain) or rename waits for load or store queue entries.
+  them: rename was not ready for decode's input, whether or not decode offered a group, that
+  is RN2 held instructions it did not take (a full ROB, issue queue, free list or checkpoint
+  pool, a wait for the ROB to drain, a FENCE holding loads, a run ended by a serialising
+  instruction), when the ROB head is a load, store or AMO that does not retire in that cycle
+  (a cache miss, a page walk, a store waiting to drain) or rename waits for load or store
+  queue entries.
 * ``EV_TD_CORE`` (58): empty slots of such a cycle otherwise.
 * ``EV_TD_FRONTEND`` (56): empty slots the back end could have taken: those of any other
-  cycle, in which rename took every instruction it held and was ready for more (decode offered
-  nothing, or a group shorter than W, or the rest of a group split earlier). Back-end stalls
-  are classified first, so a cycle in which decode offers nothing while rename is stalled is
-  back-end bound, not front-end bound.
+  cycle, in which rename was ready for more: RN2 took every instruction it held or held none
+  (decode offered nothing, or a group shorter than W, or the rest of a group split earlier,
+  or a group that is in decode's output register while RN2 is empty, as in the first cycle of
+  a group after a bubble). Back-end stalls are classified first, so a cycle in which decode
+  offers nothing while RN2 holds a group it cannot take is back-end bound, not front-end
+  bound.
 * ``EV_TD_DISP_RECOVERY`` (59): ``EV_TD_DISPATCHED`` + ``EV_TD_RECOVERY`` in one counter, so
   that the breakdown needs four programmable counters.
 

@@ -1,26 +1,26 @@
-// Top-down accounting of dispatch slots: every cycle gives DecodeWidth slots at rename, and
-// each slot is counted in exactly one category: dispatched (an instruction renamed into the
-// ROB, each half of a pair counts), recovery (empty after a branch kill or a full flush, until
-// rename holds an instruction of the new path), memory bound or core bound (empty while the
-// back end could not take a group: rename held instructions it could not take, or refused
-// decode's input whether or not decode offered any; memory bound when the ROB head is a load
-// or store that does not retire this cycle or rename waits for load or store queue entries,
-// core bound otherwise), front-end bound (empty slots the back end could have taken: rename
-// took all it held and was ready for more).
+// Top-down accounting of dispatch slots: every cycle gives DecodeWidth slots at rename's
+// dispatch stage RN2, and each slot is counted in exactly one category: dispatched (an
+// instruction renamed into the ROB, each half of a pair counts), recovery (empty after a branch
+// kill or a full flush, until RN2 holds an instruction of the new path), memory bound or core
+// bound (empty while rename was not ready for decode's input, that is RN2 held instructions it
+// did not take; memory bound when the ROB head is a load or store that does not retire this
+// cycle or rename waits for load or store queue entries, core bound otherwise), front-end
+// bound (empty slots while rename was ready: RN2 held nothing or took all it held).
+// RN2's occupancy follows from decode's handshake: a cycle with ready loads decode's group (or
+// nothing) into RN2 for the next cycle, a kill or flush empties it.
 // Inputs are the interface signals between decode, rename, the ROB and the load-store unit,
 // registered at the input, so that no rename, kill or commit logic reaches the
-// classification; the ROB head signals are the commit broadcast's (the head and the
-// retirement of slot 0 decided in the previous cycle). Latency: the slots of cycle C are
-// classified in C+1 and given to the monitor, which registers them at its input; over a
-// window opened and closed by one mcountinhibit write each, the five categories still add up
-// to DecodeWidth x mcycle exactly.
+// classification; the ROB head signals are the commit broadcast's. Latency: the slots of
+// cycle C are classified in C+1 and given to the monitor, which registers them at its input;
+// over a window opened and closed by one mcountinhibit write each, the five categories still
+// add up to DecodeWidth x mcycle exactly.
 module wh_topdown
   import wh_pkg::*;
   import wh_cfg_pkg::*;
 (
     input logic                               clk_i,
     input logic                               rst_i,
-    // Decode to rename: the group rename holds, and the cycle it takes its last slots
+    // Decode to rename: decode's group (in RN1) and rename's ready (RN2 empty or done)
     input logic                               decode_valid_i,  // slot 0 of the group is valid
     input logic                               decode_ready_i,
     // Rename to ROB: the slots dispatched this cycle (contiguous from slot 0)
@@ -80,16 +80,39 @@ module wh_topdown
   end
 
   // ------------------------------------------------------------------------------------
-  // Recovery state: from a kill or flush until rename holds an instruction again. Decode
-  // drops its group on either, so the first valid group after it is of the new path.
+  // RN2 occupancy in the registered cycle: a cycle with ready moves decode's group (or
+  // nothing) into RN2, a kill or flush empties RN2 and RN1 takes nothing in that cycle.
+  // ------------------------------------------------------------------------------------
+  logic rn2_valid_q;
+  logic rn2_valid_d;
+
+  always_comb begin
+    rn2_valid_d = rn2_valid_q;
+    if (kill) begin
+      rn2_valid_d = 1'b0;
+    end else if (decode_ready_q) begin
+      rn2_valid_d = decode_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      rn2_valid_q <= 1'b0;
+    end else begin
+      rn2_valid_q <= rn2_valid_d;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------
+  // Recovery state: from a kill or flush until RN2 holds an instruction again. Decode and
+  // rename drop their groups on either, so the first group RN2 holds after it is of the new
+  // path; the cycle in which that group waits in RN1 is still a recovery cycle.
   // ------------------------------------------------------------------------------------
   logic recovery_q;
   logic recovery_d;
-  logic has_work;
   logic in_recovery;
 
-  assign has_work    = decode_valid_q;
-  assign in_recovery = kill || (recovery_q && !has_work);
+  assign in_recovery = kill || (recovery_q && !rn2_valid_q);
   assign recovery_d  = in_recovery;
 
   always_ff @(posedge clk_i) begin
@@ -105,7 +128,6 @@ module wh_topdown
   // ------------------------------------------------------------------------------------
   inc_t n_disp;
   inc_t n_empty;
-  logic fire;
   logic backend;  // the back end could not take the empty slots
   logic memory;
 
@@ -117,11 +139,12 @@ module wh_topdown
   end
 
   assign n_empty = inc_t'(DecodeWidth) - n_disp;
-  assign fire    = dispatch_q[0];
-  // Back-end stalls are classified before the front end: rename was not ready for decode's
-  // input (decode_ready does not depend on decode_valid), or held a group and dispatched
-  // nothing of it.
-  assign backend = !decode_ready_q || (has_work && !fire);
+  // Back-end stalls are classified before the front end. Rename's ready does not depend on
+  // decode's valid and is high whenever RN2 is empty or takes its last slots (kill and flush
+  // cycles aside, which are recovery), so a cycle without ready is one in which RN2 held
+  // instructions it did not take, whether or not decode offered a group. A cycle with ready
+  // in which RN2 was empty (a group still in RN1 after a bubble) is front-end bound.
+  assign backend = !decode_ready_q;
   assign memory  = lsq_stall_q || (head_valid_q && head_mem_q && !head_retire_q);
 
   inc_t rec_inc;

@@ -20,6 +20,7 @@ module wh_perf_bind;
       .dispatch      (dispatch_q),
       .decode_valid_q(decode_valid_q),
       .decode_ready_q(decode_ready_q),
+      .rn2_valid_q   (rn2_valid_q),
       .disp_inc      (n_disp),
       .rec_inc       (rec_inc),
       .fe_inc        (fe_inc),

@@ -3,8 +3,10 @@
 // non-zero, the combined event is the sum of dispatched and recovery slots, and rename
 // dispatched nothing in a kill or flush cycle (the recovery accounting relies on it), and no
 // slot is front-end bound in a cycle in which rename was not ready for decode's input
-// (front-end bound slots are those the back end could have taken). Cover points: each
-// category counts at least once, and a back-end stall counts while decode offers nothing.
+// (front-end bound slots are those the back end could have taken), and recovery outside a kill
+// cycle counts only while RN2 is empty. Cover points: each category counts at least once, a
+// back-end stall counts while decode offers nothing, and the cycle of a group still in RN1
+// with RN2 empty counts front-end bound.
 module wh_topdown_chk
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -15,6 +17,7 @@ module wh_topdown_chk
     input logic [DecodeWidth-1:0] dispatch,
     input logic                   decode_valid_q,
     input logic                   decode_ready_q,
+    input logic                   rn2_valid_q,
     input logic [            2:0] disp_inc,
     input logic [            2:0] rec_inc,
     input logic [            2:0] fe_inc,
@@ -46,6 +49,8 @@ module wh_topdown_chk
   assert property (@(posedge clk_i) disable iff (rst_i) disp_rec_inc == 3'(disp_inc + rec_inc));
   TdFrontendOnlyWhenReady_A :
   assert property (@(posedge clk_i) disable iff (rst_i) (fe_inc != 0) |-> decode_ready_q);
+  TdRecoveryOnlyRn2Empty_A :
+  assert property (@(posedge clk_i) disable iff (rst_i) (rec_inc != 0) && !kill |-> !rn2_valid_q);
   TdNoDispatchOnKill_A :
   assert property (@(posedge clk_i) disable iff (rst_i) kill |-> (dispatch == '0));
 
@@ -60,6 +65,9 @@ module wh_topdown_chk
   TdBackendWithoutInput_C :
   cover property (@(posedge clk_i) disable iff (rst_i)
     !decode_valid_q && !decode_ready_q && ((mem_inc != 0) || (core_inc != 0)));
+  TdFrontendGroupInRn1_C :
+  cover property (@(posedge clk_i) disable iff (rst_i)
+    decode_valid_q && decode_ready_q && !rn2_valid_q && (fe_inc != 0));
   TdCore_C :
   cover property (@(posedge clk_i) disable iff (rst_i) core_inc != 0);
 
