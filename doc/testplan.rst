@@ -852,8 +852,11 @@ Top-down accounting            ``topdown.<config>``: ``sw_topdown.c`` (built wit
                                helpers' window; ``make perf``: every kernel run;
                                ``wh_topdown_chk``: the five counts add up to DecodeWidth
                                every cycle of every top-level run, no front-end bound slot
-                               while rename is not ready, cover of each category and of a
-                               back-end stall while decode offers nothing (the sum is true
+                               while rename is not ready, recovery outside a kill or flush
+                               only while RN2 is empty, cover of each category, of a
+                               back-end stall while decode offers nothing and of a
+                               front-end bound cycle with RN2 empty and a group in
+                               decode's output register (the sum is true
                                by construction: it cannot show a misplaced slot);
                                in the three top-down checks, the bench's own classifier
                                (``wh_topdown_mon``, from the register reference, "Top-down

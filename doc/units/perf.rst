@@ -86,7 +86,7 @@ of cycle C is made in C+1 from flops:
      - Use
    * - ``decode_valid_i``, ``decode_ready_i``
      - ``wh_decode_if`` (slot 0 valid, ready)
-     - rename holds instructions; rename took the last of its group this cycle
+     - RN2's occupancy (decode's handshake fills it); rename was ready (RN2 empty or done)
    * - ``dispatch_i``
      - ``wh_rob_alloc_if.valid``
      - slots dispatched (rename writes the ROB only when it takes a run)
@@ -100,28 +100,37 @@ of cycle C is made in C+1 from flops:
      - rename's ``EV_LSQ_FULL`` increment
      - rename waits for load or store queue entries
 
-Per cycle: n dispatched slots (0..W) and W - n empty ones. A recovery flag is set by a kill or
-flush and cleared in the first cycle in which rename holds an instruction (decode drops its
-group on either, so that instruction is of the new path). The empty slots of a cycle are
-recovery slots when the cycle has a kill or flush or the flag is set and rename holds nothing;
-otherwise back-end bound when the back end could not take them: rename was not ready for
-decode's input (its ready does not depend on decode's valid, so this holds whether or not
-decode offered a group) or held a group and dispatched nothing of it; back-end bound slots
-are memory bound when the head waits on a load or store or rename waits on the LQ or SQ,
-core bound if not; otherwise (rename took all it held and was ready for more) front-end
-bound. Back-end stalls are classified before the front end, as the register reference's
-definition of front-end bound (slots the back end could have taken) asks. The head signals are the
+Per cycle: n dispatched slots (0..W) and W - n empty ones. The slots are those of rename's
+dispatch stage RN2 (rename unit, "Group handling and timing"). RN2's occupancy is kept from
+the registered handshake: a cycle with ready moves decode's group, or nothing, into RN2 for
+the next cycle, and a kill or flush empties it (rename takes nothing from decode in either).
+A recovery flag is set by a kill or flush and cleared in the first cycle in which RN2 holds an
+instruction (decode and rename drop their groups on either, so that instruction is of the new
+path; the cycle in which the first new group is still in decode's output register is a
+recovery cycle). The empty slots of a cycle are recovery slots when the cycle has a kill or
+flush or the flag is set and RN2 holds nothing; otherwise back-end bound when rename was not
+ready for decode's input. Rename's ready does not depend on decode's valid and is high
+whenever RN2 is empty or takes its last slots, outside kill and flush cycles, so a cycle
+without ready is exactly one in which RN2 held instructions it did not take, whether or not
+decode offered a group. Back-end bound slots are memory bound when the head waits on a load
+or store or rename waits on the LQ or SQ, core bound if not; otherwise (RN2 took all it held
+or held nothing, and rename was ready) front-end bound, which includes the first cycle of a
+group after a fetch bubble, when the group is in decode's output register and RN2 is empty.
+Back-end stalls are classified before the front end, as the register reference's definition
+of front-end bound (slots the back end could have taken) asks. The head signals are the
 commit broadcast's: the head at the end of the previous cycle and slot 0 of the retirements
 decided then, so "the head waits" is judged on the head one cycle before the rename signals
 it is combined with. The five counts (and their sum ``EV_TD_DISP_RECOVERY``) of the slots of
 cycle C reach the monitor in C+1, which registers them at its input, and its counters in C+3.
 Exactly one category takes the empty slots, so the five add up to W each cycle; the bound
 checker (``dv/assertions/perf/``) asserts that every cycle, that rename dispatched nothing in a
-kill or flush cycle and that no slot is front-end bound in a cycle in which rename was not
-ready, and covers each category and a back-end stall while decode offers nothing.
+kill or flush cycle, that no slot is front-end bound in a cycle in which rename was not
+ready and that recovery outside a kill or flush cycle counts only while RN2 is empty, and
+covers each category, a back-end stall while decode offers nothing and a front-end bound
+cycle with a group in decode's output register and RN2 empty.
 
-Structures: the input registers (about 12 flops), a recovery flag; a popcount of the dispatch
-slots.
+Structures: the input registers (about 12 flops), an RN2 occupancy flag, a recovery flag; a
+popcount of the dispatch slots.
 
 Limits of the classification, as built: the slots left after rename splits a group (a
 serialising instruction ends its run) are counted front-end bound in the cycle rename takes
