@@ -151,3 +151,10 @@ counters at the top level. With the input stage and the registered top-down inpu
 and passed: ``make test-rob`` (both configurations), ``topdown.bringup-min``, ``topdown.vision-host``,
 ``prog.<config>.hpm_events`` and ``prog.<config>.csr_nodrain`` on both configurations, and
 ``make perf`` (12 targets met, 4 missed, the same four as before the change).
+With the top-down block's slots taken at RN2 (RN2 occupancy from decode's handshake,
+recovery until RN2 holds a group, back-end bound exactly when rename is not ready), these ran
+and passed: ``topdown.bringup-min``, ``topdown.vision-host`` and
+``topdown-kernel.vision-host``, each with no cycle in which the counters' increments differ
+from the bench classifier's (``TOPDOWN-CLASSIFIER`` line), ``prog.bringup-min.hpm_events``,
+and ``make lint``'s Verilator and slang runs on both configurations; ``make perf`` and
+``make test-rob`` were not rerun after this change.
