@@ -1203,15 +1203,17 @@ Three later survivors got checks written from the specifications, which kill the
   AXI4, narrow transfers and write strobes); the narrow device writes at unaligned
   addresses then fail.
 * d08 (the data side's read port of the debug memory returning the instruction side's ROM
-  beat): ``debug.bringup-min.debug_dmrom`` reads the 16 debug ROM words with program-buffer
+  beat): ``debug.bringup-min.debug_dmrom`` reads the 32 debug ROM words with program-buffer
   loads, in ascending and in descending order, and checks them against what the debug
-  unit's page says the ROM does (a jump at the halt entry, the EXCEPTION write at the
-  exception entry, the HALTED, GOING and RESUMING writes, the FLAGS load, the s0 save and
-  restore, one FENCE.I and one DRET).
-* c10 (a debug-region B response dropped when the bus interface unit answers the same port
-  in its cycle): ``prog.bringup-min.dbgmem_store_wb`` stores to data0 of the debug region
-  after stores that evict dirty lines, at delays that sweep 0 to 240 cycles, each followed
-  by a fence; the dropped response trips the router checker's held-response assertion.
+  unit's page says the ROM does (the s0 save in dscratch0 at the halt entry, dscratch1 first
+  at the exception entry, AUIPC-relative HALTED, GOING, RESUMING and EXCEPTION writes and the
+  FLAGS load, the s0 restore from dscratch0, one FENCE.I and one DRET).
+
+c10 (a debug-region B response dropped when the bus interface unit answers the same port in
+its cycle) was caught by a machine-mode program that stored to data0 after stores evicting
+dirty lines; since the debug region takes an access fault outside debug mode that program
+is no longer valid and was removed, and only a debug-mode store (from the program buffer)
+can meet a write-back's response now: no test provokes that, so c10 survives again.
 
 For c07 (a walk may start in the cycle of an sfence.vma) ``test-mmu-fence-l2`` was written:
 a data-side load leaves a leaf in the shared L2 TLB, the leaf is rewritten, and the fetch
@@ -1221,7 +1223,7 @@ at vision-host (with the fence 5 cycles after the request the answer takes more 
 cycles; not analysed), so it is in the known-issues list and cannot decide the mutant.
 
 Survivors, in the known-issues list with their reasons: c05 (``test-dcache-bringup-min``; a
-prefetch slot choice), c07 (``test-mmu``, ``prog.bringup-min.corner_sfence_fencei``), c09
+prefetch slot choice), c10 (``debug.bringup-min.debug_sba``), c07 (``test-mmu``, ``prog.bringup-min.corner_sfence_fencei``), c09
 (``prog.bringup-min.csr``, ``test-rob.bringup-min``, ``prog.bringup-min.counter_write``),
 d07 (``test-mmu``, ``prog.bringup-min.corner_sfence_fencei``; the mutant only starts a held
 fence a cycle earlier). Waived (two): c12, a cut at slot 0 that the MOP formation check never
