@@ -18,7 +18,6 @@ class wh_debug_dmrom_test extends wh_debug_seq;
   localparam bit [63:0] RomBase = 64'(wh_cfg_pkg::DebugBase + wh_cfg_pkg::DebugHaltOffset);
   localparam bit [31:0] InstrDret = 32'h7b20_0073;
   localparam bit [31:0] InstrFenceI = 32'h0000_100f;
-  localparam bit [6:0] OpJal = 7'b1101111;
   localparam int unsigned OffException = 'h10c;
   localparam int unsigned OffHalted = 'h100;
   localparam int unsigned OffGoing = 'h104;
