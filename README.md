@@ -234,62 +234,73 @@ All figures below come from the core's own counters (mcycle, minstret, hpmcounte
 the programs around their measured region), at vision-host with the bench's 100-cycle AXI
 memory, measured by `make perf` (the targets are the requirements' figures; `make perf`
 prints MET or MISSED beside each and exits non-zero when any is missed). The table is one `make perf` run
-of the tree with this release's timing cuts (two-stage rename, branch masks, commit broadcast
-from flops, one-pass select, the MOP lookup from fetch, the registered prefetcher), whose RTL
-is this release's: 9 of its 16 target lines met, 7 missed (the previous run: 12 and 4). The
-column "before" is the README's previous `make perf` run, of the tree before the cuts.
+of this release's RTL (before the last correction of the top-down classification, which
+changes no cycle): 11 of its 16 target lines met, 5 missed (the previous release's run: 9
+and 7). The column "before" is that previous run.
 
 | Target | Measured | Before | Program |
 |---|---|---|---|
-| dependent single-cycle adds, grouping on: >= 0.9 IPC per chain (requirements) | 1.032 (one chain): MET | 1.018 | perf_chain1 |
+| dependent single-cycle adds, grouping on: >= 0.9 IPC per chain (requirements) | 1.032 (one chain): MET | 1.032 | perf_chain1 |
 | same, grouping off: 0.5 (requirements, reference) | 0.516 (one chain), 0.508 (four chains) | 0.516, 0.508 | perf_chain1, perf_chains4 |
-| four interleaved add chains, grouping on: >= 0.7 IPC per chain (specification) | 0.502: MISSED (pairs form across groups now, 1,708 of them, but each pair holds its lane for two cycles) | 0.504 | perf_chains4 |
-| histogram `bins[x[i]]++` over L1-resident data: <= 5 cycles an element (specification) | 3.105: MET | 2.644 | perf_histogram |
-| L1-hit load to use: 3 cycles (requirements) | 3.000 cycles per dependent load with the loop overhead removed: MET; the older measure with the loop overhead included reads 3.029 | 3.000, 3.035 | perf_ldchain_delta, perf_ldchain |
-| streaming L1-miss loads: >= 4 bytes per cycle from AXI (requirements) | 4.097: MET (one load per line) | 4.096 | perf_stream |
-| same, every doubleword loaded: >= 4 B/cycle (specification) | 3.911: MISSED | 3.998 | perf_stream_dense |
-| same, two interleaved streams: >= 4 B/cycle (specification) | 3.978: MISSED | 4.063 | perf_stream2 |
+| four interleaved add chains, grouping on: >= 0.7 IPC per chain (specification) | 0.585: MISSED (three ports now sequence pairs, but a pending head pairs only when its tail's group reaches rename in the next cycle, so about half the pairs form) | 0.502 | perf_chains4 |
+| histogram `bins[x[i]]++` over L1-resident data: <= 5 cycles an element (specification) | 2.623: MET | 3.105 | perf_histogram |
+| L1-hit load to use: 3 cycles (requirements) | 3.000 cycles per dependent load with the loop overhead removed: MET; the older measure with the loop overhead included reads 3.029 | 3.000, 3.029 | perf_ldchain_delta, perf_ldchain |
+| streaming L1-miss loads: >= 4 bytes per cycle from AXI (requirements) | 4.110: MET (one load per line) | 4.097 | perf_stream |
+| same, every doubleword loaded: >= 4 B/cycle (specification) | 4.159: MET | 3.911 | perf_stream_dense |
+| same, two interleaved streams: >= 4 B/cycle (specification) | 4.110: MET | 3.978 | perf_stream2 |
 | memset-like store stream, 256 KiB not in the L1: >= 4 B/cycle (specification) | 4.925: MET | 4.925 | perf_memset |
-| memcpy of 64 KiB not in the L1: >= 3 B/cycle each way (specification) | 3.127: MET | 3.118 | perf_memcpy |
-| mispredict: <= 14 cycles from resolution to correct-path issue (requirements) | 8.002 cycles on average, exact (EV_MISP_RECOVERY / EV_BR_MISPREDICT; the stage map's path is 8): MET; the older estimate from extra cycles per mispredict reads 15.197 | 5.988, 12.889 | perf_recovery, perf_mispred |
-| kernel suite geometric-mean IPC >= 1.5 (requirements) | 1.485: MISSED (sort 1.239, CRC 1.125, list walk 1.271, matrix multiply 2.748) | 1.514 | sort, crc, list, matmul |
+| memcpy of 64 KiB not in the L1: >= 3 B/cycle each way (specification) | 3.237: MET | 3.127 | perf_memcpy |
+| mispredict: <= 14 cycles from resolution to correct-path issue (requirements) | 7.993 cycles on average, exact (EV_MISP_RECOVERY / EV_BR_MISPREDICT; the stage map's path is 8): MET; the older estimate from extra cycles per mispredict reads 14.859 | 8.002, 15.197 | perf_recovery, perf_mispred |
+| kernel suite geometric-mean IPC >= 1.5 (requirements) | 1.520: MET (sort 1.234, CRC 1.100, list walk 1.223, matrix multiply 3.218) | 1.485 | sort, crc, list, matmul |
 
 Other measurements:
 
-- The kernel suite both ways (`make perf` INFO lines): geometric mean 1.485 with grouping on,
-  1.338 off; the second, differently written versions (heapsort and merge sort, a bitwise and
-  a table-driven CRC, an index-linked list, a tiled matrix multiply) 1.602 on and 1.381 off.
-  Per kernel, IPC on / off: sort 1.239 / 1.187, CRC 1.125 / 0.818, list 1.271 / 1.263, matmul
-  2.748 / 2.616, sort2 1.370 / 1.310, crc2 1.436 / 1.116, list2 1.591 / 1.185, matmul2 2.105 /
-  2.100. Earlier runs of `make perf` on branches with part of the memory-path changes gave
-  kernel figures far apart (sort from 0.85 to 1.19 on near-identical RTL); the cause was not
-  found, so how stable the figure is has not been shown.
+- The kernel suite both ways (`make perf` INFO lines): geometric mean 1.520 with grouping on,
+  1.396 off; the second, differently written versions (heapsort and merge sort, a bitwise and
+  a table-driven CRC, an index-linked list, a tiled matrix multiply) 1.538 on and 1.330 off.
+  Per kernel, IPC on / off: sort 1.234 / 1.180, CRC 1.100 / 0.819, list 1.223 / 1.217, matmul
+  3.218 / 3.228, sort2 1.356 / 1.301, crc2 1.428 / 1.114, list2 1.582 / 1.180, matmul2 1.827 /
+  1.828. Against the previous release: matrix multiply gains from the predictor's taken-run
+  term (620 to 83 mispredicts: the 24-trip loop exit), the list walk loses 3.8 % to it, CRC
+  loses 2 % with pairs on the branch port, matmul2 falls from 2.105 to 1.827 (its
+  mispredicts per branch rose from 7.3 % to 11.6 %; not analysed). Earlier runs of `make perf`
+  on branches with part of the memory-path changes gave kernel figures far apart (sort from
+  0.85 to 1.19 on near-identical RTL); how stable the figure is has not been shown.
 - Memory-system counters (`make perf` INFO): perf_memset 20,475 store-drain stall cycles, no
-  store refused for want of an MSHR, 3,584 lines written back; perf_memcpy 7,084 stall
-  cycles, 95 load and 176 store misses refused; perf_stream_dense 4,006 prefetches, 3,999
-  used, 862 load misses refused for want of an MSHR; perf_stream2 3,889 and 3,887, 1,784
+  store refused for want of an MSHR, 3,584 lines written back; perf_memcpy 6,980 stall
+  cycles, no load and 173 store misses refused; perf_stream_dense 4,102 prefetches, 4,095
+  used, 44 load misses refused for want of an MSHR; perf_stream2 4,002 and 4,024, 837
   refused.
 - Top-down breakdown of the kernels' measured regions (`make perf` TOPDOWN lines, grouping
   on, in percent of the window's 4 x cycles slots; the five categories of all 16 kernel runs
-  added up to 4 x cycles exactly):
+  added up to 4 x cycles exactly). Measured before the last correction of the classification
+  (a group's first cycle after a bubble is front-end bound, recovery lasts until the dispatch
+  stage holds the new path), which moves slots between categories and was not re-measured
+  on the kernels:
 
   | Kernel | retiring | bad speculation | front-end | memory bound | core bound |
   |---|---|---|---|---|---|
-  | sort | 30.9 | 43.6 | 15.7 | 1.1 | 8.7 |
-  | crc | 28.1 | 0.1 | 2.0 | 4.4 | 65.4 |
-  | list | 31.6 | 3.1 | 2.4 | 5.8 | 57.1 |
-  | matmul | 68.5 | 17.0 | 9.9 | 0.7 | 3.9 |
-  | sort2 | 34.2 | 39.6 | 20.9 | 1.0 | 4.4 |
-  | crc2 | 35.8 | 0.3 | 3.3 | 2.4 | 58.1 |
-  | list2 | 39.7 | 1.6 | 8.0 | 3.4 | 47.3 |
-  | matmul2 | 52.4 | 17.2 | 26.1 | 0.3 | 4.0 |
+  | sort | 30.8 | 44.1 | 15.9 | 0.8 | 8.4 |
+  | crc | 27.5 | 6.7 | 4.4 | 4.3 | 57.1 |
+  | list | 30.5 | 6.8 | 2.6 | 5.4 | 54.8 |
+  | matmul | 80.2 | 3.4 | 6.6 | 1.1 | 8.7 |
+  | sort2 | 33.8 | 40.0 | 20.7 | 1.1 | 4.4 |
+  | crc2 | 35.6 | 9.1 | 6.6 | 2.3 | 46.4 |
+  | list2 | 39.4 | 1.9 | 8.2 | 3.3 | 47.1 |
+  | matmul2 | 45.5 | 25.3 | 23.3 | 1.6 | 4.3 |
 
   The window includes the region's counter reads and its own opening refetch (a few tens of
   slots). `make topdown.vision-host` (the `sw/` driver's program, a mispredicting, dividing
   loop) and `make topdown.bringup-min` print the same breakdown on the bench console.
+- Front end per kernel (`make perf`'s FRONTEND lines, from `make perf-frontend`): cycles in
+  which fetch offered nothing to a ready decode: sort 17.4 %, CRC 4.6 %, list 2.1 %, matmul
+  0.9 %, all of them accounted for by the refill after mispredicts and decode redirects (4
+  cycles each); the FTQ was never full; mean mispredict recovery 7.64, 8.02, 5.54 and 8.01
+  cycles.
 - Branch prediction (mispredicts per resolved branch in the measured region, `make perf`
-  INFO): sort 12.0 %, CRC 0.11 %, list walk 1.05 %, matrix multiply 4.3 %; sort2 11.8 %,
-  crc2 0.23 %, list2 0.96 %, matmul2 7.3 %.
+  INFO): sort 12.2 %, CRC 8.1 %, list walk 2.6 %, matrix multiply 0.6 %; sort2 12.1 %, crc2
+  10.6 %, list2 1.1 %, matmul2 11.6 % (CRC's mispredicts rose from 3 to 537 with the
+  taken-run term and cost no measurable cycles: the kernel is back-end bound).
 - Bus interface streaming in its unit bench: 4.45 bytes per core cycle (`make test-biu`, an
   earlier tree).
 - Simulation speed against the specification's target of 30,000 core cycles a second:
