@@ -406,32 +406,21 @@ tests do not catch (listed there with their reasons).
   measured). The commit trace shows a retirement two cycles after the decision and the
   E-Trace port three. A programmable counter reads its events two cycles after its unit
   reports them (its input stage and its increment register; doc/units/perf.rst).
-- Four interleaved add chains miss their target after three attempts (best figure 0.504 per
-  chain; 0.502 with this release, `make perf`): pairs now form across decode and rename
-  groups (1,708 in the measured region), but each pair holds its ALU lane for two cycles (the
-  tail reads its other operand on the lane's register-file ports), and the registered
-  steering puts few single operations on the branch port, so the two lanes' two instructions
-  a cycle bound the four chains at 0.5 each. Macro-op execution with two cascaded ALUs a lane
-  ("Macro-op Scheduling and Execution", chapter 8), which frees the lane in the tail's cycle,
-  is not built. The scheduler bench's mixed chains (a cross-group pair and a single op in
-  turn) reach 0.748 per chain (`make test-sched`).
-- The kernel suite misses its target with this release's timing cuts: geometric-mean IPC
-  1.485 against 1.5 (`make perf`; 1.514 before the cuts; sort 1.330 to 1.239, CRC 1.088 to
-  1.125, list walk 1.315 to 1.271, matrix multiply 2.757 to 2.748). Every mispredict costs
-  the stage map's extra rename stage and the fetch buffer that decode now reads from flops
-  (EV_MISP_RECOVERY 5.988 to 8.002 cycles; sort mispredicts 12 % of its branches, 43.6 % of
-  its slots are bad speculation), and the scheduler's registered steering picks a lane per
-  entry, not the oldest ready ALU operation across both lanes. Not recovered yet; the
-  requirements' mispredict target (at most 14 cycles) is met. `make perf`'s older estimate of
-  the cycles each mispredict costs the loop (perf_mispred) reads 15.197 against 14.
-- `make perf` misses streaming L1-miss loads with every doubleword loaded
-  (`perf_stream_dense`) after two attempts: best figure 3.998 bytes a cycle (4.003 on one
-  branch of this release, 3.911 on the merged tree), and two interleaved streams
-  (`perf_stream2`), which met the target before this release (4.063), now read 3.978: the
-  prefetcher's offer is now chosen from registered state and learns whether a pipe took it
-  one cycle later, which costs prefetch slots (1,784 load misses refused for want of an MSHR
-  in perf_stream2). Counter reads no longer hold the measured code back, and the figure moves
-  by about 1 % with the stream's start timing.
+- Four interleaved add chains miss their target after four attempts (best figure 0.585 per
+  chain, this release's `make perf`; 0.502 before): the branch port now also sequences pairs
+  (three ports, each a pair every two cycles: 0.75 per chain at most with every chain
+  paired), but a pending pair head pairs only when its tail's group reaches rename in the
+  next cycle, so about half the candidate pairs form and the singles advance at 0.5. Macro-op
+  execution with two cascaded ALUs a lane ("Macro-op Scheduling and Execution", chapter 8),
+  which frees the lane in the tail's cycle, is not built (it needs a second register-file
+  write, completion and bypass source per lane). The scheduler bench's pair chains reach
+  0.727 per chain and its mixed chains 0.746 (`make test-sched-vision-host`).
+- `make perf`'s older estimate of the cycles each mispredict costs the loop (perf_mispred)
+  reads 14.859 against the requirements' 14; the exact measure (EV_MISP_RECOVERY over
+  EV_BR_MISPREDICT, 7.993) meets it. The kernel suite's target is met (1.520) with the
+  predictor's taken-run term, which costs the list walk 3.8 % and raised CRC's mispredicts
+  from 3 to 537 (no cycle lost: back-end bound); matmul2 fell from 2.105 to 1.827 (not
+  analysed).
 - Memory system not built yet: the prefetch for ownership of a store whose address is known
   before it commits, same-ID transactions in flight on AXI. Svpbmt NC pages are accessed as
   device transfers (AxCACHE 0000, single beats), not as normal non-cacheable bufferable
@@ -442,11 +431,8 @@ tests do not catch (listed there with their reasons).
   takes 8 cycles a line, and cbo.clean/flush/inval wait for every write-back in the buffer,
   not only their line's. Their faults report rs1 in tval, as the CMO specification says;
   Spike reports the block's base, so logs differ past such a fault (`cbo.S` checks those
-  cases after the Spike comparison ends). The data-cache top is split by function (its
-  load side, banks and read requests are modules of their own) and the store pipeline is a
-  module apart from the store port; the store port (wh_dcache_store, 655 lines that are not
-  comments or blank, with the serial engine and the cache-block operations) and the
-  load-store top (wh_lsu, 641) are still past the house size of about 600 lines of logic.
+  cases after the Spike comparison ends). The data-cache top (599 lines of logic) sits at the house size of about
+  600; the store port's serial engine is a module of its own.
 - A store to a page whose D bit is clear waits until it is the ROB head, walks again and
   refetches every younger instruction (once per clean page; the cost is not measured); a
   failing SC to such a page sets D.
@@ -516,21 +502,29 @@ tests do not catch (listed there with their reasons).
 - The debug memory region may sit at any 4 KiB-aligned DebugBase in the device region, but
   at a base other than 0 hartinfo reports dataaccess 0 (the data registers are not reachable
   relative to x0), so a debugger's program buffer cannot use them as scratch memory.
-- Platform: the interrupt lines pass a 2-cycle synchronizer; the platform-time crossing
-  assumes both resets are asserted together.
+- Platform: the interrupt lines pass a 2-cycle synchronizer. Resetting the AXI side alone
+  (`sys_rst_i`) is safe only while no AXI ID is in flight (the drain rule of the integration
+  guide, checked by the assertion `BiuSysResetIdle_A`): a transaction lost to that reset is
+  not completed with an error. A halt request still waits behind each memory access at the
+  ROB head in turn (interrupts no longer do). Instruction-cache line reads of an executable
+  device region carry the cacheable AxCACHE encoding; the reference model does not check the
+  executable attribute of device regions; the L2 TLB may still hold overlapping entries of
+  different page sizes (the L1 TLBs do not). `AxiNonSecure` has no test. Debug-mode data
+  accesses under mstatus.MPRV with dcsr.mprven are not tested.
 - The random privileged programs (`random-su.<config>.<seed>`) do not hit
-  `CovFenceiStaleMop`, and do not generate WFI in U, MPRV, more than one PMP region, page
-  tables changed at run time, vectored trap vectors, or the counter-overflow and bus-error
-  interrupts. Verilator 5.052 evaluates equal expressions over `$urandom` in one block once
+  `CovFenceiStaleMop`, and do not generate WFI in U or the counter-overflow and bus-error
+  interrupts (they now make a quarter or more of their retirements loads, stores and AMOs,
+  rewrite page-table entries with SFENCE.VMA, and use four PMP regions, MPRV and vectored trap
+  vectors). Verilator 5.052 evaluates equal expressions over `$urandom` in one block once
   (e.g. `$urandom % 2` twice); the random program generators draw through functions, other
   benches were not reviewed for the pattern.
 - Also not built yet: a top-level program of the store-set clear (its 2^20-cycle period is
   too long for a program run; the clear is checked in `make test-lsu-ssp` with a short
-  period); the direction predictor's lagged global history (built and removed: the fetch
-  bench's loop misprediction rate at bringup-min rose from 0.333 to 0.391, over its bound),
-  the instruction cache's data array as one RAM per way (built and removed: it pushed the
+  period); a longer hashed global history (built and removed: matrix multiply gained, sort
+  fell from 1.239 to 0.979); the instruction cache's data array as one RAM per way (built and removed: it pushed the
   load-chain figure to 3.0005 or starved the next-line prefetch), training records released
-  by count, and `make perf`'s per-kernel fetch-bubble breakdown. Page walks are not killed
+  by count, and instructions per FTQ entry in `make perf`'s front-end lines (no event counts
+  FTQ entries). Page walks are not killed
   by branch mask (a walk serves a translation request, not one operation). A pending pair
   head whose tail does not arrive is not counted as a refusal by rename.
 - `make synth CONFIG=bringup-min` took 61 minutes on this release's RTL on a machine shared
@@ -575,15 +569,22 @@ tests do not catch (listed there with their reasons).
   The unit benches are not instrumented, and toggle coverage of the interfaces is not
   recorded. The formal proofs cover the FIFO, the round-robin arbiter, the dual-clock FIFO
   and the age-matrix cell (which the scheduler does not instantiate: its own age flops are not
-  proved); the free list and a credit counter are not. Of the 30 planted faults, 21 are caught,
-  7 survive (c04, c05, c07, c09, c10, d07, d08, listed in `dv/known_failures.txt` with their
-  reasons) and 2 are waived (c12 without a proof: the eqy run ran out of time; c15 an
+  proved); the free list and a credit counter are not. Of the 30 planted faults, 23 are caught,
+  5 survive (c05, c07, c09, c10, d07, listed in `dv/known_failures.txt` with their reasons)
+  and 2 are waived (c12 without a proof: the eqy run ran out of time; c15 an
   elaboration-time check); the requirements allow at most two waived and want a test or a
-  proof for every survivor. The mutant checks add about 30 copies and builds to `make test`.
-  The checks that could not fail (top-down sums, counter lower bounds, the JAL checkpoint
-  case, the Spike comparison's register marking, the AXI slave's stability checks) are not
-  replaced yet, and the random generators still rarely load or store. The asynchronous-reset
-  test of the netlist from X in Icarus is not built.
+  proof for every survivor. c04 is caught by the BIU bench's byte-lane check of every write
+  beat, d08 by a read of the debug ROM through the data side; c10 was caught by a
+  machine-mode store to the debug region, which now faults outside debug mode, so it
+  survives again. A check written for c07 (`test-mmu-fence-l2`: a fetch-side request 5
+  cycles before an sfence.vma, with a data-side leaf in the shared L2 TLB rewritten, is
+  answered only after more than 500 cycles) fails on the design, not analysed, and is a
+  listed known failure. The checks that could not fail are replaced by ones shown to fail on
+  planted faults in a scratch copy: a bench-side top-down classifier compared with the
+  counters cycle by cycle, exact instret, a JAL that only execute corrects with its cover
+  point, the Spike comparison's store, source-register and marking rules, and the AXI
+  checker's stability assertions. The asynchronous-reset test of the netlist from X in
+  Icarus is not built.
 
 ## Layout
 
