@@ -103,7 +103,7 @@ class wh_debug_dmrom_test extends wh_debug_seq;
       n_fencei += int'(w == InstrFenceI);
       restore |= is_csr(w, CsrDscratch0) && (w[11:7] == RegS0);
       if (w[6:0] == OpAuipc && w[11:7] == RegS0) begin
-        s0_off = (RomOffset + 4 * i + int'({w[31:12], 12'h000})) & 'hfff;
+        s0_off   = (RomOffset + 4 * i + int'({w[31:12], 12'h000})) & 'hfff;
         s0_valid = 1'b1;
       end else if (s0_valid && w[19:15] == RegS0 &&
                    (w[6:0] == wh_rv_asm::OpStore || w[6:0] == wh_rv_asm::OpLoad)) begin
