@@ -195,9 +195,11 @@ Reference model (``dv/model/``, package ``wh_model_pkg``)
     must be 0; PTE bits 60:54 and N are reserved;
   * Sstc: ``stimecmp``; with ``menvcfg.STCE`` STIP is time >= stimecmp and not writable;
     below M ``stimecmp`` needs STCE and ``mcounteren.TM``; ``mconfigptr`` reads 0;
-  * Sscofpmf: ``mhpmevent`` OF/MINH/SINH/UINH, ``scountovf`` (below M masked by
-    ``mcounteren``), LCOFI (cause 13, delegable); an LCOFI the core takes sets LCOFIP as the
-    hardware does; ``scountovf`` reads take the core's value;
+  * Sscofpmf: ``mhpmevent`` OF/MINH/SINH/UINH (mhpmevent3-10; the event number is stored
+    when it is one of the register page's events, else 0; mhpmevent11-31 read 0),
+    ``scountovf`` (below M masked by ``mcounteren``), LCOFI (cause 13, delegable); an LCOFI
+    the core takes sets LCOFIP as the hardware does; ``scountovf`` reads take the core's
+    value;
   * ``mbuserr`` (0x7C1) reads take the core's value, writing 0 clears the model's pending
     bus-error interrupt (local interrupt 24, M-level), which is set when the core takes it;
   * ``mip``: reads see the software bits OR the lines (MEIP, SEIP, MTIP, MSIP), and CSRRS /
@@ -543,6 +545,28 @@ M extension                    ``muldiv.S`` (div by zero, overflow, W forms)
 RVC                            ``rvc.S`` (every RV64C form), kernels (compiled with C)
 AMO, LR/SC                     ``amo.S``
 CSR access                     ``csr.S`` (read/write/set/clear, immediates, read-only trap)
+Register header                ``prog.<config>.csr_header``: ``csr_header.c``, compiled
+                               against ``sw/include/wh_csr.h``, reads every CSR address the
+                               header defines with the header's value as the instruction's
+                               immediate (an address the core lacks traps and fails the run);
+                               writes each header field where this document's register page
+                               makes it writable (mstatus fields and MPP values, mie, mip,
+                               mideleg, sie, sip, tvec modes, satp mode, ASID and PPN masks,
+                               menvcfg and senvcfg fields with CBIE 1 and 3, counter enables,
+                               mcountinhibit, PMP R/W/X/TOR/NAPOT/L and the 4 KiB grain) and
+                               checks the read-back; dcsr, dpc, dscratch0/1 must trap with the
+                               header's address in mtval's instruction, and loads at the debug
+                               region's base, halt and exception addresses and last
+                               doubleword must take load access faults. After
+                               ``wh_spike_until_begin`` (the model alone): every event number
+                               written to mhpmevent3 reads back, WH_EV_COUNT stores 0,
+                               mhpmevent3-10 with the privilege filters and OF, the selector
+                               and counter after the last one read 0, OF in scountovf, the
+                               counter values through both aliases, mstatus and mie written
+                               with ones (only the header's fields read back), FIOM, mwhctl
+                               GROUPING_OFF, mbuserr's reset record, the bus-error enable 24
+                               and the trigger addresses. Not checked: the dcsr fields (debug
+                               mode only) and mbuserr records (need an injected bus error)
 CSR access in flight           ``csr_nodrain.S`` (minstret/instret/mcycle semantics with older
                                and younger work in flight, a minstret write, reads of older
                                writes, interrupts at CSR accesses, CSR accesses on both paths

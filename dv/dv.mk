@@ -164,6 +164,12 @@ $(DV_PROGS)/%.elf: dv/tests/cases/%.c $(C_RUNTIME) $(DV_COMMON)/wh_perf.h $(DV_C
 	@mkdir -p $(DV_PROGS)
 	$(DV_CC) $(DV_CFLAGS) $(DV_LDFLAGS) -T $(DV_COMMON)/link.ld $(C_RUNTIME) $< -o $@
 
+# The register header's program: built against sw/include/wh_csr.h, the header software uses.
+$(DV_PROGS)/csr_header.elf: dv/tests/cases/csr_header.c sw/include/wh_csr.h $(C_RUNTIME) \
+                            $(DV_COMMON)/link.ld
+	@mkdir -p $(DV_PROGS)
+	$(DV_CC) -Isw $(DV_CFLAGS) $(DV_LDFLAGS) -T $(DV_COMMON)/link.ld $(C_RUNTIME) $< -o $@
+
 $(BOOT_ELF): $(DV_COMMON)/boot.S $(DV_COMMON)/boot_link.ld
 	@mkdir -p $(DV_PROGS)
 	$(DV_CC) $(DV_ARCH) $(DV_LDFLAGS) -T $(DV_COMMON)/boot_link.ld $< -o $@
