@@ -54,6 +54,12 @@ class wh_rv_csr_file;
   localparam int unsigned EnvStce = 63;
   // mhpmevent (Sscofpmf): OF 63, MINH 62, SINH 61, UINH 60.
   localparam int unsigned EvOf = 63;
+  // Selectors of mhpmcounter3..10 (register reference, "Performance events"): the filter bits
+  // 63:60 are kept, the event number 57:0 is stored when it names an event (0..59) and as 0
+  // otherwise, VSINH and VUINH (59:58) read 0; mhpmevent11..31 read 0 and ignore writes.
+  localparam bit [63:0] EvFilterMask = 64'hF000_0000_0000_0000;
+  localparam bit [63:0] EvSelMask = 64'h03FF_FFFF_FFFF_FFFF;
+  localparam bit [63:0] EvCount = 64'd60;
   // mcounteren.TM gates S-mode access to stimecmp (Sstc).
   localparam int unsigned CounterTm = 1;
   // PMP ("Physical Memory Protection"): up to 16 entries, pmpcfg A field encodings (0: OFF),
@@ -288,7 +294,7 @@ class wh_rv_csr_file;
       12'hF15: return 64'h0;  // mconfigptr: no configuration structure
       12'hC01: return time_now;  // time: compared loosely on the core
       default: begin
-        if (addr inside {[12'h323 : 12'h33F]}) return mhpmevent[addr[4:0]];
+        if (addr inside {[12'h323 : 12'h32A]}) return mhpmevent[addr[4:0]];
         if (wh_rv_triggers::is_trigger_csr(addr)) return trig.read(addr);
         if (addr inside {[12'h3A0 : 12'h3AF]}) return pmpcfg_read(int'(addr[3:1]));
         if (addr inside {[12'h3B0 : 12'h3EF]}) return pmpaddr_read(int'(addr) - 'h3B0);
@@ -315,9 +321,10 @@ class wh_rv_csr_file;
       12'h144: mip_sw = (mip_sw & ~(mideleg & SipSwMask)) | (value & mideleg & SipSwMask);
       12'h30A: menvcfg = envcfg_warl(menvcfg, value, MenvcfgMask);
       12'h180: begin
-        // Modes other than bare and Sv39 are ignored, like Spike.
+        // Modes other than bare and Sv39 are ignored; MODE 63:60, ASID 59:44 (16 bits, as
+        // Spike has), PPN 43:0 are all kept.
         if (value[63:60] == 4'd0 || value[63:60] == 4'd8) begin
-          satp = value & 64'hF000_FFFF_FFFF_FFFF;
+          satp = value;
           if (value[63:60] == 4'd0) satp = '0;
         end
       end
@@ -352,7 +359,10 @@ class wh_rv_csr_file;
       12'h7C0: mwhctl = value & MwhctlMask;
       12'h7C1: if (value == 0) buserr_pending = 1'b0;  // the record is the core's (read loosely)
       default: begin
-        if (addr inside {[12'h323 : 12'h33F]}) mhpmevent[addr[4:0]] = value;
+        if (addr inside {[12'h323 : 12'h32A]}) begin
+          mhpmevent[addr[4:0]] = (value & EvFilterMask) |
+              (((value & EvSelMask) < EvCount) ? (value & EvSelMask) : 64'h0);
+        end
         if (wh_rv_triggers::is_trigger_csr(addr)) trig.write(addr, value, debug_mode);
         if (addr inside {[12'h3A0 : 12'h3AF]}) pmpcfg_write(int'(addr[3:1]), value);
         if (addr inside {[12'h3B0 : 12'h3EF]}) pmpaddr_write(int'(addr) - 'h3B0, value);
