@@ -291,8 +291,9 @@ static void check_tvec_satp(void) {
   CSR_WRITE(WH_CSR_STVEC, base | WH_TVEC_DIRECT);
   check(53, CSR_READ(WH_CSR_STVEC) == (base | WH_TVEC_DIRECT));
   // satp: M-mode is not translated, so Sv39 with any ASID and PPN is written and read back.
+  // Every bit below MODE written: exactly the header's ASID and PPN fields read back.
+  CSR_WRITE(WH_CSR_SATP, WH_SATP_MODE_SV39 | (~0UL >> 4));
   unsigned long satp = WH_SATP_MODE_SV39 | WH_SATP_ASID_MASK | WH_SATP_PPN_MASK;
-  CSR_WRITE(WH_CSR_SATP, satp);
   check(54, CSR_READ(WH_CSR_SATP) == satp);
   satp = WH_SATP_MODE_SV39 | (0x5AUL << WH_SATP_ASID_SHIFT) | 0x80123UL;
   CSR_WRITE(WH_CSR_SATP, satp);
