@@ -366,7 +366,8 @@ class wh_rv_csr_file;
         if (wh_rv_triggers::is_trigger_csr(addr)) trig.write(addr, value, debug_mode);
         if (addr inside {[12'h3A0 : 12'h3AF]}) pmpcfg_write(int'(addr[3:1]), value);
         if (addr inside {[12'h3B0 : 12'h3EF]}) pmpaddr_write(int'(addr) - 'h3B0, value);
-        if (addr inside {[12'hB00 : 12'hB1F]}) begin
+        // mhpmcounter11..31 read 0 and ignore writes (the register page).
+        if (addr inside {[12'hB00 : 12'hB0A]}) begin
           hpmcounter[addr[4:0]] = value;
           counter_written[addr[4:0]] = 1'b1;
         end
