@@ -258,9 +258,13 @@ module wh_csr_trig
     end
 
     // The NAPOT mask (the trailing ones of tdata2 and the zero above them) is kept with
-    // tdata2, so the compare needs no carry chain.
+    // tdata2, so the compare needs no carry chain. tdata2 is software-visible state and
+    // resets to 0 (register reference), its mask with it.
     always_ff @(posedge clk_i) begin
-      if (wr_tdata2 && selected) begin
+      if (rst_i) begin
+        tdata2_q[i]    <= '0;
+        napot_ign_q[i] <= xlen_t'(1);
+      end else if (wr_tdata2 && selected) begin
         tdata2_q[i]    <= wr_data_i;
         napot_ign_q[i] <= wr_data_i ^ (wr_data_i + xlen_t'(1));
       end
@@ -342,7 +346,9 @@ module wh_csr_trig
   end
 
   always_ff @(posedge clk_i) begin
-    if (wr_tdata2 && sel_icount) begin
+    if (rst_i) begin
+      icount_tdata2_q <= '0;
+    end else if (wr_tdata2 && sel_icount) begin
       icount_tdata2_q <= wr_data_i;
     end
   end
