@@ -330,40 +330,27 @@ ASAP7 (`FLOW_HOME` set to the flow; `syn/config.mk`, `syn/wh_core.sdc`), then Op
 slow and fast corners on the netlist, and checks the report (`build/syn/reports/asap7/
 wh_core_<config>/base/wh_sta.rpt`). Details and all figures: doc/synthesis.rst.
 
-Measured by `make synth CONFIG=bringup-min` (before placement, reset ports not timed), on two
-trees: the RTL at the start of this work (with the debug unit, the trace port, split store
-issue and the store path), and the same RTL with the commit paths cut (the commit decision
-registered before its flush and redirect broadcast, no commit-slot bypass, the counters'
-increments and the CSR file's interrupt state registered). Neither includes the data
-triggers, the cache-block operations, the D-bit rule or the CSR and register-file changes,
-which were merged afterwards.
+The latest figures, before placement, slow corner (SS) for setup and fast corner (FF) for
+hold, reset ports not timed (doc/synthesis.rst has every run):
 
-| bringup-min, slow corner (SS) | before the cut | with the cut |
+| `make synth` | bringup-min | vision-host |
 |---|---|---|
-| core_clk 400 MHz setup WNS | -2,126.3 ps: MISSED | -1,046.4 ps: MISSED |
-| core_clk setup TNS (endpoints) | -10,273,416 ps (132,077) | -3,026,044 ps (131,970) |
-| core_clk hold WNS (fast corner) | +30.8 ps | +30.8 ps |
-| sys_clk 250 MHz setup WNS | +2,820.5 ps | +2,820.5 ps |
-| clock crossings (max delay) | worst +744.6 ps | worst +1,125.3 ps |
-| JTAG reset to the transport's reset synchronizer | -1,558.5 ps (an asynchronous reset, timed by mistake) | not timed since (syn/sta.tcl, like rst_i and sys_rst_i) |
-| area / cells / flops / macros | 127,787 um2 / 960,191 / 133,641 / 0 | 127,663 um2 / 957,710 / 133,535 / 0 |
-| run time (shared machine) | 103 min | 44 min |
+| RTL | the previous release (commit aaba297): the stage-map cuts, arrays on macros | the same RTL |
+| core_clk 400 MHz setup WNS | -150.3 ps: MISSED | -767.0 ps: MISSED |
+| core_clk setup TNS (endpoints) | -458.3 ps (8) | -375,955.4 ps (of 144,017 timed) |
+| core_clk hold WNS | -2.0 ps | +7.5 ps |
+| sys_clk 250 MHz, jtag_tck, clock crossings | met | met (max-delay group +1,204.9 ps) |
+| cells / flops / macros | 569,946 / 55,883 / 27 | 1,682,514 / 138,559 / 121 |
+| run time (shared machine) | 61 min | 170 min (synthesis) + over 25 min (STA) |
 
-Before the cut the worst paths (78 to 95 logic levels) started at the ROB's head pointer and
-commit-slot bypass and ended in the CSR file's interrupt state, the hpm counters, the data
-cache's prefetcher, the MOP table, the FTQ, the I-cache and the walkers. With the cut no
-failing path starts in the ROB: fetch's block queue to the MOP table read (-1,046.4 ps, 83
-levels), the branch kill into the counters (-998.9 ps) and the prefetcher (-902.0 ps), the
-store queue (-137.7 ps), the walkers (-86.2 ps), the registered flush into the I-cache and
-the FTQ (-76 ps). Every RAM-wrapper array of bringup-min is at most 4,096 bits and stays in
-flops.
-
-`make synth CONFIG=vision-host` of the RTL before the cut (163 min on the shared machine)
-measured -2,636.4 ps (TNS -30,897,803 ps over 163,629 endpoints; 258,998 um2, 1,732,013
-cells, 157,979 flops, 115 macros), every unit pair's worst path from the ROB's head pointer
-(101 levels to the CSR file's interrupt state), then rename to the issue queue (-43.6 ps);
-vision-host has not been synthesized with the cut.
-
+Both failing bringup-min paths started at the registered kill mask and ran through a load
+pipe's issue valid, the address and PMP check and the data cache's bank choice into the
+cache's early-nack register, the tag RAM's pins and the bank-conflict event (54 and 55
+levels). This release sends the cache request without that cycle's kill and cancels it one
+cycle later from a register; a Yosys cone query on the bringup-min netlist shows the kill
+mask no longer reaches any data-cache, address or PMP net. `make synth CONFIG=bringup-min`
+of this release's RTL was started and stopped unfinished (the machine was needed for the
+test run), so the slack of this release's RTL is not measured.
 
 ## Known issues
 
@@ -384,21 +371,17 @@ tests do not catch (listed there with their reasons).
   (writable hpm counters and event selectors, medeleg and mideleg masks, mseccfg and the
   trigger registers that Spike has and the core does not); after a divergence the heap
   addresses can differ, and stores through such pointers are compared by count only.
-- Timing at 400 MHz is not closed. `make synth CONFIG=bringup-min` on this release's RTL (cut
-  to the stage map of doc/architecture.rst: branch masks with a registered kill, the commit
-  broadcast and the counters' inputs from flops, two-stage rename, one-pass select, the MOP
-  lookup from fetch, registered redirects, the registered prefetcher, arrays on macros)
-  measured -150.3 ps of setup slack at the slow corner, TNS -458.3 ps over 8 failing
-  endpoints (from -1,118.6 ps and TNS -3,475,173 ps before the cuts): the registered kill mask
-  still reaches an event register at the counters' input through a unit's event logic (55
-  levels) and the data cache's load request through the load-store pipe's kill (54 levels,
-  7 endpoints). Hold at the fast corner is -2.0 ps before placement. 569,946 cells, 55,883
-  flops, 27 macros, 76,398 um2 (was 975,641 cells and no macro); 61 minutes on the shared
-  machine. vision-host has not been synthesized with the cuts (`make synth
-  CONFIG=vision-host` of the RTL before them measured -2,636.4 ps, and on main before this
-  release it stopped at the flow's memory-size check; the scheduler payload is now per-entry
-  registers, which Yosys alone on the scheduler infers as no array above 4,096 bits).
-  `make pnr` does not exist. The register file (11 reads, 6 writes) stays in flops.
+- Timing at 400 MHz is not closed, after two attempts at the clock. `make synth
+  CONFIG=bringup-min` of the previous release's RTL (cut to the stage map of
+  doc/architecture.rst) measured -150.3 ps of setup slack at the slow corner, TNS -458.3 ps
+  over 8 endpoints (from -1,118.6 ps before the cuts): the registered kill mask into the load
+  pipe's cache request and the bank-conflict event (54 and 55 levels), which this release
+  takes out of the path; this release's RTL has not been synthesized, so whether it meets
+  400 MHz is not shown, and its new select (the branch port's 3:1 choice of branch, single or
+  pair) and the parked prefetch's lookup compare have not been timed. `make synth
+  CONFIG=vision-host` of the previous release's RTL: -767.0 ps (TNS -375,955.4 ps; -2,636.4 ps before the cuts), its worst paths from the aligner's fetch-buffer read pointer (`u_fetch.u_align/ibuf_rd_q`) through the four-slot decode into decode's group-split counter and output register (66 to 76 levels): decode's D1 stage at four slots does not fit the cycle. Sys_clk, the JTAG clock and the crossings' max delay are met, hold is met. Hold at the fast corner
+  is -2.0 ps at bringup-min before placement. `make pnr` does not exist. The register file
+  (11 reads, 6 writes) stays in flops.
 - Commit redirects (exceptions, interrupts, refetches, serialising instructions) are
   broadcast from flops one cycle after the commit decision, empty fetch in that cycle and
   restart it from registered state in the next; fetch restarts after the FTQ head entry and
@@ -527,9 +510,9 @@ tests do not catch (listed there with their reasons).
   FTQ entries). Page walks are not killed
   by branch mask (a walk serves a translation request, not one operation). A pending pair
   head whose tail does not arrive is not counted as a refusal by rename.
-- `make synth CONFIG=bringup-min` took 61 minutes on this release's RTL on a machine shared
-  with eight builds (27 minutes on an idle one before the cuts); the "well under an hour" aim
-  is not shown on a loaded machine.
+- `make synth CONFIG=bringup-min` took 61 minutes and `make synth CONFIG=vision-host`
+  170 min (synthesis) + over 25 min (STA)_SENTENCE on a machine shared with eight builds; the "under an hour" aim is not
+  shown on a loaded machine.
 - `jal_far` passes on the RTL from before the JAL checkpoint fix as well: the top-level
   program does not reproduce that bug (the rename bench does).
 - The register file (128 x 64 bits, 11 reads and 6 writes a cycle) and the scheduler's payload
