@@ -962,3 +962,27 @@ Register file and payload in a production version
   needs no ALU control, an ALU lane no memory size); or read it in the select stage from
   1R1W RAM copies, one per issue port, with the grant index as address, which fits a
   fakeregfile-like macro of 64 x 64 per copy and field group.
+
+vision-host after the stage-map cuts
+====================================
+
+``make synth CONFIG=vision-host`` of the RTL with the stage-map cuts (the previous release,
+before this release's changes), ``SYN_CORES=2``, on a machine shared with eight simulation
+builds: synthesis 2 h 50 min (6.5 GB peak), then OpenSTA. Slow corner, before placement,
+reset ports not timed:
+
+* core_clk setup WNS -767.0 ps, TNS -375,955.4 ps (144,017 endpoints timed); -2,636.4 ps
+  before the cuts. sys_clk +2,025.9 ps, jtag_tck +2,273.3 ps, the crossings' max-delay group
+  +1,204.9 ps. Hold (fast corner): core_clk +7.5 ps.
+* 1,682,514 cells, 138,559 flip-flops, 121 macros (32 fakeram7_128x64, 3 fakeram7_64x256,
+  8 fakeram7_64x28, 4 fakeram_256x128, 16 fakeram_256x64, 42 fakeregfile_128x64, 16
+  fakeregfile_32x46), 251,026 um2.
+* Worst paths: all of the ten worst start at the aligner's fetch-buffer read pointer
+  (``u_fetch.u_align/ibuf_rd_q``) and end in decode: its group-split counter
+  (``split_cnt_q``, -767.0 ps, 76 levels), its output register's micro-operation fields and
+  the pending-pair register of ``wh_mop_pend`` (-448 to -422 ps, 66 and 67 levels). The
+  four-slot D1 stage (held-slot select, RVC expansion, decode, the group cut) does not fit
+  the cycle at vision-host; at bringup-min's two slots it does.
+
+This release's RTL (the load request without the kill, pairs on the branch port, the parked
+prefetch, the lagged predictor history) has not been synthesized in either configuration.
