@@ -311,17 +311,19 @@ Other measurements:
   core cycles per CPU second, against 8.8 to 9.7 s before this work's speed-up: MISSED.
   `--threads 2` took 20 to 42 s of wall time against 6 to 8 s (not adopted); -O3 was no
   faster than -O2. In the `make perf` run above `sim_speed` read 7,800 to 17,900.
-- `make test` runs 409 checks: lint and elab of both configurations and the format check,
+- `make test` runs 445 checks: lint and elab of both configurations and the format check,
   the two top-level bench builds and the programs, the unit benches (one check per
   configuration or variant built), the formal proofs and the model against Spike, every
   program of dv/tests/cases on each configuration with grouping on and again with grouping
   off from random initial state, 8 random seeds, 4 random load/store seeds and 6 random
   privileged seeds (S and U modes, interrupts) on each configuration, the debug tests on each
-  configuration, the OpenOCD check on both and the GDB check on bringup-min, the top-down
+  configuration and again at bringup-min with the debug region at 0x1_0000, the OpenOCD check on both and the GDB check on bringup-min, the top-down
   checks, a reset under AXI traffic on each configuration, the pipeline-view check, the 30
-  mutants and, last, coverage. Its last complete `.ci/run` (on the CI machine, before this
-  release's check pool) gave 389 passed, 1 failed (`gdb.bringup-min` at its former 240 s
-  limit) in 4,384 s; see the known issues for its run time.
+  mutants and, last, coverage. A `.ci/run` of this release from a fresh clone (8 checks at a
+  time, on the 8-core machine shared with a synthesis run) gave 440 passed, 1 failed in
+  3,085 s; the failure was the format check of a test file, fixed after, and the run was of
+  the tree before the register-header test and the trigger-register reset (their four
+  checks and the model's test were run on their own and pass). 8 listed known failures.
 
 ## Synthesis and timing (make synth)
 
@@ -529,18 +531,13 @@ tests do not catch (listed there with their reasons).
   merge loop in wh_core (60 iterations kept as a loop, 5 % of the run), a decode block that is
   evaluated several times per cycle (2.7 %). `--threads 2` was 3 to 6 times slower on the
   shared machine; the MSHR line array stays packed (unpacked, its byte writes were slower).
-- `make test` in `.ci/run` on the 8-core CI machine took 4,384 s (73 minutes) before this
-  release's check pool, with the mutant checks (389 passed, 1 failed: `gdb.bringup-min`
-  reached its 240 s limit); the requirements aim CI at half an hour. One `.ci/run` of this
-  release from a fresh clone with JOBS=4 (4 checks at a time), on an 8-core machine shared
-  with eight other builds and a synthesis run (load average 15 to 26), was stopped unfinished
-  after 79 minutes: 25 of its 409 checks had ended (23 passed, 2 listed known failures, none
-  failed), each 3 to 9 times slower than in an earlier full local run (`tb.vision-host`
-  3,527 s against 427 s, `tb.bringup-min` 1,848 s against 202 s, `test-exec.vision-host`
-  3,093 s against 618 s). The half-hour aim is therefore not shown: `make test` on 8 cores
-  with the check pool has not been timed. The execute unit bench (one random run, about 10
-  minutes per configuration with its build) and the build of the vision-host top-level bench
-  (7 minutes or more) bound the shortest possible run.
+- `make test` in `.ci/run` takes longer than the requirements' half-hour aim: 4,384 s on the
+  8-core CI machine before this release's check pool (389 passed, 1 failed:
+  `gdb.bringup-min` at its former 240 s limit), and 3,085 s (51 minutes) for this release's
+  441 checks from a fresh clone on an 8-core machine shared with a synthesis run and other
+  tests (load average up to 20; the vision-host bench build alone took 1,202 s there, 427 s
+  on a quiet machine). The execute unit bench (one random run, about 10 minutes per
+  configuration with its build) and the vision-host bench build bound the shortest run.
 - Sign-off checks (doc/testplan.rst, "Sign-off checks" and "Mutants"): `make coverage`, the
   last check of `make test`, measured over the whole suite of a `.ci/run` of this release
   (before its last test and documentation commits) 96.3 % of the RTL's line points (2,174 of
