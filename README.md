@@ -539,13 +539,13 @@ tests do not catch (listed there with their reasons).
   on a quiet machine). The execute unit bench (one random run, about 10 minutes per
   configuration with its build) and the vision-host bench build bound the shortest run.
 - Sign-off checks (doc/testplan.rst, "Sign-off checks" and "Mutants"): `make coverage`, the
-  last check of `make test`, measured over the whole suite of a `.ci/run` of this release
-  (before its last test and documentation commits) 96.3 % of the RTL's line points (2,174 of
-  2,257) and 97.4 % of its branch points (2,796 of 2,872), every unit above 90 % of both but
-  the trace port's branches (70.5 %), and all 27 test-plan cover points hit: the goal is met.
-  19 of 122 covergroup bins were never hit (debug entries from S and U mode and while
-  stepping, two step kinds, a U-mode retirement class, the reserved exception causes 10 and
-  14 and cause 0); they are listed by the check and decide nothing. No exclusion is written.
+  last check of `make test`, measured over the whole suite of this release's `.ci/run` (372
+  merged runs) 96.5 % of the RTL's line points (2,203 of 2,283) and 97.3 % of its branch
+  points (2,794 of 2,872), every unit above 90 % of both but the trace port's branches
+  (69.6 %), and all 28 test-plan cover points hit: the goal is met. 19 of 122 covergroup bins
+  were never hit (debug entries from S and U mode and while stepping, two step kinds, a U-mode
+  retirement class, the reserved exception causes 10 and 14 and cause 0); they are listed by
+  the check and decide nothing. No exclusion is written.
   The unit benches are not instrumented, and toggle coverage of the interfaces is not
   recorded. The formal proofs cover the FIFO, the round-robin arbiter, the dual-clock FIFO
   and the age-matrix cell (which the scheduler does not instantiate: its own age flops are not
