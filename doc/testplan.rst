@@ -1314,8 +1314,11 @@ Measured on an 8-core machine shared with other builds (load average 14 to 24), 
 * A mutant on a unit bench, ``mutant.d06`` (``test-biu``): 57 s without the cache
   (``make mutant.d06 OBJCACHE=``, the copy's build 51.6 s), 12 s with it once ``test-biu`` had
   filled it (the build 7.8 s, 15 of 17 compilations from the cache).
-* A mutant on the top-level bench and the whole ``make test`` at 8 checks at a time were not
-  measured; see the known issues of the project for the ``.ci/run`` that was.
+* The whole ``.ci/run`` from a fresh clone at 8 checks at a time, on the same machine while a
+  synthesis run and other simulations shared it: 441 checks in 3,085 s (440 passed; the one
+  failure was the format check of a test file, fixed after), the vision-host bench build
+  1,202 s of it. A mutant on the top-level bench with and without the cache was not
+  measured apart.
 
 Not run yet
 -----------
