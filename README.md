@@ -381,7 +381,12 @@ tests do not catch (listed there with their reasons).
   takes out of the path; this release's RTL has not been synthesized, so whether it meets
   400 MHz is not shown, and its new select (the branch port's 3:1 choice of branch, single or
   pair) and the parked prefetch's lookup compare have not been timed. `make synth
-  CONFIG=vision-host` of the previous release's RTL: -767.0 ps (TNS -375,955.4 ps; -2,636.4 ps before the cuts), its worst paths from the aligner's fetch-buffer read pointer (`u_fetch.u_align/ibuf_rd_q`) through the four-slot decode into decode's group-split counter and output register (66 to 76 levels): decode's D1 stage at four slots does not fit the cycle. Sys_clk, the JTAG clock and the crossings' max delay are met, hold is met. Hold at the fast corner
+  CONFIG=vision-host` of the previous release's RTL: -767.0 ps (TNS -375,955.4 ps; -2,636.4 ps
+  before the cuts), its worst paths from the aligner's fetch-buffer read pointer
+  (`u_fetch.u_align/ibuf_rd_q`) through the four-slot decode into decode's group-split counter
+  and output register (66 to 76 levels): decode's D1 stage at four slots does not fit the
+  cycle. Sys_clk, the JTAG clock and the crossings' max delay are met, hold is met. Hold at
+  the fast corner
   is -2.0 ps at bringup-min before placement. `make pnr` does not exist. The register file
   (11 reads, 6 writes) stays in flops.
 - Commit redirects (exceptions, interrupts, refetches, serialising instructions) are
