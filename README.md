@@ -386,8 +386,7 @@ tests do not catch (listed there with their reasons).
   (`u_fetch.u_align/ibuf_rd_q`) through the four-slot decode into decode's group-split counter
   and output register (66 to 76 levels): decode's D1 stage at four slots does not fit the
   cycle. Sys_clk, the JTAG clock and the crossings' max delay are met, hold is met. Hold at
-  the fast corner
-  is -2.0 ps at bringup-min before placement. `make pnr` does not exist. The register file
+  the fast corner is -2.0 ps at bringup-min before placement. `make pnr` does not exist. The register file
   (11 reads, 6 writes) stays in flops.
 - Commit redirects (exceptions, interrupts, refetches, serialising instructions) are
   broadcast from flops one cycle after the commit decision, empty fetch in that cycle and
