@@ -4,8 +4,8 @@
 // 64-bit values and read back (against the written value and the model); a 32-bit read gives
 // the low half; a 128-bit access fails with cmderr 2; a nonexistent CSR fails (cmderr 2 or
 // 3); a write of read-only mhartid fails with cmderr 3 and leaves s0 (the register a CSR
-// write moves its value through) as it was; write with transfer and postexec runs the program buffer on the written value;
-// abstractauto (autoexecdata on data0) repeats the
+// write moves its value through) as it was; write with transfer and postexec runs the program
+// buffer on the written value; abstractauto (autoexecdata on data0) repeats the
 // last command on each data0 write: a store loop fills dbg_buf, which the program checks
 // after release. Writes to s3..s5 are checked by the program too.
 class wh_debug_abstract_test extends wh_debug_seq;

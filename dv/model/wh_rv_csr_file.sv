@@ -5,9 +5,9 @@
 // Registers"), accessible only in debug mode, and the trigger registers tselect, tdata1..3
 // and tinfo ("Trigger Module", wh_rv_triggers). Also: PMP ("Physical Memory Protection",
 // pmp_regions entries, 4 KiB grain), menvcfg/senvcfg, Sstc (stimecmp), Sscofpmf (mhpmevent
-// OF/xINH, scountovf, LCOFI) and the bus-error record mbuserr with its local interrupt. WARL fields follow Spike
-// where the specification leaves a choice, so the model can be checked against Spike (see the
-// test plan).
+// OF/xINH, scountovf, LCOFI) and the bus-error record mbuserr with its local interrupt. WARL fields
+// follow Spike where the specification leaves a choice, so the model can be checked against Spike
+// (see the test plan).
 class wh_rv_csr_file;
 
   // mstatus fields

@@ -1,23 +1,23 @@
 // Stream prefetcher of the L1 data cache: Streams independent ascending or descending streams
-// inside 4 KiB pages, trained by the load pipes and the store pipeline, from flops.
-// Training, from registered copies of the load pipes' lookup (T+1) and the store pipeline's L
-// stage, one cycle after them: a load miss outside every stream next to one of the last
-// TrainDepth such misses in its page starts a stream (in the slot started longest ago); a
-// stream that has requested its page's last line continues on a demand miss to the next
-// page's first line, or, while accesses are untranslated (cross_ok_i), starts that stream at
-// once (with no demand line yet, so its first line is asked for). Demand loads and stores,
-// hits included, ahead of a stream's furthest demand line move it forward. Store misses start no stream (write validate, wh_dcache_mshr). Each stream asks
-// for the lines up to Distance beyond its furthest demand line, never past its page, the
-// streams in turn, one offer a cycle while the MSHR file has room (room_i).
-// Offer, cycle T, from registered state only: the line is offered to every load pipe
-// (pf_pipe_o); each pipe takes it when no demand load or walker read of its own wants it
-// (pf_take_i, registered here only). T+1 sees from flops whether some pipe took it, and
-// rewinds the stream to that line if none did. Taken: T+1 looked up like a load (no data bank
-// read; a second pipe that took it merges into the first's MSHR); a hit or a live MSHR drops
-// it, a miss allocates an MSHR (one stays for demand misses) or parks in the MSHR file's
-// slot; the outcome, registered, rewinds a refused prefetch in T+2. pf_resp_o marks the pipes' T+2 responses (to no port).
-// Events (ev_*, T+2, also kept in two counters the unit bench reads): prefetches that
-// allocated an MSHR, and demand accesses that reached a line a stream had requested.
+// inside 4 KiB pages, trained by the load pipes and the store pipeline, from flops. Training, from
+// registered copies of the load pipes' lookup (T+1) and the store pipeline's L stage, one cycle
+// after them: a load miss outside every stream next to one of the last TrainDepth such misses in
+// its page starts a stream (in the slot started longest ago); a stream that has requested its
+// page's last line continues on a demand miss to the next page's first line, or, while accesses are
+// untranslated (cross_ok_i), starts that stream at once (with no demand line yet, so its first line
+// is asked for). Demand loads and stores, hits included, ahead of a stream's furthest demand line
+// move it forward. Store misses start no stream (write validate, wh_dcache_mshr). Each stream asks
+// for the lines up to Distance beyond its furthest demand line, never past its page, the streams in
+// turn, one offer a cycle while the MSHR file has room (room_i). Offer, cycle T, from registered
+// state only: the line is offered to every load pipe (pf_pipe_o); each pipe takes it when no demand
+// load or walker read of its own wants it (pf_take_i, registered here only). T+1 sees from flops
+// whether some pipe took it, and rewinds the stream to that line if none did. Taken: T+1 looked up
+// like a load (no data bank read; a second pipe that took it merges into the first's MSHR); a hit
+// or a live MSHR drops it, a miss allocates an MSHR (one stays for demand misses) or parks in the
+// MSHR file's slot; the outcome, registered, rewinds a refused prefetch in T+2. pf_resp_o marks the
+// pipes' T+2 responses (to no port). Events (ev_*, T+2, also kept in two counters the unit bench
+// reads): prefetches that allocated an MSHR, and demand accesses that reached a line a stream had
+// requested.
 module wh_dcache_prefetch
   import wh_pkg::*;
   import wh_cfg_pkg::*;

@@ -11,9 +11,9 @@
 // a wh_rst_sync on tck) or by its own Test-Logic-Reset, never by the core's reset, so a
 // debugger's session survives a reset of the core. The DMI state and crossing are reset by
 // trst_ni, the core's reset or dmihardreset: each asynchronous source passes its own
-// wh_rst_sync in the domain it resets before the sources are ORed. The core side also waits for the tck side's release (its reset level through a wh_sync):
-// tck-domain registers are only reset on tck edges, so until tck has run the core side takes
-// nothing from the crossing.
+// wh_rst_sync in the domain it resets before the sources are ORed. The core side also waits for the
+// tck side's release (its reset level through a wh_sync): tck-domain registers are only reset on
+// tck edges, so until tck has run the core side takes nothing from the crossing.
 // Latency: a request reaches the debug module 3 to 4 core cycles after its Update-DR; the
 // response is visible to Capture-DR from the third rising tck edge after the debug module
 // answers (dtmcs.idle asks for DtmIdleHint cycles in Run-Test/Idle).

@@ -1,14 +1,14 @@
 // Age-based select over the six issue ports, one oldest-first pass per port.
 // Latency: combinational; the caller registers the grants (select stage of the loop).
-// Handshakes: block_i[p] high means no grant on port p this cycle. Each grant_o[p] is one-hot
-// or zero, and no entry is granted on two ports. Every port's request vector is formed from
-// registered entry state (class, steering) and the port blocks before the age pass, so no
-// port's grant depends on another port's grant of the same cycle. ALU0 takes the oldest
-// ALU-class request steered to it, ALU1 likewise; a lane that is blocked hands its steered
-// requests to the other lane. BRU takes the oldest branch; when no branch requests, the oldest
-// single ALU operation steered to BRU; when neither requests, the oldest pair steered to BRU
-// (never a store-tail pair, which is steered to ALU0 only). MEM0 takes the oldest store or load steered to
-// it, MEM1 the oldest load steered to it; a blocked memory port hands its loads to the other.
+// Handshakes: block_i[p] high means no grant on port p this cycle. Each grant_o[p] is one-hot or
+// zero, and no entry is granted on two ports. Every port's request vector is formed from registered
+// entry state (class, steering) and the port blocks before the age pass, so no port's grant depends
+// on another port's grant of the same cycle. ALU0 takes the oldest ALU-class request steered to it,
+// ALU1 likewise; a lane that is blocked hands its steered requests to the other lane. BRU takes the
+// oldest branch; when no branch requests, the oldest single ALU operation steered to BRU; when
+// neither requests, the oldest pair steered to BRU (never a store-tail pair, which is steered to
+// ALU0 only). MEM0 takes the oldest store or load steered to it, MEM1 the oldest load steered to
+// it; a blocked memory port hands its loads to the other.
 module wh_sched_select
   import wh_cfg_pkg::*;
   import wh_sched_pkg::*;

@@ -6,8 +6,8 @@
 // Instruction") lets a lookup of the covered address use either translation, never a mix of
 // the two: the fill removes the entries it overlaps (MMU unit page, "L1 TLBs"), and every
 // answer must be the address of one of the two PTEs (the requester models also check each
-// answer against the page tables of the current address space). The physical addresses are chosen so
-// that the OR of the two entries is neither. The reverse order (a superpage cached, then a
+// answer against the page tables of the current address space). The physical addresses are chosen
+// so that the OR of the two entries is neither. The reverse order (a superpage cached, then a
 // global 4 KiB page inside it filled) is checked the same way, on the fetch and a data port.
 task automatic sp_case(string what, int port, xlen_t v_first, paddr_t root_first,
                        logic [15:0] asid_first, xlen_t v_second, paddr_t root_second,
