@@ -65,13 +65,7 @@ _start:
   # Handler: s2 = mcause, s3 = mtval; returns to ra for a fetch fault (s4 set), else skips.
   .balign 4
 mtrap:
-  csrr  s2, mcause
-  csrr  s3, mtval
-  bnez  s4, 1f
-  SKIP_MRET
-1:
-  csrw  mepc, ra
-  mret
+  MTRAP_RECORD_FAULT
 
   .section .data
   .balign 16

@@ -94,6 +94,18 @@ fromhost:                            \
   csrw  sepc, t0;            \
   sret
 
+/* Machine trap handler of the access-fault programs: s2 = mcause, s3 = mtval; returns to ra
+   for a fetch fault (the program sets s4 before it jumps to the faulting address), else past
+   the faulting 4-byte instruction. Uses t0. */
+#define MTRAP_RECORD_FAULT   \
+  csrr  s2, mcause;          \
+  csrr  s3, mtval;           \
+  bnez  s4, 1f;              \
+  SKIP_MRET;                 \
+1:                           \
+  csrw  mepc, ra;            \
+  mret
+
 /* The program exists to hit cover point `point` of the core's corner-case cover module: the
    bench fails the run when its count stays at 0 (or no cover module is bound). */
 #define REQUIRE_COVER(point)      \
