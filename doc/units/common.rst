@@ -41,6 +41,14 @@ Cells
   released synchronously ``Stages`` edges after ``rst_async_i`` falls. It is the one place in
   the design with an asynchronous set; everything downstream samples ``rst_o`` synchronously.
 
+``wh_fifo_rst``
+  Resets of the two halves of a dual-clock FIFO between domains A and B: each half is reset
+  by its own domain's reset and by the other domain's, which crosses as a level through a
+  two-stage ``wh_sync`` of the half's domain (held one while that domain is in reset), so a
+  reset of either domain alone empties both halves. The other domain's reset and its release
+  reach a half two edges of its clock later; each reset must last at least eight cycles of
+  the slower clock. Used by the bus interface unit's FIFOs and the platform-time crossing.
+
 ``wh_clk_gate``
   Latch-based clock gate: the enable ``en_i | test_en_i`` is captured by a latch transparent
   while ``clk_i`` is low, and ``clk_o = clk_i & latch``, so ``clk_o`` never glitches. The file

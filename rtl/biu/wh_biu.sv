@@ -94,15 +94,15 @@ module wh_biu
 
   // Client signals gathered into arrays indexed by client number.
   logic        [NumClients-1:0] ar_valid;
-  biu_req_t                     ar_req                                        [NumClients];
+  biu_req_t                     ar_req           [NumClients];
   logic        [NumClients-1:0] ar_ready;
   logic        [NumClients-1:0] r_valid;
   biu_r_beat_t                  r_beat;
   logic        [NumClients-1:0] aw_valid;
-  biu_req_t                     aw_req                                        [NumClients];
+  biu_req_t                     aw_req           [NumClients];
   logic        [NumClients-1:0] aw_ready;
   logic        [NumClients-1:0] w_valid;
-  biu_w_t                       w_beat                                        [NumClients];
+  biu_w_t                       w_beat           [NumClients];
   logic        [NumClients-1:0] w_ready;
   logic        [NumClients-1:0] b_valid;
   biu_b_resp_t                  b_resp;
@@ -138,8 +138,6 @@ module wh_biu
   logic                         wr_proto_err;
   axi_id_t                      wr_proto_id;
   // Resets of each FIFO half: its own domain's and the other domain's, synchronized
-  logic                         sys_rst_core;  // sys_rst_i in the core domain
-  logic                         core_rst_sys;  // rst_i in the system domain
   logic                         core_fifo_rst;
   logic                         sys_fifo_rst;
   // Core side of the FIFOs before the reset gate
@@ -166,11 +164,11 @@ module wh_biu
   biu_b_t                       b_fifo_data;
   // Read-after-write ordering between the two paths
   logic        [ NumAxiIds-1:0] rd_busy;
-  biu_line_t                    rd_line                                       [ NumAxiIds];
+  biu_line_t                    rd_line          [ NumAxiIds];
   logic                         rd_accept;
   biu_line_t                    rd_accept_line;
   logic        [ NumAxiIds-1:0] wr_busy;
-  biu_line_t                    wr_line                                       [ NumAxiIds];
+  biu_line_t                    wr_line          [ NumAxiIds];
 
   // ---------------------------------------------------------------------------------------
   // Clients
@@ -410,32 +408,15 @@ module wh_biu
   // ---------------------------------------------------------------------------------------
   // Resets of the FIFO halves
   // ---------------------------------------------------------------------------------------
-  // The other domain's reset as a level through a synchronizer (held one in reset); resets
-  // last at least eight cycles of the slower clock (integration guide), so the level crosses.
-  wh_sync #(
-      .Width     (1),
-      .Stages    (2),
-      .ResetValue(1'b1)
-  ) i_sys_rst_core (
-      .clk_i(clk_i),
-      .rst_i(rst_i),
-      .d_i  (sys_rst_i),
-      .q_o  (sys_rst_core)
+  // Each half is reset by its own domain's reset and by the other domain's (wh_fifo_rst).
+  wh_fifo_rst i_fifo_rst (
+      .clk_a_i(clk_i),
+      .rst_a_i(rst_i),
+      .rst_a_o(core_fifo_rst),
+      .clk_b_i(sys_clk_i),
+      .rst_b_i(sys_rst_i),
+      .rst_b_o(sys_fifo_rst)
   );
-
-  wh_sync #(
-      .Width     (1),
-      .Stages    (2),
-      .ResetValue(1'b1)
-  ) i_core_rst_sys (
-      .clk_i(sys_clk_i),
-      .rst_i(sys_rst_i),
-      .d_i  (rst_i),
-      .q_o  (core_rst_sys)
-  );
-
-  assign core_fifo_rst = rst_i || sys_rst_core;
-  assign sys_fifo_rst  = sys_rst_i || core_rst_sys;
 
   // While a FIFO half is held in reset by the other domain, nothing enters or leaves it.
   assign ar_push_ready = ar_fifo_wr_ready && !core_fifo_rst;

@@ -5,6 +5,7 @@ rtl/common/wh_ram_2p.sv
 rtl/common/wh_fifo.sv
 rtl/common/wh_sync.sv
 rtl/common/wh_rst_sync.sv
+rtl/common/wh_fifo_rst.sv
 rtl/common/wh_clk_gate.sv
 rtl/common/wh_prio_enc.sv
 rtl/common/wh_onehot_mux.sv

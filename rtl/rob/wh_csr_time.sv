@@ -29,38 +29,20 @@ module wh_csr_time
   logic  rd_valid;
   xlen_t rd_data;
   xlen_t time_q;
-  logic  sys_rst_core;  // sys_rst_i in the core domain
-  logic  core_rst_sys;  // rst_i in the system domain
   logic  core_fifo_rst;
   logic  sys_fifo_rst;
   logic  pop;
 
-  // The other domain's reset as a level through a synchronizer (held one in reset).
-  wh_sync #(
-      .Width     (1),
-      .Stages    (2),
-      .ResetValue(1'b1)
-  ) i_sys_rst_core (
-      .clk_i(clk_i),
-      .rst_i(rst_i),
-      .d_i  (sys_rst_i),
-      .q_o  (sys_rst_core)
+  // Each half is reset by its own domain's reset and by the other domain's (wh_fifo_rst).
+  wh_fifo_rst i_fifo_rst (
+      .clk_a_i(clk_i),
+      .rst_a_i(rst_i),
+      .rst_a_o(core_fifo_rst),
+      .clk_b_i(sys_clk_i),
+      .rst_b_i(sys_rst_i),
+      .rst_b_o(sys_fifo_rst)
   );
-
-  wh_sync #(
-      .Width     (1),
-      .Stages    (2),
-      .ResetValue(1'b1)
-  ) i_core_rst_sys (
-      .clk_i(sys_clk_i),
-      .rst_i(sys_rst_i),
-      .d_i  (rst_i),
-      .q_o  (core_rst_sys)
-  );
-
-  assign core_fifo_rst = rst_i || sys_rst_core;
-  assign sys_fifo_rst  = sys_rst_i || core_rst_sys;
-  assign pop           = rd_valid && !core_fifo_rst;
+  assign pop = rd_valid && !core_fifo_rst;
 
   wh_async_fifo #(
       .T    (xlen_t),

@@ -6,7 +6,9 @@ module wh_biu_bind;
       .rst_i         (rst_i),
       .sys_clk_i     (sys_clk_i),
       .sys_rst_i     (sys_rst_i),
-      .sys_rst_core  (sys_rst_core),
+      // The system reset seen in the core domain, outside a core reset (the property is off
+      // during rst_i): the core-side halves' reset.
+      .sys_rst_core  (core_fifo_rst),
       .rd_busy       (rd_busy),
       .wr_busy       (wr_busy),
       .ar_ready      (ar_ready),

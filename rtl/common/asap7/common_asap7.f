@@ -9,6 +9,7 @@ rtl/common/asap7/wh_ram_2p.sv
 rtl/common/wh_fifo.sv
 rtl/common/wh_sync.sv
 rtl/common/wh_rst_sync.sv
+rtl/common/wh_fifo_rst.sv
 rtl/common/asap7/wh_clk_gate.sv
 rtl/common/wh_prio_enc.sv
 rtl/common/wh_onehot_mux.sv
