@@ -164,9 +164,10 @@ $(DV_PROGS)/%.elf: dv/tests/cases/%.c $(C_RUNTIME) $(DV_COMMON)/wh_perf.h $(DV_C
 	@mkdir -p $(DV_PROGS)
 	$(DV_CC) $(DV_CFLAGS) $(DV_LDFLAGS) -T $(DV_COMMON)/link.ld $(C_RUNTIME) $< -o $@
 
-# The register header's program: built against sw/include/wh_csr.h, the header software uses.
-$(DV_PROGS)/csr_header.elf: dv/tests/cases/csr_header.c sw/include/wh_csr.h $(C_RUNTIME) \
-                            $(DV_COMMON)/link.ld
+# The register header's program: built against sw/include/wh_csr.h, the header software uses,
+# and the driver's inline grouping switch (sw/wh_perf.h).
+$(DV_PROGS)/csr_header.elf: dv/tests/cases/csr_header.c sw/include/wh_csr.h sw/wh_perf.h \
+                            $(C_RUNTIME) $(DV_COMMON)/link.ld
 	@mkdir -p $(DV_PROGS)
 	$(DV_CC) -Isw $(DV_CFLAGS) $(DV_LDFLAGS) -T $(DV_COMMON)/link.ld $(C_RUNTIME) $< -o $@
 

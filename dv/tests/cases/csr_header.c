@@ -26,6 +26,7 @@
 #include <stdint.h>
 
 #include "include/wh_csr.h"
+#include "wh_perf.h"
 
 // One CSR instruction with the address as the immediate: the assembler rejects an address
 // that is not a constant, and the core decodes exactly the header's value.
@@ -519,6 +520,11 @@ static void check_custom(void) {
   check(251, CSR_READ(WH_CSR_MWHCTL) == 0);
   CSR_WRITE(WH_CSR_MWHCTL, ~0UL);
   check(252, CSR_READ(WH_CSR_MWHCTL) == WH_MWHCTL_GROUPING_OFF);
+  // The driver's grouping switch (sw/wh_perf.h) sets and clears that bit.
+  wh_perf_grouping(0);
+  check(274, (CSR_READ(WH_CSR_MWHCTL) & WH_MWHCTL_GROUPING_OFF) != 0);
+  wh_perf_grouping(1);
+  check(275, (CSR_READ(WH_CSR_MWHCTL) & WH_MWHCTL_GROUPING_OFF) == 0);
   CSR_WRITE(WH_CSR_MWHCTL, saved);
   // mbuserr: no bus error in this run, so no record and no pending bus-error interrupt.
   unsigned long rec = CSR_READ(WH_CSR_MBUSERR);

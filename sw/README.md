@@ -51,7 +51,8 @@ instructions, and the driver's refusal of counter numbers outside 3..10; the che
 unless the breakdown adds up and every start and stop check holds. The same program is
 compared with Spike's commit log by `make prog.<config>.sw_topdown`.
 
-`wh_perf_grouping` is not called by any test program: it writes the custom CSR `mwhctl`
-(0x7C0), which Spike does not have, and every program is compared with Spike. The grouping
-switch itself is tested through the bench's boot code, which sets the same bit for the
-`progalt.*` runs.
+`wh_perf_grouping` writes the custom CSR `mwhctl` (0x7C0), which Spike does not have: the
+register-header program (`dv/tests/cases/csr_header.c`, `make prog.<config>.csr_header`)
+calls it after the part of the run that Spike checks, turning grouping off and on and reading
+the bit back, checked by the reference model. The grouping switch itself is also tested
+through the bench's boot code, which sets the same bit for the `progalt.*` runs.
