@@ -564,7 +564,8 @@ Register header                ``prog.<config>.csr_header``: ``csr_header.c``, c
                                and counter after the last one read 0, OF in scountovf, the
                                counter values through both aliases, mstatus and mie written
                                with ones (only the header's fields read back), FIOM, mwhctl
-                               GROUPING_OFF, mbuserr's reset record, the bus-error enable 24
+                               GROUPING_OFF (also through the driver's ``wh_perf_grouping``),
+                               mbuserr's reset record, the bus-error enable 24
                                and the trigger addresses. Not checked: the dcsr fields (debug
                                mode only) and mbuserr records (need an injected bus error)
 CSR access in flight           ``csr_nodrain.S`` (minstret/instret/mcycle semantics with older
