@@ -322,8 +322,11 @@ Other measurements:
   mutants and, last, coverage. A `.ci/run` of this release from a fresh clone (8 checks at a
   time, on the 8-core machine shared with a synthesis run) gave 440 passed, 1 failed in
   3,085 s; the failure was the format check of a test file, fixed after, and the run was of
-  the tree before the register-header test and the trigger-register reset (their four
-  checks and the model's test were run on their own and pass). 8 listed known failures.
+  the tree before the register-header test, the trigger-register reset, the common cell of
+  the FIFOs' cross-domain reset and the test programs' shared trap handler (lint, elab,
+  `test-biu`, `test-rob.bringup-min`, `test-model`, the four `csr_header` checks, `reset`,
+  `debug_ndmreset`, `debug_trigger`, `trig_data`, `hirom_exec` and `random-su.*.31` at
+  bringup-min were run on them on their own). 8 listed known failures.
 
 ## Synthesis and timing (make synth)
 
