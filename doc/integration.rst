@@ -284,8 +284,9 @@ whether it is compressed, its E-Trace ``itype`` (0 none, 4 not-taken branch, 5 t
 branch), and the destination register it writes (its number; register values are not
 carried); per group the number retired, the privilege, a trap with
 its cause, ``tval`` and PC, and the memory write of the group's store. The trap's PC is the
-one it saves in ``mepc`` or ``sepc``: for an interrupt that wakes a WFI, the WFI retires in
-the same group and the PC is the instruction after it. Its fields follow
+one it saves in ``mepc`` or ``sepc``: for an interrupt that wakes a WFI or follows a finished
+memory access at the ROB head, that instruction retires in the same group and the PC is the
+instruction after it. Its fields follow
 the names of the Efficient Trace specification where they fit; the specification's own port is
 ``etrace_*`` (below). A debug-mode entry is shown as a trap with
 ``interrupt`` = 1 and ``cause`` = 16 + ``dcsr.cause`` (17 EBREAK, 19 halt request, 20 single
@@ -351,8 +352,8 @@ Value Last instruction of the block, or the event after it
 0     none of the below (only on the last used block of a cycle)
 1     exception: a trap taken after the block's instructions (none when ``iretire`` = 0)
 2     interrupt, or a debug-mode entry (``cause`` = 16 + ``dcsr.cause``: 17 EBREAK, 19 halt
-      request, 20 single step; ``tval`` = 0); an interrupt that wakes a WFI: the WFI is the
-      block's instruction
+      request, 20 single step; ``tval`` = 0); an interrupt that wakes a WFI or follows a
+      finished memory access at the ROB head: that instruction is the block's instruction
 3     MRET, SRET or DRET
 4     conditional branch, not taken
 5     conditional branch, taken
@@ -372,8 +373,9 @@ privilege_width_p = 3, context_width_p = 16 (the ASID in bits 15:0); no ``time``
 (a context change is a ``satp`` write, which restarts fetch after it and is precise by
 construction), ``sijump``, ``impdef``, ``trigger``, ``halted``, ``reset`` or ``stall``. A trap
 is only ever on block 0 (the core takes traps at the ROB head with nothing else retiring, a
-woken WFI excepted). Exceptions in debug mode are itype 1 with priv 4 and go to the debug
-program (``DebugExceptionAddr``, or ``DebugHaltAddr`` for EBREAK), not to a trap vector.
+woken WFI or a finished memory access at the ROB head excepted). Exceptions in debug mode
+are itype 1 with priv 4 and go to the debug program (``DebugExceptionAddr``, or
+``DebugHaltAddr`` for EBREAK), not to a trap vector.
 
 Program flow from the port and the program image: start at the first block's ``iaddr``;
 within a block, step over ``iretire`` halfwords, reading each instruction's size from the

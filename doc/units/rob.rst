@@ -284,8 +284,9 @@ Commit trace: ``slot_itype`` of a conditional branch is 5 (taken) or 4 (not take
 direction bit per entry: the prediction (``br_taken``) written at allocation, replaced by the
 branch unit's direction (``br_redirect_i.taken``) when the branch is killed for a
 mispredict, so it is exact in every slot, the last retiring one included. ``trap_pc`` is the
-pc the trap saves: for a WFI woken by an interrupt, the instruction after it (the WFI itself
-is shown retired in the same record).
+pc the trap saves: for a WFI woken by an interrupt or a finished memory access at the head
+that retires with an interrupt, the instruction after it (the WFI or the access itself is
+shown retired in the same record).
 
 Commit trace of debug mode: an entry is shown as a trap with ``interrupt`` = 1, ``cause`` =
 16 + ``dcsr.cause`` (17 EBREAK, 18 trigger, 19 halt request, 20 step, 21 halt on reset:

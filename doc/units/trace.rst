@@ -46,8 +46,8 @@ Function
    (exception) or 2 (interrupt, and a debug-mode entry); when that block retires nothing its
    ``iaddr`` is the trap's PC (the excepting or interrupted instruction). The ROB decides traps
    only at its head: an exception or interrupt retires nothing in its cycle, except a WFI that
-   an interrupt wakes, which retires as block 0 with itype 2. A trap therefore always falls on
-   block 0, never beyond the last block.
+   an interrupt wakes or a finished memory access at the ROB head, which retires as block 0
+   with itype 2. A trap therefore always falls on block 0, never beyond the last block.
 5. ``cause``, ``tval`` come from the commit trace (the trap's), ``priv`` is the commit trace's
    privilege, or 4 in debug mode; ``context`` the ASID.
 
