@@ -420,7 +420,8 @@ Cycle targets: the arithmetic
 =============================
 
 Targets are the requirements' figures at vision-host with a 100-cycle testbench memory (100
-core-clock cycles from the AR handshake to the first R beat).
+core-clock cycles from the AR handshake to the first R beat, and B 20 core cycles after the
+last W beat).
 
 Dependent single-cycle adds
   Without grouping each add waits for its producer's broadcast: selected in S, broadcast in

@@ -29,10 +29,11 @@ AXI4 slave agent (``wh_axi_slave``)
   as an adversary in every ``make test`` program run (``AXI_ADVERSARY`` in ``dv/dv.mk``; off
   in ``make perf``, which keeps the fixed 100-cycle memory). Read latency is counted in
   core-clock cycles from the AR handshake to the first R beat (default 100, ``+axi_latency=N``)
-  and write responses from WLAST (``+axi_wr_latency=N``), each plus a random 0..N cycles per
-  transaction (``+axi_jitter=N``, 40 in program runs). Every ready and valid the agent drives
-  is held low at random (``+axi_stall_pct=N``, 20 %). R beats of different IDs interleave
-  (``+axi_interleave=1``: each beat comes from a random ready burst, the oldest of its ID);
+  and write responses from WLAST (default 20, ``+axi_wr_latency=N``), each plus a random 0..N
+  cycles per transaction (``+axi_jitter=N``, 40 in program runs). Every ready and valid the
+  agent drives is held low at random (``+axi_stall_pct=N``, 20 %). R beats of different IDs
+  interleave (``+axi_interleave=1``: each beat comes from a random ready burst, the oldest of
+  its ID);
   B responses of different IDs come in a random order; one ID keeps its order on both. A
   write takes effect in memory when its B response is sent. Address ranges can be given
   SLVERR or DECERR responses (``+axi_slverr=<lo>:<hi>``, ``+axi_decerr=<lo>:<hi>``, reads and
