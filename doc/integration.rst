@@ -299,9 +299,10 @@ Instruction trace port
 ``etrace_*``: the instruction trace ingress port of "Efficient Trace for RISC-V" (chapter "Hart
 to encoder interface", section "Instruction Trace Interface"), for a trace encoder of that
 specification. It carries the same retirements as the commit trace, one cycle later (in cycle
-C+3 for a retirement decided in cycle C), in the core clock domain, from registers. There is no
-valid and no handshake: a cycle whose blocks all have ``iretire`` = 0 and ``itype`` = 0 is
-idle, and an encoder takes every other cycle as it comes.
+C+3 for a retirement decided in cycle C), in the core clock domain, from registers; a core
+reset (or ndmreset) drops the retirements it has not yet shown. There is no valid and no
+handshake: a cycle whose blocks all have ``iretire`` = 0 and ``itype`` = 0 is idle, and an
+encoder takes every other cycle as it comes.
 
 .. list-table::
    :header-rows: 1
