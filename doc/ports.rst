@@ -235,10 +235,13 @@ Port                         Dir    Width                  Description
                                                            not-taken branch, 5 taken branch).
 ``trace_slot_rd_valid_o``    out    CommitWidth            It wrote an integer register.
 ``trace_slot_rd_o``          out    CommitWidth x 5        The register it wrote.
-``trace_mem_valid_o``        out    1                      A store of the group wrote memory.
+``trace_mem_valid_o``        out    1                      A store, an AMO or a successful SC
+                                                           of the group wrote memory (cbo.zero
+                                                           and a failed SC give none).
 ``trace_mem_slot_o``         out    2                      The store's slot.
 ``trace_mem_addr_o``         out    64                     Its virtual address.
-``trace_mem_data_o``         out    64                     Its data (low bytes first).
+``trace_mem_data_o``         out    64                     Its data, low bytes first (for an
+                                                           AMO the value written).
 ``trace_mem_size_o``         out    2                      Its size, log2 of the bytes.
 ============================ ====== ====================== =====================================
 
