@@ -242,7 +242,8 @@ Entry (``wh_trap`` action ``ACT_DEBUG``, slot 0, nothing retires, flush and redi
   cycle stops it). ``dpc`` = that instruction (the trap handler's first instruction after a
   trap), ``dcsr.cause`` = 4 (3 when a halt request is also pending). With ``dcsr.stepie``
   clear no interrupt is taken during the step; with it set an interrupt may be the step's
-  event.
+  event, and a memory access at the head retires together with a pending interrupt (``mepc``
+  or ``sepc`` the next instruction), so ``dpc`` is then the handler's first instruction.
 * On entry: ``dpc`` = the pc of slot 0, ``dcsr.cause``, ``dcsr.prv`` = the privilege,
   privilege = M, ``sys_i.halted`` and ``dbg_i.hart_halted`` = 1 from the next cycle.
 
