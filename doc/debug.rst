@@ -353,10 +353,9 @@ Interfaces
 * ``wh_dbg_if.hart_halted`` is not used: the halted state comes from the ROM's HALTED
   writes (every turn of the park loop) and its RESUMING write.
 
-Until the hart's side consumes ``wh_dbg_if`` in the ROB, ``wh_core`` drives the ROB's
-``sys.debug_req`` from ``halt_req`` (``reset_halt`` is not used and the hart reports
-cause 3 for a halt on reset), and the debug entry addresses ``DebugHaltAddr`` and
-``DebugExceptionAddr`` of ``wh_csr_pkg`` are DebugBase + 0x800 and + 0x808.
+The ROB takes ``halt_req`` and ``reset_halt`` (``wh_dbg_if.hart``); the debug entry
+addresses ``DebugHaltAddr`` and ``DebugExceptionAddr`` of ``wh_csr_pkg`` are DebugBase + 0x800
+and + 0x808.
 
 Assertions
 ----------
