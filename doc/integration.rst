@@ -451,7 +451,9 @@ by hanging), including addresses with no memory behind them:
   after a prefetch-buffer hit, inside the demand line's 4 KiB page;
 * the data cache's stream prefetcher reads up to its distance in lines beyond a stream of
   demand misses inside a 4 KiB page of a cacheable region; while accesses are untranslated
-  (M mode) it continues into the next page when that page is in a cacheable region;
+  (M mode) it continues into the next page when that page is in a cacheable region (the mode
+  when the prefetch is issued: a stream trained by S- or U-mode accesses may continue into the
+  next physical page after a trap to M mode);
 * loads, fetches and page walks on a mispredicted path, before the branch resolves, refill
   lines of cacheable regions (device accesses wait for the ROB head and are never
   speculative).
