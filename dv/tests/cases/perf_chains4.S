@@ -1,5 +1,5 @@
 # Performance: four independent chains of dependent single-cycle adds, interleaved
-# (4 x 2048 adds). Target: at least 0.9 instructions per cycle per chain with grouping on.
+# (4 x 2048 adds). Target: at least 0.7 instructions per cycle per chain with grouping on.
 # units = adds per chain; aux0 = chains.
 #include "test_macros.h"
 

@@ -399,7 +399,8 @@ tests do not catch (listed there with their reasons).
   E-Trace port three. A programmable counter reads its events two cycles after its unit
   reports them (its input stage and its increment register; doc/units/perf.rst).
 - Four interleaved add chains miss their target after four attempts (best figure 0.585 per
-  chain, this release's `make perf`; 0.502 before): the branch port now also sequences pairs
+  chain after one warm-up pass of the loop, perf_chains4 in this release's `make perf`; 0.502
+  before): the branch port now also sequences pairs
   (three ports, each a pair every two cycles: 0.75 per chain at most with every chain
   paired), but a pending pair head pairs only when its tail's group reaches rename in the
   next cycle, so about half the candidate pairs form and the singles advance at 0.5. Macro-op
