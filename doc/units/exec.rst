@@ -299,9 +299,8 @@ iterated, a divide result waited for a multiply to leave write-back, and a divid
 the cycle after the divider became free. It also measures a chain of dependent adds issued
 at the earliest cycles (``make test-exec``, seed 1, both configurations): 0.49 per cycle as
 single operations and 0.97 per cycle as pairs (the bench fails below 0.45 and 0.9). It fails
-unless pairs executed on the BRU port (``make test-exec.bringup-min``, seed 1: pass, 382 pairs
-and 797 single ALU operations on BRU; the vision-host run was not repeated after the BRU
-port gained its waiting station).
+unless pairs executed on the BRU port (``make test-exec``, seed 1: pass, on BRU 429 pairs and
+930 single ALU operations at vision-host, 382 and 797 at bringup-min).
 
 The bench gives every operation the branch mask that rename would give it, from its own
 model of the checkpoints written from the architecture document (``tb_ckpt_pool``: the
