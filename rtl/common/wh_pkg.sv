@@ -492,7 +492,7 @@ package wh_pkg;
 
   // Imprecise bus errors recorded by the CSR file (custom CSR mbuserr, local interrupt 24).
   typedef enum logic [1:0] {
-    BUS_ERR_STORE     = 2'd0,  // write response error on a committed store
+    BUS_ERR_STORE     = 2'd0,  // failed refill of a line holding committed store bytes
     BUS_ERR_WRITEBACK = 2'd1,  // write response error on a dirty-line write-back
     BUS_ERR_PROTOCOL  = 2'd2,  // response with an ID not in flight or a wrong RLAST
     BUS_ERR_OTHER     = 2'd3
