@@ -242,7 +242,8 @@ Entry (``wh_trap`` action ``ACT_DEBUG``, slot 0, nothing retires, flush and redi
   cycle stops it). ``dpc`` = that instruction (the trap handler's first instruction after a
   trap), ``dcsr.cause`` = 4 (3 when a halt request is also pending). With ``dcsr.stepie``
   clear no interrupt is taken during the step; with it set an interrupt may be the step's
-  event.
+  event, and a memory access at the head retires together with a pending interrupt (``mepc``
+  or ``sepc`` the next instruction), so ``dpc`` is then the handler's first instruction.
 * On entry: ``dpc`` = the pc of slot 0, ``dcsr.cause``, ``dcsr.prv`` = the privilege,
   privilege = M, ``sys_i.halted`` and ``dbg_i.hart_halted`` = 1 from the next cycle.
 
@@ -284,8 +285,9 @@ Commit trace: ``slot_itype`` of a conditional branch is 5 (taken) or 4 (not take
 direction bit per entry: the prediction (``br_taken``) written at allocation, replaced by the
 branch unit's direction (``br_redirect_i.taken``) when the branch is killed for a
 mispredict, so it is exact in every slot, the last retiring one included. ``trap_pc`` is the
-pc the trap saves: for a WFI woken by an interrupt, the instruction after it (the WFI itself
-is shown retired in the same record).
+pc the trap saves: for a WFI woken by an interrupt or a finished memory access at the head
+that retires with an interrupt, the instruction after it (the WFI or the access itself is
+shown retired in the same record).
 
 Commit trace of debug mode: an entry is shown as a trap with ``interrupt`` = 1, ``cause`` =
 16 + ``dcsr.cause`` (17 EBREAK, 18 trigger, 19 halt request, 20 step, 21 halt on reset:
