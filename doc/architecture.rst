@@ -438,17 +438,17 @@ with grouping on)
   adds a cycle in all, which the two ALU lanes already carry. Beyond 0.5 a chain needs pairs,
   and a pair holds its ALU lane for two cycles (the tail reads its other operand on the lane's
   register-file ports), so two lanes carry at most two instructions a cycle as pairs. Port BRU
-  also executes single ALU operations when no branch requests (its request vector is chosen
-  before its age pass, from registered steering), which lifts the ALU-class bandwidth to three
-  operations a cycle: with pairs on the lanes and singles on BRU, at most 0.75 per chain. A
-  pair of one chain is two adds four instructions apart, so its tail falls in the next 4-wide
-  group: decode marks such heads and their tails across decode groups, and rename dispatches
-  the head with ``tail_pending`` and attaches the tail in the next cycle (rename page, "Pairs
-  across rename groups"). Pairs now form (``make perf``: 1,708 pairs, 244 refused), but the
-  figure stays at 0.50 per chain: every chain is paired, each pair holds its lane for two
-  cycles, and the steering puts few singles on BRU, so the lanes' two instructions a cycle
-  bound the four chains. Missed; macro-op execution with two cascaded ALUs a lane (the
-  macro-op document), which frees the lane's issue slot in the tail's cycle, is not built.
+  executes single ALU operations and pairs when no branch requests (its request vector is
+  chosen before its age pass, from registered steering), which lifts the ALU-class bandwidth
+  to three ports, each a pair every two cycles: at most 0.75 per chain with every chain
+  paired. A pair of one chain is two adds four instructions apart, so its tail falls in the
+  next 4-wide group: decode marks such heads and their tails across decode groups, and rename
+  dispatches the head with ``tail_pending`` and attaches the tail in the next cycle (rename
+  page, "Pairs across rename groups"); a pending head pairs only when its tail's group reaches
+  rename in that next cycle, so about half the candidate pairs form and the singles advance at
+  0.5. Missed: 0.585 per chain after one warm-up pass of the loop (``make perf``,
+  perf_chains4). Macro-op execution with two cascaded ALUs a lane (the macro-op document),
+  which frees the lane's issue slot in the tail's cycle, is not built.
 
 Histogram over L1-resident data (target: at most 5 cycles an element)
   ``bins[x[i]]++``: per element a byte load, the load of the bin, an increment and a store to
