@@ -7,9 +7,11 @@
 // by each kind of sfence.vma filter, and raises sfence.vma while walks are in flight.
 // Directed part (one test per included file): context switches next to lookups, PMP, Svade
 // and Svpbmt, the L2 TLB with superpages, the page-walk cache and sfence.vma filtering, with
-// the performance events, sfence.vma next to the start of a walk, L1 TLB fills over
-// entries of another page size, and the debug region inside and outside debug mode.
-// Plusargs: +phases=<n> (default 150).
+// the performance events, sfence.vma next to the start of a walk and next to a walk that
+// would hit the L2 TLB, L1 TLB fills over entries of another page size, and the debug region
+// inside and outside debug mode. In every cycle: no walk starts in an sfence.vma cycle.
+// Plusargs: +phases=<n> (default 150); +fence_only: the sfence.vma tests next to walks
+// (tb_mmu_test_fence_walk.svh, tb_mmu_test_fence_l2.svh) alone.
 module tb_mmu;
 
   import wh_pkg::EV_ITLB_MISS;
@@ -156,8 +158,16 @@ module tb_mmu;
     forever #5 clk = !clk;
   end
 
+  // Walks started, per cycle, by the events; none may start in the cycle of an sfence.vma (unit
+  // page, "Hazards and flushes").
   always @(posedge clk) begin
     if (!rst) begin
+      if (ctrl.sfence_vma && (perf.inc[EV_ITLB_MISS] != 0 || perf.inc[EV_DTLB_WALK] != 0)) begin
+        fail($sformatf(
+             "%0d walks started in an sfence.vma cycle",
+             perf.inc[EV_ITLB_MISS] + perf.inc[EV_DTLB_WALK]
+             ));
+      end
       itlb_misses += longint'(perf.inc[EV_ITLB_MISS]);
       dtlb_misses += longint'(perf.inc[EV_DTLB_WALK]);
       walks += longint'(perf.inc[EV_PAGE_WALK]);
@@ -323,7 +333,8 @@ module tb_mmu;
   // ---------------------------------------------------------------------------------------
   // Control sequence
   // ---------------------------------------------------------------------------------------
-  // Raises sfence.vma for one cycle from the current falling edge.
+  // Raises sfence.vma for one cycle from the current falling edge; the words rewritten with
+  // pt_write_fenced before it are then ordered.
   task automatic sfence(bit use_vaddr, xlen_t vaddr, bit use_asid, logic [15:0] asid);
     ctrl.sfence_vma = 1'b1;
     ctrl.sfence_use_vaddr = use_vaddr;
@@ -332,6 +343,7 @@ module tb_mmu;
     ctrl.sfence_asid = asid;
     @(negedge clk);
     ctrl.sfence_vma = 1'b0;
+    pt_prev.delete();
   endtask
 
   task automatic quiesce();
@@ -351,12 +363,14 @@ module tb_mmu;
     if (va[38:30] == 9'd5 && !allow_global) return 0;
     a = leaf_addr(root, va, level);
     if (a == 0) return 0;
-    pt_mem[a] = random_leaf(level, va[38:30] == 9'd5, user_region(va) || va[38:30] == 9'd5,
-                            $urandom_range(99) < 70);
+    pt_write_fenced(
+        a, random_leaf(
+        level, va[38:30] == 9'd5, user_region(va) || va[38:30] == 9'd5, $urandom_range(99) < 70));
     return 1;
   endfunction
 
   int unsigned num_phases;
+  bit          fence_only;
   int unsigned racing;
   int unsigned sfence_kinds[4];
 
@@ -375,7 +389,7 @@ module tb_mmu;
     endcase
     a = leaf_addr(satp[59:44] == AsidB ? root_b : root_a, va, level);
     if (a != 0 && va[38:30] != 9'd5) begin
-      pt_mem[a] = random_leaf(level, 0, user_region(va), $urandom_range(99) < 50);
+      pt_write_fenced(a, random_leaf(level, 0, user_region(va), $urandom_range(99) < 50));
       racing++;
       sfence(1, va, 0, '0);
     end
@@ -507,7 +521,7 @@ module tb_mmu;
   endfunction
 
   // ---------------------------------------------------------------------------------------
-  // Directed access helpers: one request on a port, its answer in d_pf, d_af, d_pa, d_c.
+  // Directed access helpers: one request on a port, its answer in d_ans.
   // ---------------------------------------------------------------------------------------
   localparam logic [7:0] FlV = 8'h01;
   localparam logic [7:0] FlR = 8'h02;
@@ -519,10 +533,7 @@ module tb_mmu;
   localparam logic [7:0] FlD = 8'h80;
   localparam int unsigned DirectedWait = 500;
 
-  bit     d_pf;
-  bit     d_af;
-  paddr_t d_pa;
-  bit     d_c;
+  answer_t d_ans;
 
   function automatic logic [63:0] leaf(paddr_t pa, logic [7:0] flags);
     return {10'b0, 16'b0, pa[39:12], 2'b00, flags};
@@ -537,6 +548,15 @@ module tb_mmu;
       0: return i_fetch.answers;
       1: return i_pipe0.answers;
       default: return i_pipe1.answers;
+    endcase
+  endfunction
+
+  // sfence.vma cycles the port has seen.
+  function automatic int unsigned d_fences_seen(int port);
+    unique case (port)
+      0: return i_fetch.fences;
+      1: return i_pipe0.fences;
+      default: return i_pipe1.fences;
     endcase
   endfunction
 
@@ -560,24 +580,9 @@ module tb_mmu;
     end
     if (t == DirectedWait) fail($sformatf("directed request on port %0d not answered", port));
     unique case (port)
-      0: begin
-        d_pf = i_fetch.last_page_fault;
-        d_af = i_fetch.last_access_fault;
-        d_pa = i_fetch.last_paddr;
-        d_c  = i_fetch.last_cacheable;
-      end
-      1: begin
-        d_pf = i_pipe0.last_page_fault;
-        d_af = i_pipe0.last_access_fault;
-        d_pa = i_pipe0.last_paddr;
-        d_c  = i_pipe0.last_cacheable;
-      end
-      default: begin
-        d_pf = i_pipe1.last_page_fault;
-        d_af = i_pipe1.last_access_fault;
-        d_pa = i_pipe1.last_paddr;
-        d_c  = i_pipe1.last_cacheable;
-      end
+      0: d_ans = i_fetch.last;
+      1: d_ans = i_pipe0.last;
+      default: d_ans = i_pipe1.last;
     endcase
   endtask
 
@@ -590,13 +595,14 @@ module tb_mmu;
 
   // Checks the last answer: the fault bits, and the address when no fault is expected.
   function automatic void d_check(string what, bit pf, bit af, paddr_t pa);
-    if (d_pf != pf || d_af != af || (!pf && !af && d_pa != pa)) begin
+    if (d_ans.page_fault != pf || d_ans.access_fault != af ||
+        (!pf && !af && d_ans.paddr != pa)) begin
       fail($sformatf(
            "%s: pf %0b af %0b pa %h, expected pf %0b af %0b pa %h",
            what,
-           d_pf,
-           d_af,
-           d_pa,
+           d_ans.page_fault,
+           d_ans.access_fault,
+           d_ans.paddr,
            pf,
            af,
            pa
@@ -607,6 +613,64 @@ module tb_mmu;
   task automatic d_expect(string what, int port, xlen_t va, bit store, bit pf, bit af, paddr_t pa);
     d_access(port, va, store);
     d_check(what, pf, af, pa);
+  endtask
+
+  // Checks of the port's answers against the reference translation on (the default) or off.
+  function automatic void d_ref_check(int port, bit on);
+    unique case (port)
+      0: i_fetch.ref_check = on;
+      1: i_pipe0.ref_check = on;
+      default: i_pipe1.ref_check = on;
+    endcase
+  endfunction
+
+  // The port presents a request that the MMU has not answered in this cycle (read at a
+  // falling edge: the request and the lookup of the cycle up to the next rising edge).
+  function automatic bit d_unanswered(int port);
+    unique case (port)
+      0: return itlb.req_valid && !itlb.resp_hit && !itlb.resp_dirty_wait;
+      1: return dtlb0.req_valid && !dtlb0.resp_hit && !dtlb0.resp_dirty_wait;
+      default: return dtlb1.req_valid && !dtlb1.resp_hit && !dtlb1.resp_dirty_wait;
+    endcase
+  endfunction
+
+  // A load or fetch of va on the port, the tables already changed, with sfence.vma (of every
+  // entry, or of va's page) raised d cycles after the request was queued (from a falling edge:
+  // with d = 1 the fence cycle is the request's first cycle). The answer is checked by its
+  // timing (privileged specification, "Supervisor Memory-Management Fence Instruction": the
+  // fence orders the page-table stores before it against every later implicit reference):
+  // after the fence cycle it carries the new leaf pa_new; in the fence cycle or before it, the
+  // old leaf pa_old or the new one (cacheable main memory, no fault, either way). met_miss: the
+  // request was presented unanswered in the fence cycle.
+  task automatic d_fence_race(string what, int port, xlen_t va, int unsigned d, bit use_vaddr,
+                              paddr_t pa_old, paddr_t pa_new, output bit met_miss);
+    int unsigned n;
+    int unsigned f;
+    n = d_answers(port);
+    f = d_fences_seen(port);
+    d_ref_check(port, 1'b0);
+    d_issue(port, va, 1'b0);
+    repeat (d) @(negedge clk);
+    met_miss = d_unanswered(port);
+    sfence(use_vaddr, va, 1'b0, '0);
+    d_wait(port, n);
+    d_ref_check(port, 1'b1);
+    if (!d_ans.cacheable) fail($sformatf("%s: answer not cacheable", what));
+    if (d_ans.fences > f) begin
+      d_check($sformatf("%s: answer after the fence", what), 0, 0, pa_new);
+    end else if (d_ans.page_fault || d_ans.access_fault ||
+                 (d_ans.paddr != pa_old && d_ans.paddr != pa_new)) begin
+      fail($sformatf(
+           "%s: answer %s the fence cycle: pf %0b af %0b pa %h, expected pa %h or %h",
+           what,
+           d_ans.in_fence ? "in" : "before",
+           d_ans.page_fault,
+           d_ans.access_fault,
+           d_ans.paddr,
+           pa_old,
+           pa_new
+           ));
+    end
   endtask
 
   // A clean start for a directed test: every TLB entry dropped, PMP permitting everything.
@@ -637,6 +701,7 @@ module tb_mmu;
 
   initial begin
     if (!$value$plusargs("phases=%d", num_phases)) num_phases = 150;
+    fence_only = $test$plusargs("fence_only");
     itlb_misses = 0;
     dtlb_misses = 0;
     walks = 0;
@@ -659,6 +724,33 @@ module tb_mmu;
     repeat (5) @(posedge clk);
     @(negedge clk);
     rst = 1'b0;
+    if (!fence_only) run_random();
+    // Directed tests
+    enable = 0;
+    i_dcache.always_hit = 1;
+    if (!fence_only) begin
+      test_ctx();
+      test_pmp();
+      test_svade_pbmt();
+      test_l2();
+    end
+    test_fence_walk();
+    test_fence_l2();
+    if (!fence_only) begin
+      test_superpage();
+      test_debug_region();
+    end
+    if (errors == 0) begin
+      $display("PASS mmu answers %0d walks %0d", done[0] + done[1] + done[2], walks);
+      $finish;
+    end else begin
+      $display("FAIL mmu %0d errors", errors);
+      $fatal(1);
+    end
+  end
+
+  // The random part: phases of random traffic and control changes, then its totals.
+  task automatic run_random();
     for (int unsigned ph = 0; ph < num_phases; ph++) begin
       int unsigned run;
       enable = 1;
@@ -704,24 +796,6 @@ module tb_mmu;
     if (walks == 0 || itlb_misses + dtlb_misses <= walks) begin
       fail("no L2 TLB hit or no page walk counted");
     end
-    // Directed tests
-    enable = 0;
-    i_dcache.always_hit = 1;
-    test_ctx();
-    test_pmp();
-    test_svade_pbmt();
-    test_l2();
-    test_fence_walk();
-    test_superpage();
-    test_debug_region();
-    if ($test$plusargs("fence_l2")) test_fence_l2();
-    if (errors == 0) begin
-      $display("PASS mmu answers %0d walks %0d", done[0] + done[1] + done[2], walks);
-      $finish;
-    end else begin
-      $display("FAIL mmu %0d errors", errors);
-      $fatal(1);
-    end
-  end
+  endtask
 
 endmodule

@@ -41,7 +41,20 @@ package tb_mmu_pkg;
     bit     d_set;         // the leaf permits the access and has D set
   } result_t;
 
+  // A requester's last answer, for directed tests.
+  typedef struct {
+    bit          page_fault;
+    bit          access_fault;
+    paddr_t      paddr;
+    bit          cacheable;
+    bit          dirty_wait;
+    bit          in_fence;      // given in an sfence.vma cycle
+    int unsigned fences;        // sfence.vma cycles the port saw before the answer's cycle
+  } answer_t;
+
   logic [63:0] pt_mem[paddr_t];  // indexed by the word's address (bits 2:0 zero)
+  // Words rewritten next to the sfence.vma being raised, with the values they held before.
+  logic [63:0] pt_prev[paddr_t];
   int unsigned errors;
 
   // PMP CSRs and the menvcfg bits, as the bench drives them to the MMU.
@@ -74,6 +87,12 @@ package tb_mmu_pkg;
 
   function automatic logic [63:0] pt_read(paddr_t a);
     return pt_mem.exists(a) ? pt_mem[a] : 64'h0;
+  endfunction
+
+  // Rewrites a page-table word in the cycle of an sfence.vma, keeping its old value.
+  function automatic void pt_write_fenced(paddr_t a, logic [63:0] v);
+    if (!pt_prev.exists(a)) pt_prev[a] = pt_read(a);
+    pt_mem[a] = v;
   endfunction
 
   function automatic void pma(paddr_t pa, bit exec, output bit ok, output bit cacheable);
@@ -225,6 +244,20 @@ package tb_mmu_pkg;
       r.access_fault = !ok || (exec && pbmt != 2'd0) ||
           !(exec ? perms[2] : (store ? perms[1] : perms[0]));
     end
+    return r;
+  endfunction
+
+  // ref_translate over the tables as they were before the words of pt_prev were rewritten.
+  function automatic result_t ref_translate_prev(xlen_t va, bit exec, bit store, priv_t priv,
+                                                 logic [63:0] satp, bit sum, bit mxr);
+    logic    [63:0] now[paddr_t];
+    result_t        r;
+    foreach (pt_prev[a]) begin
+      now[a]    = pt_read(a);
+      pt_mem[a] = pt_prev[a];
+    end
+    r = ref_translate(va, exec, store, priv, satp, sum, mxr);
+    foreach (now[a]) pt_mem[a] = now[a];
     return r;
   endfunction
 

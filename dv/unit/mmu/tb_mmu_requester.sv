@@ -4,13 +4,18 @@
 // address and the cacheable attribute against ref_translate with the privilege, satp, SUM,
 // MXR, menvcfg and PMP of the answer's cycle. A random request sometimes is dropped before
 // its answer, as a flushed access would be. A request unanswered for MaxWait cycles is a
-// hang. An answer in a cycle with sfence.vma is not checked: the tables changed in that cycle
-// and the invalidation takes effect at its end. A store first asks without req_dirty_ok, as
-// a store that may not commit; a dirty-wait answer is checked against the reference (the
-// leaf permits the store; D clear in memory, or set while the TLB held the leaf without it) and the store asks again with req_dirty_ok, as the
-// load-store unit does at the ROB head, unless stop_on_dirty_wait is set (directed tests:
-// the dirty wait is then the answer). Directed tests read the answer (last, and the answer
-// count).
+// hang. In a cycle with sfence.vma the L1 TLBs still hold the entries the fence clears (at
+// the end of the cycle), so an answer may carry the translation of the tables before the
+// words the bench rewrote next to the fence (pt_prev): a random answer then agrees with the
+// reference over the current tables or over those. A directed answer in that cycle is
+// counted unchecked (last.in_fence set), and its test checks it; so is every directed answer
+// while ref_check is clear (a test that changed the tables ahead of its fence, when the TLBs
+// may still hold the old leaf). Each answer records the number of sfence.vma cycles before
+// it (last.fences, against fences). A store first asks without req_dirty_ok, as a store that
+// may not commit; a dirty-wait answer is checked against the reference and the store asks
+// again with req_dirty_ok, as the load-store unit does at the ROB head, unless
+// stop_on_dirty_wait is set (directed tests: the dirty wait is then the answer). Directed
+// tests read the answer (last, and the answer count).
 module tb_mmu_requester #(
     parameter int unsigned PortId = 0,
     parameter bit          Exec   = 1'b0
@@ -37,14 +42,12 @@ module tb_mmu_requester #(
   bit          directed_q;
   xlen_t       dq_vaddr           [$];
   bit          dq_store           [$];
-  // Last answer, for directed tests
+  // Answers and the last one, for directed tests
   int unsigned answers;
-  bit          last_page_fault;
-  bit          last_access_fault;
-  paddr_t      last_paddr;
-  bit          last_cacheable;
-  bit          last_dirty_wait;
+  answer_t     last;
+  int unsigned fences;
   bit          stop_on_dirty_wait;
+  bit          ref_check;
   int unsigned dirty_waits;
 
   // Queues a directed request; it is presented from the next rising edge.
@@ -53,13 +56,19 @@ module tb_mmu_requester #(
     dq_store.push_back(store);
   endtask
 
-  // Queues a request and waits for its answer.
-  task automatic lookup(xlen_t va, bit store);
-    int unsigned n;
-    n = answers;
-    issue(va, store);
-    while (answers == n) @(negedge clk_i);
-  endtask
+  // Counts an answer of a directed test and records it.
+  function automatic void record(bit dirty_wait);
+    answers++;
+    last.dirty_wait = dirty_wait;
+    last.in_fence   = sfence_i;
+    last.fences     = fences;
+    if (!dirty_wait) begin
+      last.page_fault   = tlb.resp_page_fault;
+      last.access_fault = tlb.resp_access_fault;
+      last.paddr        = tlb.resp_paddr;
+      last.cacheable    = tlb.resp_cacheable;
+    end
+  endfunction
 
   initial begin
     tlb.req_valid = 1'b0;
@@ -68,8 +77,10 @@ module tb_mmu_requester #(
     tlb.req_exec = Exec;
     tlb.req_dirty_ok = 1'b0;
     stop_on_dirty_wait = 0;
+    ref_check = 1;
     dirty_waits = 0;
-    last_dirty_wait = 0;
+    last = '{default: 0};
+    fences = 0;
     busy_o = 0;
     done_o = 0;
     faults_o = 0;
@@ -78,6 +89,76 @@ module tb_mmu_requester #(
     answers = 0;
   end
 
+  // The reference translation of the request in this cycle; with prev set, over the tables
+  // as they were before the words rewritten next to the sfence.vma being raised (pt_prev).
+  function automatic result_t expected(bit prev);
+    if (prev) begin
+      return ref_translate_prev(tlb.req_vaddr, Exec, tlb.req_store, priv_t'(priv_i), satp_i, sum_i,
+                                mxr_i);
+    end
+    return ref_translate(tlb.req_vaddr, Exec, tlb.req_store, priv_t'(priv_i), satp_i, sum_i, mxr_i);
+  endfunction
+
+  // The hit of this cycle carries r's fault bits, and without a fault its address and
+  // cacheable attribute.
+  function automatic bit hit_agrees(result_t r);
+    return (tlb.resp_page_fault == r.page_fault) && (tlb.resp_access_fault == r.access_fault) &&
+        (r.page_fault || r.access_fault ||
+         ((tlb.resp_paddr == r.paddr) && (tlb.resp_cacheable == r.cacheable)));
+  endfunction
+
+  // The answer of this cycle agrees with r: a hit as above, with the A/D bits already in
+  // memory; a dirty wait for a store without req_dirty_ok that r permits with D clear, or with
+  // D set (the TLB may hold the leaf without D while memory has it: a walk of the other side
+  // read the PTE before the update).
+  function automatic bit agrees(result_t r);
+    if (tlb.resp_dirty_wait) begin
+      return tlb.req_store && !tlb.req_dirty_ok && !r.page_fault && (r.dirty_wait || r.d_set);
+    end
+    return hit_agrees(r) && !r.ad_missing;
+  endfunction
+
+  // Reports an answer that does not agree with r.
+  function automatic void report(result_t r);
+    string access;
+    access = Exec ? "fetch" : (tlb.req_store ? "store" : "load");
+    if (tlb.resp_dirty_wait) begin
+      fail($sformatf(
+           "port %0d va %h %s dirty_ok %0b: dirty wait, expected pf %0b af %0b wait %0b",
+           PortId,
+           tlb.req_vaddr,
+           access,
+           tlb.req_dirty_ok,
+           r.page_fault,
+           r.access_fault,
+           r.dirty_wait
+           ));
+    end else if (hit_agrees(r)) begin
+      fail($sformatf(
+           "port %0d va %h %s: answered before A/D were set in the PTE",
+           PortId,
+           tlb.req_vaddr,
+           access
+           ));
+    end else begin
+      fail($sformatf(
+           "port %0d va %h %s priv %0d: pf %0b af %0b pa %h c %0b, expected %0b %0b %h %0b",
+           PortId,
+           tlb.req_vaddr,
+           access,
+           priv_i,
+           tlb.resp_page_fault,
+           tlb.resp_access_fault,
+           tlb.resp_paddr,
+           tlb.resp_cacheable,
+           r.page_fault,
+           r.access_fault,
+           r.paddr,
+           r.cacheable
+           ));
+    end
+  endfunction
+
   always @(posedge clk_i) begin
     if (rst_i) begin
       tlb.req_valid <= 1'b0;
@@ -85,79 +166,35 @@ module tb_mmu_requester #(
     end else begin
       if (tlb.req_valid) begin
         wait_cycles++;
-        if ((tlb.resp_hit || tlb.resp_dirty_wait) && sfence_i) begin
-          tlb.req_valid <= 1'b0;
-          busy_o = 0;
-        end else if (tlb.resp_dirty_wait) begin
-          result_t r;
-          r = ref_translate(tlb.req_vaddr, Exec, tlb.req_store, priv_t'(priv_i), satp_i, sum_i,
-                            mxr_i);
-          // The TLB may hold the leaf without D while memory has it (a walk of the other
-          // side read the PTE before the update): then the reference has no dirty wait, but
-          // the store is still permitted.
-          if (!tlb.req_store || tlb.req_dirty_ok || r.page_fault ||
-              (!r.dirty_wait && !r.d_set)) begin
-            fail($sformatf(
-                 "port %0d va %h %s dirty_ok %0b: dirty wait, expected pf %0b af %0b wait %0b",
-                 PortId,
-                 tlb.req_vaddr,
-                 tlb.req_store ? "store" : "load",
-                 tlb.req_dirty_ok,
-                 r.page_fault,
-                 r.access_fault,
-                 r.dirty_wait
-                 ));
-          end
-          dirty_waits++;
-          if (stop_on_dirty_wait) begin
-            last_dirty_wait = 1;
-            answers++;
+        if (directed_q && (sfence_i || !ref_check) && (tlb.resp_hit || tlb.resp_dirty_wait)) begin
+          // Counted unchecked for the test; a dirty wait it does not stop on asks again.
+          if (tlb.resp_hit || stop_on_dirty_wait) begin
+            record(tlb.resp_dirty_wait);
             tlb.req_valid <= 1'b0;
             busy_o = 0;
-          end else begin
-            tlb.req_dirty_ok <= 1'b1;
           end
-        end else if (tlb.resp_hit) begin
+        end else if (tlb.resp_hit || tlb.resp_dirty_wait) begin
           result_t r;
-          r = ref_translate(tlb.req_vaddr, Exec, tlb.req_store, priv_t'(priv_i), satp_i, sum_i,
-                            mxr_i);
-          if (tlb.resp_page_fault != r.page_fault || tlb.resp_access_fault != r.access_fault ||
-              (!r.page_fault && !r.access_fault &&
-               (tlb.resp_paddr != r.paddr || tlb.resp_cacheable != r.cacheable))) begin
-            fail($sformatf(
-                 "port %0d va %h %s priv %0d: pf %0b af %0b pa %h c %0b, expected %0b %0b %h %0b",
-                 PortId,
-                 tlb.req_vaddr,
-                 Exec ? "fetch" : (tlb.req_store ? "store" : "load"),
-                 priv_i,
-                 tlb.resp_page_fault,
-                 tlb.resp_access_fault,
-                 tlb.resp_paddr,
-                 tlb.resp_cacheable,
-                 r.page_fault,
-                 r.access_fault,
-                 r.paddr,
-                 r.cacheable
-                 ));
+          r = expected(1'b0);
+          if (!agrees(r) && !(sfence_i && pt_prev.size() != 0 && agrees(expected(1'b1)))) begin
+            report(r);
           end
-          if (r.ad_missing) begin
-            fail($sformatf(
-                 "port %0d va %h %s: answered before A/D were set in the PTE",
-                 PortId,
-                 tlb.req_vaddr,
-                 Exec ? "fetch" : (tlb.req_store ? "store" : "load")
-                 ));
+          if (tlb.resp_dirty_wait) begin
+            dirty_waits++;
+            if (stop_on_dirty_wait) begin
+              record(1'b1);
+              tlb.req_valid <= 1'b0;
+              busy_o = 0;
+            end else begin
+              tlb.req_dirty_ok <= 1'b1;
+            end
+          end else begin
+            if (tlb.resp_page_fault || tlb.resp_access_fault) faults_o++;
+            done_o++;
+            record(1'b0);
+            tlb.req_valid <= 1'b0;
+            busy_o = 0;
           end
-          if (r.page_fault || r.access_fault) faults_o++;
-          done_o++;
-          answers++;
-          last_page_fault   = tlb.resp_page_fault;
-          last_access_fault = tlb.resp_access_fault;
-          last_paddr        = tlb.resp_paddr;
-          last_cacheable    = tlb.resp_cacheable;
-          last_dirty_wait   = 0;
-          tlb.req_valid <= 1'b0;
-          busy_o = 0;
         end else if (wait_cycles > MaxWait) begin
           fail($sformatf(
                "port %0d va %h: no answer after %0d cycles", PortId, tlb.req_vaddr, MaxWait));
@@ -184,6 +221,7 @@ module tb_mmu_requester #(
         busy_o = 1;
         wait_cycles = 0;
       end
+      if (sfence_i) fences++;
     end
   end
 

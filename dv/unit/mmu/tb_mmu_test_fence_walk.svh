@@ -1,24 +1,21 @@
 // Directed test of tb_mmu: sfence.vma against a walk about to start. Software rewrites a
 // non-leaf PTE (the pointer to the level-0 table of a page) and then fences every entry;
-// the page-walk cache still holds the old pointer until the fence. Every answer given after
-// the fence cycle must come from the new table (privileged specification, "Supervisor
-// Memory-Management Fence Instruction": the fence orders the page-table stores before it
-// against every later implicit reference). A walk in flight at the fence is stale and walks
-// again, and no walk starts in the fence cycle (unit page, "Hazards and flushes"), so none
-// reads the old pointer. The request is presented 0 to 9 cycles before the fence, so the
-// fence meets the request in the TLB, at the walk allocation, and in the walk.
+// the page-walk cache holds the old pointer until the fence. The request is presented 0 to 9
+// cycles before the fence, so the fence comes before the request, in its first cycle (a
+// miss: no walk may start in the fence cycle, which the bench checks in every cycle), at the
+// walk allocation, and in the walk (which is then stale and walks again). Each answer is
+// checked by its timing (d_fence_race): after the fence cycle it comes from the new table, in
+// or before it from the old or the new one.
 task automatic test_fence_walk();
   $display("tb_mmu: directed test: sfence.vma next to the start of a walk");
   for (int unsigned d = 0; d < 10; d++) begin
-    xlen_t       vn;  // neighbour: its walk caches the pointer to the level-0 table
-    xlen_t       vx;  // the page whose level-0 table is replaced
-    paddr_t      l1;
-    paddr_t      t2;
-    paddr_t      pa_old;
-    paddr_t      pa_new;
-    int unsigned n;
-    longint      fence_cycle;
-    longint      answer_cycle;
+    xlen_t  vn;  // neighbour: its walk caches the pointer to the level-0 table
+    xlen_t  vx;  // the page whose level-0 table is replaced
+    paddr_t l1;
+    paddr_t t2;
+    paddr_t pa_old;
+    paddr_t pa_new;
+    bit     met_miss;
     vn     = dva(3, 110 + d, 0);
     vx     = dva(3, 110 + d, 1);
     pa_old = 40'h00_9D10_0000 + 40'(d) * 40'h2000;
@@ -32,29 +29,9 @@ task automatic test_fence_walk();
     t2 = alloc_table();
     pt_mem[t2+paddr_t'(vx[12+:9]*8)] = leaf(pa_new, FlV | FlR | FlW | FlA | FlD);
     pt_mem[l1] = pointer(t2);
-    n = d_answers(1);
-    d_issue(1, vx, 0);
-    fence_cycle  = -1;
-    answer_cycle = -1;
-    for (int unsigned c = 0; c < DirectedWait && answer_cycle < 0; c++) begin
-      if (c == d) begin
-        fence_cycle = cycles;
-        sfence(0, '0, 0, '0);
-      end else begin
-        @(negedge clk);
-      end
-      if (d_answers(1) != n) answer_cycle = cycles;
-    end
-    if (answer_cycle < 0) begin
-      fail($sformatf("fence %0d cycles after the request: no answer", d));
-      continue;
-    end
-    d_wait(1, n);
-    if (fence_cycle >= 0 && answer_cycle > fence_cycle + 1) begin
-      d_check($sformatf("answer after a fence %0d cycles after the request", d), 0, 0, pa_new);
-    end else if (d_pa != pa_old && d_pa != pa_new) begin
-      fail($sformatf("answer before a fence %0d cycles after the request: pa %h", d, d_pa));
-    end
+    d_fence_race($sformatf("load, full fence %0d cycles after it", d), 1, vx, d, 1'b0, pa_old,
+                 pa_new, met_miss);
+    if (d == 1 && !met_miss) fail("full fence: the fence cycle is not the load miss's first");
     repeat (4) @(negedge clk);
   end
 endtask

@@ -15,20 +15,21 @@ task automatic sp_case(string what, int port, xlen_t v_first, paddr_t root_first
   satp = {4'd8, asid_first, 44'(root_first >> 12)};
   @(negedge clk);
   d_access(port, v_first, 0);
-  if (d_pf || d_af) fail($sformatf("%s: first access faulted", what));
+  if (d_ans.page_fault || d_ans.access_fault) fail($sformatf("%s: first access faulted", what));
   // The context switch without sfence.vma, then the access that fills the other page size.
   satp = {4'd8, asid_second, 44'(root_second >> 12)};
   @(negedge clk);
   d_access(port, v_second, 0);
-  if (d_pf || d_af) fail($sformatf("%s: second access faulted", what));
+  if (d_ans.page_fault || d_ans.access_fault) fail($sformatf("%s: second access faulted", what));
   d_access(port, v_probe, 0);
-  if (d_pf || d_af || (d_pa != pa_one && d_pa != pa_two)) begin
+  if (d_ans.page_fault || d_ans.access_fault ||
+      (d_ans.paddr != pa_one && d_ans.paddr != pa_two)) begin
     fail($sformatf(
          "%s: pf %0b af %0b pa %h, expected the page of one PTE: %h or %h",
          what,
-         d_pf,
-         d_af,
-         d_pa,
+         d_ans.page_fault,
+         d_ans.access_fault,
+         d_ans.paddr,
          pa_one,
          pa_two
          ));

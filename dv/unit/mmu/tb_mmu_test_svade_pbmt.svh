@@ -36,7 +36,7 @@ task automatic test_svade_pbmt();
   i_pipe1.stop_on_dirty_wait = 1;
   d_access(2, va + 64'h1008, 1);
   i_pipe1.stop_on_dirty_wait = 0;
-  if (!i_pipe1.last_dirty_wait) fail("Svadu: store without dirty_ok, D clear: no dirty wait");
+  if (!i_pipe1.last.dirty_wait) fail("Svadu: store without dirty_ok, D clear: no dirty wait");
   if (pt_mem[la+8][7:6] != 2'b01) begin
     fail($sformatf("Svadu: a store without dirty_ok changed A/D to %b", pt_mem[la+8][7:6]));
   end
@@ -57,11 +57,11 @@ task automatic test_svade_pbmt();
   menvcfg_pbmte = 1;
   @(negedge clk);
   d_expect("PBMT PMA", 1, va + 64'h1_0000, 0, 0, 0, pa + 40'h1_0000);
-  if (!d_c) fail("PBMT PMA in main memory: not cacheable");
+  if (!d_ans.cacheable) fail("PBMT PMA in main memory: not cacheable");
   d_expect("PBMT NC", 1, va + 64'h1_1000, 0, 0, 0, pa + 40'h1_0000);
-  if (d_c) fail("PBMT NC: cacheable");
+  if (d_ans.cacheable) fail("PBMT NC: cacheable");
   d_expect("PBMT IO", 2, va + 64'h1_2000, 1, 0, 0, pa + 40'h1_0000);
-  if (d_c) fail("PBMT IO: cacheable");
+  if (d_ans.cacheable) fail("PBMT IO: cacheable");
   d_expect("PBMT 3 (reserved)", 1, va + 64'h1_3000, 0, 1, 0, '0);
   // Without PBMTE: any memory type is reserved (the DTLB holds NC and IO entries).
   menvcfg_pbmte = 0;
@@ -69,7 +69,7 @@ task automatic test_svade_pbmt();
   d_expect("PBMT NC without PBMTE", 1, va + 64'h1_1000, 0, 1, 0, '0);
   d_expect("PBMT IO without PBMTE", 2, va + 64'h1_2000, 0, 1, 0, '0);
   d_expect("PBMT PMA without PBMTE", 1, va + 64'h1_0000, 0, 0, 0, pa + 40'h1_0000);
-  if (!d_c) fail("PBMT PMA without PBMTE: not cacheable");
+  if (!d_ans.cacheable) fail("PBMT PMA without PBMTE: not cacheable");
   menvcfg_pbmte = 1;
   @(negedge clk);
   d_expect("PBMT NC with PBMTE again", 1, va + 64'h1_1000, 0, 0, 0, pa + 40'h1_0000);

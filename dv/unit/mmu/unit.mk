@@ -21,21 +21,21 @@ test-mmu:
 	    { echo "FAIL mmu $$cfg"; exit 1; }; \
 	done
 
-# sfence.vma next to a fetch-side walk that would hit an L2 TLB leaf cached by the data side
-# (tb_mmu_test_fence_l2.svh), on its own build.
-.PHONY: test-mmu-fence-l2
-UNIT_TESTS += test-mmu-fence-l2
+# The sfence.vma tests next to walks alone (tb_mmu_test_fence_walk.svh,
+# tb_mmu_test_fence_l2.svh; +fence_only), one check per configuration, on builds of their own.
+.PHONY: test-mmu-fence-l2 test-mmu-fence-l2.vision-host test-mmu-fence-l2.bringup-min
+UNIT_TESTS += test-mmu-fence-l2.vision-host test-mmu-fence-l2.bringup-min
 
-test-mmu-fence-l2:
+test-mmu-fence-l2: test-mmu-fence-l2.vision-host test-mmu-fence-l2.bringup-min
+
+test-mmu-fence-l2.vision-host test-mmu-fence-l2.bringup-min: test-mmu-fence-l2.%:
 	@mkdir -p $(BUILD)/mmu-fence-l2
-	@set -e; for cfg in vision-host bringup-min; do \
-	  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --build-jobs 2 \
-	    --x-assign unique --x-initial unique --timescale 1ns/1ps -Idv/unit/mmu \
-	    $$( [ $$cfg = bringup-min ] && echo +define+WH_CONFIG_BRINGUP_MIN ) \
-	    -Mdir $(BUILD)/mmu-fence-l2/$$cfg --top-module tb_mmu $(MMU_SRCS) \
-	    > $(BUILD)/mmu-fence-l2/$$cfg.build.log 2>&1 || \
-	    { echo "FAIL mmu-fence-l2 $$cfg: build failed"; exit 1; }; \
-	  echo "mmu-fence-l2 $$cfg:"; \
-	  $(BUILD)/mmu-fence-l2/$$cfg/Vtb_mmu +verilator+rand+reset+2 +verilator+seed+7 +fence_l2 || \
-	    { echo "FAIL mmu-fence-l2 $$cfg"; exit 1; }; \
-	done
+	@verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --build-jobs 2 \
+	  --x-assign unique --x-initial unique --timescale 1ns/1ps -Idv/unit/mmu \
+	  $(CONFIG_DEFINES_$*) -Mdir $(BUILD)/mmu-fence-l2/$* --top-module tb_mmu $(MMU_SRCS) \
+	  > $(BUILD)/mmu-fence-l2/$*.build.log 2>&1 || \
+	  { echo "FAIL mmu-fence-l2 $*: build failed, see $(BUILD)/mmu-fence-l2/$*.build.log"; \
+	    exit 1; }
+	@echo "mmu-fence-l2 $*:"
+	@$(BUILD)/mmu-fence-l2/$*/Vtb_mmu +verilator+rand+reset+2 +verilator+seed+7 +fence_only || \
+	  { echo "FAIL mmu-fence-l2 $*"; exit 1; }
