@@ -1215,9 +1215,7 @@ d03, d04, d05, d06, d09, d10, d11, d12, d13, d14; by a top-level check: d15
 (``debug.bringup-min.debug_halt``). Two survivors got new bench phases written from the
 units' pages, which kill them: ``test-biu``'s stray run checks that each protocol error names
 the stray's AXI ID and direction (d06), and ``test-icache`` checks that a line whose refill
-has started, its request killed, survives the next miss in its set (d13). ``test-mmu``
-gained a directed test of sfence.vma 0 to 9 cycles after a request whose pointer PTE was
-rewritten; it passes on the design and does not kill c07. A new program,
+has started, its request killed, survives the next miss in its set (d13). A new program,
 ``counter_write.S``, reads written minstret, mhpmcounter3 and mcycle values back
 (``prog.bringup-min.counter_write`` passes); it does not kill c09.
 Three later survivors got checks written from the specifications, which kill them (each
@@ -1233,6 +1231,15 @@ Three later survivors got checks written from the specifications, which kill the
   unit's page says the ROM does (the s0 save in dscratch0 at the halt entry, dscratch1 first
   at the exception entry, AUIPC-relative HALTED, GOING, RESUMING and EXCEPTION writes and the
   FLAGS load, the s0 restore from dscratch0, one FENCE.I and one DRET).
+* c07 (a page walk may start in the cycle of an sfence.vma): the MMU bench checks in every
+  cycle that ``EV_ITLB_MISS`` and ``EV_DTLB_WALK`` (a walk started) are zero while
+  sfence.vma is raised (Memory management unit, "Hazards and flushes": no walk starts in the
+  fence cycle), and ``test-mmu-fence-l2.bringup-min`` presents a fetch miss and a load miss
+  in the fence's own cycle; the mutated copy starts their walks there (three errors). Its
+  answers are the design's: a walk started in the fence cycle probes the L2 TLB only once the
+  fence has cleared or scrubbed it, and reads the page-walk cache and the page tables after
+  the fence cycle (the data cache holds walker reads after the fence until the older stores
+  have drained), so it reads no PTE value from before the fence.
 
 c10 (a debug-region B response dropped when the bus interface unit answers the same port in
 its cycle) was caught by a machine-mode program that stored to data0 after stores evicting
@@ -1240,15 +1247,8 @@ dirty lines; since the debug region takes an access fault outside debug mode tha
 is no longer valid and was removed, and only a debug-mode store (from the program buffer)
 can meet a write-back's response now: no test provokes that, so c10 survives again.
 
-For c07 (a walk may start in the cycle of an sfence.vma) ``test-mmu-fence-l2`` was written:
-a data-side load leaves a leaf in the shared L2 TLB, the leaf is rewritten, and the fetch
-side asks for the page 0 to 5 cycles before a fence (of every entry, or of the page's
-address); every answer after the fence cycle must carry the new leaf. It fails on the design
-at vision-host (with the fence 5 cycles after the request the answer takes more than 500
-cycles; not analysed), so it is in the known-issues list and cannot decide the mutant.
-
 Survivors, in the known-issues list with their reasons: c05 (``test-dcache-bringup-min``; a
-prefetch slot choice), c10 (``debug.bringup-min.debug_sba``), c07 (``test-mmu``, ``prog.bringup-min.corner_sfence_fencei``), c09
+prefetch slot choice), c10 (``debug.bringup-min.debug_sba``), c09
 (``prog.bringup-min.csr``, ``test-rob.bringup-min``, ``prog.bringup-min.counter_write``),
 d07 (``test-mmu``, ``prog.bringup-min.corner_sfence_fencei``; the mutant only starts a held
 fence a cycle earlier). Waived (two): c12, a cut at slot 0 that the MOP formation check never

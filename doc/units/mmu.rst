@@ -325,7 +325,10 @@ tables, main memory and megapage boundaries, random R/W/X and lock bits, sometim
 catch-all entry, sometimes no entry) each followed by sfence.vma; modifies page tables with
 each sfence.vma filter kind, and modifies the leaf of an address a requester is waiting for in
 the cycle of an sfence.vma. Every answer is compared with the reference in the context of its
-cycle; no request may wait 3,000 cycles. The data-cache model also answers A/D updates and
+cycle; one in the cycle of an sfence.vma, where the L1 TLBs still hold the entries the fence
+clears, may instead match the reference over the tables before the words rewritten next to
+that fence. No request may wait 3,000 cycles, and no walk may start (``EV_ITLB_MISS``,
+``EV_DTLB_WALK``) in the cycle of an sfence.vma. The data-cache model also answers A/D updates and
 checks that each names an aligned PTE in main memory with A (and at most D) set; an answer to
 an access that the reference permits while memory still lacks A (or D for a store) is an
 error, and the run must perform at least 100 updates.
@@ -350,6 +353,14 @@ Directed part (one file each, ``tb_mmu_test_*.svh``):
   read); an address fence right after an ASID fence, held until the scan ends, clearing only
   what it names. Each step
   checks ``EV_ITLB_MISS``, ``EV_DTLB_WALK``, ``EV_PAGE_WALK`` and the PTE reads;
+* sfence.vma next to walks (also alone, ``+fence_only``: ``test-mmu-fence-l2``, one check per
+  configuration): a pointer PTE rewritten and a fence of every entry 0 to 9 cycles after a
+  load of the page; a leaf cached in the L2 TLB by the data side rewritten and a fence (of
+  every entry, or of the page) 0 to 7 cycles after a fetch of the page. The fence comes
+  before the request, in its first cycle (a miss), in its walk, and in the second form also
+  in the cycle of its answer and after it; an answer after the fence cycle must carry the
+  new leaf, one in or before it the old or the new leaf. Each form must meet a miss in the
+  fence cycle, and the second an answer in the fence cycle;
 * superpage: on the fetch port and a data port, a global 4 KiB page of one address space
   cached, then a 2 MiB page of another address space over it filled without sfence.vma, then
   a lookup of the 4 KiB page's address; and the reverse order (a 2 MiB page cached, a global
