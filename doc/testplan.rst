@@ -1239,7 +1239,9 @@ Three later survivors got checks written from the specifications, which kill the
   answers are the design's: a walk started in the fence cycle probes the L2 TLB only once the
   fence has cleared or scrubbed it, and reads the page-walk cache and the page tables after
   the fence cycle (the data cache holds walker reads after the fence until the older stores
-  have drained), so it reads no PTE value from before the fence.
+  have drained), so it reads no PTE value from before the fence; the random part of the
+  mutated copy's bench at bringup-min reports 41 walks started in fence cycles and no wrong
+  answer.
 
 c10 (a debug-region B response dropped when the bus interface unit answers the same port in
 its cycle) was caught by a machine-mode program that stored to data0 after stores evicting
@@ -1251,7 +1253,8 @@ Survivors, in the known-issues list with their reasons: c05 (``test-dcache-bring
 prefetch slot choice), c10 (``debug.bringup-min.debug_sba``), c09
 (``prog.bringup-min.csr``, ``test-rob.bringup-min``, ``prog.bringup-min.counter_write``),
 d07 (``test-mmu``, ``prog.bringup-min.corner_sfence_fencei``; the mutant only starts a held
-fence a cycle earlier). Waived (two): c12, a cut at slot 0 that the MOP formation check never
+fence a cycle earlier, in the compare cycle of the scan before it, where a new fence already
+starts, and clears the same entries). Waived (two): c12, a cut at slot 0 that the MOP formation check never
 makes (an eqy run over ``wh_decode`` did not finish in 15 minutes, so it is not proved), and
 c15, a parameter check that no shipped configuration trips (run against
 ``elab-bringup-min``). No equivalence proof was run for a survivor.
