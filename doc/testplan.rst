@@ -1239,9 +1239,9 @@ Three later survivors got checks written from the specifications, which kill the
   answers are the design's: a walk started in the fence cycle probes the L2 TLB only once the
   fence has cleared or scrubbed it, and reads the page-walk cache and the page tables after
   the fence cycle (the data cache holds walker reads after the fence until the older stores
-  have drained), so it reads no PTE value from before the fence; the random part of the
-  mutated copy's bench at bringup-min reports 41 walks started in fence cycles and no wrong
-  answer.
+  have drained), so it reads no PTE value from before the fence; the mutated copy's whole
+  MMU bench at bringup-min (random part and directed tests, one run) reports 41 walks started
+  in fence cycles and no other error.
 
 c10 (a debug-region B response dropped when the bus interface unit answers the same port in
 its cycle) was caught by a machine-mode program that stored to data0 after stores evicting
