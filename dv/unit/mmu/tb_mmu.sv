@@ -355,17 +355,18 @@ module tb_mmu;
 
   // Rewrites the leaf of a random pool address in space root; returns the address used.
   function automatic bit modify(paddr_t root, bit allow_global, output xlen_t va);
-    paddr_t      a;
-    int          level;
-    int unsigned k;
+    paddr_t             a;
+    int                 level;
+    logic        [63:0] pte;
+    int unsigned        k;
     k  = $urandom_range(va_base.size() - 1);
     va = va_base[k] + ({$urandom(), $urandom()} & ((64'd1 << va_bits[k]) - 1));
     if (va[38:30] == 9'd5 && !allow_global) return 0;
     a = leaf_addr(root, va, level);
     if (a == 0) return 0;
-    pt_write_fenced(
-        a, random_leaf(
-        level, va[38:30] == 9'd5, user_region(va) || va[38:30] == 9'd5, $urandom_range(99) < 70));
+    pte = random_leaf(level, va[38:30] == 9'd5, user_region(va) || va[38:30] == 9'd5,
+                      $urandom_range(99) < 70);
+    pt_write_fenced(a, pte);
     return 1;
   endfunction
 
