@@ -275,7 +275,8 @@ Hazards and flushes
   Page-walk cache: a fence with an address orders only leaf PTEs, so it keeps the cached
   pointers; an ASID fence clears that ASID's non-global pointers; a fence with neither clears
   all. Held faults are dropped; walks in flight are marked stale; no walk starts in the fence
-  cycle.
+  cycle. A lookup in the fence cycle still sees the L1 entries the fence clears (its answer
+  may be the old translation); they are invalid from the next cycle.
 * A ``satp`` write needs no flush: entries carry the ASID captured when their walk started,
   and walks in flight across the write are stale.
 * Page-table stores and walks both go through the data cache, so a walk reads the stored
