@@ -4,4 +4,5 @@ rtl/biu/wh_biu_read.sv
 rtl/biu/wh_biu_write.sv
 rtl/biu/wh_biu_slice.sv
 rtl/biu/wh_biu_skid.sv
+rtl/biu/wh_biu_inflight.sv
 rtl/biu/wh_biu.sv

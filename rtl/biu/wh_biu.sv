@@ -11,9 +11,9 @@
 // every AXI output leaves from a system-clock register (wh_biu_slice on AR, AW, W; the
 // registered ready of a wh_biu_skid on R, B).
 // Errors: SLVERR and DECERR set r_err on the beat or b_err on the response. A response whose
-// ID is not in flight, or an RLAST that disagrees with the burst length, is dropped (or ends
-// its burst with an error) and reported on bus_err_o (BUS_ERR_PROTOCOL, the ID in addr),
-// merged with the data cache's imprecise errors (dcache_err_i, first).
+// ID is not in flight on AXI at its handshake (wh_biu_inflight), or an RLAST that disagrees
+// with the burst length, is dropped (or ends its burst with an error) and reported on
+// bus_err_o (BUS_ERR_PROTOCOL, the ID in addr), merged with dcache_err_i (first).
 // Ordering: a read and a write of one 64-byte line are never in flight together; the later
 // one waits until the earlier has its B or its last R beat (AXI orders neither channel
 // against the other), so an instruction fetch never overtakes the data cache's write-back.
@@ -162,6 +162,9 @@ module wh_biu
   logic                         b_fifo_valid;
   logic                         b_fifo_ready;
   biu_b_t                       b_fifo_data;
+  // Responses whose ID is not in flight on AXI
+  logic                         r_stale;
+  logic                         b_stale;
   // Read-after-write ordering between the two paths
   logic        [ NumAxiIds-1:0] rd_busy;
   biu_line_t                    rd_line          [ NumAxiIds];
@@ -577,6 +580,27 @@ module wh_biu
       .out_data_o (b_fifo_data)
   );
 
+  // Whether a response's ID is in flight is decided here, at its AXI handshake, from the AXI
+  // handshakes: the core side frees an ID at the end of its transaction and may give it out
+  // again in the next cycle, several cycles before the new request's AR or AW is accepted on
+  // AXI, so a stale response in between must not be taken for the new request's.
+  wh_biu_inflight i_inflight (
+      .clk_i    (sys_clk_i),
+      .rst_i    (sys_fifo_rst),
+      .ar_fire_i(axi_ar_valid_o && axi_ar_ready_i),
+      .ar_id_i  (ar_out.id),
+      .ar_len_i (ar_out.len),
+      .aw_fire_i(axi_aw_valid_o && axi_aw_ready_i),
+      .aw_id_i  (aw_out.id),
+      .r_fire_i (axi_r_valid_i && axi_r_ready_o),
+      .r_id_i   (axi_r_id_i),
+      .r_last_i (axi_r_last_i),
+      .r_stale_o(r_stale),
+      .b_fire_i (axi_b_valid_i && axi_b_ready_o),
+      .b_id_i   (axi_b_id_i),
+      .b_stale_o(b_stale)
+  );
+
   // AxPROT[1] (non-secure) is the integration's choice, the same for every access.
   assign axi_ar_id_o = ar_out.id;
   assign axi_ar_addr_o = ar_out.addr;
@@ -604,7 +628,13 @@ module wh_biu
   assign axi_w_strb_o = w_out.strb;
   assign axi_w_last_o = w_out.last;
 
-  assign r_axi = '{id: axi_r_id_i, data: axi_r_data_i, resp: axi_r_resp_i, last: axi_r_last_i};
-  assign b_axi = '{id: axi_b_id_i, resp: axi_b_resp_i};
+  assign r_axi = '{
+          id: axi_r_id_i,
+          data: axi_r_data_i,
+          resp: axi_r_resp_i,
+          last: axi_r_last_i,
+          stale: r_stale
+      };
+  assign b_axi = '{id: axi_b_id_i, resp: axi_b_resp_i, stale: b_stale};
 
 endmodule

@@ -90,18 +90,20 @@ package wh_biu_pkg;
     logic                    last;
   } biu_w_t;
 
-  // R beat in the system-to-core FIFO.
+  // R beat in the system-to-core FIFO; stale: its ID was not in flight on AXI at its handshake.
   typedef struct packed {
     axi_id_t                 id;
     logic [AxiDataWidth-1:0] data;
     logic [1:0]              resp;
     logic                    last;
+    logic                    stale;
   } biu_r_t;
 
-  // B response in the system-to-core FIFO.
+  // B response in the system-to-core FIFO; stale as for R.
   typedef struct packed {
     axi_id_t    id;
     logic [1:0] resp;
+    logic       stale;
   } biu_b_t;
 
   // R beat as delivered to a client.

@@ -5,9 +5,10 @@
 // Handshakes: AR valid/ready per client; the grant of the round-robin arbiter is accepted
 // when an ID is free and the AR FIFO has room. R is popped whenever present (clients always
 // accept R), routed by the ID table, and the ID is freed with the last beat by the burst
-// length. Protocol errors: a beat whose ID is not in flight is dropped; a beat whose RLAST
-// disagrees with the burst length ends the burst at once (delivered as the last beat, with
-// an error, so the client finishes and faults); either raises proto_err_o with the ID.
+// length. Protocol errors: a beat marked stale (its ID not in flight on AXI) or whose ID is
+// not in flight in the table is dropped; a beat whose RLAST disagrees with the burst length
+// ends the burst at once (delivered as the last beat, with an error, so the client finishes
+// and faults); either raises proto_err_o with the ID.
 // Ordering: AXI does not order a read after a write on the other channel, so a client's AR
 // is not arbitrated while a write of its line is in flight (wr_busy_i, until its B is
 // popped); the write path holds a write of a line while a read of it is in flight (rd_*_o).
@@ -129,11 +130,13 @@ module wh_biu_read
   assign rd_accept_line_o = req_sel.addr[BiuLineLsb+:BiuLineWidth];
 
   // R routing. A beat whose ID is not in flight is a slave protocol error: it is dropped,
-  // never delivered to the client a stale table entry names. The burst length decides the
-  // last beat; an RLAST that disagrees ends the burst with an error.
+  // never delivered to the client a stale table entry names. The table's busy bit is set
+  // before the AR reaches AXI, so a beat that came before that AR's handshake is known by its
+  // stale flag (set on the AXI side). The burst length decides the last beat; an RLAST that
+  // disagrees ends the burst with an error.
   assign r_pop_ready_o    = 1'b1;
   assign r_pop            = r_pop_valid_i;
-  assign r_known          = r_busy;
+  assign r_known          = r_busy && !r_pop_data_i.stale;
   assign r_last_bad       = r_known && (r_pop_data_i.last != r_last_by_len);
   assign proto_err_o      = r_pop && (!r_known || r_last_bad);
   assign proto_id_o       = r_pop_data_i.id;

@@ -5,9 +5,10 @@
 // Handshakes: AW valid/ready per client, accepted when the arbiter grants it, an ID is free,
 // the AW FIFO and the order FIFO have room. W valid/ready: only the client at the head of the
 // order FIFO (the oldest AW whose beats are not all taken) is served, until its w_last beat.
-// B is popped whenever present, routed by the ID table, and frees the ID. A B whose ID is not
-// in flight is a protocol error: dropped (never delivered to a stale table entry's client)
-// and reported on proto_err_o with its ID.
+// B is popped whenever present, routed by the ID table, and frees the ID. A B marked stale
+// (its ID not in flight on AXI) or whose ID is not in flight in the table is a protocol
+// error: dropped (never delivered to the client the table names) and reported on
+// proto_err_o with its ID.
 // Ordering: a client's AW is not arbitrated while a read of its line is in flight (rd_busy_i,
 // until its last beat is popped) or is accepted in this cycle (rd_accept_i), so the read
 // reaches the slave first; the read path holds reads of a line with a write in flight.
@@ -71,6 +72,7 @@ module wh_biu_write
   logic                         w_take;
   client_t                      b_client;
   tag_t                         b_tag;
+  logic                         b_busy;
   logic                         b_known;
   logic                         unused_b_last;
   logic        [NumClients-1:0] b_valid_q;
@@ -129,7 +131,7 @@ module wh_biu_write
       .lookup_id_i    (b_pop_data_i.id),
       .lookup_client_o(b_client),
       .lookup_tag_o   (b_tag),
-      .lookup_busy_o  (b_known),
+      .lookup_busy_o  (b_busy),
       .lookup_last_o  (unused_b_last),
       .beat_i         (1'b0),
       .release_i      (b_pop_valid_i && b_known),
@@ -170,8 +172,10 @@ module wh_biu_write
   assign w_ready_o      = w_push_ready_i ? w_owner : '0;
   assign write_beat_o   = w_take;
 
-  // B routing
+  // B routing. The table's busy bit is set before the AW reaches AXI: a B that came before
+  // that AW's handshake is known by its stale flag (set on the AXI side).
   assign b_pop_ready_o  = 1'b1;
+  assign b_known        = b_busy && !b_pop_data_i.stale;
 
   always_comb begin
     b_valid_d = '0;

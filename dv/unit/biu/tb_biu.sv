@@ -14,6 +14,11 @@
 // must be dropped (no client sees it) and reported once as a protocol error naming its ID.
 // +bad_last: some bursts to error lines lack RLAST on their last beat: the client must still
 // see its last beat (with the error) and each such burst is one protocol error.
+// +late_last, +early_last, +dup_b (tb_biu_pkg): the slave sends stale responses (a beat after
+// a missing RLAST, the beats after an early RLAST, a second B) after the BIU has freed their
+// ID and issued it again, before it accepts that new request: each stale response must be
+// dropped and reported once as a protocol error, every request must get its own response,
+// and no ID may be reused on AXI while in flight (the slave's check).
 // Imprecise errors from the data cache (dcache_err_i) are injected during the traffic and
 // must come out on bus_err_o unchanged; EV_BUS_ERROR counts every reported error.
 // Checks: every byte read, every error flag, tags, beat counts, AXI attributes and ID use (in
@@ -103,6 +108,8 @@ module tb_biu;
   wh_perf_if perf ();
   wh_bus_err_if dc_err ();
   wh_bus_err_if bus_err ();
+  // Runs whose protocol errors are counted exactly: no data-cache error may hold one back.
+  bit          proto_faults;
   int unsigned n_dc_err_in;
   int unsigned n_dc_err_out;
   int unsigned n_proto_out;
@@ -113,7 +120,7 @@ module tb_biu;
     if (rst) begin
       dc_err.valid <= 1'b0;
     end else begin
-      dc_err.valid <= !(&done) && !$test$plusargs("bad_last") && ($urandom_range(999) == 0);
+      dc_err.valid <= !(&done) && !proto_faults && ($urandom_range(999) == 0);
       dc_err.kind  <= BUS_ERR_WRITEBACK;
       dc_err.addr  <= paddr_t'({$urandom(), 6'd0});
       if (dc_err.valid) n_dc_err_in++;
@@ -291,6 +298,10 @@ module tb_biu;
     if (!$value$plusargs("txn=%d", num_txn)) num_txn = 3000;
     stream = $test$plusargs("stream");
     same_line = $test$plusargs("same_line");
+    late_last = $test$plusargs("late_last");
+    early_last = $test$plusargs("early_last");
+    dup_b = $test$plusargs("dup_b");
+    proto_faults = $test$plusargs("bad_last") || late_last || early_last || dup_b;
     if (stream && !$value$plusargs("txn=%d", num_txn)) num_txn = 400;
   end
 
@@ -369,15 +380,21 @@ module tb_biu;
       @(posedge clk);
       cycles++;
     end
+    // Stale responses still held back by the slave are sent once no request takes their ID.
+    while (!i_slave.quiet() && cycles < WatchdogCycles) begin
+      @(posedge clk);
+      cycles++;
+    end
     repeat (20) @(posedge clk);
-    if ($test$plusargs("bad_last")) begin
-      if ((n_proto_out != i_slave.bad_last_sent) || (n_proto_out == 0)) begin
-        fail($sformatf(
-             "%0d protocol errors for %0d bursts without RLAST", n_proto_out, i_slave.bad_last_sent
-             ));
+    if (proto_faults) begin
+      if ((n_proto_out != i_slave.proto_sent) || (n_proto_out == 0)) begin
+        fail($sformatf("%0d protocol errors for %0d sent", n_proto_out, i_slave.proto_sent));
       end
-      $display("tb_biu missing RLAST: %0d bursts, %0d protocol errors", i_slave.bad_last_sent,
-               n_proto_out);
+      if ((late_last || early_last || dup_b) && (i_slave.stale_in_window == 0)) begin
+        fail("no stale response was sent while a request of its ID waited");
+      end
+      $display("tb_biu slave protocol errors: %0d sent, %0d reported, %0d stale in the window",
+               i_slave.proto_sent, n_proto_out, i_slave.stale_in_window);
     end
     if ($test$plusargs("stray")) begin
       i_slave.send_strays(6);

@@ -5,8 +5,13 @@
 // error-injection rule; a write with an error response leaves memory unchanged. Checks the
 // master side: attributes of every request, IDs unique while in flight, W beats per AW.
 // With +bad_last, half of the read bursts to lines that answer SLVERR on every beat leave
-// RLAST low on their last beat (bad_last_sent counts them): the BIU must end the burst by its
-// length, with the error, and report a protocol error.
+// RLAST low on their last beat: the BIU must end the burst by its length, with the error, and
+// report a protocol error. With +late_last, +early_last and +dup_b (tb_biu_pkg) the stale
+// responses of a faulty burst or write wait until the master has issued their ID again: they
+// are sent while an AR (AW) with that ID waits on AXI, which is not accepted until they have
+// been sent (or, when no such request comes, after StaleWaitCycles). proto_sent counts the
+// protocol errors the BIU must report (one per RLAST fault, one per stale response);
+// stale_in_window counts the stale responses sent while a request of their ID was waiting.
 // send_strays(n) makes the idle slave send n R beats and n B responses whose IDs are not in
 // flight (protocol errors the BIU must drop and report); the bench calls it when the BIU
 // is idle, so no ID can be allocated meanwhile. The IDs sent are kept, by direction and in
@@ -62,9 +67,14 @@ module tb_biu_axi_slave (
     int unsigned len;
     int unsigned beat;
     longint      ready_ps;
-    logic [1:0]  resp;      // writes: the B response
-    bit          last_bad;  // reads: RLAST left low on the last beat
+    logic [1:0]  resp;         // writes: the B response
+    int unsigned beats;        // reads: beats sent (len + 1, one more with +late_last)
+    int          rlast_beat;   // reads: the beat sent with RLAST, -1 for none
+    int unsigned stale_beat;   // reads: the first stale beat (beats when there is none)
+    longint      stale_since;  // the cycle the first stale response became due
   } burst_t;
+
+  localparam longint StaleWaitCycles = 200;
 
   logic        [  7:0] mem                                                          [addr_t];
   burst_t              reads                                                        [     $];
@@ -81,7 +91,12 @@ module tb_biu_axi_slave (
   int unsigned         stray_b;
   bit                  stray_on_r;  // the beat on R is a stray
   bit                  stray_on_b;
-  int unsigned         bad_last_sent;
+  bit                  bad_last;
+  int unsigned         proto_sent;
+  int unsigned         stale_in_window;
+  burst_t              dups                                                         [     $];
+  int                  dup_sel;  // index in dups of the second B on B, -1 when none
+  longint              cycle;
 
   bit          [  2:0] stray_r_ids                                                  [     $];
   bit          [  2:0] stray_b_ids                                                  [     $];
@@ -128,7 +143,11 @@ module tb_biu_axi_slave (
     stray_b = 0;
     stray_on_r = 1'b0;
     stray_on_b = 1'b0;
-    bad_last_sent = 0;
+    proto_sent = 0;
+    bad_last = $test$plusargs("bad_last");
+    stale_in_window = 0;
+    dup_sel = -1;
+    cycle = 0;
     foreach (rd_id_busy[i]) rd_id_busy[i] = 1'b0;
     foreach (wr_id_busy[i]) wr_id_busy[i] = 1'b0;
   end
@@ -161,9 +180,22 @@ module tb_biu_axi_slave (
         r.beat = 0;
         r.ready_ps = $time / 1ps + latency();
         r.resp = '0;
-        r.last_bad = $test$plusargs("bad_last") && (r.len > 0) &&
-            (inject_resp(ar_addr_i, r.len, r.len, 1'b0) == RespSlvErr) && ($urandom_range(1) == 0);
-        if (r.last_bad) bad_last_sent++;
+        r.beats = r.len + 1;
+        r.rlast_beat = r.len;
+        r.stale_beat = r.beats;
+        r.stale_since = 0;
+        if (bad_last_burst(ar_addr_i, r.len)) begin
+          r.rlast_beat = -1;
+        end else if (late_last && rlast_fault(ar_addr_i, r.len)) begin
+          r.beats = r.len + 2;
+          r.rlast_beat = r.len + 1;
+          r.stale_beat = r.len + 1;
+        end else if (early_last && rlast_fault(ar_addr_i, r.len)) begin
+          r.rlast_beat = 0;
+          r.stale_beat = 1;
+        end
+        // An RLAST fault is one protocol error, and so is each stale beat.
+        if (r.rlast_beat != r.len) proto_sent += 1 + r.beats - r.stale_beat;
         reads.push_back(r);
       end
       if (aw_valid_i && aw_ready_o) begin
@@ -207,8 +239,9 @@ module tb_biu_axi_slave (
         a.ready_ps = $time / 1ps + latency();
         bs.push_back(a);
       end
-      ar_ready_o <= stream_i || ($urandom_range(99) < 60);
-      aw_ready_o <= stream_i || ($urandom_range(99) < 60);
+      cycle++;
+      ar_ready_o <= (late_last || early_last) ? ar_take_next() : random_ready(60);
+      aw_ready_o <= dup_b ? aw_take_next() : random_ready(60);
       w_ready_o  <= stream_i || ($urandom_range(99) < 70);
     end
   end
@@ -226,7 +259,8 @@ module tb_biu_axi_slave (
         stray_on_r = 1'b0;
       end else if (r_valid_o && r_ready_i) begin
         reads[r_sel].beat++;
-        if (reads[r_sel].beat > reads[r_sel].len) begin
+        if (reads[r_sel].beat == reads[r_sel].stale_beat) reads[r_sel].stale_since = cycle;
+        if (reads[r_sel].beat == reads[r_sel].beats) begin
           rd_id_busy[reads[r_sel].id] = 1'b0;
           reads.delete(r_sel);
         end
@@ -236,11 +270,14 @@ module tb_biu_axi_slave (
         int eligible[$];
         eligible.delete();
         foreach (reads[i]) begin
-          if (reads[i].ready_ps <= $time / 1ps) eligible.push_back(i);
+          if (reads[i].ready_ps <= $time / 1ps && beat_due(reads[i])) eligible.push_back(i);
         end
         if (eligible.size() > 0 && (stream_i || $urandom_range(99) < 80)) begin
           // Stream mode keeps beats of one burst together, oldest first.
           r_sel = stream_i ? eligible[0] : eligible[$urandom_range(eligible.size()-1)];
+          if (reads[r_sel].beat == reads[r_sel].stale_beat && ar_valid_i &&
+              ar_id_i == reads[r_sel].id)
+            stale_in_window++;
         end
       end
       if (stray_on_r) begin
@@ -262,7 +299,7 @@ module tb_biu_axi_slave (
         base = {r.addr[39:4], 4'b0} + addr_t'(16 * r.beat);
         r_valid_o <= 1'b1;
         r_id_o <= r.id;
-        r_last_o <= (r.beat == r.len) && !r.last_bad;
+        r_last_o <= (r.beat == r.rlast_beat);
         r_resp_o <= inject_resp(r.addr, r.beat, r.len, 1'b0);
         for (int unsigned i = 0; i < 16; i++) r_data_o[8*i+:8] <= mem_read(base + addr_t'(i));
       end else begin
@@ -274,19 +311,42 @@ module tb_biu_axi_slave (
   // Write responses, reordered
   always @(posedge clk_i) begin
     if (rst_i) begin
-      b_sel = -1;
+      b_sel   = -1;
+      dup_sel = -1;
+      dups.delete();
       b_valid_o <= 1'b0;
     end else begin
       if (b_valid_o && b_ready_i && stray_on_b) begin
         stray_b_ids.push_back(b_id_o);
         stray_b--;
         stray_on_b = 1'b0;
+      end else if (b_valid_o && b_ready_i && dup_sel >= 0) begin
+        wr_id_busy[dups[dup_sel].id] = 1'b0;
+        dups.delete(dup_sel);
+        dup_sel = -1;
       end else if (b_valid_o && b_ready_i) begin
-        wr_id_busy[bs[b_sel].id] = 1'b0;
+        // With +dup_b a write to a fault line keeps its ID until its second B is sent.
+        if (dup_b && fault_line(bs[b_sel].addr)) begin
+          burst_t d;
+          d = bs[b_sel];
+          d.stale_since = cycle;
+          dups.push_back(d);
+          proto_sent++;
+        end else begin
+          wr_id_busy[bs[b_sel].id] = 1'b0;
+        end
         bs.delete(b_sel);
         b_sel = -1;
       end
-      if (b_sel < 0) begin
+      if (b_sel < 0 && dup_sel < 0) begin
+        foreach (dups[i]) begin
+          if (dup_sel < 0 && stale_due(dups[i], 1'b1)) begin
+            dup_sel = i;
+            if (aw_valid_i && aw_id_i == dups[i].id) stale_in_window++;
+          end
+        end
+      end
+      if (b_sel < 0 && dup_sel < 0) begin
         int eligible[$];
         eligible.delete();
         foreach (bs[i]) begin
@@ -298,6 +358,10 @@ module tb_biu_axi_slave (
       end
       if (stray_on_b) begin
         // the stray response waits for its handshake
+      end else if (dup_sel >= 0) begin
+        b_valid_o <= 1'b1;
+        b_id_o    <= dups[dup_sel].id;
+        b_resp_o  <= dups[dup_sel].resp;
       end else if ((b_sel < 0) && (stray_b > stray_r) && !stray_on_r && (bs.size() == 0) &&
                    ($urandom_range(
               9
@@ -315,6 +379,52 @@ module tb_biu_axi_slave (
       end
     end
   end
+
+  // +bad_last: half of the line reads of the lines that answer SLVERR lack RLAST.
+  function automatic bit bad_last_burst(addr_t addr, int unsigned len);
+    if (!bad_last || (len == 0) || (inject_resp(addr, len, len, 1'b0) != RespSlvErr)) return 0;
+    return $urandom_range(1) == 0;
+  endfunction
+
+  function automatic bit random_ready(int unsigned percent);
+    return stream_i || ($urandom_range(99) < percent);
+  endfunction
+
+  // Whether the next beat of a read may be sent: a stale one only when due.
+  function automatic bit beat_due(burst_t r);
+    return (r.beat < r.stale_beat) || stale_due(r, 1'b0);
+  endfunction
+
+  // No response is still to come: every read and write done, every stale response sent.
+  function automatic bit quiet();
+    return (reads.size() == 0) && (bs.size() == 0) && (dups.size() == 0);
+  endfunction
+
+  // Whether the stale responses of b may be sent: a request with its ID waits on AXI, or none
+  // came for StaleWaitCycles.
+  function automatic bit stale_due(burst_t b, bit is_write);
+    bit waiting;
+    waiting = is_write ? (aw_valid_i && (aw_id_i == b.id)) : (ar_valid_i && (ar_id_i == b.id));
+    return waiting || (cycle - b.stale_since >= StaleWaitCycles);
+  endfunction
+
+  // Ready for the next cycle when stale responses are held back: only for a request seen
+  // waiting (not taken at this edge) whose ID has no stale response still to come.
+  function automatic bit ar_take_next();
+    if (!ar_valid_i || ar_ready_o) return 1'b0;
+    foreach (reads[i]) begin
+      if (reads[i].id == ar_id_i && reads[i].stale_beat < reads[i].beats) return 1'b0;
+    end
+    return $urandom_range(99) < 60;
+  endfunction
+
+  function automatic bit aw_take_next();
+    if (!aw_valid_i || aw_ready_o) return 1'b0;
+    foreach (dups[i]) begin
+      if (dups[i].id == aw_id_i) return 1'b0;
+    end
+    return $urandom_range(99) < 60;
+  endfunction
 
   task automatic send_strays(int unsigned n);
     stray_r = n;

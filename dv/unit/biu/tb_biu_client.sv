@@ -138,6 +138,8 @@ module tb_biu_client #(
       logic        [15:0] lanes;
       logic        [ 1:0] resp;
       addr_t              base;
+      int unsigned        last_beat;
+      bit                 err;
       tag = int'(mem.r_tag);
       read_beats++;
       if (!tag_busy[tag] || txn[tag].is_write) begin
@@ -148,7 +150,10 @@ module tb_biu_client #(
         resp = inject_resp(t.addr, t.beats, t.len, 1'b0);
         lanes = beat_lanes(t);
         base = beat_base(t, t.beats);
-        if (mem.r_err != resp[1]) begin
+        // A burst whose RLAST disagrees with its length ends with an error on its last beat.
+        last_beat = client_last_beat(t.addr, t.len);
+        err = resp[1] || (rlast_fault(t.addr, t.len) && (t.beats == last_beat));
+        if (mem.r_err != err) begin
           fail($sformatf(
                "client %0d: tag %0d addr %h beat %0d r_err %0b, expected %0b",
                ClientId,
@@ -156,7 +161,7 @@ module tb_biu_client #(
                t.addr,
                t.beats,
                mem.r_err,
-               resp[1]
+               err
                ));
         end
         if (!resp[1]) begin
@@ -175,17 +180,18 @@ module tb_biu_client #(
                    ));
             end
           end
-        end else begin
+        end
+        if (err) begin
           errors_seen++;
         end
-        if (mem.r_last != (t.beats == t.len)) begin
+        if (mem.r_last != (t.beats == last_beat)) begin
           fail($sformatf(
                "client %0d: tag %0d r_last %0b on beat %0d of %0d",
                ClientId,
                tag,
                mem.r_last,
                t.beats,
-               t.len + 1
+               last_beat + 1
                ));
         end
         if (stream_i) begin
@@ -194,7 +200,7 @@ module tb_biu_client #(
           stream_bytes_o += 16;
         end
         txn[tag].beats++;
-        if (mem.r_last || txn[tag].beats > t.len) begin
+        if (mem.r_last || txn[tag].beats > last_beat) begin
           tag_busy[tag] = 1'b0;
           unlock_line(t.addr, 1'b0);
           outstanding--;

@@ -57,6 +57,32 @@ package tb_biu_pkg;
     return RespOkay;
   endfunction
 
+  // Slave protocol faults on the lines whose pool index is 3 modulo 7 (main memory and
+  // device regions alike), each sent in the window after the master has freed the ID and
+  // issued it again but before that new request is accepted on AXI:
+  // +late_last: a line read leaves RLAST low on its last beat and sends one more beat with
+  // RLAST (the BIU ends the burst by its length, with an error; the extra beat is stale);
+  // +early_last: a line read has RLAST on beat 0 and sends its remaining beats after it (the
+  // BIU ends the burst at beat 0, with an error; the remaining beats are stale);
+  // +dup_b: a write gets a second B response (stale).
+  bit late_last;
+  bit early_last;
+  bit dup_b;
+
+  function automatic bit fault_line(addr_t addr);
+    return int'(addr[11:6]) % 7 == 3;
+  endfunction
+
+  // Whether a read of len + 1 beats at addr gets an RLAST fault.
+  function automatic bit rlast_fault(addr_t addr, int unsigned len);
+    return (late_last || early_last) && (len != 0) && fault_line(addr);
+  endfunction
+
+  // The beat a client sees as the last of a read: the BIU ends a burst at an early RLAST.
+  function automatic int unsigned client_last_beat(addr_t addr, int unsigned len);
+    return (early_last && rlast_fault(addr, len)) ? 0 : len;
+  endfunction
+
   // Counters for the final report.
   int unsigned errors;
   int unsigned read_beats;

@@ -11,7 +11,9 @@ BIU_RUNS := "+core_ps=2500 +sys_ps=4000" "+core_ps=2500 +sys_ps=2530" \
   "+core_ps=2500 +sys_ps=4000 +stray" "+core_ps=2500 +sys_ps=4000 +reset_core" \
   "+core_ps=2500 +sys_ps=4000 +reset_sys" "+core_ps=2500 +sys_ps=9700 +reset_sys" \
   "+core_ps=2500 +sys_ps=4000 +bad_last" "+core_ps=2500 +sys_ps=4000 +same_line" \
-  "+core_ps=2500 +sys_ps=9700 +same_line" "+core_ps=2500 +sys_ps=1900 +same_line"
+  "+core_ps=2500 +sys_ps=9700 +same_line" "+core_ps=2500 +sys_ps=1900 +same_line" \
+  "+core_ps=2500 +sys_ps=4000 +late_last" "+core_ps=2500 +sys_ps=4000 +early_last" \
+  "+core_ps=2500 +sys_ps=4000 +dup_b"
 
 .PHONY: test-biu
 UNIT_TESTS += test-biu
