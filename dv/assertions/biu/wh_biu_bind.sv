@@ -57,6 +57,47 @@ module wh_biu_bind;
       .axi_ar_addr_o (axi_ar_addr_o)
   );
 
+  bind wh_biu wh_biu_axi_id_chk #(
+      .IdWidth(wh_cfg_pkg::AxiIdWidth)
+  ) i_wh_biu_axi_id_chk (
+      .sys_clk_i     (sys_clk_i),
+      .sys_rst_i     (sys_fifo_rst),
+      .axi_ar_valid_o(axi_ar_valid_o),
+      .axi_ar_ready_i(axi_ar_ready_i),
+      .axi_ar_id_o   (axi_ar_id_o),
+      .axi_ar_len_o  (axi_ar_len_o),
+      .axi_aw_valid_o(axi_aw_valid_o),
+      .axi_aw_ready_i(axi_aw_ready_i),
+      .axi_aw_id_o   (axi_aw_id_o),
+      .axi_r_valid_i (axi_r_valid_i),
+      .axi_r_ready_o (axi_r_ready_o),
+      .axi_r_id_i    (axi_r_id_i),
+      .axi_r_last_i  (axi_r_last_i),
+      .r_stale       (r_axi.stale),
+      .axi_b_valid_i (axi_b_valid_i),
+      .axi_b_ready_o (axi_b_ready_o),
+      .axi_b_id_i    (axi_b_id_i),
+      .b_stale       (b_axi.stale)
+  );
+
+  bind wh_biu_read wh_biu_stale_chk i_wh_biu_stale_chk (
+      .clk_i    (clk_i),
+      .rst_i    (rst_i),
+      .pop      (r_pop),
+      .stale    (r_pop_data_i.stale),
+      .deliver  (|r_valid_d),
+      .proto_err(proto_err_o)
+  );
+
+  bind wh_biu_write wh_biu_stale_chk i_wh_biu_stale_chk (
+      .clk_i    (clk_i),
+      .rst_i    (rst_i),
+      .pop      (b_pop_valid_i),
+      .stale    (b_pop_data_i.stale),
+      .deliver  (|b_valid_d),
+      .proto_err(proto_err_o)
+  );
+
   bind wh_biu_id_table wh_biu_id_table_chk #(
       .NumIds (wh_biu_pkg::NumAxiIds),
       .IdWidth(wh_cfg_pkg::AxiIdWidth)
