@@ -269,10 +269,12 @@ Bus errors that can no longer be reported precisely go to the bus-error interfac
 (``wh_bus_err_if``, from the bus interface unit to the CSR file): a committed store whose line
 refill failed (``BUS_ERR_STORE``, the store's physical address), a write-back with an error
 response (``BUS_ERR_WRITEBACK``, the line address), and a response of the slave whose ID is not
-in flight or whose RLAST disagrees with the burst length (``BUS_ERR_PROTOCOL``, the AXI ID in
-the address field, bit 3 set for writes; such a response is dropped, or ends its burst with an
-error). One error a cycle is presented; the CSR file records the first in its bus-error
-record.
+in flight on AXI (no AR or AW of that ID accepted since the ID's last transaction ended) or
+whose RLAST disagrees with the burst length (``BUS_ERR_PROTOCOL``, the AXI ID in the address
+field, bit 3 set for writes; such a response is dropped, or ends its burst with an error; a
+response that comes after the ID's next request was accepted is taken as that request's, see
+"Bus interface unit", "Errors"). One error a cycle is presented; the CSR file records the
+first in its bus-error record.
 
 Commit trace
 ============

@@ -42,10 +42,11 @@ cycles of the slower clock (``sys_clk_i``), so that the level crosses and both h
 empty together (integration guide, "Clocks and resets"). A reset of one domain does not make
 the other domain's transactions disappear:
 
-* a core reset alone (``rst_i``, or ndmreset) clears the ID tables: the AXI fabric is reset
-  with it, or a response to a request made before the reset arrives for an ID that is no
-  longer in flight and is dropped as a protocol error, or, if the ID was given out again, is
-  delivered to the new request;
+* a core reset alone (``rst_i``, or ndmreset) clears the ID tables and, through the reset of
+  the AXI-side FIFO halves, the AXI-side in-flight table: the AXI fabric is reset with it, or
+  a response to a request made before the reset is stale and dropped as a protocol error, or,
+  if it comes after the ID's next AR or AW was accepted on AXI, is taken for that request
+  (see "Errors");
 * a system reset alone (``sys_rst_i``) while a transaction is in flight would lose it on the
   AXI side while the core-side ID table waits for its response for ever (the requester
   hangs). The drain rule: ``sys_rst_i`` alone only while no ID is in flight; otherwise hold
@@ -66,6 +67,9 @@ Structure
   ``wh_biu_skid`` (two, system domain): an input skid buffer on R and B whose ``ready`` is a
   register; a beat passes straight to the FIFO unless the FIFO refuses it, so responses gain
   no latency.
+  ``wh_biu_inflight`` (system domain): per read and write ID, whether a transaction of it is
+  in flight on AXI (with the beats left per read ID), from the AXI handshakes; it marks each
+  response stale or not at its handshake (see "Errors").
   ``wh_biu_pkg``: the channel records and the AXI encodings.
 
 Read path
@@ -80,9 +84,11 @@ Read path
    ``axi_ar_*`` (``axi_ar_valid_o`` never depends on ``axi_ar_ready_i`` and holds, with the
    payload, until the handshake).
 3. R beats enter the R FIFO through a ``wh_biu_skid`` (``axi_r_ready_o`` is its registered
-   ready). On the core side a beat is popped every cycle one is present; the ID table names
-   the client and tag, and the beat is registered into that client's ``r_valid`` with
-   ``r_data``, ``r_last``, ``r_tag`` and ``r_err``: one cycle from the pop to the client.
+   ready), each with the stale flag that ``wh_biu_inflight`` gives it at its handshake (a
+   registered flag selected by ``axi_r_id_i``). On the core side a beat is popped every cycle
+   one is present; the ID table names the client and tag, and the beat is registered into
+   that client's ``r_valid`` with ``r_data``, ``r_last``, ``r_tag`` and ``r_err``: one cycle
+   from the pop to the client.
    The burst length recorded with the ID decides the last beat, and the ID is freed with it.
    Clients always accept R (they reserved space with the request), so nothing stalls on the
    core side.
@@ -100,8 +106,9 @@ Write path
    ``w_last``. W beats therefore cross in the order of their AWs, as AXI4 requires; a client's
    W beats may be offered before or after its AW is accepted, but are taken after it. A client
    must not wait for ``w_ready`` before offering AW.
-3. B responses pass a ``wh_biu_skid`` into the B FIFO; on the core side a response is routed
-   and registered like R, and frees the ID. AW and W leave through slices like AR.
+3. B responses pass a ``wh_biu_skid`` into the B FIFO with their stale flag; on the core side
+   a response is routed and registered like R, and frees the ID. AW and W leave through
+   slices like AR.
 
 Read-after-write ordering
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -147,28 +154,48 @@ or ``b_err`` on the response. A beat with an error is delivered like any other (
 a burst are delivered, and the ID is freed by the last), so an error is never dropped and
 never leaves an ID busy. EXOKAY cannot occur, since AxLOCK is 0, and is treated as OKAY.
 
-Protocol errors of the slave are caught on the core side, where the ID tables are:
+Whether a response's ID is in flight is decided on the AXI side, at the response's
+handshake, from the AXI handshakes alone (``wh_biu_inflight``): a read ID is in flight from
+its AR handshake to the end of its burst (the beat with RLAST or the beat that completes
+AxLEN + 1, whichever comes first, the rule of the core-side table), a write ID from its AW
+handshake to its B handshake. The core-side ID tables cannot decide it: an ID is busy there
+from the cycle a client's request is accepted, several cycles before its AR or AW is
+accepted on AXI, and an ID freed at the end of a transaction is given out again from the
+next cycle. A response for an ID not in flight on AXI is stale, since no slave can answer a
+request it has not received, and crosses with a stale flag. Protocol errors of the slave are
+acted on in the core domain, where the ID tables are:
 
-* an R beat or a B response whose ID is not in flight is dropped: it is never delivered to
-  the client that a stale table entry names;
+* a stale R beat or B response, or one whose ID is not busy in the core-side table, is
+  dropped: it reaches no client, counts no beat and frees no ID. A response that comes after
+  the core freed its ID and gave it to a new request, before that request's AR or AW was
+  accepted on AXI, is therefore dropped, and the new request gets its own response;
 * an R beat whose RLAST disagrees with the burst length recorded for its ID (RLAST on an
   earlier beat, or missing on the last) ends the burst at once: the beat is delivered as the
   last one with ``r_err`` set, so the client finishes the transaction with an access fault,
-  and the ID is freed; any further beats of that burst arrive for an ID not in flight and are
-  dropped.
+  and the ID is freed; any further beats of that burst are stale and dropped;
+* a response of an earlier transaction that comes only after the ID's next AR or AW has been
+  accepted on AXI is not stale by this rule and cannot be told from that request's response:
+  the core takes it as that request's. Such an R beat is delivered as the request's next
+  beat, with its data and RRESP (with RLAST it ends the burst, with ``r_err`` if early); such
+  a B completes the write with its BRESP and releases the read-after-write hold on its line.
+  The request's own response then comes, wholly or in part, after the end so reached, for an
+  ID no longer in flight: it is stale and dropped as a protocol error, unless the ID's next
+  request has been accepted on AXI by then, which then takes it in turn. Only these protocol
+  errors, and an ``r_err`` where an RLAST disagrees with the burst length, show it; the
+  client is not told which data or completion was not its own.
 
-Each is reported on ``bus_err_o`` with kind ``BUS_ERR_PROTOCOL`` and, in ``addr``, the AXI ID
-with bit 3 set for the write direction. The data cache's errors go first; a protocol error of
-the same cycle waits in a register (one for the read side, one for the write side), and one
-meeting a full register is counted by ``EV_BUS_ERROR`` but not presented (the record keeps the
-first error only).
+Each dropped response and each RLAST that disagrees is reported on ``bus_err_o`` with kind
+``BUS_ERR_PROTOCOL`` and, in ``addr``, the AXI ID with bit 3 set for the write direction. The
+data cache's errors go first; a protocol error of the same cycle waits in a register (one for
+the read side, one for the write side), and one meeting a full register is counted by
+``EV_BUS_ERROR`` but not presented (the record keeps the first error only).
 
 Throughput and FIFO depths
 --------------------------
 
-=========  ==========  =====  =============================================================
+=========  =========== =====  =============================================================
 FIFO       Direction   Depth  Sizing
-=========  ==========  =====  =============================================================
+=========  =========== =====  =============================================================
 AR         core -> sys  4     one request per core cycle at most, drained at one per sys
                               cycle; 8 IDs bound the requests in flight
 AW         core -> sys  4     as AR
@@ -176,7 +203,7 @@ W          core -> sys  8     a write-back line (4 beats) per 4 sys cycles at fu
 R          sys -> core  8     one beat per sys cycle sustained (the pointer round trip is
                               about 4 sys plus 4 core cycles, under 8 sys cycles)
 B          sys -> core  4     one response per line written
-=========  ==========  =====  =============================================================
+=========  =========== =====  =============================================================
 
 At 250 MHz the R channel carries one 16-byte beat per 4 ns, 10 bytes per core cycle; the R FIFO
 of 8 entries sustains that rate (the common-cell bench measures 1.0 transfer per sys cycle at
@@ -210,7 +237,12 @@ valid and payload stable until ready, AxBURST is INCR and AxLOCK is 0; on the co
 most one client's AR and AW is accepted per cycle, an ID is never allocated while busy, every
 R and B names a busy ID, a client's R and B never collide, and W beats per AW equal AxLEN + 1;
 the reset rule: no read or write ID in flight while the core side sees the system reset
-outside a core reset (``BiuSysResetIdle_A``).
+outside a core reset (``BiuSysResetIdle_A``). ``wh_biu_axi_id_chk``, bound to ``wh_biu``,
+tracks the IDs in flight on the AXI port from the handshakes: no AR or AW handshake for an ID
+in flight (never two transactions of one ID on AXI), and the stale flag of every R beat and
+B response is set exactly when its ID is not in flight. ``wh_biu_stale_chk``, bound to
+``wh_biu_read`` and ``wh_biu_write``: a stale response reaches no client and raises the
+protocol error.
 
 Tests
 -----
@@ -235,8 +267,19 @@ core or only the system domain once the BIU is idle, then run the traffic again
 random errors during the traffic, which must come out unchanged, and ``EV_BUS_ERROR`` must
 count every error. A run (``+bad_last``) in which half of the bursts to lines that answer
 SLVERR leave RLAST low on their last beat: the client must still get its last beat (with the
-error) and each burst must be one protocol error. Registers start from random values. Not
-tested: an RLAST that comes early (the clients would then see a short burst).
+error) and each burst must be one protocol error. Three runs send stale responses in the
+window after the BIU has freed an ID and issued it again, before its new request is accepted
+on AXI: the slave holds back an AR (AW) whose ID has a stale response to come, sends that
+response once the request waits on AXI (or after 200 cycles when none comes), and only then
+accepts the request. On the lines whose pool index is 3 modulo 7: ``+late_last``, a line read
+leaves RLAST low on its last beat and sends a fifth beat with RLAST; ``+early_last``, a line
+read has RLAST on beat 0 and sends its three remaining beats after it (the client must see a
+one-beat burst ending with ``r_err``); ``+dup_b``, a write (a device store or a line write)
+gets a second B. In each, every client request must get its own data or response, every
+RLAST fault and every stale response must be reported once as a protocol error (the count
+must equal the slave's), at least one stale response must have been sent while a request of
+its ID waited, and the slave checks that no ID is reused on AXI while in flight. Registers
+start from random values.
 
 Not built yet
 -------------
