@@ -393,7 +393,7 @@ module tb_biu;
       if ((late_last || early_last || dup_b) && (i_slave.stale_in_window == 0)) begin
         fail("no stale response was sent while a request of its ID waited");
       end
-      $display("tb_biu slave protocol errors: %0d sent, %0d reported, %0d stale in the window",
+      $display("tb_biu slave protocol errors: %0d sent, %0d reported; %0d faults in the window",
                i_slave.proto_sent, n_proto_out, i_slave.stale_in_window);
     end
     if ($test$plusargs("stray")) begin

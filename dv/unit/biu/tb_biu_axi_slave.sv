@@ -11,7 +11,8 @@
 // are sent while an AR (AW) with that ID waits on AXI, which is not accepted until they have
 // been sent (or, when no such request comes, after StaleWaitCycles). proto_sent counts the
 // protocol errors the BIU must report (one per RLAST fault, one per stale response);
-// stale_in_window counts the stale responses sent while a request of their ID was waiting.
+// stale_in_window counts the bursts and writes whose stale responses began while a request
+// of their ID was waiting.
 // send_strays(n) makes the idle slave send n R beats and n B responses whose IDs are not in
 // flight (protocol errors the BIU must drop and report); the bench calls it when the BIU
 // is idle, so no ID can be allocated meanwhile. The IDs sent are kept, by direction and in
