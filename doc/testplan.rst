@@ -1185,6 +1185,14 @@ Planted-fault cases written for review findings:
   one write of a line in flight together from either client on eight lines. With the
   read-after-write or the write-after-read line ordering removed from the BIU (on a copy)
   the run fails on data and on ``wh_biu_order_chk``.
+* BIU stale-response runs (``make test-biu``, ``+late_last``: RLAST missing on the last beat
+  and one more beat with RLAST; ``+early_last``: RLAST on beat 0 and the burst's remaining
+  beats after it; ``+dup_b``: a second B for one ID). The bench's slave sends each stale
+  response in the window between the core's re-issue of the ID and the new AR or AW being
+  accepted on AXI; every client must get its own data or response, every stale response must
+  raise one protocol-error record, and no ID may be in flight twice on AXI
+  (``wh_biu_axi_id_chk``, ``wh_biu_stale_chk``). On the RTL before the AXI-side in-flight
+  table the three runs fail on data, on the error counts and on an ID reused in flight.
 * ``buserr_beat.S``: SLVERR on a single beat (first, third, last) of three line refills; a
   load of any beat of those lines must fault and the line is not installed. A copy whose
   MSHRs keep only the first beat's error fails it (the core loads where the model faults).
