@@ -520,9 +520,10 @@ tests do not catch (listed there with their reasons).
   FTQ entries). Page walks are not killed
   by branch mask (a walk serves a translation request, not one operation). A pending pair
   head whose tail does not arrive is not counted as a refusal by rename.
-- `make synth CONFIG=bringup-min` took 61 minutes and `make synth CONFIG=vision-host`
-  170 min (synthesis) + over 25 min (STA)_SENTENCE on a machine shared with eight builds; the "under an hour" aim is not
-  shown on a loaded machine.
+- `make synth CONFIG=bringup-min` of commit 31e5dd5 took 25 minutes (synthesis and STA,
+  load average 6 to 8 from other builds); `make synth CONFIG=vision-host` of an earlier commit
+  took 170 minutes of synthesis and over 25 of STA on a machine shared with eight builds, so
+  the "under an hour" aim is not shown for vision-host.
 - `jal_far` passes on the RTL from before the JAL checkpoint fix as well: the top-level
   program does not reproduce that bug (the rename bench does).
 - The register file (128 x 64 bits, 11 reads and 6 writes a cycle) and the scheduler's payload
