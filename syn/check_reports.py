@@ -1,10 +1,13 @@
 """Check the timing report of `make synth` (syn/sta.tcl): every section is present, every line
 of it parses, and the figures that must exist do; every clock crossing ends at a synchronizer
 or starts at an asynchronous FIFO's storage and is timed against the SDC's max delay; every
-AXI output starts at a register of the system clock. Prints a summary and one plain line
-saying whether the clocks are met; exits non-zero on any missing section, unparsed line,
-missing figure, unsynchronized crossing or AXI output not from a system-clock register.
-Negative slack is printed in that line, and is a failure of the design, not of this check."""
+AXI output starts at a register of the system clock; each reset input reaches a reset
+synchronizer, and every endpoint it reaches is timed but the synchronizers' asynchronous
+pins (the SDC's exception). Prints a summary and one plain line saying whether the clocks
+are met; exits non-zero on any missing section, unparsed line, missing figure,
+unsynchronized crossing, AXI output not from a system-clock register or reset input whose
+timed endpoints differ from those. Negative slack is printed in that line, and is a failure
+of the design, not of this check."""
 import re
 import sys
 
@@ -14,6 +17,10 @@ PATTERNS = {
                         r' ps\s+endpoints (\d+)$'),
     'worst paths': re.compile(r'^(WC|BC)\s+(\d+) slack\s+' + NUM + r' ps\s+group (\S+)\s+(\S+) '
                               r'-> (\S+)\s+levels (\d+)\s+start (\S+)\s+end (\S+)$'),
+    'port paths': re.compile(r'^(WC|BC)\s+(max|min)\s+(in|out)\s+(\S+)\s+wns\s+' + NUM +
+                            r' ps\s+tns\s+' + NUM + r' ps\s+endpoints (\d+)$'),
+    'reset inputs': re.compile(r'^reset (\S+)\s+sync_pins (\d+)\s+other_endpoints (\d+)\s+'
+                              r'timed_setup (\d+)\s+timed_hold (\d+)\s+synchronizers (\S+)$'),
     'register paths': re.compile(r'^(WC|BC)\s+(\d+) slack\s+' + NUM + r' ps\s+group (\S+)\s+(\S+) '
                                  r'-> (\S+)\s+levels (\d+)\s+start (\S+)\s+end (\S+)$'),
     'unit pairs': re.compile(r'^(WC)\s+(\d+) slack\s+' + NUM + r' ps\s+group (\S+)\s+(\S+) '
@@ -33,6 +40,9 @@ CORNERS = ('WC', 'BC')
 CLOCKS = ('core_clk', 'sys_clk')
 CROSSINGS = (('core_clk', 'sys_clk'), ('sys_clk', 'core_clk'), ('core_clk', 'jtag_tck'),
              ('jtag_tck', 'core_clk'))
+# Port groups by clock (the JTAG transport is built: DmiPort = 0), and the reset inputs.
+PORT_CLOCKS = ('core_clk', 'sys_clk', 'jtag_tck')
+RESETS = ('rst_i', 'sys_rst_i', 'jtag_trst_ni')
 PERIODS = {'core_clk': 2500, 'sys_clk': 4000, 'jtag_tck': 20000}
 
 
@@ -75,6 +85,25 @@ def check(sections, errors):
             for clock in CLOCKS:
                 if (corner, delay, clock) not in slack:
                     errors.append('no %s slack for %s at %s' % (delay, clock, corner))
+    ports = {(c, d, io, g) for c, d, io, g, _, _, _ in sections['port paths']}
+    for corner in CORNERS:
+        for delay in ('max', 'min'):
+            for io in ('in', 'out'):
+                for clock in PORT_CLOCKS:
+                    if (corner, delay, io, clock) not in ports:
+                        errors.append('port paths: no %s %s paths of %s at %s' %
+                                      (delay, io, clock, corner))
+    resets = {r[0]: r for r in sections['reset inputs']}
+    for name in RESETS:
+        if name not in resets:
+            errors.append('reset inputs: no line for %s' % name)
+            continue
+        _, sync, other, timed, _, syncs = resets[name]
+        if int(sync) == 0 or syncs == 'none':
+            errors.append('reset inputs: %s reaches no reset synchronizer' % name)
+        if int(timed) != int(other):
+            errors.append('reset inputs: %s has %s endpoints timed, %s expected (every endpoint '
+                          'but its synchronizers\' asynchronous pins)' % (name, timed, other))
     for corner in CORNERS:
         for name in ('worst paths', 'register paths'):
             if not any(p[0] == corner for p in sections[name]):
@@ -122,6 +151,13 @@ def check(sections, errors):
     for (corner, delay, group), (wns, tns, count) in sorted(slack.items()):
         print('  %-3s %-4s %-12s WNS %10.1f  TNS %14.1f  endpoints %d' %
               (corner, 'setup' if delay == 'max' else 'hold', group, wns, tns, count))
+    for corner, delay, io, group, wns, tns, count in sections['port paths']:
+        print('  %-3s %-4s %-3s ports %-8s WNS %10.1f  TNS %14.1f  endpoints %s' %
+              (corner, 'setup' if delay == 'max' else 'hold', io, group, float(wns), float(tns),
+               count))
+    for name, sync, other, timed, _, syncs in sections['reset inputs']:
+        print('  %s: %s synchronizer pins (%s), %s other endpoints, %s timed' %
+              (name, sync, syncs, other, timed))
     for r in sections['units']:
         if r[0] == 'total':
             print('  total area %s um2, cells %s, flops %s, macros %s' % r[2:])

@@ -1,23 +1,12 @@
 # OpenSTA on the synthesized netlist of wh_core, run inside the flow's environment
 # (`make synth` calls the flow's `run` target). Loads the netlist with the flow's own
-# load_design (both corners of CORNERS, the macros, syn/wh_core.sdc) and writes wh_sta.rpt in
-# the reports directory: per corner and clock the setup and hold WNS/TNS, the CDC max-delay
-# group, the ten worst paths with their start and end units, and the cells per unit.
+# load_design (both corners of CORNERS, the macros, syn/wh_core.sdc, whose constraints and
+# exceptions are the only ones) and writes wh_sta.rpt in the reports directory: per corner
+# and clock the setup and hold WNS/TNS, the CDC max-delay group, the port paths, the reset
+# inputs, the ten worst paths with their start and end units, and the cells per unit.
 # Units are the instances under wh_core (first level of the instance name).
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_2_yosys.v 1_2_yosys.sdc
-
-# Before placement the reset ports drive thousands of flops through one unbuffered net, so
-# only data pins are timed here; reset paths are timed after placement, in layout. The JTAG
-# reset (jtag_trst_ni, asynchronous, into the debug transport's reset synchronizers) exists
-# only where the debug transport is built.
-set wh_reset_ports {}
-foreach port [all_inputs -no_clocks] {
-  if {[lsearch -exact {rst_i sys_rst_i jtag_trst_ni} [get_name $port]] >= 0} {
-    lappend wh_reset_ports $port
-  }
-}
-set_false_path -from $wh_reset_ports
 
 set rpt_file $::env(REPORTS_DIR)/wh_sta.rpt
 set rpt [open $rpt_file w]
@@ -63,43 +52,124 @@ proc fmt {value} {
   return [format "%.1f" $value]
 }
 
-# Worst and total negative slack per path group (a clock, or the CDC "path delay" group),
-# from one path per endpoint.
-proc slack_table {rpt corner delay} {
-  set wns [dict create]
-  set tns [dict create]
-  set cnt [dict create]
-  set ends [find_timing_paths -path_delay $delay -scenes [get_scenes $corner] \
-    -group_path_count $::path_limit -endpoint_path_count 1]
+# Worst slack, total negative slack and number of paths per group of the paths ends (one per
+# endpoint); group_cmd gives a path's group.
+proc group_slacks {ends group_cmd} {
+  set stats [dict create]
   foreach pe $ends {
-    set group [group_of $pe]
+    set group [{*}$group_cmd $pe]
     set slack [get_property $pe slack]
-    dict incr cnt $group
-    if {![dict exists $wns $group] || $slack < [dict get $wns $group]} {
-      dict set wns $group $slack
+    if {![dict exists $stats $group]} {
+      dict set stats $group [list $slack 0.0 0]
     }
-    if {![dict exists $tns $group]} {
-      dict set tns $group 0.0
+    lassign [dict get $stats $group] wns tns cnt
+    if {$slack < $wns} {
+      set wns $slack
     }
     if {$slack < 0} {
-      dict set tns $group [expr {[dict get $tns $group] + $slack}]
+      set tns [expr {$tns + $slack}]
     }
+    dict set stats $group [list $wns $tns [incr cnt]]
   }
-  foreach group [lsort [dict keys $wns]] {
-    puts $rpt [format "%-6s %-5s %-12s wns %10s ps  tns %14s ps  endpoints %d" $corner \
-      $delay $group [fmt [dict get $wns $group]] [fmt [dict get $tns $group]] \
-      [dict get $cnt $group]]
+  return $stats
+}
+
+proc put_slacks {rpt prefix stats} {
+  foreach group [lsort [dict keys $stats]] {
+    lassign [dict get $stats $group] wns tns cnt
+    puts $rpt [format "%s %-12s wns %10s ps  tns %14s ps  endpoints %d" $prefix $group \
+      [fmt $wns] [fmt $tns] $cnt]
   }
+}
+
+# Per path group (a clock, or the CDC "path delay" group), from one path per endpoint.
+proc slack_table {rpt corner delay} {
+  set ends [find_timing_paths -path_delay $delay -scenes [get_scenes $corner] \
+    -group_path_count $::path_limit -endpoint_path_count 1]
+  put_slacks $rpt [format "%-6s %-5s" $corner $delay] [group_slacks $ends group_of]
+}
+
+proc clock_name {clk} {
+  if {$clk eq {} || $clk eq "NULL"} {
+    return unclocked
+  }
+  return [get_name $clk]
+}
+
+proc input_group {pe} {
+  return [clock_name [get_property $pe startpoint_clock]]
+}
+
+proc output_group {pe} {
+  return [clock_name [get_property $pe endpoint_clock]]
+}
+
+# Paths from the input ports, grouped by the clock of the port's input delay, and to the
+# output ports, grouped by the clock of the output delay; one path per endpoint.
+proc port_table {rpt corner delay} {
+  set scene [get_scenes $corner]
+  set ends [find_timing_paths -path_delay $delay -scenes $scene -from [all_inputs -no_clocks] \
+    -group_path_count $::path_limit -endpoint_path_count 1]
+  put_slacks $rpt [format "%-6s %-5s in " $corner $delay] [group_slacks $ends input_group]
+  set ends [find_timing_paths -path_delay $delay -scenes $scene -to [all_outputs] \
+    -group_path_count $::path_limit -endpoint_path_count 1]
+  put_slacks $rpt [format "%-6s %-5s out" $corner $delay] [group_slacks $ends output_group]
 }
 
 puts $rpt "wh_core static timing, netlist [file tail $::env(RESULTS_DIR)]/1_2_yosys.v"
 puts $rpt "corners: $wh_corners (setup and hold at each); times in ps"
-puts $rpt "reset ports not timed before placement"
+puts $rpt "constraints: the SDC alone"
 
 puts $rpt "\n== section: slack"
 foreach corner $wh_corners {
   slack_table $rpt $corner max
   slack_table $rpt $corner min
+}
+
+puts $rpt "\n== section: port paths"
+foreach corner $wh_corners {
+  port_table $rpt $corner max
+  port_table $rpt $corner min
+}
+
+# Reset inputs: the endpoints each one reaches, counted as the asynchronous pins of
+# synchronizer registers (sync_q), which the SDC's exception cuts, and the others, which
+# stay timed; the number of endpoints timed from the port at the slow corner, setup and
+# hold; the synchronizers reached (instance names).
+puts $rpt "\n== section: reset inputs"
+set wh_sync_async [dict create]
+foreach pin [all_registers -async_pins] {
+  if {[string match {*sync_q*} [pin_name $pin]]} {
+    dict set wh_sync_async [pin_name $pin] 1
+  }
+}
+foreach name {rst_i sys_rst_i jtag_trst_ni} {
+  set port [get_ports -quiet $name]
+  if {[llength $port] == 0} {
+    continue
+  }
+  set syncs {}
+  set others 0
+  foreach pin [get_fanout -from $port -endpoints_only -flat] {
+    set pname [pin_name $pin]
+    if {[dict exists $wh_sync_async $pname]} {
+      lappend syncs [regsub {[./]sync_q.*$} $pname {}]
+    } else {
+      incr others
+    }
+  }
+  set timed {}
+  foreach delay {max min} {
+    lappend timed [llength [find_timing_paths -path_delay $delay -scenes [get_scenes WC] \
+      -from $port -group_path_count $path_limit -endpoint_path_count 1]]
+  }
+  set sync_names [join [lsort -unique $syncs] ","]
+  if {$sync_names eq {}} {
+    set sync_names none
+  }
+  set line [format "reset %-13s sync_pins %d  other_endpoints %d" $name [llength $syncs] $others]
+  append line [format "  timed_setup %d  timed_hold %d  synchronizers %s" {*}$timed $sync_names]
+  puts $rpt $line
 }
 
 proc path_line {corner n pe} {
