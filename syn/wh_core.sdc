@@ -69,8 +69,8 @@ foreach {from to} {core_clk sys_clk sys_clk core_clk core_clk jtag_tck jtag_tck 
 # wiring of the neighbouring block.
 # Hold budget (-min): an input may change at the launching edge itself (0: the neighbour's
 # clock-to-output and wiring counted as no delay); an output must stay stable for the
-# receiving flop's hold time after the capturing edge, with no wiring delay counted (minus
-# that hold time). Hold time: 70 ps, the largest hold constraint of the platform's
+# receiving flop's hold time after the capturing edge (minus that hold time: no wiring delay
+# counted). Hold time: 70 ps, the largest hold constraint of the platform's
 # rising-edge flops (DFFHQN*, DFFHQx4) over the library's slew range at either corner
 # (69.2 ps, DFFHQNx1 at the slow corner; 33.8 ps at the fast one).
 # Drive and load: every input is driven by the platform's BUFx2 and every output drives
