@@ -39,12 +39,25 @@ Clocks and resets
 
 Each reset passes through a ``wh_rst_sync`` of its own domain inside ``wh_core``
 (asynchronous assertion, release on the second rising edge of the domain's clock), so a raw
-power-on or system reset can be wired to both ports. Every register of the core samples the
-synchronized resets synchronously. The only paths between the domains are the common cells'
-dual-clock FIFOs: the bus interface unit's and the platform-time crossing (``wh_csr_time``).
-In both, each domain's reset also resets the other domain's half of every FIFO through a
-two-stage synchronizer, and nothing enters or leaves a half while the other domain holds it
-in reset, so either reset alone leaves those FIFOs consistent.
+power-on or system reset can be wired to both ports. ``jtag_trst_ni`` passes through two, one
+in the TCK domain and one in the core clock domain (see "Debug"). Every register of the core
+other than those of the reset synchronizers samples the synchronized resets synchronously.
+
+Paths between the domains go through the common cells only:
+
+* the dual-clock FIFOs (``wh_async_fifo``) of the bus interface unit and of the platform-time
+  crossing (``wh_csr_time``), between the core and the system clock, and the two of the debug
+  transport's DMI crossing, between TCK and the core clock;
+* the reset levels of each FIFO's reset cell (``wh_fifo_rst``, in the bus interface unit and
+  the platform-time crossing): each domain's synchronized reset reaches the other domain's
+  FIFO halves through a two-stage synchronizer (``wh_sync``);
+* the debug transport's reset levels: the core's synchronized reset into the asynchronous
+  set of a TCK-domain ``wh_rst_sync``, dmihardreset (a TCK-domain register) into that of a
+  core-domain ``wh_rst_sync``, and the TCK side's DMI reset into a core-domain ``wh_sync``.
+
+In the bus interface unit and the platform-time crossing nothing enters or leaves a FIFO
+half while the other domain holds it in reset, so either reset alone leaves those FIFOs
+consistent.
 
 Reset rules:
 
@@ -502,29 +515,46 @@ Timing constraints
 
 ``syn/wh_core.sdc`` is the constraint file the SoC carries for the core (times in
 picoseconds): three clocks, ``core_clk`` on ``clk_i`` (2,500), ``sys_clk`` on ``sys_clk_i``
-(4,000) and ``jtag_tck`` on ``jtag_tck_i`` (20,000), asynchronous to each other, and an
-external delay of a fifth of the port's clock period on every other port. Ports belong to a
-clock as follows: ``axi_*``, ``sys_rst_i`` and ``time_i`` to ``sys_clk``; ``jtag_*`` to
-``jtag_tck``; every other port, ``rst_i``, the static inputs and the asynchronous interrupt
-lines included, to ``core_clk``.
+(4,000) and ``jtag_tck`` on ``jtag_tck_i`` (20,000), asynchronous to each other, and a budget
+on every other port. Ports belong to a clock as follows: ``axi_*``, ``sys_rst_i`` and
+``time_i`` to ``sys_clk``; ``jtag_*`` to ``jtag_tck``; every other port, ``rst_i``, the static
+inputs and the asynchronous interrupt lines included, to ``core_clk``. The port budget:
+
+* setup: an input and output delay (``-max``) of a fifth of the port's clock period, for the
+  neighbouring block's flop and wiring;
+* hold: an input delay ``-min`` of 0 (an input may change at the launching edge itself) and
+  an output delay ``-min`` of -70, the receiving flop's hold time with no wiring delay
+  counted (70 ps: the largest hold constraint of the ASAP7 rising-edge flops over the
+  library's slew range at either corner);
+* drive and load: every input is driven by ``BUFx2_ASAP7_75t_R`` and every output drives
+  3.898 fF, the OpenROAD flow's values for the platform (``ABC_DRIVER_CELL``,
+  ``ABC_LOAD_IN_FF``).
 
 Crossings: the clocks are not declared as exclusive groups (OpenSTA would then drop the
 max-delay bounds). Instead every path from another clock into a synchronizer register (the
-registers named ``sync_q`` of ``wh_sync`` and ``wh_rst_sync``) and every path out of an
-asynchronous FIFO's storage (``data_q`` of an instance named ``*fifo``) is bounded by
-``set_max_delay`` of one core-clock period with clock latency ignored, so that the Gray
-pointer bits arrive skewed by less than a step; hold checks between the clocks are false
-paths. Any other path between the clocks keeps the clocks' own setup relation and is
-reported as an unsynchronized crossing by the flow's checks. At the SoC level, keep these
-bounds on the core's crossing registers, and cut nothing else between the clocks.
+registers named ``sync_q`` of ``wh_sync`` and ``wh_rst_sync``, the asynchronous set included
+where a register of another clock drives it) and every path out of an asynchronous FIFO's
+storage (``data_q`` of an instance named ``*fifo``) is bounded by ``set_max_delay`` of one
+core-clock period with clock latency ignored, so that the Gray pointer bits arrive skewed by
+less than a step (the bound also covers a path of the register's own clock); hold checks
+between the clocks, removal included, are false paths. Any other path between the clocks keeps the clocks' own setup
+relation and is reported as an unsynchronized crossing by the flow's checks. At the SoC
+level, keep these bounds on the core's crossing registers, and cut nothing else between the
+clocks.
 
-Resets: ``rst_i`` and ``sys_rst_i`` reach only the asynchronous set of their ``wh_rst_sync``
-registers (the only asynchronous pins in the design); every other register samples the
-synchronized reset as data, so its paths are ordinary synchronous paths of its domain, timed
-with the rest (a high-fanout net: the flow buffers it after placement). ``jtag_trst_ni`` is
-synchronized likewise in the TCK domain. The SoC's reset controller must hold each reset
-for the time in "Clocks and resets"; no recovery or removal check is needed on the core's
-inputs beyond its synchronizers.
+Resets: ``rst_i``, ``sys_rst_i`` and ``jtag_trst_ni`` reach only the asynchronous set of
+reset synchronizers (``wh_rst_sync``): ``rst_i`` two flops in the core clock domain,
+``sys_rst_i`` two in the system clock domain, ``jtag_trst_ni`` four, two in the TCK domain and
+two in the core clock domain. The SDC's one exception for them is a false path from these
+three ports to the asynchronous pins of the synchronizer registers, with its reason: the
+assertion is asynchronous (it needs no clock), and the synchronizer retimes the release, so
+no recovery or removal check from the port is needed. Any other path from these ports stays
+timed. The debug transport has two more asynchronous-set synchronizers, set from a register
+of the other clock: those are crossings, bounded as above. Every register outside the
+synchronizers samples a synchronized reset as data, so its paths are ordinary synchronous
+paths of its domain, timed with the rest (a high-fanout net: the flow buffers it after
+placement). The SoC's reset controller must hold each reset for the time in "Clocks and
+resets".
 
 TDO is launched on the falling edge of TCK, so a probe that samples it on the next rising
 edge has half a period; the SDC times it against the rising edge of the full period.

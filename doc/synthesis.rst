@@ -5,8 +5,9 @@ Synthesis and timing
 ``make synth CONFIG=vision-host|bringup-min`` synthesizes one configuration on ASAP7 with the
 stock OpenROAD-flow-scripts synthesis and times its netlist with OpenSTA at the slow and the
 fast corner. ``FLOW_HOME`` must point at the flow (``flow/`` of OpenROAD-flow-scripts, with
-its asap7 platform); the work tree is ``build/syn``. The target fails when the flow fails or
-when a section of the timing report is missing or cannot be parsed; negative slack does not
+its asap7 platform); the work tree is ``build/syn``. The target fails when the flow fails,
+when a section or figure of the timing report is missing or cannot be parsed, and on the
+checks of the crossings, the AXI outputs and the reset inputs below; negative slack does not
 make it fail, it is printed and listed below.
 
 Flow
@@ -44,7 +45,8 @@ it to 0), for example two bits of the ROB entry written by rename.
 
 ``syn/sta.tcl`` runs inside the flow (its ``run`` target), loads the netlist
 ``1_2_yosys.v`` with the flow's own ``load_design`` (both corners, the macros, the SDC) and
-writes ``wh_sta.rpt`` in the flow's report directory (``build/syn/reports/asap7/
+adds no constraint or exception of its own, so synthesis times what layout and the SoC
+time. It writes ``wh_sta.rpt`` in the flow's report directory (``build/syn/reports/asap7/
 wh_core_<configuration>/base/``). ``syn/check_reports.py`` reads it, prints the summary and
 one plain line for the configuration, ``make synth <configuration>: timing MET`` or ``timing
 NOT MET``, followed by each clock (and the crossings' max delay) with its worst setup and
@@ -53,6 +55,15 @@ hold slack where negative. The report has these sections:
 * ``slack``: per corner, for setup (``max``) and hold (``min``), per path group (``core_clk``,
   ``sys_clk``, ``jtag_tck``, and ``path_delay`` for every path between two clocks), the worst
   slack, the total negative slack and the number of endpoints, from one path per endpoint;
+* ``port paths``: the same figures, per corner and setup or hold, for the paths from the
+  input ports grouped by the clock of their input delay (``in``) and for the paths to the
+  output ports grouped by the clock of their output delay (``out``); the check fails when a
+  group of the three clocks is missing;
+* ``reset inputs``: for ``rst_i``, ``sys_rst_i`` and ``jtag_trst_ni``, the endpoints the port
+  reaches, counted as asynchronous pins of reset synchronizers (``sync_pins``, the SDC's
+  exception) and others, the endpoints timed from the port (setup and hold, slow corner) and
+  the synchronizer instances; the check fails when a port reaches no synchronizer or when
+  the endpoints timed from it are not exactly the others;
 * ``worst paths``: per corner the ten worst setup paths with slack, group, start and end unit,
   number of cells on the path, start and end point;
 * ``clock crossings``: per corner and ordered pair of clocks (core, system, JTAG), every
@@ -78,12 +89,11 @@ hold slack where negative. The report has these sections:
 The crossing and AXI-output checks were tried on a small hand-written ASAP7 netlist with one
 path of each kind (a synchronizer, a FIFO storage read, an unsynchronized flop, an AXI output
 through an inverter from a core-clock flop, a constant output): the report listed the two
-unsynchronized paths and the check failed on them and on the AXI output. They have not yet run
-on a synthesized netlist of the core (no ``make synth`` since they were added).
-
-Before placement, the reset ports are not timed (``set_false_path -from`` the two reset ports,
-in ``syn/sta.tcl`` only): each drives thousands of flops through one unbuffered net, whose
-delay before buffering means nothing. The SDC itself times them, for layout.
+unsynchronized paths and the check failed on them and on the AXI output. The port-path and
+reset-input sections were tried on such a netlist with the reset synchronizers of the core:
+without the SDC's reset exception the check failed on each reset input (its synchronizer
+pins timed). All of them ran on the netlist of section "Timing of these constraints" and
+passed there.
 
 Constraints
 ===========
@@ -91,27 +101,125 @@ Constraints
 ``syn/wh_core.sdc`` (times in ps):
 
 * ``core_clk`` on ``clk_i``, 2,500 ps (400 MHz); ``sys_clk`` on ``sys_clk_i``, 4,000 ps
-  (250 MHz), both from the requirements.
+  (250 MHz), both from the requirements; ``jtag_tck`` on ``jtag_tck_i``, 20,000 ps (50 MHz).
 * Port delays on every port: the AXI ports (``axi_*``), ``sys_rst_i`` and ``time_i`` (the
   platform time, in the ``sys_clk_i`` domain by the integration document, "Interrupts, time
   and debug") against ``sys_clk``, the JTAG ports against ``jtag_tck``, every other port
   (``rst_i``, the static hart configuration, interrupts, debug request, trace and status
-  outputs) against ``core_clk``; input and output delay one fifth of the port's clock period.
-  The port lists are built with ``foreach`` over ``all_inputs -no_clocks`` and
-  ``all_outputs``.
+  outputs) against ``core_clk``. Setup budget: input and output delay ``-max`` one fifth of
+  the port's clock period. Hold budget: input delay ``-min`` 0 (an input may change at the
+  launching edge), output delay ``-min`` -70 ps (the receiving flop's hold time, the largest
+  hold constraint of the platform's rising-edge flops over the library's slew range at either
+  corner: 69.2 ps for DFFHQNx1 at the slow corner, 33.8 ps at the fast one; no wiring delay
+  counted). Inputs are driven by ``BUFx2_ASAP7_75t_R`` and outputs drive 3.898 fF, the
+  platform's ``ABC_DRIVER_CELL`` and ``ABC_LOAD_IN_FF``. The port lists are built with
+  ``foreach`` over ``all_inputs -no_clocks`` and ``all_outputs``.
+* Reset inputs: ``set_false_path -from`` ``rst_i``, ``sys_rst_i`` and ``jtag_trst_ni``
+  ``-to`` the asynchronous pins of the synchronizer registers (``all_registers -async_pins``
+  named ``sync_q``). Reason: each port reaches only the asynchronous set of reset
+  synchronizers (``wh_rst_sync``: ``rst_i`` two flops, ``sys_rst_i`` two, ``jtag_trst_ni``
+  four in the debug transport, two of them in the core clock domain); the assertion is
+  asynchronous and the synchronizer retimes the release, so recovery and removal from the
+  port are not needed. Any other path from these ports stays timed.
 * Clock crossings: the clocks are not declared as clock groups, since OpenSTA would then cut
-  every path between them and ignore any bound. ``set_max_delay 2500
-  -ignore_clock_latency`` bounds, for each ordered pair of the core clock and the system or
-  JTAG clock, only the paths the common cells are built for: from the launching clock to the
-  synchronizer registers (``sync_q``: the asynchronous FIFOs' Gray pointers, the reset and
-  level synchronizers), and from the asynchronous FIFOs' storage registers (``data_q`` in an
-  instance named ``*fifo``) to the reading clock. One period of the faster clock keeps the
-  skew between pointer bits below one pointer step, and a storage word is read only after
-  the pointer that covers it has passed two synchronizer stages. The bound does not depend on
-  the phase between the clocks, hence clock latency is left out of it. Any other path between
-  the clocks keeps the clocks' own setup relation, so a crossing without a synchronizer is not
-  covered by the bound; the report lists it and the check fails. A hold false path each way:
-  there is no fixed phase between the clocks, so a hold check between them has no meaning.
+  every path between them and ignore any bound. ``set_max_delay 2500 -ignore_clock_latency``
+  bounds, for each ordered pair of the core clock and the system or JTAG clock, only the paths
+  the common cells are built for: from the launching clock to the synchronizer registers
+  (``sync_q``: the asynchronous FIFOs' Gray pointers, the reset and level synchronizers, among
+  them the asynchronous set of the debug transport's two ``wh_rst_sync`` driven by a register
+  of the other clock), and from the asynchronous FIFOs' storage registers (``data_q`` in an
+  instance named ``*fifo``) to the reading clock. The bound applies to every path from the
+  launching clock into those registers, paths of the same clock included (tighter than the
+  system and JTAG clocks' periods). One period of the faster clock keeps the skew between
+  pointer bits below one pointer step, and a storage word is read only after the pointer that
+  covers it has passed two synchronizer stages. The bound does not depend on the phase between
+  the clocks, hence clock latency is left out of it. Any other path between the clocks keeps
+  the clocks' own setup relation, so a crossing without a synchronizer is not covered by the
+  bound; the report lists it and the check fails. A hold false path each way (removal
+  included): there is no fixed phase between the clocks, so a hold check between them has no
+  meaning.
+
+Timing of these constraints
+---------------------------
+
+Measured on the netlist of ``make synth CONFIG=bringup-min`` at commit 31e5dd5: the timing
+step of that run (the SDC of that commit, whose port delays had no ``-min``, drive or load,
+and its timing script, which cut every path from the three reset ports) is the first column;
+the flow's ``run`` of ``syn/sta.tcl`` on the same netlist with that SDC and no cut (what
+layout and the SoC time with it) the second; the same with these constraints the third.
+Slack in ps, worst (total negative), one path per endpoint; "-" where the report had no such
+section.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - SDC and cut of 31e5dd5
+     - SDC of 31e5dd5 alone
+     - these constraints
+   * - core_clk setup, slow
+     - -123.6 (-296.5)
+     - -123.6 (-296.5)
+     - -123.6 (-296.5)
+   * - core_clk hold, fast / slow
+     - -2.0 (-89.4) / +47.8
+     - -2.0 (-89.4) / +47.8
+     - -23.1 (-16,220.6) / +12.2
+   * - sys_clk setup, slow
+     - +2,010.8
+     - +1,690.6
+     - +2,010.8
+   * - sys_clk hold, fast / slow
+     - +30.8 / +67.2
+     - +30.8 / +67.2
+     - -22.8 (-6,079.7) / +20.7
+   * - jtag_tck setup, slow
+     - +2,198.6
+     - -1,487.5 (-2,975.1)
+     - +2,198.6
+   * - jtag_tck hold, fast / slow
+     - +30.8 / +67.2
+     - +30.8 / +67.2
+     - +13.0 / +25.7
+   * - crossings (``path_delay``), slow / fast
+     - +1,224.2 / +1,937.7
+     - -1,487.5 (-2,975.1) / -1,493.0
+     - +1,175.5 / +1,919.1
+   * - input ports hold, fast: core, system, JTAG
+     - \-
+     - +490.3, +790.3, +3,974.2
+     - +5.7, +10.5, +13.0
+   * - output ports hold, fast: core, system
+     - \-
+     - +543.2, +843.7
+     - -23.1 (-16,131.2), -22.8 (-6,079.7)
+   * - output ports hold, slow: core, system
+     - \-
+     - +587.8, +888.6
+     - +25.4, +26.1
+   * - endpoints timed from rst_i, sys_rst_i, jtag_trst_ni
+     - \-
+     - 2, 2, 4
+     - 0, 0, 0
+
+With the SDC of 31e5dd5 alone, ``jtag_trst_ni`` fails the 2,500 ps bound into the
+asynchronous set of the debug transport's synchronizers in both domains (its input delay is
+4,000 ps); ``sys_rst_i`` (+1,690.6 ps) and ``rst_i`` reach their synchronizers under the same
+bound. With these constraints no path from the three ports is timed, and each reaches no
+endpoint but its synchronizers' asynchronous pins (``rst_i`` 2, ``sys_rst_i`` 2,
+``jtag_trst_ni`` 4; ``reset inputs`` section). Setup is unchanged but for the crossings' worst
+path (the hart reset, an unbuffered 167-load net before placement, into the bus interface's
+reset-level synchronizer), 48.7 ps slower with the port drivers and loads.
+
+Hold at the fast corner fails on 985 of the 990 timed output ports, by up to 23.1 ps: the
+worst leave a flop directly (``DFFHQx4``, 46.9 ps from the clock edge into the 3.898 fF load)
+against the 70 ps hold budget; the two TDO outputs, launched on the falling edge, pass.
+Synthesis inserts no hold buffer; the layout flow's hold repair has to. The 53 other failing
+endpoints at the fast corner (core clock, worst -2.0 ps, TNS -89.4 ps) are those of the first
+column, with the same worst and total slack. Every input port meets hold at both corners.
+The check's line: ``make synth bringup-min: timing NOT MET; core_clk (2500 ps) NOT met: setup
+WNS -123.6 ps at WC, hold WNS -23.1 ps at BC; sys_clk (4000 ps) NOT met: hold WNS -22.8 ps at
+BC; jtag_tck (20000 ps) met; clock crossings met``.
 
 Arrays and memory macros
 ========================
@@ -766,9 +874,8 @@ jtag_tck +5,892.6 ps; the clock crossings +1,125.3 ps (core to system) and +1,31
 (system to core) over 1,266 endpoints under the max delay. Fast corner: core_clk setup
 +781.7 ps, hold +30.8 ps. The ``path_delay`` group showed -1,558.5 ps on two endpoints: the
 JTAG reset port ``jtag_trst_ni`` into the asynchronous set of the debug transport's reset
-synchronizer, a reset path that ``syn/sta.tcl`` now leaves untimed before placement like the
-other two reset ports. Area 127,664 um2, 957,710 cells, 133,535 flops, no macros (the ROB
-6,162 um2, 7,146 flops).
+synchronizer, which the SDC's reset exception covers (section "Constraints"). Area 127,664
+um2, 957,710 cells, 133,535 flops, no macros (the ROB 6,162 um2, 7,146 flops).
 
 No failing path starts in the ROB any more. Worst path of each pair of units at the slow
 corner (failing endpoints of the pair):
@@ -832,8 +939,8 @@ corner (failing endpoints of the pair):
      - multiplier stage 2
 
 ``make synth CONFIG=bringup-min SYN_CORES=1`` once more on the RTL with those two changes and
-the reset fix in ``syn/sta.tcl`` (36 min wall clock, check passed): slow corner core_clk
-setup WNS -1,046.4 ps, TNS -3,026,041.8 ps over 131,971 endpoints, hold +67.2 ps; the
+a cut of the reset ports in ``syn/sta.tcl`` (36 min wall clock, check passed): slow corner
+core_clk setup WNS -1,046.4 ps, TNS -3,026,041.8 ps over 131,971 endpoints, hold +67.2 ps; the
 ``path_delay`` group now +1,125.3 ps (fast corner +1,847.7 ps), the JTAG reset no longer in
 it; fast corner core_clk +781.7 ps; 127,668.8 um2, 958,771 cells, 133,536 flops; the same
 worst paths by unit pair as in the table above (the instruction cache's -76.4 ps).
