@@ -52,7 +52,7 @@ proc fmt {value} {
   return [format "%.1f" $value]
 }
 
-# Worst slack, total negative slack and number of paths per group of the paths ends (one per
+# Worst slack, total negative slack and number of paths per group of the path ends (one per
 # endpoint); group_cmd gives a path's group.
 proc group_slacks {ends group_cmd} {
   set stats [dict create]
