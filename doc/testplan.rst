@@ -864,6 +864,10 @@ Random initial state           Verilator's random reset (bench built with ``--x-
                                (seed 11) and ``random.*`` (seed = stream seed)
 Reset under AXI traffic        ``reset.<config>`` (``crc``, reset at cycle 3000 or the first
                                cycle after it with a transaction in flight)
+Boot address bits 1:0          ``boot.<config>.<n>`` (``alu.S`` with ``boot_addr_i`` bits 1:0
+                               = 2 or 3, ``+boot_addr_low=<n>``): the model, started at the
+                               aligned boot stub, checks the first retirement there and
+                               Spike the program
 Pipeline view                  ``make pipeview.vision-host``: ``perf_chain1.S`` and
                                ``perf_mispred.S`` with ``PIPEVIEW=1``, each Kanata log
                                checked against the commit log and ``instret`` (see the

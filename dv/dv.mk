@@ -94,13 +94,18 @@ PROGALT_CHECKS = $(foreach c,$(CONFIGS),$(foreach p,$(PROG_NAMES),progalt.$(c).$
 RESET_CHECKS   = $(addprefix reset.,$(CONFIGS))
 RESET_PROGRAM  := crc
 RESET_AT_CYCLE := 3000
+# boot_addr_i with bits 1:0 = <n> (2 or 3), which the core ignores: boot.<config>.<n> runs
+# BOOT_PROGRAM and the model and Spike expect the first retirement at the aligned address.
+BOOT_LOW_BITS  := 2 3
+BOOT_CHECKS    = $(foreach c,$(CONFIGS),$(foreach n,$(BOOT_LOW_BITS),boot.$(c).$(n)))
+BOOT_PROGRAM   := alu
 RANDOM_CHECKS  = $(foreach c,$(CONFIGS),$(foreach s,$(RANDOM_SEEDS),random.$(c).$(s)))
 DEBUG_NAMES    = $(basename $(notdir $(DEBUG_ELFS)))
 DEBUG_CHECKS   = $(foreach c,$(CONFIGS),$(foreach p,$(DEBUG_NAMES),debug.$(c).$(p)))
 DEBUGBASE_CHECKS = $(foreach p,$(DEBUG_NAMES),debugbase.bringup-min.$(p))
 TOP_SERIAL    += programs $(TB_CHECKS) tb-debugbase
 TOP_TESTS     += test-model $(PROGRAM_CHECKS) $(PROGALT_CHECKS) $(RANDOM_CHECKS) \
-                 $(DEBUG_CHECKS) $(DEBUGBASE_CHECKS) $(RESET_CHECKS)
+                 $(DEBUG_CHECKS) $(DEBUGBASE_CHECKS) $(RESET_CHECKS) $(BOOT_CHECKS)
 
 # The bench builds against the product file list.
 DUT        := rtl
@@ -305,9 +310,11 @@ define dv_run_one
 endef
 
 RUN_ELF = $(if $(ELF),$(ELF),$(DEFAULT_ELF))
+# RUN_TAG: a suffix of the run directory, for a check that runs a suite program differently.
+RUN_TAG ?=
 
 run: $(TB_BIN) $(BOOT_ELF) $(if $(ELF),,$(DEFAULT_ELF))
-	@$(call dv_run_one,$(RUN_ELF),$(BUILD)/run/$(CONFIG)-$(GROUPING)$(DEBUG_SUFFIX)/$(notdir $(basename $(RUN_ELF))))
+	@$(call dv_run_one,$(RUN_ELF),$(BUILD)/run/$(CONFIG)-$(GROUPING)$(DEBUG_SUFFIX)/$(notdir $(basename $(RUN_ELF)))$(RUN_TAG))
 
 # Every program on both configurations.
 test-programs: programs
@@ -325,7 +332,7 @@ test-programs: programs
 CHECK_WORD = $(word $(1),$(subst ., ,$(2)))
 
 .PHONY: $(TB_CHECKS) $(PROGRAM_CHECKS) $(PROGALT_CHECKS) $(RANDOM_CHECKS) $(DEBUG_CHECKS) \
-        $(RESET_CHECKS)
+        $(RESET_CHECKS) $(BOOT_CHECKS)
 $(TB_CHECKS): tb.%:
 	@$(MAKE) --no-print-directory tb CONFIG=$*
 
@@ -343,6 +350,11 @@ $(PROGALT_CHECKS): progalt.%:
 $(RESET_CHECKS): reset.%:
 	@$(MAKE) --no-print-directory -s run CONFIG=$* ELF=$(DV_PROGS)/$(RESET_PROGRAM).elf \
 	  RUN_ARGS="+reset_at=$(RESET_AT_CYCLE)"
+
+$(BOOT_CHECKS): boot.%:
+	@$(MAKE) --no-print-directory -s run CONFIG=$(call CHECK_WORD,1,$*) \
+	  ELF=$(DV_PROGS)/$(BOOT_PROGRAM).elf RUN_ARGS="+boot_addr_low=$(call CHECK_WORD,2,$*)" \
+	  RUN_TAG=-boot$(call CHECK_WORD,2,$*)
 
 $(DEBUG_CHECKS): debug.%:
 	$(RUN_PROGRAM_CHECK)

@@ -9,10 +9,12 @@
 // and prints the one RESULT line. Plusargs:
 // those of wh_test, plus +config=<name> for the RESULT line. With
 // +reset_at=<cycle> both resets are asserted again once, in the middle of AXI traffic, and
-// the test restarts the program. The JTAG pins are driven by the test's debug agent or, with
-// +jtag_port=<n>, by a debugger through the remote_bitbang server; the flat DMI port is
-// unused (the core is built with DmiPort = 0). The debug module's ndmreset_o resets the
-// bench's side of the SoC (see wh_test) and hides the trace while it is high.
+// the test restarts the program. With +boot_addr_low=<n> (0 to 3) the core's boot_addr_i
+// carries n in bits 1:0, which the core ignores: the model still starts at the aligned
+// address. The JTAG pins are driven by the test's debug agent or, with +jtag_port=<n>, by a
+// debugger through the remote_bitbang server; the flat DMI port is unused (the core is built
+// with DmiPort = 0). The debug module's ndmreset_o resets the bench's side of the SoC (see
+// wh_test) and hides the trace while it is high.
 `timescale 1ps / 1ps
 module tb;
   import wh_model_pkg::*;
@@ -249,6 +251,7 @@ module tb;
   initial begin : main
     static string config_name = "vision-host";
     static real   t_start = wh_wall_seconds();
+    static bit    [1:0] boot_addr_low = '0;
     test = new(axi, irq, trace, jtag);
     test.etrace_vif = etrace;
     test.perf_vif = perf;
@@ -259,6 +262,7 @@ module tb;
       $fatal(1);
     end
     boot_addr = test.prog.boot_addr;
+    if ($value$plusargs("boot_addr_low=%d", boot_addr_low)) boot_addr[1:0] = boot_addr_low;
     fork
       begin
         repeat (ResetCycles) @(posedge clk);

@@ -313,10 +313,10 @@ module wh_fetch_bpu
     end
   end
 
-  // The reset PC enters through the pending register.
+  // The reset PC enters through the pending register, 4-byte aligned (bits 1:0 ignored).
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
-      pend_pc_q       <= boot_addr_i;
+      pend_pc_q       <= {boot_addr_i[XLEN-1:2], 2'b00};
       pend_prev_br_q  <= 1'b0;
       pend_run_prev_q <= '0;
     end else if (s0_valid && !alloc_i) begin
@@ -398,6 +398,7 @@ module wh_fetch_bpu
 
   logic unused_bpu;
   assign unused_bpu = ^{
+    boot_addr_i[1:0],
     p1_pc_q[0],
     p1_ret_addr[XLEN-1:VaddrBits],
     p1_ret_addr[0],
