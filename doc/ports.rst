@@ -46,6 +46,10 @@ Port             Dir    Width Domain Description
 ``rst_i``        in     1     async  Core reset, active high; synchronized by
                                      ``wh_rst_sync`` inside the core. Held for at least 8
                                      cycles of the slower clock with both clocks running.
+                                     The hart's reset is a register after the synchronizer:
+                                     it is asserted at the first ``clk_i`` edge after
+                                     ``rst_i`` rises and released three edges after it
+                                     falls.
 ``sys_clk_i``    in     1     \-     AXI system clock, 250 MHz.
 ``sys_rst_i``    in     1     async  System reset, active high; synchronized inside the
                                      core. Resets the AXI-side half of the bus interface.
@@ -134,7 +138,9 @@ Debug and power status
 Port             Dir    Width Domain Description
 ================ ====== ===== ====== ======================================================
 ``ndmreset_o``   out    1     core   dmcontrol.ndmreset: reset for the rest of the SoC
-                                     (active high). Must not drive ``rst_i``: the core
+                                     (active high), high for at least 16 cycles. A
+                                     register of the core clock domain, in step with the
+                                     hart's reset. Must not drive ``rst_i``: the core
                                      resets itself. Reset: 0.
 ``halted_o``     out    1     core   1 while the hart is in debug mode. Reset: 0.
 ``wfi_o``        out    1     core   1 while a WFI waits at the ROB head for an interrupt

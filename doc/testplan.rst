@@ -868,6 +868,11 @@ Boot address bits 1:0          ``boot.<config>.<n>`` (``alu.S`` with ``boot_addr
                                = 2 or 3, ``+boot_addr_low=<n>``): the model, started at the
                                aligned boot stub, checks the first retirement there and
                                Spike the program
+Clock-domain crossings         ``make elab``: every ``wh_sync``, ``wh_rst_sync`` and
+                               ``wh_fifo_rst`` input and ``ndmreset_o`` is driven directly by
+                               a flop or a primary input (Yosys input cones stopped at
+                               flops); the one exception, ``jtag_trst_ni`` through an
+                               inverter, is named with its reason in ``lint/elab.tcl``
 Pipeline view                  ``make pipeview.vision-host``: ``perf_chain1.S`` and
                                ``perf_mispred.S`` with ``PIPEVIEW=1``, each Kanata log
                                checked against the commit log and ``instret`` (see the

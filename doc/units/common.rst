@@ -34,7 +34,10 @@ Cells
 
 ``wh_sync`` (``Width``, ``Stages`` >= 2, ``ResetValue``)
   Flop chain synchronizer for a level or a Gray-coded bus. ``q_o`` follows ``d_i`` after
-  ``Stages`` edges of ``clk_i``. Only Gray-coded or single-bit signals may cross through it.
+  ``Stages`` edges of ``clk_i``. Only Gray-coded or single-bit signals may cross through it,
+  and ``d_i`` comes directly from a flop of the source domain (or a primary input): a bit
+  decoded from several flops can pulse between the source's edges. ``make elab`` checks this
+  for every synchronizer input and for ``ndmreset_o``.
 
 ``wh_rst_sync`` (``Stages`` >= 2)
   Reset synchronizer: ``rst_o`` is asserted asynchronously when ``rst_async_i`` rises and
@@ -47,7 +50,9 @@ Cells
   two-stage ``wh_sync`` of the half's domain (held one while that domain is in reset), so a
   reset of either domain alone empties both halves. The other domain's reset and its release
   reach a half two edges of its clock later; each reset must last at least eight cycles of
-  the slower clock. Used by the bus interface unit's FIFOs and the platform-time crossing.
+  the slower clock. ``rst_a_i`` and ``rst_b_i`` come directly from a flop of their domain
+  (a ``wh_rst_sync`` or a reset register), as every ``wh_sync`` input does. Used by the bus
+  interface unit's FIFOs and the platform-time crossing.
 
 ``wh_clk_gate``
   Latch-based clock gate: the enable ``en_i | test_en_i`` is captured by a latch transparent

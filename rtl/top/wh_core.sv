@@ -14,9 +14,9 @@
 // The AXI port is the only path to memory outside the debug memory region, which the debug
 // module serves inside the IP. The commit trace is registered in the ROB, the instruction
 // trace ingress port (wh_etrace) one cycle later.
-// Debug: the JTAG debug transport (DmiPort = 0, its own tck clock domain, crossed into the
-// core clock in wh_dtm) or the flat DMI ports (DmiPort = 1, core clock domain) reach the debug
-// module; dmcontrol.ndmreset resets every unit but the debug unit and drives ndmreset_o.
+// Debug: the JTAG transport (DmiPort = 0, tck domain, crossed into clk_i in wh_dtm) or the
+// flat DMI ports (DmiPort = 1) reach the debug module. The hart's reset (rst or ndmreset: all
+// units but the debug unit) and ndmreset_o are registers, one clk_i cycle after their source.
 module wh_core
   import wh_pkg::*;
   import wh_cfg_pkg::*;
@@ -259,8 +259,9 @@ module wh_core
   // ---------------------------------------------------------------------------------------
   logic rst;  // rst_i synchronized to clk_i
   logic sys_rst;  // sys_rst_i synchronized to sys_clk_i
-  logic hart_rst;  // rst or the debug module's ndmreset: every unit but the debug unit
-  logic ndmreset;
+  logic hart_rst;  // rst or the debug module's ndmreset, registered: every unit but debug
+  logic ndmreset;  // the debug module's ndmreset, decoded from its registers
+  logic ndmreset_q;  // ndmreset, registered: ndmreset_o
 
   wh_rst_sync u_rst_sync (
       .clk_i      (clk_i),
@@ -274,7 +275,19 @@ module wh_core
       .rst_o      (sys_rst)
   );
 
-  assign hart_rst = rst || ndmreset;
+  // Both levels leave the core clock domain (hart_rst through the bus interface's FIFO reset
+  // into sys_clk_i, ndmreset_o to the SoC), so each is a register: ndmreset is decoded from
+  // the debug module's counter and can pulse low between edges while it counts down. The
+  // hart's reset follows rst and ndmreset one cycle later, in step with ndmreset_o.
+  always_ff @(posedge clk_i) begin
+    if (rst) begin
+      hart_rst   <= 1'b1;
+      ndmreset_q <= 1'b0;
+    end else begin
+      hart_rst   <= ndmreset;
+      ndmreset_q <= ndmreset;
+    end
+  end
 
   wh_csr_time u_time (
       .clk_i    (clk_i),
@@ -517,7 +530,7 @@ module wh_core
 
   assign dbg.hart_in_reset = hart_rst;
 
-  assign ndmreset_o        = ndmreset;
+  assign ndmreset_o        = ndmreset_q;
 
   // ---------------------------------------------------------------------------------------
   // ROB, commit, CSRs and traps; performance monitor
