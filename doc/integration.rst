@@ -495,7 +495,9 @@ Parameters
      - mtvec's reset value when ``MtvecResetBoot`` is 0 (bits 1:0 are taken as 0)
    * - ``AxiNonSecure``
      - 0
-     - AxPROT[1] of every AXI access (0: secure)
+     - AxPROT[1] of every AXI access, AR and AW alike (0: secure; 1: non-secure). The
+       top-level bench checks it at every handshake with 0, and with 1 in its
+       ``debugbase.bringup-min.*`` runs
 
 Timing constraints
 ==================

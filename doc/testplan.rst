@@ -721,8 +721,13 @@ Abstract commands              ``debug_abstract.S`` (every GPR read against the 
                                data0 filling memory)
 Debug region at another base   ``debugbase.bringup-min.<name>``: every debug test above with
                                the bench built with the debug region at 0x1_0000
-                               (``WH_DEBUG_BASE``), Spike compared up to the first
+                               (``WH_DEBUG_BASE``) and with ``AxiNonSecure`` = 1
+                               (``WH_AXI_NONSECURE``), Spike compared up to the first
                                instruction there
+AxPROT[1] (``AxiNonSecure``)   every top-level run (``wh_tb_axi_chk``): ARPROT[1] and
+                               AWPROT[1] of every handshake equal the bench's
+                               ``WH_AXI_NONSECURE``, passed to ``wh_core`` (0, and 1 in the
+                               ``debugbase.bringup-min.*`` runs)
 JTAG transport resets          ``make test-dtm`` (``tb_dtm.sv``, ``wh_dtm`` alone): IDCODE after
                                Test-Logic-Reset and by instruction, dtmcs, DMI writes and
                                reads; the core's reset with the dmi instruction selected and

@@ -62,6 +62,9 @@ DEBUG_BASE_ALT := 65536
 DEBUG_RANGE := $(if $(DEBUG_BASE),$(shell printf '0x%x:0x%x' $(DEBUG_BASE) \
                  $$(($(DEBUG_BASE) + 4095))),0x0:0xfff)
 DEBUG_SUFFIX := $(if $(DEBUG_BASE),-debug$(DEBUG_BASE))
+# The bench with the debug region moved is also built with the core's AxiNonSecure = 1
+# (WH_AXI_NONSECURE), so the AXI checker sees AxPROT[1] = 1 in its runs and 0 in the others.
+AXI_NONSECURE = $(if $(DEBUG_BASE),1,0)
 # A debug program waits for the debugger forever on Spike: Spike runs this many instructions
 # (its interactive mode, `rs`), more than any bench log holds before its first debug entry.
 DEBUG_SPIKE_STEPS := 400000
@@ -127,7 +130,8 @@ TB_PIPEVIEW := dv/pipeview/wh_pipeview_mon.sv dv/pipeview/wh_pipeview_bind.sv
 TB_RDMON    := dv/env/wh_rd_value_mon.sv dv/env/wh_rd_value_mon_bind.sv
 # The bench's top-down slot classifier, compared with the counters by the counter check.
 TB_RDMON    += dv/env/wh_topdown_mon.sv dv/env/wh_topdown_mon_bind.sv
-DEBUG_BASE_DEFINE = $(if $(DEBUG_BASE),+define+WH_DEBUG_BASE=$(DEBUG_BASE))
+DEBUG_BASE_DEFINE = $(if $(DEBUG_BASE),+define+WH_DEBUG_BASE=$(DEBUG_BASE)) \
+                    +define+WH_AXI_NONSECURE=$(AXI_NONSECURE)
 TB_FILES_rtl  = $(CONFIG_DEFINES_$(CONFIG)) $(DEBUG_BASE_DEFINE) -f $(FLIST_$(CONFIG)) \
                 $(TB_CHECKERS) $(TB_IFS) $(TB_PKGS) \
                 $(TB_COV) $(TB_PIPEVIEW) $(TB_RDMON) $(TB_SOURCES)
@@ -359,7 +363,8 @@ $(BOOT_CHECKS): boot.%:
 $(DEBUG_CHECKS): debug.%:
 	$(RUN_PROGRAM_CHECK)
 
-# The debug tests with the debug region at DEBUG_BASE_ALT (the bench of bringup-min rebuilt).
+# The debug tests with the debug region at DEBUG_BASE_ALT and AxiNonSecure = 1 (the bench of
+# bringup-min rebuilt).
 .PHONY: tb-debugbase $(DEBUGBASE_CHECKS)
 tb-debugbase:
 	@$(MAKE) --no-print-directory tb CONFIG=bringup-min DEBUG_BASE=$(DEBUG_BASE_ALT)

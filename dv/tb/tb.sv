@@ -11,11 +11,15 @@
 // +reset_at=<cycle> both resets are asserted again once, in the middle of AXI traffic, and
 // the test restarts the program. With +boot_addr_low=<n> (0 to 3) the core's boot_addr_i
 // carries n in bits 1:0, which the core ignores: the model still starts at the aligned
-// address. The JTAG pins are driven by the test's debug agent or, with +jtag_port=<n>, by a
-// debugger through the remote_bitbang server; the flat DMI port is unused (the core is built
-// with DmiPort = 0). The debug module's ndmreset_o resets the bench's side of the SoC (see
-// wh_test) and hides the trace while it is high.
+// address. The core's AxiNonSecure is the define WH_AXI_NONSECURE (0 by default), which the
+// AXI checker expects in AxPROT[1]. The JTAG pins are driven by the test's debug agent or,
+// with +jtag_port=<n>, by a debugger through the remote_bitbang server; the flat DMI port is
+// unused (the core is built with DmiPort = 0). The debug module's ndmreset_o resets the
+// bench's side of the SoC (see wh_test) and hides the trace while it is high.
 `timescale 1ps / 1ps
+`ifndef WH_AXI_NONSECURE
+`define WH_AXI_NONSECURE 0
+`endif
 module tb;
   import wh_model_pkg::*;
   import wh_dv_pkg::*;
@@ -25,6 +29,7 @@ module tb;
   localparam int unsigned SysHalfPeriodPs = 2000;  // 250 MHz
   localparam int unsigned ResetCycles = 20;
   localparam int unsigned ResetWaitCycles = 10000;
+  localparam bit AxiNonSecure = 1'(`WH_AXI_NONSECURE);
 
   logic clk = 1'b0;
   logic sys_clk = 1'b0;
@@ -95,7 +100,7 @@ module tb;
   assign perf.td_expect = dut.u_topdown_mon.slots_q;
 
   // AXI4 handshake and stability rules at the core's master port.
-  wh_tb_axi_chk u_axi_chk (.axi(axi));
+  wh_tb_axi_chk #(.NonSecure(AxiNonSecure)) u_axi_chk (.axi(axi));
 
   // The core's memory map on this platform (wh_platform): the shipped default plus the high
   // ROM window above 4 GiB as an executable device region.
@@ -116,7 +121,8 @@ module tb;
   };
 
   wh_core #(
-      .MemMap(BenchMemMap)
+      .MemMap      (BenchMemMap),
+      .AxiNonSecure(AxiNonSecure)
   ) dut (
       .clk_i                (clk),
       .rst_i                (rst),

@@ -7,7 +7,8 @@
 // high and for ResetTailCycles after it, while the core's AXI-side half leaves its reset
 // through its synchronizers (a reset may withdraw a VALID: the specification allows it).
 module wh_tb_axi_chk #(
-    parameter int unsigned ResetTailCycles = 4
+    parameter int unsigned ResetTailCycles = 4,
+    parameter bit          NonSecure       = 1'b0  // expected AxPROT[1] (the core's AxiNonSecure)
 ) (
     wh_tb_axi_if axi  // bench side of the AXI port, observed only
 );
@@ -112,5 +113,16 @@ module wh_tb_axi_chk #(
       {axi.ar_valid, axi.aw_valid, axi.w_valid, axi.r_ready, axi.b_ready}
   ))
   else $error("AXI: a master VALID or READY is unknown outside reset");
+
+  // Protection: AxPROT[1] (non-secure) of every AR and AW is the core's AxiNonSecure
+  // (integration guide, "Parameters").
+  AxiArProtNonSecure_A :
+  assert property (@(posedge axi.clk) disable iff (quiet)
+    (axi.ar_valid && axi.ar_ready) |-> axi.ar_prot[1] == NonSecure)
+  else $error("AXI: ARPROT[1] is %0b, expected %0b (AxiNonSecure)", axi.ar_prot[1], NonSecure);
+  AxiAwProtNonSecure_A :
+  assert property (@(posedge axi.clk) disable iff (quiet)
+    (axi.aw_valid && axi.aw_ready) |-> axi.aw_prot[1] == NonSecure)
+  else $error("AXI: AWPROT[1] is %0b, expected %0b (AxiNonSecure)", axi.aw_prot[1], NonSecure);
 
 endmodule
