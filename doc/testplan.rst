@@ -722,8 +722,13 @@ Abstract commands              ``debug_abstract.S`` (every GPR read against the 
                                data0 filling memory)
 Debug region at another base   ``debugbase.bringup-min.<name>``: every debug test above with
                                the bench built with the debug region at 0x1_0000
-                               (``WH_DEBUG_BASE``), Spike compared up to the first
+                               (``WH_DEBUG_BASE``) and with ``AxiNonSecure`` = 1
+                               (``WH_AXI_NONSECURE``), Spike compared up to the first
                                instruction there
+AxPROT[1] (``AxiNonSecure``)   every top-level run (``wh_tb_axi_chk``): ARPROT[1] and
+                               AWPROT[1] of every handshake equal the bench's
+                               ``WH_AXI_NONSECURE``, passed to ``wh_core`` (0, and 1 in the
+                               ``debugbase.bringup-min.*`` runs)
 JTAG transport resets          ``make test-dtm`` (``tb_dtm.sv``, ``wh_dtm`` alone): IDCODE after
                                Test-Logic-Reset and by instruction, dtmcs, DMI writes and
                                reads; the core's reset with the dmi instruction selected and
@@ -865,6 +870,15 @@ Random initial state           Verilator's random reset (bench built with ``--x-
                                (seed 11) and ``random.*`` (seed = stream seed)
 Reset under AXI traffic        ``reset.<config>`` (``crc``, reset at cycle 3000 or the first
                                cycle after it with a transaction in flight)
+Boot address bits 1:0          ``boot.<config>.<n>`` (``alu.S`` with ``boot_addr_i`` bits 1:0
+                               = 2 or 3, ``+boot_addr_low=<n>``): the model, started at the
+                               aligned boot stub, checks the first retirement there and
+                               Spike the program
+Clock-domain crossings         ``make elab``: every ``wh_sync``, ``wh_rst_sync`` and
+                               ``wh_fifo_rst`` input and ``ndmreset_o`` is driven directly by
+                               a flop or a primary input (Yosys input cones stopped at
+                               flops); the one exception, ``jtag_trst_ni`` through an
+                               inverter, is named with its reason in ``lint/elab.tcl``
 Pipeline view                  ``make pipeview.vision-host``: ``perf_chain1.S`` and
                                ``perf_mispred.S`` with ``PIPEVIEW=1``, each Kanata log
                                checked against the commit log and ``instret`` (see the

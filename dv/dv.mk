@@ -62,6 +62,9 @@ DEBUG_BASE_ALT := 65536
 DEBUG_RANGE := $(if $(DEBUG_BASE),$(shell printf '0x%x:0x%x' $(DEBUG_BASE) \
                  $$(($(DEBUG_BASE) + 4095))),0x0:0xfff)
 DEBUG_SUFFIX := $(if $(DEBUG_BASE),-debug$(DEBUG_BASE))
+# The bench with the debug region moved is also built with the core's AxiNonSecure = 1
+# (WH_AXI_NONSECURE), so the AXI checker sees AxPROT[1] = 1 in its runs and 0 in the others.
+AXI_NONSECURE = $(if $(DEBUG_BASE),1,0)
 # A debug program waits for the debugger forever on Spike: Spike runs this many instructions
 # (its interactive mode, `rs`), more than any bench log holds before its first debug entry.
 DEBUG_SPIKE_STEPS := 400000
@@ -94,13 +97,18 @@ PROGALT_CHECKS = $(foreach c,$(CONFIGS),$(foreach p,$(PROG_NAMES),progalt.$(c).$
 RESET_CHECKS   = $(addprefix reset.,$(CONFIGS))
 RESET_PROGRAM  := crc
 RESET_AT_CYCLE := 3000
+# boot_addr_i with bits 1:0 = <n> (2 or 3), which the core ignores: boot.<config>.<n> runs
+# BOOT_PROGRAM and the model and Spike expect the first retirement at the aligned address.
+BOOT_LOW_BITS  := 2 3
+BOOT_CHECKS    = $(foreach c,$(CONFIGS),$(foreach n,$(BOOT_LOW_BITS),boot.$(c).$(n)))
+BOOT_PROGRAM   := alu
 RANDOM_CHECKS  = $(foreach c,$(CONFIGS),$(foreach s,$(RANDOM_SEEDS),random.$(c).$(s)))
 DEBUG_NAMES    = $(basename $(notdir $(DEBUG_ELFS)))
 DEBUG_CHECKS   = $(foreach c,$(CONFIGS),$(foreach p,$(DEBUG_NAMES),debug.$(c).$(p)))
 DEBUGBASE_CHECKS = $(foreach p,$(DEBUG_NAMES),debugbase.bringup-min.$(p))
 TOP_SERIAL    += programs $(TB_CHECKS) tb-debugbase
 TOP_TESTS     += test-model $(PROGRAM_CHECKS) $(PROGALT_CHECKS) $(RANDOM_CHECKS) \
-                 $(DEBUG_CHECKS) $(DEBUGBASE_CHECKS) $(RESET_CHECKS)
+                 $(DEBUG_CHECKS) $(DEBUGBASE_CHECKS) $(RESET_CHECKS) $(BOOT_CHECKS)
 
 # The bench builds against the product file list.
 DUT        := rtl
@@ -122,7 +130,8 @@ TB_PIPEVIEW := dv/pipeview/wh_pipeview_mon.sv dv/pipeview/wh_pipeview_bind.sv
 TB_RDMON    := dv/env/wh_rd_value_mon.sv dv/env/wh_rd_value_mon_bind.sv
 # The bench's top-down slot classifier, compared with the counters by the counter check.
 TB_RDMON    += dv/env/wh_topdown_mon.sv dv/env/wh_topdown_mon_bind.sv
-DEBUG_BASE_DEFINE = $(if $(DEBUG_BASE),+define+WH_DEBUG_BASE=$(DEBUG_BASE))
+DEBUG_BASE_DEFINE = $(if $(DEBUG_BASE),+define+WH_DEBUG_BASE=$(DEBUG_BASE)) \
+                    +define+WH_AXI_NONSECURE=$(AXI_NONSECURE)
 TB_FILES_rtl  = $(CONFIG_DEFINES_$(CONFIG)) $(DEBUG_BASE_DEFINE) -f $(FLIST_$(CONFIG)) \
                 $(TB_CHECKERS) $(TB_IFS) $(TB_PKGS) \
                 $(TB_COV) $(TB_PIPEVIEW) $(TB_RDMON) $(TB_SOURCES)
@@ -305,9 +314,11 @@ define dv_run_one
 endef
 
 RUN_ELF = $(if $(ELF),$(ELF),$(DEFAULT_ELF))
+# RUN_TAG: a suffix of the run directory, for a check that runs a suite program differently.
+RUN_TAG ?=
 
 run: $(TB_BIN) $(BOOT_ELF) $(if $(ELF),,$(DEFAULT_ELF))
-	@$(call dv_run_one,$(RUN_ELF),$(BUILD)/run/$(CONFIG)-$(GROUPING)$(DEBUG_SUFFIX)/$(notdir $(basename $(RUN_ELF))))
+	@$(call dv_run_one,$(RUN_ELF),$(BUILD)/run/$(CONFIG)-$(GROUPING)$(DEBUG_SUFFIX)/$(notdir $(basename $(RUN_ELF)))$(RUN_TAG))
 
 # Every program on both configurations.
 test-programs: programs
@@ -325,7 +336,7 @@ test-programs: programs
 CHECK_WORD = $(word $(1),$(subst ., ,$(2)))
 
 .PHONY: $(TB_CHECKS) $(PROGRAM_CHECKS) $(PROGALT_CHECKS) $(RANDOM_CHECKS) $(DEBUG_CHECKS) \
-        $(RESET_CHECKS)
+        $(RESET_CHECKS) $(BOOT_CHECKS)
 $(TB_CHECKS): tb.%:
 	@$(MAKE) --no-print-directory tb CONFIG=$*
 
@@ -344,10 +355,16 @@ $(RESET_CHECKS): reset.%:
 	@$(MAKE) --no-print-directory -s run CONFIG=$* ELF=$(DV_PROGS)/$(RESET_PROGRAM).elf \
 	  RUN_ARGS="+reset_at=$(RESET_AT_CYCLE)"
 
+$(BOOT_CHECKS): boot.%:
+	@$(MAKE) --no-print-directory -s run CONFIG=$(call CHECK_WORD,1,$*) \
+	  ELF=$(DV_PROGS)/$(BOOT_PROGRAM).elf RUN_ARGS="+boot_addr_low=$(call CHECK_WORD,2,$*)" \
+	  RUN_TAG=-boot$(call CHECK_WORD,2,$*)
+
 $(DEBUG_CHECKS): debug.%:
 	$(RUN_PROGRAM_CHECK)
 
-# The debug tests with the debug region at DEBUG_BASE_ALT (the bench of bringup-min rebuilt).
+# The debug tests with the debug region at DEBUG_BASE_ALT and AxiNonSecure = 1 (the bench of
+# bringup-min rebuilt).
 .PHONY: tb-debugbase $(DEBUGBASE_CHECKS)
 tb-debugbase:
 	@$(MAKE) --no-print-directory tb CONFIG=bringup-min DEBUG_BASE=$(DEBUG_BASE_ALT)
