@@ -42,6 +42,9 @@ Each reset passes through a ``wh_rst_sync`` of its own domain inside ``wh_core``
 power-on or system reset can be wired to both ports. ``jtag_trst_ni`` passes through two, one
 in the TCK domain and one in the core clock domain (see "Debug"). Every register of the core
 other than those of the reset synchronizers samples the synchronized resets synchronously.
+Every unit but the debug unit takes the hart's reset, a register of ``rst_i``'s synchronized
+level or dmcontrol.ndmreset: it follows the synchronizer one ``clk_i`` edge later, so it is
+released on the third rising edge.
 
 Paths between the domains go through the common cells only:
 
@@ -89,8 +92,8 @@ Static inputs
 =============
 
 ``hart_id_i`` (mhartid) and ``boot_addr_i`` (reset PC) must be stable from before reset
-release. ``boot_addr_i`` must be 4-byte aligned: it is also the reset value of mtvec (see
-"Parameters").
+release. Bits 1:0 of ``boot_addr_i`` are ignored: the reset PC and, where mtvec resets to
+the boot address, mtvec's reset value are 4-byte aligned (see "Parameters").
 
 Interrupts, time and debug
 ==========================
