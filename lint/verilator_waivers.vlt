@@ -18,9 +18,3 @@ lint_off -rule UNSIGNED -file "*rtl/fetch/wh_fetch_align.sv" -match "*Comparison
 // The debug unit's package defines the complete DTM, debug-module register and debug-memory
 // maps of the specification as named constants; the modules read only some of them.
 lint_off -rule UNUSEDPARAM -file "*rtl/debug/wh_dbg_pkg.sv"
-
-// The core's synchronized reset also sets the JTAG transport's reset synchronizer on TCK
-// asynchronously (wh_dtm): the TCK-domain DMI state must take the core's reset while TCK is
-// stopped, and that synchronizer releases it on TCK edges. It is a reset crossing into
-// another clock domain through the common cell, which is what the cell is for.
-lint_off -rule SYNCASYNCNET -file "*rtl/common/wh_rst_sync.sv" -match "*u_rst_sync.sync_q*"

@@ -7,13 +7,13 @@
 // the request is in flight (which sets the sticky busy error), or the sticky error. dtmcs:
 // version 1, abits 7, dmistat (the sticky error), idle hint; dmireset clears the sticky
 // error, dmihardreset resets both FIFOs and forgets the request in flight.
-// Resets: the TAP (its state and IR) is reset by trst_ni (asynchronous, active low, through
-// a wh_rst_sync on tck) or by its own Test-Logic-Reset, never by the core's reset, so a
-// debugger's session survives a reset of the core. The DMI state and crossing are reset by
-// trst_ni, the core's reset or dmihardreset: each asynchronous source passes its own
-// wh_rst_sync in the domain it resets before the sources are ORed. The core side also waits for the
-// tck side's release (its reset level through a wh_sync): tck-domain registers are only reset on
-// tck edges, so until tck has run the core side takes nothing from the crossing.
+// Resets: trst_ni (asynchronous, active low, through a wh_rst_sync in each domain) resets the
+// TAP, the DMI state and the crossing; dmihardreset the DMI state and the crossing; the TAP's
+// Test-Logic-Reset its state and IR. The core's reset resets none of them: while the core
+// side sees it (rst_i through a wh_sync) no request goes to the debug module, and the request
+// the debug module held and each request that arrives are answered with op 2 (failed).
+// The core side waits for the tck side's reset (its level through a wh_sync), so before tck
+// has run (trst_ni low from power-up) it takes nothing from the crossing.
 // Latency: a request reaches the debug module 3 to 4 core cycles after its Update-DR; the
 // response is visible to Capture-DR from the third rising tck edge after the debug module
 // answers (dtmcs.idle asks for DtmIdleHint cycles in Run-Test/Idle).
@@ -46,13 +46,12 @@ module wh_dtm
 
   logic                         trst_async;
   logic                         tap_rst;
-  logic                         core_rst_tck;
   logic                         trst_clk;
   logic                         hardreset_clk;
-  logic                         dmi_rst_tck;
-  logic                         dmi_rst_clk;
+  logic                         xing_rst_tck;
+  logic                         xing_rst_clk;
   logic                         tck_rst_clk;
-  logic                         fifo_rst_clk;
+  logic                         core_rst_clk;
   logic      [ JtagIrWidth-1:0] ir;
   logic                         capture_dr;
   logic                         shift_dr;
@@ -62,6 +61,7 @@ module wh_dtm
   logic      [     DrWidth-1:0] dr_shift;
   // DMI state (tck domain)
   logic                         hardreset_q;
+  logic                         dmireset;
   logic                         busy_q;
   logic      [             1:0] sticky_q;
   logic      [DmiAddrWidth-1:0] addr_q;
@@ -76,12 +76,19 @@ module wh_dtm
   // Core clock side
   logic                         req_valid;
   dmi_req_t                     req_data;
+  logic                         req_pop;
   logic                         outstanding_q;
+  logic                         dm_resp_push;
+  logic                         req_lost;
+  logic                         req_refused;
+  logic                         resp_push;
   logic                         resp_push_ready;
+  dmi_resp_t                    resp_push_data;
 
   // ---------------------------------------------------------------------------------------
   // Resets: each asynchronous source has its own synchronizer in each domain it resets; the
-  // OR is taken of synchronized levels only. The TAP sees TRST alone.
+  // OR is taken of synchronized levels only. The TAP sees TRST alone (its TDO register also
+  // TRST itself, as an asynchronous clear).
   // ---------------------------------------------------------------------------------------
   assign trst_async = !trst_ni;
 
@@ -89,12 +96,6 @@ module wh_dtm
       .clk_i      (tck_i),
       .rst_async_i(trst_async),
       .rst_o      (tap_rst)
-  );
-
-  wh_rst_sync i_core_rst_tck (
-      .clk_i      (tck_i),
-      .rst_async_i(rst_i),
-      .rst_o      (core_rst_tck)
   );
 
   wh_rst_sync i_trst_clk (
@@ -109,24 +110,36 @@ module wh_dtm
       .rst_o      (hardreset_clk)
   );
 
-  // hardreset_q is a tck-domain register, rst_i a core-domain level.
-  assign dmi_rst_tck = tap_rst || core_rst_tck || hardreset_q;
-  assign dmi_rst_clk = rst_i || trst_clk || hardreset_clk;
+  // hardreset_q is a tck-domain register.
+  assign xing_rst_tck = tap_rst || hardreset_q;
 
-  // The tck side's reset is set asynchronously and released on tck edges only, so it is a
-  // known level from the core's reset on; the core side stays in reset until it is released.
+  // The tck side's reset is set asynchronously by TRST and released on tck edges only, so it
+  // is a known level from TRST on; the core side stays in reset until it is released.
   wh_sync #(
       .Width     (1),
       .Stages    (2),
       .ResetValue(1'b1)
   ) i_tck_rst_clk (
       .clk_i(clk_i),
-      .rst_i(dmi_rst_clk),
-      .d_i  (dmi_rst_tck),
+      .rst_i(trst_clk || hardreset_clk),
+      .d_i  (xing_rst_tck),
       .q_o  (tck_rst_clk)
   );
 
-  assign fifo_rst_clk = dmi_rst_clk || tck_rst_clk;
+  assign xing_rst_clk = trst_clk || hardreset_clk || tck_rst_clk;
+
+  // The core's reset as a level free of its asynchronous assertion: the core side's state
+  // survives it, and it decides how a request is answered.
+  wh_sync #(
+      .Width     (1),
+      .Stages    (2),
+      .ResetValue(1'b1)
+  ) i_core_rst_clk (
+      .clk_i(clk_i),
+      .rst_i(xing_rst_clk),
+      .d_i  (rst_i),
+      .q_o  (core_rst_clk)
+  );
 
   // ---------------------------------------------------------------------------------------
   // TAP and data registers
@@ -134,6 +147,7 @@ module wh_dtm
   wh_dtm_tap i_tap (
       .tck_i       (tck_i),
       .rst_i       (tap_rst),
+      .trst_ni     (trst_ni),
       .tms_i       (tms_i),
       .tdi_i       (tdi_i),
       .ir_o        (ir),
@@ -199,8 +213,12 @@ module wh_dtm
     end
   end
 
+  assign dmireset = update_dr && (ir == IrDtmcs) && dr_q[DtmcsDmireset];
+
+  // The status is kept through the core's reset: a request lost to it comes back as a failed
+  // response from the core side.
   always_ff @(posedge tck_i) begin
-    if (dmi_rst_tck) begin
+    if (xing_rst_tck) begin
       busy_q   <= 1'b0;
       sticky_q <= DmiRespSuccess;
       addr_q   <= '0;
@@ -210,7 +228,7 @@ module wh_dtm
       if (capture_dr && (ir == IrDmi) && busy_q && (sticky_q == '0)) begin
         sticky_q <= DmiRespBusy;
       end
-      if (update_dr && (ir == IrDtmcs) && dr_q[DtmcsDmireset]) begin
+      if (dmireset) begin
         sticky_q <= DmiRespSuccess;
       end
       if (dmi_update && !req_push_ready) begin
@@ -238,31 +256,48 @@ module wh_dtm
       .Depth(FifoDepth)
   ) i_req_fifo (
       .wr_clk_i  (tck_i),
-      .wr_rst_i  (dmi_rst_tck),
+      .wr_rst_i  (xing_rst_tck),
       .wr_valid_i(req_push),
       .wr_ready_o(req_push_ready),
       .wr_data_i (req_push_data),
       .rd_clk_i  (clk_i),
-      .rd_rst_i  (fifo_rst_clk),
+      .rd_rst_i  (xing_rst_clk),
       .rd_valid_o(req_valid),
-      .rd_ready_i(dmi_o.req_ready && !outstanding_q && !fifo_rst_clk),
+      .rd_ready_i(req_pop),
       .rd_data_o (req_data)
   );
 
   // Core side: one request in flight; a response with none in flight (after dmihardreset)
-  // is taken and dropped.
-  assign dmi_o.req_valid  = req_valid && !outstanding_q && !fifo_rst_clk;
-  assign dmi_o.req_addr   = req_data.addr;
-  assign dmi_o.req_data   = req_data.data;
-  assign dmi_o.req_op     = req_data.op;
+  // is taken and dropped. While the core's reset is seen the debug module gets no request:
+  // the one it held is lost with its state and answered with a failure here (unless the
+  // debug module answers it in that cycle), and a request that arrives is refused with a
+  // failure. One request is in the crossing at a time, so the failure finds room.
+  assign dmi_o.req_valid = req_valid && !outstanding_q && !core_rst_clk && !xing_rst_clk;
+  assign dmi_o.req_addr = req_data.addr;
+  assign dmi_o.req_data = req_data.data;
+  assign dmi_o.req_op = req_data.op;
   assign dmi_o.resp_ready = !outstanding_q || resp_push_ready;
 
+  assign dm_resp_push = dmi_o.resp_valid && outstanding_q;
+  assign req_lost = outstanding_q && core_rst_clk && !dmi_o.resp_valid;
+  assign req_refused = req_valid && !outstanding_q && core_rst_clk && !xing_rst_clk;
+  assign resp_push = dm_resp_push || req_lost || req_refused;
+  assign req_pop = (dmi_o.req_valid && dmi_o.req_ready) || (req_refused && resp_push_ready);
+
+  always_comb begin
+    if (dm_resp_push) begin
+      resp_push_data = '{data: dmi_o.resp_data, op: dmi_o.resp_op};
+    end else begin
+      resp_push_data = '{data: '0, op: DmiRespFailed};
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (fifo_rst_clk) begin
+    if (xing_rst_clk) begin
       outstanding_q <= 1'b0;
     end else if (dmi_o.req_valid && dmi_o.req_ready) begin
       outstanding_q <= 1'b1;
-    end else if (dmi_o.resp_valid && resp_push_ready) begin
+    end else if ((dm_resp_push || req_lost) && resp_push_ready) begin
       outstanding_q <= 1'b0;
     end
   end
@@ -272,12 +307,12 @@ module wh_dtm
       .Depth(FifoDepth)
   ) i_resp_fifo (
       .wr_clk_i  (clk_i),
-      .wr_rst_i  (fifo_rst_clk),
-      .wr_valid_i(dmi_o.resp_valid && outstanding_q),
+      .wr_rst_i  (xing_rst_clk),
+      .wr_valid_i(resp_push),
       .wr_ready_o(resp_push_ready),
-      .wr_data_i ('{data: dmi_o.resp_data, op: dmi_o.resp_op}),
+      .wr_data_i (resp_push_data),
       .rd_clk_i  (tck_i),
-      .rd_rst_i  (dmi_rst_tck),
+      .rd_rst_i  (xing_rst_tck),
       .rd_valid_o(resp_pop_valid),
       .rd_ready_i(1'b1),
       .rd_data_o (resp_pop_data)

@@ -5,14 +5,16 @@
 // Strobes: capture_dr_o, shift_dr_o, update_dr_o are high in the Capture-DR, Shift-DR and
 // Update-DR states; the data register acts on the rising edge that leaves the state.
 // Capture-IR loads 5'b00001 (the two low bits fixed by IEEE 1149.1).
-// tdo: tdo_o and tdo_oe_o change on the falling edge of tck_i: the IR's or the selected data
-// register's low bit in Shift-IR or Shift-DR, driven (tdo_oe_o) only in those states.
+// tdo: tdo_o and tdo_oe_o are registers that change on the falling edge of tck_i: the IR's
+// or the selected data register's low bit in Shift-IR or Shift-DR, driven (tdo_oe_o) only in
+// those states, else 0. trst_ni clears both at once, without tck.
 // Latency: none beyond the TAP protocol.
 module wh_dtm_tap
   import wh_dbg_pkg::*;
 (
     input  logic                   tck_i,
     input  logic                   rst_i,
+    input  logic                   trst_ni,       // asynchronous clear of tdo_o, tdo_oe_o
     input  logic                   tms_i,
     input  logic                   tdi_i,
     // Data register interface
@@ -51,6 +53,8 @@ module wh_dtm_tap
   tap_state_e                   state_d;
   logic       [JtagIrWidth-1:0] ir_q;
   logic       [JtagIrWidth-1:0] ir_sr_q;
+  logic                         tdo_d;
+  logic                         tdo_oe_d;
   logic                         tdo_q;
   logic                         tdo_oe_q;
 
@@ -106,14 +110,31 @@ module wh_dtm_tap
   assign shift_dr_o   = (state_q == SHIFT_DR);
   assign update_dr_o  = (state_q == UPDATE_DR);
 
-  // tdo launched on the falling edge, so it is stable at the debugger's next rising edge
-  always_ff @(negedge tck_i) begin
-    if (rst_i) begin
+  // tdo and its enable: the shifted bit in Shift-IR and Shift-DR, else 0 (also while rst_i).
+  always_comb begin
+    tdo_oe_d = 1'b0;
+    tdo_d    = 1'b0;
+    if (!rst_i && (state_q == SHIFT_IR)) begin
+      tdo_oe_d = 1'b1;
+      tdo_d    = ir_sr_q[0];
+    end else if (!rst_i && (state_q == SHIFT_DR)) begin
+      tdo_oe_d = 1'b1;
+      tdo_d    = dr_tdo_i;
+    end
+  end
+
+  // Launched on the falling edge, so tdo is stable at the debugger's next rising edge. TRST
+  // clears the register asynchronously, as IEEE 1149.1 has TRST* reset the TAP: the pad
+  // enable is 0 from TRST on, also while tck is stopped. The clear's release is safe at any
+  // time: rst_i, set with TRST and released on the second rising edge after it, holds both
+  // inputs at 0, so no falling edge near the release can change the register.
+  always_ff @(negedge tck_i or negedge trst_ni) begin
+    if (!trst_ni) begin
       tdo_oe_q <= 1'b0;
       tdo_q    <= 1'b0;
     end else begin
-      tdo_oe_q <= (state_q == SHIFT_IR) || (state_q == SHIFT_DR);
-      tdo_q    <= (state_q == SHIFT_IR) ? ir_sr_q[0] : dr_tdo_i;
+      tdo_oe_q <= tdo_oe_d;
+      tdo_q    <= tdo_d;
     end
   end
 

@@ -47,20 +47,29 @@ module wh_debug_bind;
   );
 
   bind wh_dtm wh_dtm_chk i_wh_dtm_chk (
-      .clk_i        (clk_i),
-      .tck_i        (tck_i),
-      .dmi_rst_clk  (fifo_rst_clk),
-      .dmi_rst_tck  (dmi_rst_tck),
-      .req_valid    (dmi_o.req_valid),
-      .req_ready    (dmi_o.req_ready),
-      .req_addr     (dmi_o.req_addr),
-      .resp_valid   (dmi_o.resp_valid),
-      .resp_ready   (dmi_o.resp_ready),
-      .outstanding_q(outstanding_q),
-      .resp_push    (dmi_o.resp_valid && outstanding_q && resp_push_ready),
-      .req_push     (req_push),
-      .busy_q       (busy_q),
-      .sticky_q     (sticky_q)
+      .clk_i          (clk_i),
+      .tck_i          (tck_i),
+      .xing_rst_clk   (xing_rst_clk),
+      .xing_rst_tck   (xing_rst_tck),
+      .core_rst_clk   (core_rst_clk),
+      .req_valid      (dmi_o.req_valid),
+      .req_ready      (dmi_o.req_ready),
+      .req_addr       (dmi_o.req_addr),
+      .resp_valid     (dmi_o.resp_valid),
+      .resp_ready     (dmi_o.resp_ready),
+      .outstanding_q  (outstanding_q),
+      .resp_push      (resp_push),
+      .resp_push_ready(resp_push_ready),
+      .resp_push_op   (resp_push_data.op),
+      .req_push       (req_push),
+      .resp_pop_valid (resp_pop_valid),
+      .dmireset       (dmireset),
+      .busy_q         (busy_q),
+      .sticky_q       (sticky_q),
+      .trst_ni        (trst_ni),
+      .tap_rst        (tap_rst),
+      .tap_shift      (i_tap.state_q inside {i_tap.SHIFT_IR, i_tap.SHIFT_DR}),
+      .tdo_oe_o       (tdo_oe_o)
   );
 
   bind wh_dm_sba wh_dm_sba_chk i_wh_dm_sba_chk (
