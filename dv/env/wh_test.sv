@@ -359,6 +359,7 @@ class wh_test;
   task jtag_power_on();
     dbg.jtag.idle_pins();
     jtag_vif.trst_n = 1'b0;
+    wait (jtag_vif.rst === 1'b1);
     while (jtag_vif.rst !== 1'b0) begin
       #(dbg.jtag.half_ps);
       jtag_vif.tck = ~jtag_vif.tck;
