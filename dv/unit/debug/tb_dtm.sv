@@ -7,13 +7,13 @@
 // the resets and 400 core cycles after); IDCODE after Test-Logic-Reset and by instruction;
 // dtmcs; DMI writes and reads; the core reset with the dmi instruction selected and with a
 // read done: the TAP keeps its state and IR; a read whose Update-DR comes just before the
-// core's reset, a write scanned during it and one just after it, a read whose response is
-// crossing when it comes: op 0 only with the access performed and its data, otherwise a
-// failure (op 2 or 3) that stays until dmireset, after which the retried access succeeds;
-// TRST in Shift-DR with tck stopped turns the tdo enable off at once, and a TRST pulse
-// resets the IR to IDCODE. The tdo enable is checked at every rising edge of tck against the
-// states the bench drives (1 in Shift-IR and Shift-DR only). Expected values come from the
-// specification's register layouts and the bench's own array.
+// core's reset, one the debug module has taken when it comes, a write scanned during it and
+// one just after it, a read whose response is crossing when it comes: op 0 only with the
+// access performed and its data, otherwise a failure (op 2 or 3) kept until dmireset, after
+// which the retried access succeeds; TRST in Shift-DR with tck stopped turns the tdo enable
+// off at once, and a TRST pulse resets the IR to IDCODE. The tdo enable is checked at every
+// rising edge of tck against the states the bench drives (1 in Shift-IR and Shift-DR only).
+// Expected values come from the specification's register layouts and the bench's own array.
 `timescale 1ns / 1ps
 module tb_dtm;
   import wh_dbg_pkg::*;
@@ -39,6 +39,13 @@ module tb_dtm;
   bit          in_update;  // the next rising edge of tck leaves Update-DR
   bit          tck_stopped;  // tdo and its enable must stay 0 (TRST or after power-up)
   int unsigned tdo_bad_cycles;
+
+  // Where a read meets the core's reset (read_across_core_reset).
+  typedef enum {
+    AtUpdate,
+    AtRequest,
+    AtResponse
+  } reset_point_e;
 
   wh_dmi_if dmi ();
 
@@ -259,23 +266,38 @@ module tb_dtm;
     select_ir(IrDmi);
   endtask
 
-  // A read of data0 whose Update-DR comes just before the core's reset: the reset rises on
-  // the first core clock edge after the rising edge of tck that leaves Update-DR (before the
-  // request can have crossed) and lasts 40 core cycles, ending before the next scan.
-  task automatic read_just_before_core_reset(logic [31:0] expected);
-    logic [63:0] cap;
+  // A read of data0 with the core's reset (40 core cycles, ended before the next scan) rising
+  // on the first core clock edge after the rising edge of tck that leaves Update-DR
+  // (AtUpdate: the request has not crossed yet), on the edge where the debug module takes the
+  // request (AtRequest: its response is lost with the reset) or on the edge of its response
+  // (AtResponse: the response is crossing to tck). The first two must fail; the last may
+  // give op 0 with the data.
+  task automatic read_across_core_reset(reset_point_e at, logic [31:0] expected, string when);
+    logic        [63:0] cap;
+    int unsigned        reads_before;
+    reads_before = reads_seen;
     fork
       dmi_scan(7'h04, 32'h0, DmiOpRead, cap);
       begin
-        wait (in_update);
-        @(posedge tck);
-        @(posedge clk);
+        unique case (at)
+          AtUpdate: begin
+            wait (in_update);
+            @(posedge tck);
+            @(posedge clk);
+          end
+          AtRequest: @(posedge clk iff (dmi.req_valid && dmi.req_ready));
+          default:   @(posedge clk iff (dmi.resp_valid && dmi.resp_ready));
+        endcase
         core_reset_pulse(40);
       end
     join
     dmi_scan(7'h0, 32'h0, DmiOpNop, cap);
-    expect_sticky_failure(cap, "read of data0 sent just before the core's reset");
-    dmi_read_check(7'h04, expected, "retried after dmireset");
+    if (at == AtResponse) begin
+      expect_done_or_failure(cap, reads_seen == reads_before + 1, 1'b1, expected, when);
+    end else begin
+      expect_sticky_failure(cap, when);
+    end
+    dmi_read_check(7'h04, expected, $sformatf("after the %s", when));
   endtask
 
   // A write of data0 scanned (Update-DR included) while the core's reset is asserted; the
@@ -314,25 +336,6 @@ module tb_dtm;
     end else begin
       expect_sticky_failure(cap, when);
     end
-  endtask
-
-  // A read of data0 answered by the debug module, whose response is still crossing to tck
-  // when the core's reset rises (on the core clock edge of the debug module's response).
-  task automatic read_response_crossing_core_reset(logic [31:0] expected);
-    logic        [63:0] cap;
-    int unsigned        reads_before;
-    reads_before = reads_seen;
-    fork
-      dmi_scan(7'h04, 32'h0, DmiOpRead, cap);
-      begin
-        @(posedge clk iff (dmi.resp_valid && dmi.resp_ready));
-        core_reset_pulse(40);
-      end
-    join
-    dmi_scan(7'h0, 32'h0, DmiOpNop, cap);
-    expect_done_or_failure(cap, reads_seen == reads_before + 1, 1'b1, expected,
-                           "read of data0 with its response crossing at the core's reset");
-    dmi_read_check(7'h04, expected, "after a response crossing at the core's reset");
   endtask
 
   // A write of data1 whose Update-DR comes one to two core cycles after the core's reset ends.
@@ -398,6 +401,7 @@ module tb_dtm;
     logic [31:0] v;
     logic [63:0] cap;
     int unsigned writes_before;
+    $timeformat(-9, 3, " ns", 0);
     errors = 0;
     tdo_bad_cycles = 0;
     reads_seen = 0;
@@ -458,9 +462,13 @@ module tb_dtm;
           "dmi read of data1 answered before the core reset: op %0d, data 0x%h", cap[1:0], cap[33:2]
           ));
     // Accesses across the core's reset.
-    read_just_before_core_reset(32'hA5A5_1234);
+    read_across_core_reset(AtUpdate, 32'hA5A5_1234,
+                           "read of data0 sent just before the core's reset");
     write_during_core_reset(32'h1234_5678);
-    read_response_crossing_core_reset(32'h1234_5678);
+    read_across_core_reset(AtRequest, 32'h1234_5678,
+                           "read of data0 taken by the debug module at the core's reset");
+    read_across_core_reset(AtResponse, 32'h1234_5678,
+                           "read of data0 with its response crossing at the core's reset");
     write_just_after_core_reset(32'h5EED_0005);
     check_idcode("after the core resets");
     check_dtmcs("after the core resets");
