@@ -19,7 +19,8 @@ Specification
   ``JtagIdcode``, default 0x0000_0001: version 0, part 0, manufacturer 0, which no JEDEC
   manufacturer holds; bit 0 must be 1, checked at elaboration), dtmcs 0x10, dmi 0x11, BYPASS
   0x1f; every other IR value selects BYPASS. TDO changes on the falling edge of TCK and is
-  driven (``jtag_tdo_oe_o``) only in Shift-IR and Shift-DR.
+  driven (``jtag_tdo_oe_o``) only in Shift-IR and Shift-DR; ``jtag_trst_ni`` low clears TDO
+  and its enable at once, without TCK.
 * dtmcs: version 1, abits 7, idle 3 (Run-Test/Idle cycles the debugger should insert between
   a DMI Update-DR and the next Capture-DR), dmistat (the sticky DMI error), dmireset (clears
   it), dmihardreset (resets the DMI crossing and forgets the request in flight).
@@ -27,7 +28,11 @@ Specification
   request unless one is in flight or a sticky error is set (then the scan is ignored).
   Capture-DR returns the data of the last response and op 0, or op 3 if the request is still
   in flight (which also sets the sticky busy error), or the sticky error. The debug module
-  answers every request with op 0.
+  answers every request with op 0. The core's reset keeps the transport's state: a request
+  that the debug module held when the reset came, or that reaches the crossing during the
+  reset, is not performed and answered with op 2 (failed), which stays in dmistat until
+  dmireset, so the debugger retries it; a response the debug module gave before the reset is
+  delivered.
 * Debug module registers ("Debug Module"), one hart, hart index 0:
 
   .. list-table::
@@ -311,19 +316,29 @@ Clock domains and resets
   Test-Logic-Reset (five TCK cycles with TMS high, for a debugger that does not drive TRST);
   never by the core's reset, so a debugger's session (its selected instruction, its TAP
   state) survives a reset of the core. The assertion is immediate, the release happens on the
-  second TCK rising edge after TRST is inactive. TCK-domain
-  registers are reset on TCK edges only: ``jtag_tdo_o`` and ``jtag_tdo_oe_o`` are defined
-  from the first falling edge of TCK after reset.
+  second TCK rising edge after TRST is inactive; TCK-domain registers take it on TCK edges.
+  The TDO output register (``jtag_tdo_o``, ``jtag_tdo_oe_o``) is the exception: TRST clears
+  it asynchronously (IEEE 1149.1 has TRST reset the TAP without TCK), so both outputs are 0
+  from TRST on; the synchronized TRST holds its inputs at 0 until it is released, so the
+  clear's release never meets a change of the register. ``jtag_trst_ni`` must be low from
+  power-up (integration guide, "Debug"): it is the only source of a known TCK-domain state
+  before TCK runs.
 * DMI crossing: requests and responses cross in two ``wh_async_fifo`` (depth 4) between TCK
-  and ``clk_i``. Both halves are reset by TRST, the core's reset or dmihardreset. Each
-  asynchronous source passes its own ``wh_rst_sync`` in the domain it resets before the
-  sources are ORed (TCK side: TRST and the core's reset synchronized to TCK, ORed with the
-  TCK-domain dmihardreset register; core side: the core's reset, ORed with TRST and
-  dmihardreset each synchronized to ``clk_i``); the core side also stays in reset until
-  the TCK side's reset has been released (that level crosses through a ``wh_sync``), so
-  before TCK has run the core side takes nothing from the crossing, whatever state the TCK
-  side powered up in. One request is in flight at a time; a
-  response that arrives with none in flight (after dmihardreset) is dropped on the core side.
+  and ``clk_i``. Both halves and the TCK-domain DMI state (busy, sticky error, address,
+  data) are reset by TRST or dmihardreset, never by the core's reset. Each asynchronous
+  source passes its own ``wh_rst_sync`` in the domain it resets before the sources are ORed
+  (TCK side: TRST synchronized to TCK, ORed with the TCK-domain dmihardreset register; core
+  side: TRST and dmihardreset each synchronized to ``clk_i``); the core side also stays in
+  reset until the TCK side's reset has been released (that level crosses through a
+  ``wh_sync``), so before TCK has run (TRST low from power-up) the core side takes nothing
+  from the crossing. One request is in flight at a time; a response that arrives with none
+  in flight (after dmihardreset) is dropped on the core side. The core side sees the core's
+  reset through a ``wh_sync`` (a level without its asynchronous assertion): while it is
+  high no request goes to the debug module, the request the debug module held is answered
+  with op 2 (its state, and the request, are lost with the reset) unless the debug module
+  answers it in that cycle, and a request that arrives is taken from the crossing and
+  answered with op 2 without reaching the debug module. Every request so gets exactly one
+  response, and op 0 only from the debug module.
   A request reaches the debug module 3 to 4 core cycles after its Update-DR, and its response
   is visible to Capture-DR from the third TCK rising edge after the debug module answers
   (one core cycle later): with TCK well below the core clock, about 3 TCK cycles between
@@ -366,13 +381,28 @@ no region address to the bus interface unit, answer every region read with exact
 (the last beat flagged) and every region write with one B, and hold a waiting R beat or B;
 the debug module answers every DMI request with exactly one response and holds it until
 taken, sets the go flag only for a busy command on a halted hart and never with the resume
-flag, and clears both and busy when the hart is reset; the DTM's core side has at most one request in flight and forwards a response only
-for it, and its TCK side sends a request only when idle and without a sticky error; the
+flag, and clears both and busy when the hart is reset; the DTM's core side has at most one
+request in flight, presents none while it sees the core's reset, forwards the debug module's
+response for it, ends a request in flight only with its response (a failure unless the
+debug module gave it) and always finds room for it, and its TCK side sends a request only
+when idle and without a sticky error, ends busy only with a response and keeps a sticky
+error until dmireset; the TDO enable is 0 while TRST is low (sampled on the core clock, so
+also with TCK stopped) and otherwise high exactly in Shift-IR and Shift-DR; the
 system bus master holds AR, AW and W until ready and has one access in flight. The DMI
 crossing FIFOs carry the common cells' FIFO checker.
 
 What was run
 ------------
+
+For the transport's state across the core's reset and the TDO register's clear by TRST:
+``make test-dtm`` (8 seeds), ``make lint``, ``make elab``, ``debug.bringup-min.<name>`` for
+halt, abstract, ndmreset and reset, and ``openocd.bringup-min``, all passing. Before the
+change ``make test-dtm`` fails on every seed: the reads sent just before the core's reset or
+taken by the debug module at it and the write scanned during it capture op 0 with data 0, a
+read whose response crosses at the reset captures op 0 with data 0, TRST in Shift-DR with
+TCK stopped leaves ``jtag_tdo_oe_o`` at 1, and at power-up with TCK stopped TDO or its
+enable is 1 on seeds 2, 5, 7 and 8. The other debug checks, ``gdb.bringup-min``, the
+vision-host checks and the netlist were not run with this change.
 
 For the AUIPC-relative debug ROM, the trapped CSR write, the park loop's HALTED on every turn
 and the transport's resets: ``make lint`` (both configurations, and Verilator and slang on
@@ -420,5 +450,5 @@ The configuration for the simulation's remote_bitbang server (``make debug-sim``
     halt
 
 ``-expected-id`` is the ``JtagIdcode`` the core was built with. The TAP is reset by OpenOCD's
-TMS sequence (no TRST line is needed; with ``reset_config trst_only`` the bench's TRST is
-driven instead).
+TMS sequence (the probe needs no TRST line, as TRST was low from power-up; with
+``reset_config trst_only`` the bench's TRST is driven instead).

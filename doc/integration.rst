@@ -154,13 +154,13 @@ system bus access, and the debug memory region the hart runs from in debug mode.
    * - ``jtag_tms_i``, ``jtag_tdi_i``
      - sampled on the rising edge of TCK
    * - ``jtag_trst_ni``
-     - TAP reset, asynchronous, active low (tie high if unused: five TCK cycles with TMS
-       high reset the TAP); the core's ``rst_i`` does not reset the TAP, so a debugger's
-       session survives a reset of the core. The TAP's registers take the reset on TCK
-       edges; without TCK the DMI crossing stays idle
+     - TAP reset, asynchronous, active low; must be low from power-up (see below). The
+       core's ``rst_i`` does not reset the TAP or the DMI transport, so a debugger's session
+       survives a reset of the core. TRST clears TDO and its enable at once; the TAP's other
+       registers take it on TCK edges, and without TCK the DMI crossing stays idle
    * - ``jtag_tdo_o``, ``jtag_tdo_oe_o``
      - TDO, changing on the falling edge of TCK; its output enable, high in Shift-IR and
-       Shift-DR
+       Shift-DR only, 0 while ``jtag_trst_ni`` is low (also with TCK stopped)
    * - ``dmi_req_valid_i``, ``dmi_req_ready_o``, ``dmi_req_addr_i`` (7), ``dmi_req_data_i``
        (32), ``dmi_req_op_i`` (2)
      - flat DMI request (``clk_i`` domain, valid/ready; op 1 read, 2 write, 0 no-op)
@@ -175,9 +175,20 @@ With ``DmiPort = 1`` the JTAG inputs are unused and ``jtag_tdo_o``, ``jtag_tdo_o
 with ``DmiPort = 0`` the flat request inputs are unused, ``dmi_req_ready_o`` and
 ``dmi_resp_valid_o`` are 0.
 
+Driving TRST: ``jtag_trst_ni`` must be low at power-up, as it is the only reset of the
+TCK-domain state that needs no TCK: until TRST has been low, ``jtag_tdo_oe_o`` and the DMI
+crossing's TCK side are undefined. Where no debugger is attached, tie ``jtag_trst_ni`` low (or
+pull it down): the TAP then stays in reset and TDO undriven. With a debug connector, drive it
+from the AND of the power-on reset (active low) and the probe's TRST (pulled high when no
+probe is connected), so that it is low at power-up whatever the probe does; a probe without
+TRST then resets the TAP's state and IR with five TCK cycles with TMS high.
+
 Resets: ``jtag_trst_ni`` (or the TAP's Test-Logic-Reset) resets the TAP; ``jtag_trst_ni`` and
-``rst_i`` reset the DMI crossing, each through its own reset synchronizer; ``rst_i`` resets
-the debug module. dmcontrol.ndmreset resets every unit of the core except the debug unit (the
+dtmcs.dmihardreset reset the DMI crossing and the transport's DMI state, each source through
+its own reset synchronizer; ``rst_i`` resets the debug module but not the transport: a DMI
+access that the reset cuts (the request held by the debug module, or one sent during the
+reset) is answered with op 2 (failed), sticky until dtmcs.dmireset, so the debugger retries
+it. dmcontrol.ndmreset resets every unit of the core except the debug unit (the
 hart, the caches, the MMU and the bus interface unit, whose AXI-side half follows through its
 reset synchronizers) and raises ``ndmreset_o``: wire ``ndmreset_o`` to the resets of the rest
 of the SoC, the AXI fabric included (a response to a request made before the reset is

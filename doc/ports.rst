@@ -92,11 +92,14 @@ Port              Dir    Width Domain Description
 ``jtag_tck_i``    in     1     \-     Test clock.
 ``jtag_tms_i``    in     1     tck    Test mode select, sampled on the rising edge.
 ``jtag_tdi_i``    in     1     tck    Test data in, sampled on the rising edge.
-``jtag_trst_ni``  in     1     async  Test reset, active low; resets the TAP and the
-                                      transport's half of the DMI crossing.
-``jtag_tdo_o``    out    1     tck    Test data out, launched on the falling edge. Reset: 0.
+``jtag_trst_ni``  in     1     async  Test reset, active low; resets the TAP, the DMI
+                                      crossing and the transport's DMI state. Low from
+                                      power-up (integration guide, "Debug").
+``jtag_tdo_o``    out    1     tck    Test data out, launched on the falling edge. Reset: 0,
+                                      at once while ``jtag_trst_ni`` is low.
 ``jtag_tdo_oe_o`` out    1     tck    Output enable of ``jtag_tdo_o``: 1 in Shift-IR and
-                                      Shift-DR. Reset: 0.
+                                      Shift-DR only. Reset: 0, at once while
+                                      ``jtag_trst_ni`` is low, also with TCK stopped.
 ================= ====== ===== ====== =====================================================
 
 With ``DmiPort = 1`` the JTAG inputs are unused and both outputs are 0.

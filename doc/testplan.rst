@@ -729,6 +729,25 @@ JTAG transport resets          ``make test-dtm`` (``tb_dtm.sv``, ``wh_dtm`` alon
                                with a read in flight leaves the TAP state and IR (the next DR
                                scan is a dmi access returning the written value), IDCODE and
                                dtmcs; TRST resets the IR to IDCODE
+DMI across the core's reset    ``make test-dtm`` (8 seeds): a read whose Update-DR comes
+                               just before the core's reset, a read the debug module has
+                               taken when it comes (its response lost), a write scanned
+                               during it: op 2 or 3, kept on the next scans and in
+                               dtmcs.dmistat until dmireset, a read sent meanwhile ignored,
+                               the write never performed, and the retried access succeeds
+                               with its data; a read whose response crosses when the reset
+                               comes and a write sent just after it: op 0 only with the
+                               access performed and its data; a read answered before the
+                               reset keeps its data; assertions ``DtmOutstandingEnds_A``,
+                               ``DtmRespFailedWithoutDm_A``, ``DtmBusyEnds_A``,
+                               ``DtmStickyKept_A``
+TDO enable and TRST            ``make test-dtm`` (8 seeds from random initial state):
+                               power-up with TRST low, the core's reset and TCK stopped
+                               (high): tdo and its enable 0 through the resets and 400 core
+                               cycles after; TRST in Shift-DR with TCK stopped (low) clears
+                               the enable at once; at every TCK rising edge the enable is 1
+                               exactly in Shift-IR and Shift-DR; assertions
+                               ``DtmTdoOffInTrst_A``, ``DtmTdoOnlyInShift_A``
 Program buffer                 ``debug_progbuf.S`` (64/32/8-bit loads against memory and
                                model, stores checked by the program; access fault, illegal
                                instruction and ECALL give cmderr 3 with mcause/mepc/mtval
