@@ -395,14 +395,14 @@ What was run
 ------------
 
 For the transport's state across the core's reset and the TDO register's clear by TRST:
-``make test-dtm`` (8 seeds), ``make lint``, ``make elab``, ``debug.bringup-min.<name>`` for
-halt, abstract, ndmreset and reset, and ``openocd.bringup-min``, all passing. Before the
+``make test-dtm`` (8 seeds), ``make lint``, ``make elab``, every ``debug.bringup-min.<name>``
+check, ``openocd.bringup-min`` and ``gdb.bringup-min``, all passing. Before the
 change ``make test-dtm`` fails on every seed: the reads sent just before the core's reset or
 taken by the debug module at it and the write scanned during it capture op 0 with data 0, a
 read whose response crosses at the reset captures op 0 with data 0, TRST in Shift-DR with
 TCK stopped leaves ``jtag_tdo_oe_o`` at 1, and at power-up with TCK stopped TDO or its
-enable is 1 on seeds 2, 5, 7 and 8. The other debug checks, ``gdb.bringup-min``, the
-vision-host checks and the netlist were not run with this change.
+enable is 1 on seeds 2, 5, 7 and 8. The ``debugbase`` and vision-host checks and the netlist
+were not run with this change.
 
 For the AUIPC-relative debug ROM, the trapped CSR write, the park loop's HALTED on every turn
 and the transport's resets: ``make lint`` (both configurations, and Verilator and slang on
