@@ -114,7 +114,10 @@ module wh_dtm
   assign xing_rst_tck = tap_rst || hardreset_q;
 
   // The tck side's reset is set asynchronously by TRST and released on tck edges only, so it
-  // is a known level from TRST on; the core side stays in reset until it is released.
+  // is a known level from TRST on; the core side stays in reset until it is released. TRST's
+  // part crosses from its tck-domain flop (an OR with hardreset_q could pulse between edges);
+  // dmihardreset needs no crossing here: hardreset_clk is set by hardreset_q itself and
+  // released two clk_i edges after it, later than the tck side.
   wh_sync #(
       .Width     (1),
       .Stages    (2),
@@ -122,7 +125,7 @@ module wh_dtm
   ) i_tck_rst_clk (
       .clk_i(clk_i),
       .rst_i(trst_clk || hardreset_clk),
-      .d_i  (xing_rst_tck),
+      .d_i  (tap_rst),
       .q_o  (tck_rst_clk)
   );
 
