@@ -54,9 +54,10 @@ Paths between the domains go through the common cells only:
 * the reset levels of each FIFO's reset cell (``wh_fifo_rst``, in the bus interface unit and
   the platform-time crossing): each domain's synchronized reset reaches the other domain's
   FIFO halves through a two-stage synchronizer (``wh_sync``);
-* the debug transport's reset levels: the core's synchronized reset into the asynchronous
-  set of a TCK-domain ``wh_rst_sync``, dmihardreset (a TCK-domain register) into that of a
-  core-domain ``wh_rst_sync``, and the TCK side's DMI reset into a core-domain ``wh_sync``.
+* the debug transport's reset levels: dmihardreset (a TCK-domain register) into the
+  asynchronous set of a core-domain ``wh_rst_sync``, and TRST synchronized to TCK into a
+  core-domain ``wh_sync`` (the core side waits for the TCK side's release); ``rst_i`` reaches
+  the transport's core side through a ``wh_sync`` of its own and no TCK register.
 
 In the bus interface unit and the platform-time crossing nothing enters or leaves a FIFO
 half while the other domain holds it in reset, so either reset alone leaves those FIFOs
@@ -565,15 +566,17 @@ relation and is reported as an unsynchronized crossing by the flow's checks. At 
 level, keep these bounds on the core's crossing registers, and cut nothing else between the
 clocks.
 
-Resets: ``rst_i``, ``sys_rst_i`` and ``jtag_trst_ni`` reach only the asynchronous set of
-reset synchronizers (``wh_rst_sync``): ``rst_i`` two flops in the core clock domain,
-``sys_rst_i`` two in the system clock domain, ``jtag_trst_ni`` four, two in the TCK domain and
-two in the core clock domain. The SDC's one exception for them is a false path from these
+Resets: ``rst_i``, ``sys_rst_i`` and ``jtag_trst_ni`` reach the asynchronous set of reset
+synchronizers (``wh_rst_sync``): ``rst_i`` two flops in the core clock domain, ``sys_rst_i``
+two in the system clock domain, ``jtag_trst_ni`` four, two in the TCK domain and two in the
+core clock domain. Besides, ``rst_i`` is the data input of a core-clock ``wh_sync`` in the
+debug transport and ``jtag_trst_ni`` the asynchronous clear of the TAP's TDO register (two
+falling-edge TCK flops); those paths are timed. The SDC's one exception for them is a false path from these
 three ports to the asynchronous pins of the synchronizer registers, with its reason: the
 assertion is asynchronous (it needs no clock), and the synchronizer retimes the release, so
 no recovery or removal check from the port is needed. Any other path from these ports stays
-timed. The debug transport has two more asynchronous-set synchronizers, set from a register
-of the other clock: those are crossings, bounded as above. Every register outside the
+timed. The debug transport has one more asynchronous-set synchronizer, set from a register
+of the other clock (dmihardreset): a crossing, bounded as above. Every register outside the
 synchronizers samples a synchronized reset as data, so its paths are ordinary synchronous
 paths of its domain, timed with the rest (a high-fanout net: the flow buffers it after
 placement). The SoC's reset controller must hold each reset for the time in "Clocks and

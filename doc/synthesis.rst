@@ -116,9 +116,11 @@ Constraints
   ``foreach`` over ``all_inputs -no_clocks`` and ``all_outputs``.
 * Reset inputs: ``set_false_path -from`` ``rst_i``, ``sys_rst_i`` and ``jtag_trst_ni``
   ``-to`` the asynchronous pins of the synchronizer registers (``all_registers -async_pins``
-  named ``sync_q``). Reason: each port reaches only the asynchronous set of reset
-  synchronizers (``wh_rst_sync``: ``rst_i`` two flops, ``sys_rst_i`` two, ``jtag_trst_ni``
-  four in the debug transport, two of them in the core clock domain); the assertion is
+  named ``sync_q``). Reason: each port reaches the asynchronous set of reset synchronizers
+  (``wh_rst_sync``: ``rst_i`` two flops, ``sys_rst_i`` two, ``jtag_trst_ni`` four in the
+  debug transport, two of them in the core clock domain; besides, in the RTL after the
+  measured netlist, ``rst_i`` the data input of a core-clock ``wh_sync`` and ``jtag_trst_ni``
+  the asynchronous clear of the TAP's TDO register, paths that stay timed); the assertion is
   asynchronous and the synchronizer retimes the release, so recovery and removal from the
   port are not needed. Any other path from these ports stays timed.
 * Clock crossings: the clocks are not declared as clock groups, since OpenSTA would then cut
@@ -126,8 +128,8 @@ Constraints
   bounds, for each ordered pair of the core clock and the system or JTAG clock, only the paths
   the common cells are built for: from the launching clock to the synchronizer registers
   (``sync_q``: the asynchronous FIFOs' Gray pointers, the reset and level synchronizers, among
-  them the asynchronous set of the debug transport's two ``wh_rst_sync`` driven by a register
-  of the other clock), and from the asynchronous FIFOs' storage registers (``data_q`` in an
+  them the asynchronous set of the debug transport's ``wh_rst_sync`` driven by a register of
+  the other clock), and from the asynchronous FIFOs' storage registers (``data_q`` in an
   instance named ``*fifo``) to the reading clock. The bound applies to every path from the
   launching clock into those registers, paths of the same clock included (tighter than the
   system and JTAG clocks' periods). One period of the faster clock keeps the skew between

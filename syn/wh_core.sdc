@@ -121,19 +121,21 @@ set_driving_cell -lib_cell $port_driver -pin Y [all_inputs -no_clocks]
 set_load $port_load [all_outputs]
 
 # ---------------------------------------------------------------------------------------
-# Asynchronous reset inputs. rst_i, sys_rst_i and jtag_trst_ni reach only the asynchronous
-# set of reset synchronizers (wh_rst_sync: the registers named sync_q): rst_i that of
-# u_rst_sync (core clock), sys_rst_i that of u_sys_rst_sync (system clock), jtag_trst_ni
-# (inverted) those of the debug transport's i_trst_tck (JTAG clock) and i_trst_clk (core
-# clock).
+# Asynchronous reset inputs. rst_i, sys_rst_i and jtag_trst_ni reach the asynchronous set of
+# reset synchronizers (wh_rst_sync: the registers named sync_q): rst_i that of u_rst_sync
+# (core clock), sys_rst_i that of u_sys_rst_sync (system clock), jtag_trst_ni (inverted)
+# those of the debug transport's i_trst_tck (JTAG clock) and i_trst_clk (core clock).
+# Besides, rst_i is the data input of the debug transport's i_core_rst_clk (a wh_sync on the
+# core clock) and jtag_trst_ni the asynchronous clear of the TAP's TDO register (two
+# falling-edge TCK flops); those paths are not synchronizer pins and stay timed.
 # Reason: the assertion is asynchronous (it sets the synchronizer at any phase of its clock,
 # or with the clock stopped), and the synchronizer retimes the release: a first stage that
 # misses its recovery time settles within a cycle while the last stage, whose input is still
 # one, holds the domain's reset, which therefore falls on a clock edge. Recovery and removal
 # from these ports are not needed, so only the paths from the ports to those asynchronous
 # pins are cut; any other path from the ports stays timed. The other asynchronous-set pins
-# (the debug transport's i_core_rst_tck and i_hardreset_clk, set from a register of another
-# clock) are clock crossings into a synchronizer, bounded above.
+# (the debug transport's i_hardreset_clk, set from a JTAG-clock register) are a clock
+# crossing into a synchronizer, bounded above.
 # ---------------------------------------------------------------------------------------
 set wh_rst_ports {}
 foreach port [all_inputs -no_clocks] {
