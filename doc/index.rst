@@ -28,3 +28,4 @@ Whistler-CPU
    synthesis
    pipeview
    testplan
+   known-issues

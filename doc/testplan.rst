@@ -1052,7 +1052,7 @@ included) and reported with the machine's core count (``nproc``). On a machine l
 other jobs the wall-clock figure varies from run to run; a before/after comparison uses the
 bench process's CPU time for the same run (``perf stat -e task-clock`` on the ``tb`` binary
 with the arguments ``make run`` gives it), alternated between the two builds. The figures
-and the profile are in the project's README.
+and the profile are on the "Known issues" page.
 
 Cover points
 ------------
