@@ -54,7 +54,8 @@ do not catch (listed there with their reasons).
   EV_BR_MISPREDICT, 7.993) meets it. The kernel suite's target is met (1.520) with the
   predictor's taken-run term, which costs the list walk 3.8 % and gives CRC 537 mispredicts (no
   cycle lost: back-end bound); matmul2's 1.827 (11.6 % of its branches mispredicted) is not
-  analysed.
+  analysed. How stable the kernel figures are has not been shown: ``make perf`` runs on
+  near-identical RTL gave sort from 0.85 to 1.19.
 * Memory system not built yet: the prefetch for ownership of a store whose address is known
   before it commits, same-ID transactions in flight on AXI. Svpbmt NC pages are accessed as
   device transfers (AxCACHE 0000, single beats), not as normal non-cacheable bufferable memory
@@ -122,7 +123,9 @@ do not catch (listed there with their reasons).
   few tens of cycles at each end, so the C kernels' RESULT lines (mcycle, minstret) read a
   little below the run's cycles and retirements; the assembly perf programs open no window (the
   pipeline-view check compares two of them with mcycle and minstret), so ``make perf`` prints
-  no breakdown for them.
+  no breakdown for them. The kernels' breakdown in the test plan ("Figures measured by make
+  perf") was measured with an earlier classification; the current one was not run on the
+  kernels.
 * Instruction trace port: the encoder's optional stall, halted and ctype inputs are not
   provided. The program-flow checker takes an instruction's size from the commit record where
   the bench memory does not hold it at the virtual address (paged code, the debug program), and

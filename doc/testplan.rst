@@ -1041,6 +1041,55 @@ prints. A missed target is printed as ``MISSED``.
   check compares ``perf_chain1``'s and ``perf_mispred``'s logs with ``mcycle`` and
   ``minstret``, which a window stops for a few tens of cycles.
 
+Figures measured by make perf
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One ``make perf`` run at vision-host with the 100-cycle memory; its target lines are in the
+README, "Measured results". The other lines it prints:
+
+* Kernel suite both ways (INFO lines): geometric mean 1.520 with grouping on, 1.396 off; the
+  second, differently written versions (heapsort and merge sort, a bitwise and a table-driven
+  CRC, an index-linked list, a tiled matrix multiply) 1.538 on and 1.330 off. Per kernel, IPC
+  on / off: sort 1.234 / 1.180, CRC 1.100 / 0.819, list 1.223 / 1.217, matmul 3.218 / 3.228,
+  sort2 1.356 / 1.301, crc2 1.428 / 1.114, list2 1.582 / 1.180, matmul2 1.827 / 1.828. How
+  stable the kernel figures are has not been shown: runs on near-identical RTL gave sort from
+  0.85 to 1.19.
+* Memory-system counters (INFO): perf_memset 20,475 store-drain stall cycles, no store refused
+  for want of an MSHR, 3,584 lines written back; perf_memcpy 6,980 stall cycles, no load and
+  173 store misses refused; perf_stream_dense 4,102 prefetches, 4,095 used, 44 load misses
+  refused for want of an MSHR; perf_stream2 4,002 and 4,024, 837 refused.
+* Top-down breakdown of the kernels' measured regions (TOPDOWN lines, grouping on, in percent
+  of the window's 4 x cycles slots; the five categories of all 16 kernel runs added up to 4 x
+  cycles exactly). These figures were measured with an earlier classification; the current
+  one (a group's first cycle after a bubble is front-end bound, recovery lasts until the
+  dispatch stage holds the new path) moves slots between categories and was not run on the
+  kernels. The window includes the region's counter reads and its own opening refetch (a few
+  tens of slots).
+
+  =======  ========  ===============  =========  ============  ==========
+  Kernel   retiring  bad speculation  front-end  memory bound  core bound
+  =======  ========  ===============  =========  ============  ==========
+  sort     30.8      44.1             15.9       0.8           8.4
+  crc      27.5      6.7              4.4        4.3           57.1
+  list     30.5      6.8              2.6        5.4           54.8
+  matmul   80.2      3.4              6.6        1.1           8.7
+  sort2    33.8      40.0             20.7       1.1           4.4
+  crc2     35.6      9.1              6.6        2.3           46.4
+  list2    39.4      1.9              8.2        3.3           47.1
+  matmul2  45.5      25.3             23.3       1.6           4.3
+  =======  ========  ===============  =========  ============  ==========
+
+  ``make topdown.vision-host`` (the ``sw/`` driver's program, a mispredicting, dividing loop)
+  and ``make topdown.bringup-min`` print the same breakdown on the bench console.
+* Front end per kernel (FRONTEND lines, from ``make perf-frontend``): cycles in which fetch
+  offered nothing to a ready decode: sort 17.4 %, CRC 4.6 %, list 2.1 %, matmul 0.9 %, all of
+  them accounted for by the refill after mispredicts and decode redirects (4 cycles each); the
+  FTQ was never full; mean mispredict recovery 7.64, 8.02, 5.54 and 8.01 cycles.
+* Branch prediction (mispredicts per resolved branch in the measured region, INFO): sort
+  12.2 %, CRC 8.1 %, list walk 2.6 %, matrix multiply 0.6 %; sort2 12.1 %, crc2 10.6 %, list2
+  1.1 %, matmul2 11.6 %.
+* ``sim_speed`` read 7,800 to 17,900 core cycles a second in this run.
+
 Simulation speed
 ~~~~~~~~~~~~~~~~
 
@@ -1051,8 +1100,12 @@ line: core cycles over the bench's wall-clock time, Spike and the log comparison
 included) and reported with the machine's core count (``nproc``). On a machine loaded by
 other jobs the wall-clock figure varies from run to run; a before/after comparison uses the
 bench process's CPU time for the same run (``perf stat -e task-clock`` on the ``tb`` binary
-with the arguments ``make run`` gives it), alternated between the two builds. The figures
-and the profile are on the "Known issues" page.
+with the arguments ``make run`` gives it), alternated between the two builds. ``make run
+ELF=build/programs/crc.elf CONFIG=vision-host`` (68,630 core cycles) gave ``sim_speed``
+10,356 to 14,116 core cycles a second in three runs on an 8-core machine (``nproc`` 8) shared
+with other builds (load average 4); ``--threads 2`` took 20 to 42 s of wall time against 6 to
+8 s (not adopted); -O3 was no faster than -O2. The target is missed; the CPU-time figures and
+the profile are on the "Known issues" page.
 
 Cover points
 ------------
@@ -1319,6 +1372,21 @@ and Spike from PyPI) and runs ``make test`` with ``JOBS`` checks at a time (defa
 number of processors), from a fresh clone with an empty HOME; its last line is
 ``N passed, N failed``, and any check that cannot run (a missing tool or file, a crash, a
 time-out) counts as failed.
+
+``make test`` runs 445 checks: lint and elab of both configurations and the format check, the
+two top-level bench builds and the programs, the unit benches (one check per configuration or
+variant built), the formal proofs and the model against Spike, every program of
+``dv/tests/cases`` on each configuration with grouping on and again with grouping off from
+random initial state, 8 random seeds, 4 random load/store seeds and 6 random privileged seeds
+(S and U modes, interrupts) on each configuration, the debug tests on each configuration and
+again at bringup-min with the debug region at 0x1_0000, the OpenOCD check on both and the GDB
+check on bringup-min, the top-down checks, a reset under AXI traffic on each configuration,
+the pipeline-view check, the 30 mutants and, last, coverage. The ``.ci/run`` measured below
+(441 checks) was of the tree without the register-header test, the trigger-register reset, the
+common cell of the FIFOs' cross-domain reset and the test programs' shared trap handler; lint,
+elab, ``test-biu``, ``test-rob.bringup-min``, ``test-model``, the four ``csr_header`` checks,
+``reset``, ``debug_ndmreset``, ``debug_trigger``, ``trig_data``, ``hirom_exec`` and
+``random-su.*.31`` at bringup-min were run on those on their own.
 
 ``dv/scripts/run_checks.sh`` keeps one pool of ``TEST_PARALLEL`` slots (``JOBS`` by default:
 a check is one simulation thread, or a Verilator build on two threads for a while). The
