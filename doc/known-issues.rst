@@ -31,8 +31,9 @@ do not catch (listed there with their reasons).
   exist.
 * Hold at the fast corner is not met before placement at bringup-min: 985 of 990 timed output
   ports by up to 23.1 ps against the 70 ps output hold budget, and 53 flop-to-flop endpoints by
-  up to 2.0 ps (``make synth CONFIG=bringup-min``, commit 31e5dd5); ``make pnr``, whose hold
-  repair would add the buffers, does not exist.
+  up to 2.0 ps (``make synth CONFIG=bringup-min``, commit 31e5dd5); sys_clk hold -22.8 ps at
+  the AXI outputs against the same budget. The outputs leave flops directly and synthesis
+  inserts no hold buffers; ``make pnr``, whose hold repair would add them, does not exist.
 * Commit redirects (exceptions, interrupts, refetches, serialising instructions) are broadcast
   from flops one cycle after the commit decision, empty fetch in that cycle and restart it from
   registered state in the next; fetch restarts after the FTQ head entry and restores prediction
