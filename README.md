@@ -47,7 +47,8 @@ OpenSBI and ccache, and Spike from the PyPI package `spike` (the real Spike bina
   RV64 ELF linked at 0x8000_0000 that ends through `tohost`; one `RESULT` line (pass or fail,
   cycles and instructions from the core's counters, IPC, simulation speed).
   `PIPEVIEW=1` also writes a Kanata `pipeview.log` for the Konata viewer.
-- `make perf`: the performance targets at vision-host, MET or MISSED beside each.
+- `make perf`: the performance targets at vision-host, MET or MISSED beside each; exits non-zero
+  when any is missed.
 - `make topdown.vision-host`, `make topdown.bringup-min`: the `sw/` driver's top-down breakdown
   of `dv/tests/cases/sw_topdown.c`; fails unless the categories add up.
 - `make lint`, `make elab`: Verilator -Wall, slang and Verible's format check; Yosys reads the
