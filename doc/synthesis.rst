@@ -1093,5 +1093,6 @@ reset ports not timed:
   four-slot D1 stage (held-slot select, RVC expansion, decode, the group cut) does not fit
   the cycle at vision-host; at bringup-min's two slots it does.
 
-This release's RTL (the load request without the kill, pairs on the branch port, the parked
-prefetch, the lagged predictor history) has not been synthesized in either configuration.
+The RTL with the load request without the kill, pairs on the branch port, the parked
+prefetch and the lagged predictor history (commit 31e5dd5) is synthesized at bringup-min
+only: section "Timing of these constraints". vision-host has not been synthesized on it.
