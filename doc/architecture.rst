@@ -430,8 +430,7 @@ Dependent single-cycle adds
   S+2: two instructions every two cycles, 1.0 per chain less loop overhead. Target: 0.9 on,
   against 0.5 off.
 
-Four interleaved dependent add chains (target: at least 0.7 instructions per cycle per chain
-with grouping on)
+Four interleaved dependent add chains (target: at least 0.7 per chain with grouping on)
   Four chains of single-cycle adds, interleaved one instruction from each in turn (``make
   perf``, perf_chains4); the one-chain figures above must hold beside it. As single operations
   each chain advances one add every two cycles (the wakeup/select loop): 0.5 per chain, two
@@ -493,8 +492,7 @@ Streaming loads that miss (target 4 bytes per cycle)
   the free MSHRs. The AXI side carries 16 B per 4 ns (10 B per core cycle), and the bridge
   FIFOs are sized for 8 outstanding lines.
 
-Streaming loads of every shape (target 4 bytes per cycle: one load per line, every
-doubleword loaded, two interleaved streams)
+Streaming loads of every shape (target 4 B/cycle: one load a line, every doubleword, two streams)
   A loop that loads every doubleword of a buffer not in the L1 keeps only 32 loads, 4 lines,
   in the load queue, and two interleaved streams split that window: demand misses alone give
   about 2.5 B/cycle in every shape. The stream prefetcher therefore tracks four streams at
@@ -542,8 +540,7 @@ Page walks and refills are never held by draining stores: the install engine tak
 between two stores, and a walker read waits only after SFENCE.VMA, until the stores committed
 before it have drained.
 
-Mispredict to correct-path issue (target: fetch restarts the cycle after resolution; at most
-14 cycles to issue)
+Mispredict to correct-path issue (target: restart the cycle after resolution, 14 cycles to issue)
   Resolution in EX (S+2); br_kill and the redirect in S+3, when F0 selects the correct PC;
   F1 S+4, F2 S+5, F3 S+6, D1 S+7, RN1 S+8, RN2 S+9 (written into the queue at its end), W/S:
   the first correct-path op with ready operands is selected in S+10: 8 cycles from resolution

@@ -876,7 +876,7 @@ Random S and U programs        ``random-su.<config>.<seed>`` (seeds 31..36, both
                                configurations, random initial state with the same seed,
                                AXI adversary): ``wh_rand_priv_program``, fails when a
                                ``COVER-PRIV`` point is not hit or no pair formed in S or U
-Interrupt priority and latency every top-level run (``wh_irq_checker``): cause, pending,
+Interrupt priority, latency    every top-level run (``wh_irq_checker``): cause, pending,
                                enabled and first in priority at the instruction; taken
                                within 32 retirements of being pending and enabled
 Grouping on and off            every program runs with grouping on (``prog.*``) and again
@@ -1142,10 +1142,10 @@ and refused later is still taken as paired.
 =========================  ================================  =================================
 Cover point                Program                           Observes / cannot observe
 =========================  ================================  =================================
-``CovPairAlu/Branch/       every program                     pairs dispatched, by tail kind
-Store``
-``CovRefCycle/LastArr/     every program                     refusal events counted by decode
-Split``
+``CovPair*`` (Alu,         every program                     pairs dispatched, by tail kind
+Branch, Store)
+``CovRef*`` (Cycle,        every program                     refusal events counted by decode
+LastArr, Split)
 ``CovReplayPairHead``      ``corner_ldspec_pair.S``          a replay event within 4 cycles
                                                              of issuing a pair whose head
                                                              reads a load's tag (dispatched in
@@ -1166,16 +1166,16 @@ Split``
                                                              over an instruction of a pair
                                                              formed since the last fence.i;
                                                              cannot see the pointer table
-``CovDebugEbreak/Halt/     ``debug_mode.S``, ``debug_halt.S``  debug-mode entries on the trace
-Step``                                                       (cause 17, 19, 20)
+``CovDebug*`` (Ebreak,     ``debug_mode.S``,                 debug-mode entries on the trace
+Halt, Step)                ``debug_halt.S``                  (cause 17, 19, 20)
 ``CovDebugHaltPairSplit``  none directed                     a halt entry at a pair's tail PC
                                                              right after its head retired
 ``CovDebugTrigger``        ``debug_trigger.S``               a trigger entry (cause 18)
 ``CovDebugResetHalt``      ``debug_reset.S``                 a halt on reset (cause 21)
 ``CovDebugStepPairSplit``  ``debug_step.S``                  a step entry at a pair's tail PC
                                                              right after its head retired
-``CovDebugTriggerPair      ``debug_trigger.S``               a trigger entry or breakpoint at
-Tail``                                                       a pair's tail after its head
+``CovDebugTrigger-``       ``debug_trigger.S``               a trigger entry or breakpoint at
+``PairTail``                                                 a pair's tail after its head
 ``Debug...`` (bench)       each ``debug_*.S``                counted by the debug sequence
                                                              when it observed the event:
                                                              HaltResume, ResetHalt,
@@ -1285,6 +1285,7 @@ Planted-fault cases written for review findings:
 * ``ckpt_reuse.S``: a branch checkpoint reused by a mispredicting branch while a divide and a
   cache-missing load marked by its earlier owner are in flight (architecture document,
   "Branch masks"): a holder that kept the old bit would kill them and hang the ROB.
+
 Mutants
 -------
 

@@ -320,7 +320,7 @@ issued from t+4.
 Performance events
 ------------------
 
-=====================  =======================================================================
+====================== =======================================================================
 ``EV_DECODE_REDIRECT`` Decode redirects sent (with the pulse).
 ``EV_MOP_REFUSED``     Every refusal: formation split and path, detector cycle, last-arriving
                        and path. Up to eight can occur in a cycle; the excess is carried to
@@ -330,7 +330,7 @@ Performance events
 ``EV_MOP_REF_SPLIT``   Formation refusals: tail neither in the group nor pending in the next one,
                        for heads that leave, and pending heads whose tail is not a slot of the
                        next group. Up to ``2 * DecodeWidth`` a cycle, the excess carried.
-=====================  =======================================================================
+====================== =======================================================================
 
 Detector refusals are counted each time a head passes the detector; formation refusals each
 time a group with such a pointer leaves decode (a head cut and sent with its tail in the next

@@ -188,19 +188,19 @@ a page fault. A fetch through an NC or IO page takes an instruction access fault
 Structures
 ----------
 
-=========================  ===================================  ===========================
-Structure                  vision-host                          bringup-min
-=========================  ===================================  ===========================
-ITLB (``wh_mmu_tlb``)      32 entries, fully associative, flops 8 entries
-DTLB                       32 entries, 2 lookup ports           8 entries
-L2 TLB (``wh_mmu_l2tlb``)  1024 entries, 4-way, 256 sets, one   32 entries, 4-way, 8 sets
+=========================  ====================================  ===========================
+Structure                  vision-host                           bringup-min
+=========================  ====================================  ===========================
+ITLB (``wh_mmu_tlb``)      32 entries, fully associative, flops  8 entries
+DTLB                       32 entries, 2 lookup ports            8 entries
+L2 TLB (``wh_mmu_l2tlb``)  1024 entries, 4-way, 256 sets, one    32 entries, 4-way, 8 sets
                            ``wh_ram_1p`` per way
-Page-walk cache            8 entries, fully associative, flops  8 entries
+Page-walk cache            8 entries, fully associative, flops   8 entries
 (``wh_mmu_ptecache``)
-Walkers                    2 (``wh_mmu_walker``)                1
-PMP checkers               one per port and one per walker      same
-Held faults                one per port                         same
-=========================  ===================================  ===========================
+Walkers                    2 (``wh_mmu_walker``)                 1
+PMP checkers               one per port and one per walker       same
+Held faults                one per port                          same
+=========================  ====================================  ===========================
 
 An L1 entry holds the VPN, ASID, level (4 KiB, 2 MiB or 1 GiB leaf), PPN, the PTE bits D, A,
 G, U, X, W, R, the memory type and the PMP result. A lookup compares the VPN bits above the

@@ -41,17 +41,17 @@ dependence conversion of the run), ``wh_rename_attach`` (pairs across groups),
 Structures and sizes
 --------------------
 
-==========================  ==================  ==================
-Structure                   vision-host         bringup-min
-==========================  ==================  ==================
-Group width (DecodeWidth)   4                   2
-Physical registers          128                 48
-Free list (FIFO, flops)     128 x 7             16 x 6
-Speculative/committed map   32 x 7 each         32 x 6 each
-Checkpoints                 16 x (32 x 7 + ptr) 4 x (32 x 6 + ptr)
-Wake-tag table              128 x 7             48 x 6
-Busy (ready) table          128 x 1             48 x 1
-==========================  ==================  ==================
+==========================  ===================  ==================
+Structure                   vision-host          bringup-min
+==========================  ===================  ==================
+Group width (DecodeWidth)   4                    2
+Physical registers          128                  48
+Free list (FIFO, flops)     128 x 7              16 x 6
+Speculative/committed map   32 x 7 each          32 x 6 each
+Checkpoints                 16 x (32 x 7 + ptr)  4 x (32 x 6 + ptr)
+Wake-tag table              128 x 7              48 x 6
+Busy (ready) table          128 x 1              48 x 1
+==========================  ===================  ==================
 
 Physical register 0 is the permanent mapping of x0 and is never allocated. At reset
 architectural register r maps to physical register r, registers 32 and up are in the free
