@@ -38,8 +38,9 @@ AXI4 slave agent (``wh_axi_slave``)
   write takes effect in memory when its B response is sent. Address ranges can be given
   SLVERR or DECERR responses (``+axi_slverr=<lo>:<hi>``, ``+axi_decerr=<lo>:<hi>``, reads and
   writes, access faults for the model too) or SLVERR for writes only
-  (``+axi_wr_slverr=<lo>:<hi>``: write-backs and device writes, which the core reports
-  imprecisely). Memory checker: a read of a 64-byte line whose write burst was accepted but
+  (``+axi_wr_slverr=<lo>:<hi>``: a write-back's error is imprecise, reported on the
+  bus-error record; a device store, performed at the ROB head, takes a precise access
+  fault, which the model does not expect for a write-only range). Memory checker: a read of a 64-byte line whose write burst was accepted but
   not yet answered with B fails the run (until B the write need not be visible, and here it
   is not, so such a refill would return old data); ``+axi_order_check=0`` turns it off for
   diagnosis. Protocol rules (stable payload while valid and not ready, WLAST on the last
