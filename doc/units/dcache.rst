@@ -130,7 +130,10 @@ commits stop behind an access waiting for its walk).
 A load is answered with a nack when
 
 * both pipes request words in the same bank and not the same 8-byte word (pipe 1 is refused;
-  a request for the same word shares the read): ``EV_BANK_CONFLICT``;
+  a request for the same word shares the read): ``EV_BANK_CONFLICT``. The two addresses
+  arrive late in T (the load-store unit's adder and DTLB), so the compare is made in T+1
+  from the pipes' address registers, beside the tag compare, and refuses pipe 1 before its
+  bank read and MSHR search;
 * the line-install engine writes the tag arrays in T or uses the banks in T+1;
 * the store port holds the load's bank in T+1 (its read or its write of a read-modify-write);
 * its line is the line of a store that the store port has answered but not yet written into

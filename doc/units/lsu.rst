@@ -162,14 +162,19 @@ the data cache's registered response kind and the registered store-queue verdict
 
 Base bypass. A load woken speculatively (pointer chasing) is selected in S+3 and reads its
 base in register read in S+4, a cycle before the producer's value exists. In its X stage
-(S+5) the producer is in WB, so X compares its rs1 physical register (registered with the
-operation) with the two ``ldwb_o`` registers and takes the write-back value as the base on a
-match. Both sides of the compare are registers, so the 2:1 multiplexer select is settled
-early and the only addition in front of the 64-bit adder is one multiplexer level (a few tens
-of picoseconds against the 1.1 ns add); the DTLB and cache request paths start from the adder
-as before. The bypass is correct at any timing, since a write-back of the base register holds
-its newest value. Stores take no speculative wakeup (their data and base come from register
-read and are not bypassed here).
+(S+5) the producer is in WB and takes the write-back value of ``ldwb_o`` as its base. The
+register compare is made a cycle earlier, as the load enters X: its rs1 physical register
+against the destination of each pipe's R stage, which is that pipe's write-back in the next
+cycle. X registers one match bit per pipe, so the 2:1 multiplexer select is that bit and the
+write-back's valid, and the only addition in front of the 64-bit adder is one multiplexer
+level; the DTLB and cache request paths start from the adder. The bypass is correct at any
+timing, since a write-back of the base register holds its newest value. Stores take no
+speculative wakeup (their data and base come from register read and are not bypassed here).
+
+Cache request. The data-cache request valid of X is one AND of the terms from the stage
+registers and the address's low bits (a load, not LR, no refill error, aligned; a prefetch
+hint only with translation off) with the DTLB answer (hit, no page fault, no access fault,
+cacheable), which arrives last.
 
 Store address and data
 ----------------------

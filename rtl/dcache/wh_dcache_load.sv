@@ -6,7 +6,8 @@
 // prefetch offered to the pipes (pf_pipe_i, from the prefetcher's registered state) takes
 // each pipe that neither its load port nor the walker wants (pf_take_o, which the prefetcher
 // only registers). Pipe 1 is refused when both pipes read different
-// words of one bank, both pipes when the install engine writes the tags in T.
+// words of one bank (compared in T+1 from the pipes' registers), both pipes when the install
+// engine writes the tags in T.
 // A load port's kill in T+1 (from a register of the load-store unit) cancels its request
 // of T: no lookup outcome, no response, no event; the request still held its pipe and bank
 // in T (the requests do not wait for the unit's kill).
@@ -81,8 +82,10 @@ module wh_dcache_load
   paddr_t [P-1:0] pipe_paddr;
   logic [P-1:0] pipe_src;  // 1: the request is not a demand load
   logic [P-1:0] pipe_nack_t;  // refused in T
-  logic conflict;  // pipe 1 refused in T: both pipes read different words of one bank
-  logic conflict_q;
+  logic [P-1:0] s1_busy_q;  // the request of T was a demand load or walker read
+  logic conflict;  // T+1: both requests of T read different words of one bank
+  logic [P-1:0] s1_conflict;  // refused for a bank conflict (pipe 1 only)
+  logic [P-1:0] pipe_early_nack;  // refused in T, registered by the pipe
   logic [P-1:0] pipe_s1_valid;  // lookup stage of the pipe, before the port's cancel
   logic ptw_on0;
   logic ptw_on1;
@@ -129,26 +132,30 @@ module wh_dcache_load
                          (ptw_on1 ? ptw_i.req_paddr : pf_paddr_i);
   assign pipe_src[1] = !ld1_i.req_valid;
 
-  // Same bank, different 8-byte word, between two reads that need data (a prefetch needs none)
-  assign conflict = pipe_busy[0] && pipe_busy[1] &&
-      (pipe_paddr[0][DcWordBits+:DcBankBits] == pipe_paddr[1][DcWordBits+:DcBankBits]) &&
-      (pipe_paddr[0][PAddrWidth-1:DcWordBits] != pipe_paddr[1][PAddrWidth-1:DcWordBits]);
-
   // A tag write in T replaces the tag read of every pipe.
   assign pipe_nack_t[0] = tag_we_i;
-  assign pipe_nack_t[1] = tag_we_i || conflict;
+  assign pipe_nack_t[1] = tag_we_i;
 
-  // The event counts a refusal of pipe 1 in T+1, from registers, unless that request was
-  // cancelled: the requests of T do not wait for the load-store unit's kill, which reaches
-  // the cache as the port's kill one cycle later.
+  // Bank conflict: same bank, different 8-byte word, between two reads that need data (a
+  // prefetch needs none). The requests' addresses arrive late in T (adder, DTLB), so the
+  // compare is made in T+1 from the pipes' address registers, beside the tag compare; it
+  // refuses pipe 1 through its early nack, before the bank read and the MSHR search.
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
-      conflict_q <= 1'b0;
+      s1_busy_q <= '0;
     end else begin
-      conflict_q <= conflict;
+      s1_busy_q <= pipe_busy;
     end
   end
-  assign conflict_o = conflict_q && !s1_kill[1];
+  assign conflict = s1_busy_q[0] && s1_busy_q[1] &&
+      (s1_paddr_o[0][DcWordBits+:DcBankBits] == s1_paddr_o[1][DcWordBits+:DcBankBits]) &&
+      (s1_paddr_o[0][PAddrWidth-1:DcWordBits] != s1_paddr_o[1][PAddrWidth-1:DcWordBits]);
+  assign s1_conflict = {conflict, 1'b0};
+
+  // The event counts a refusal of pipe 1 in T+1 unless that request was cancelled: the
+  // requests of T do not wait for the load-store unit's kill, which reaches the cache as the
+  // port's kill one cycle later.
+  assign conflict_o = conflict && !s1_kill[1];
 
   for (genvar p = 0; p < P; p++) begin : gen_pipe
     wh_dcache_load_pipe u_pipe (
@@ -164,7 +171,7 @@ module wh_dcache_load
         .s1_valid_o     (pipe_s1_valid[p]),
         .s1_paddr_o     (s1_paddr_o[p]),
         .s1_src_o       (s1_src_o[p]),
-        .s1_early_nack_o(s1_early_nack_o[p]),
+        .s1_early_nack_o(pipe_early_nack[p]),
         .s1_way_valid_i (s1_way_valid[p]),
         .s1_hit_o       (s1_hit_o[p]),
         .s1_way_o       (s1_way_o[p]),
@@ -186,6 +193,7 @@ module wh_dcache_load
     // Lookup stage: outcome of the pipe in T+1. A request cancelled by its port (kill, a
     // register of the requester) is no lookup: no bank read, no MSHR, no prefetcher training.
     assign s1_valid_o[p] = pipe_s1_valid[p] && !s1_kill[p];
+    assign s1_early_nack_o[p] = pipe_early_nack[p] || s1_conflict[p];
     assign s1_way_valid[p] = valid_i[s1_paddr_o[p][DcOffsetBits+:DcIndexBits]];
     // A walker retrying a line whose refill failed while it waited gets the error (a
     // walk's bus error becomes the access fault of the original access in the MMU).

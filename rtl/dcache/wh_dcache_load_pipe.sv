@@ -4,8 +4,8 @@
 // and wh_dcache decides the outcome (s1_* inputs: nack, miss accepted by an MSHR, error for a
 // walker whose refill failed); the response registers drive resp_* in T+2. The hit data is
 // muxed by wh_dcache from the data bank named by resp_bank_o. kill_i in T+1 suppresses the
-// response only. req_nack_i in T marks a request refused before the lookup (bank conflict,
-// tag write).
+// response only. req_nack_i in T marks a request refused before the lookup (a tag write);
+// the bank-conflict refusal is decided in T+1 by wh_dcache_load.
 // The tag copy is written by the install engine; a write in T replaces the read, so
 // wh_dcache raises req_nack_i in that cycle.
 module wh_dcache_load_pipe

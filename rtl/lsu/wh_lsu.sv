@@ -67,6 +67,7 @@ module wh_lsu
   logic        [            P-1:0]       inj_err;
   logic        [            P-1:0]       inj_taken;
   logic        [            P-1:0]       wb_byp_valid;  // load write-backs for the base bypass
+  preg_t       [            P-1:0]       r_preg;  // R-stage destinations, for the bypass compare
   logic        [            P-1:0]       pipe_st_addr;  // store parts carried (slot 0 only)
   logic        [            P-1:0]       pipe_st_data;
   cbo_ok_t     [            P-1:0]       pipe_cbo_ok;  // cache-block operations allowed
@@ -227,7 +228,7 @@ module wh_lsu
         .inj_err_i           (inj_err[p]),
         .inj_taken_o         (inj_taken[p]),
         .byp_valid_i         (wb_byp_valid),
-        .byp_preg_i          (ldwb_o.preg),
+        .byp_r_preg_i        (r_preg),
         .byp_data_i          (ldwb_o.data),
         .kill_mask_i         (flush_i.kill_mask),
         .resolve_mask_i      (flush_i.resolve_mask),
@@ -274,6 +275,7 @@ module wh_lsu
         .spec_cancel_o       (spec_wakeup_o.cancel[p]),
         .wb_valid_o          (ldwb_o.valid[p]),
         .wb_byp_valid_o      (wb_byp_valid[p]),
+        .r_preg_o            (r_preg[p]),
         .wb_preg_o           (ldwb_o.preg[p]),
         .wb_data_o           (ldwb_o.data[p]),
         .complete_o          (pipe_complete[p]),

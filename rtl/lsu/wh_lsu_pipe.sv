@@ -41,9 +41,10 @@ module wh_lsu_pipe
     input logic [63:0] inj_data_i,  // the value of a result (a store replay carries no data)
     input logic inj_err_i,  // result or replayed load: the access faulted on the bus
     output logic inj_taken_o,
-    // Load write-backs of this cycle (both pipes), bypassed into the address stage's base
+    // Load write-backs of this cycle (both pipes), bypassed into the address stage's base;
+    // their registers are compared a cycle earlier, in R (byp_r_preg_i)
     input logic [LsuPipes-1:0] byp_valid_i,
-    input preg_t [LsuPipes-1:0] byp_preg_i,
+    input preg_t [LsuPipes-1:0] byp_r_preg_i,  // destination of the R stage of each pipe
     input xlen_t [LsuPipes-1:0] byp_data_i,
     // Kills and branch resolutions (wh_flush_if, from flops)
     input br_mask_t kill_mask_i,
@@ -98,6 +99,7 @@ module wh_lsu_pipe
     output logic spec_cancel_o,  // S+4: the broadcast of S+2 is withdrawn
     output logic wb_valid_o,
     output logic wb_byp_valid_o,  // the write-back for the base bypass, without the kill
+    output preg_t r_preg_o,  // destination of the operation in R, for the base bypass compare
     output preg_t wb_preg_o,
     output xlen_t wb_data_o,
     output complete_t complete_o,
@@ -126,8 +128,6 @@ module wh_lsu_pipe
   logic               x_valid_q;
   lsu_op_t            x_op_q;
   xlen_t              x_base_q;
-  logic               x_rs1_valid_q;
-  preg_t              x_rs1_preg_q;
   xlen_t              x_imm_q;
   logic        [63:0] x_data_q;
   logic               x_err_q;
@@ -225,6 +225,19 @@ module wh_lsu_pipe
 
   assign inj_taken_o = inj_valid_i && !in_valid_i;
 
+  // Base bypass compare, one cycle ahead: the operation of R in a pipe is that pipe's
+  // write-back in the next cycle, when this operation is in X. A load from the scheduler
+  // whose rs1 is that destination takes the write-back value as its base (x_byp_q).
+  logic [LsuPipes-1:0] in_byp;
+  logic [LsuPipes-1:0] x_byp_q;  // the base is the write-back of that pipe in this cycle
+
+  always_comb begin
+    for (int unsigned q = 0; q < LsuPipes; q++) begin
+      in_byp[q] = (in_op.kind == LK_LOAD) && in_uop_i.rs1_valid &&
+                  (byp_r_preg_i[q] == in_uop_i.rs1_preg);
+    end
+  end
+
   // An operation named by a kill in the cycle it arrives does not enter.
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
@@ -239,8 +252,7 @@ module wh_lsu_pipe
       x_op_q <= in_op;
       x_op_q.br_mask <= resolved(in_op.br_mask);
       x_base_q <= in_rs1_i;
-      x_rs1_valid_q <= in_uop_i.rs1_valid;
-      x_rs1_preg_q <= in_uop_i.rs1_preg;
+      x_byp_q <= in_byp;
       x_imm_q <= sext32(in_uop_i.imm);
       x_data_q <= in_rs2_i;
       x_err_q <= 1'b0;
@@ -250,8 +262,7 @@ module wh_lsu_pipe
       x_op_q <= inj_op_i;
       x_op_q.br_mask <= resolved(inj_op_i.br_mask);
       x_base_q <= inj_vaddr_i;
-      x_rs1_valid_q <= 1'b0;
-      x_rs1_preg_q <= '0;
+      x_byp_q <= '0;
       x_imm_q <= '0;
       x_data_q <= inj_data_i;
       x_err_q <= inj_err_i;
@@ -280,18 +291,17 @@ module wh_lsu_pipe
   logic x_in_mem;  // the physical address lies in main memory (cacheable by its attributes)
   lsu_op_t x_op_eff;  // the operation as performed (cbo.inval as a flush where envcfg says)
   logic x_is_pf;  // a prefetch hint: no exception, no wait, no walk
-  logic x_pf_go;  // ... its address is translated without a walk and may be accessed
 
   // Base bypass. A load woken speculatively is selected in S+3 of its producer and reads its
   // registers in S+4, a cycle before the producer's value is written (S+5, when this load is
-  // here). The compare is between registers, so the select is known early and only a 2:1 mux
-  // is added in front of the adder. Whatever the timing, a write-back of the base register in
-  // this cycle holds its newest value, so the bypass is never wrong.
+  // here). The register compare was made at entry (x_byp_q), so the select is one AND with
+  // the write-back valid and only a 2:1 mux is added in front of the adder. Whatever the
+  // timing, a write-back of the base register in this cycle holds its newest value, so the
+  // bypass is never wrong.
   always_comb begin
     x_base = x_base_q;
     for (int unsigned q = 0; q < LsuPipes; q++) begin
-      if ((x_op_q.kind == LK_LOAD) && x_rs1_valid_q && byp_valid_i[q] &&
-          (byp_preg_i[q] == x_rs1_preg_q)) begin
+      if (x_byp_q[q] && byp_valid_i[q]) begin
         x_base = byp_data_i[q];
       end
     end
@@ -336,8 +346,6 @@ module wh_lsu_pipe
   // neither checked nor set. With translation on, a DTLB lookup could start a walk that sets
   // A, so the hint is dropped there (it asks for no translation).
   assign x_is_pf = x_is_load && (x_op_q.op == OP_PREFETCH);
-  assign x_pf_go = untranslated_i && tlb_o.resp_hit && !tlb_o.resp_page_fault &&
-                   !tlb_o.resp_access_fault;
 
   assign tlb_o.req_valid = x_live && !x_is_result && !x_data_only && !x_cbo_ill &&
                            (!x_is_pf || untranslated_i);
@@ -412,9 +420,15 @@ module wh_lsu_pipe
   // does not look at this cycle's kill (the kill compare would sit in front of the DTLB
   // answer and the cache's bank choice): a load killed in X sends it, and dc_o.kill cancels
   // it in T+1 from a register (dc_kill_q).
-  assign dc_o.req_valid = x_valid_q && x_is_load && (x_op_q.op != OP_LR) && tlb_o.resp_hit &&
-                          !x_exc.valid && tlb_o.resp_cacheable && !x_err_q &&
-                          (!x_is_pf || x_pf_go);
+  // The terms from the stage registers and the address's low bits are formed first, the
+  // DTLB's answer (hit, then the faults and attributes of the translated address) last, as a
+  // load's exception in x_exc is a misalignment or a fault of that answer.
+  logic x_dc_early;  // a load that asks the cache when the DTLB answers a permitted access
+
+  assign x_dc_early = x_valid_q && x_is_load && (x_op_q.op != OP_LR) && !x_err_q &&
+                      (x_is_pf ? untranslated_i : !x_misaligned);
+  assign dc_o.req_valid = x_dc_early && tlb_o.resp_hit && !tlb_o.resp_page_fault &&
+                          !tlb_o.resp_access_fault && tlb_o.resp_cacheable;
   // The page offset (which holds the cache's set index and bank) comes straight from the
   // adder, so the tag-array address does not wait for the DTLB; only the page number does.
   assign dc_o.req_paddr = {
@@ -714,6 +728,7 @@ module wh_lsu_pipe
   // killed load's value reaches only operations younger than it, which the same kill drops.
   assign wb_byp_valid_o = wb_valid_q && wb_rd_q;
   assign wb_preg_o = wb_preg_q;
+  assign r_preg_o = r_op_q.rd_preg;
   assign wb_data_o = wb_data_q;
 
   complete_t wb_cpl;
