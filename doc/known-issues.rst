@@ -153,7 +153,7 @@ do not catch (listed there with their reasons).
   in turn. Instruction-cache line reads of an executable device region carry the cacheable
   AxCACHE encoding; the reference model does not check the executable attribute of device
   regions; the L2 TLB may hold overlapping entries of different page sizes (the L1 TLBs do
-  not). ``AxiNonSecure`` has no test. Debug-mode data accesses under mstatus.MPRV with
+  not). Debug-mode data accesses under mstatus.MPRV with
   dcsr.mprven are not tested.
 * The random privileged programs (``random-su.<config>.<seed>``) do not hit
   ``CovFenceiStaleMop``, and do not generate WFI in U or the counter-overflow and bus-error
