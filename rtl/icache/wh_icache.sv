@@ -413,19 +413,21 @@ module wh_icache
   end
 
   // Valid bits: cleared for the victim when its refill starts, set by the last good beat or
-  // the buffer copy; fence.i clears them all.
+  // the buffer copy; fence.i clears them all. A start that takes over an orphaned refill in
+  // the cycle of its last beat may pick that refill's way (it is still invalid): the clear
+  // comes last, so the way the new refill writes is not left valid.
   always_ff @(posedge clk_i) begin
     if (rst_i || ctrl_i.fence_i) begin
       valid_q <= '0;
     end else begin
-      if (rf_start) begin
-        valid_q[rf_set][rf_victim] <= 1'b0;
-      end
       if (dm_done && !dm_err && !dm_stale_q) begin
         valid_q[dm_set_q][dm_way_q] <= 1'b1;
       end
       if (inst_now) begin
         valid_q[pf_set][pf_victim] <= 1'b1;
+      end
+      if (rf_start) begin
+        valid_q[rf_set][rf_victim] <= 1'b0;
       end
     end
   end
