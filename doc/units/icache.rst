@@ -145,6 +145,14 @@ Hazards
   bench's random phase found it with a four-cycle buffer copy, below.)
 * A refill beat that reports ``r_err`` keeps the line invalid. A demand refill with an error
   answers its request with ``resp_fault``; a prefetch with an error leaves the buffer empty.
+* Every read (demand, drained after a take-over, prefetch) ends at its fourth beat or at an
+  earlier beat with ``r_last``: the bus interface unit ends a burst whose RLAST comes early
+  there (with ``r_err``) and sends no further beat. A read that ends short is an error as
+  above, so a fetch whose refill is cut short takes an access fault and a prefetch cut short
+  leaves the buffer empty, after which the line is refilled on demand.
+* A take-over in the cycle of the orphaned refill's last beat may pick that refill's way (it
+  is still invalid); the clear of the new victim's valid bit wins over the old refill's set,
+  so the way being rewritten is never left valid.
 * ``fence_i`` clears every valid bit and the prefetch buffer at the end of its cycle. A refill
   or prefetch in flight during ``fence_i`` finishes without setting its valid bit (its data may
   predate the fence). Requests accepted up to two cycles before the pulse may still be answered
@@ -182,7 +190,9 @@ a live request or in a kill cycle, and a live request is answered within 2,048 c
 memory model behind a ``wh_mem_if``
 slave captures each line at AR, answers after a random delay (sometimes long), interleaves the
 beats of the demand and prefetch reads, applies random and bursty AR back-pressure and returns a
-bus error on a fixed set of lines. Directed phases: a prefetched line copied into the array
+bus error on a fixed set of lines: SLVERR on beat 2, or (half of them) a burst ended early at
+beat 0, 1 or 2 with ``r_last`` and ``r_err`` and no further beat, as the bus interface unit
+delivers a burst whose RLAST comes early. Directed phases: a prefetched line copied into the array
 while an orphaned refill of the same set arrives slowly, then back-to-back hits (measured: 400
 hits in 400 cycles, hit latency 2 cycles), a sequential stream over 64 cold lines, which may
 need a demand refill only where the stream starts: its first line, the first after a line it
@@ -190,7 +200,16 @@ skips (a bus-error line) and the first of a page (measured: 5 refills for 5 star
 cycles), and a miss after a kill that orphaned a refill of another line, answered sooner than
 it would be after waiting for the orphan (bound 128 cycles with the slow memory; measured
 109). The stream and take-over checks fail on the cache without stream prefetch and
-take-over (34 refills, 146 cycles). A random
+take-over (34 refills, 146 cycles). A directed phase ends reads early at beats 0, 1 and 2: a
+demand refill (its request must fault, the next line is answered), a next-line prefetch (the
+line's request must then fault), and an orphaned refill drained after a take-over (a later
+take-over must again be answered within the bound). On a cache that ends a read only at its
+fourth beat the demand and prefetch cases get no response (the bench fails after 2,000
+cycles) and the drain case fails the take-over bound (139 cycles). A directed phase takes
+over an orphaned refill of a good line with a miss on a failing line of the same set, swept
+over the six cycles around the orphan's last beat; every request of the failing line must
+fault (with the orphan's last beat setting the valid bit of the way the new refill rewrites,
+a later request hit that way in both configurations). A random
 phase of 60,000 requests mixes a hot set, sequential streams, far addresses, kills (half of
 them followed by a second kill in the next cycle, the first without a request and the second
 with one, as fetch makes them for a commit redirect; that request must be answered), code

@@ -5,6 +5,8 @@
 // beat raises dm_done_o with the error of the whole line. A start while a demand read is
 // outstanding (allowed once its AR is accepted, dm_take_ok_o) takes over: the old read's
 // remaining beats are drained and dropped, and the new read uses the other demand tag.
+// Each read (demand, drained, prefetch) ends at its fourth beat or at an earlier beat with
+// r_last (the BIU ends a burst whose RLAST comes early); a read that ends short is an error.
 // Prefetch: started with the demand for the next line when that line is in the same 4 KiB
 // page and the buffer neither holds nor is reading it; its beats fill the buffer, valid after
 // the last beat without error; it is not replaced while pf_hold_i says the cache still has to
@@ -32,7 +34,7 @@ module wh_icache_miss
     output logic [BeatWidth-1:0] dm_beat_idx_o,
     output logic [127:0] dm_beat_data_o,
     output logic dm_done_o,  // last beat arrives this cycle
-    output logic dm_err_o,  // with dm_done_o: a beat failed
+    output logic dm_err_o,  // with dm_done_o: a beat failed or the read ended short
     output logic dm_take_ok_o,  // a start now takes over the outstanding read
     // Prefetch buffer
     input logic pf_clear_i,
@@ -84,6 +86,9 @@ module wh_icache_miss
   logic                            dm_r;
   logic                            pf_r;
   logic                            pf_last;
+  logic                            dm_full;  // the beat count is at the line's last beat
+  logic                            dr_full;
+  logic                            pf_full;
 
   assign next_line = dm_line_i + 1'b1;
   // The next line is prefetched only inside the demand line's page, so it has the same
@@ -133,14 +138,17 @@ module wh_icache_miss
   assign dr_r = mem_o.r_valid && (mem_o.r_tag == dr_tag_q) && dr_busy_q;
   assign dm_take_ok_o = dm_busy_q && !dm_ar_q && !dr_busy_q;
   assign pf_r = mem_o.r_valid && (mem_o.r_tag == PrefetchTag) && pf_busy_q && !pf_ar_q;
-  assign pf_last = pf_r && (pf_cnt_q == BeatWidth'(Beats - 1));
+  assign dm_full = (dm_cnt_q == BeatWidth'(Beats - 1));
+  assign dr_full = (dr_cnt_q == BeatWidth'(Beats - 1));
+  assign pf_full = (pf_cnt_q == BeatWidth'(Beats - 1));
+  assign pf_last = pf_r && (pf_full || mem_o.r_last);
 
   assign dm_busy_o = dm_busy_q;
   assign dm_beat_o = dm_r;
   assign dm_beat_idx_o = dm_cnt_q;
   assign dm_beat_data_o = mem_o.r_data;
-  assign dm_done_o = dm_r && (dm_cnt_q == BeatWidth'(Beats - 1));
-  assign dm_err_o = dm_err_q || mem_o.r_err;
+  assign dm_done_o = dm_r && (dm_full || mem_o.r_last);
+  assign dm_err_o = dm_err_q || mem_o.r_err || !dm_full;
   assign pf_busy_o = pf_busy_q;
   assign pf_valid_o = pf_valid_q;
   assign pf_line_o = pf_line_q;
@@ -195,7 +203,7 @@ module wh_icache_miss
       dr_tag_q  <= dm_tag_q;
     end else if (dr_r) begin
       dr_cnt_q <= dr_cnt_q + 1'b1;
-      if (dr_cnt_q == BeatWidth'(Beats - 1)) begin
+      if (dr_full || mem_o.r_last) begin
         dr_busy_q <= 1'b0;
       end
     end
@@ -227,7 +235,7 @@ module wh_icache_miss
       end
       if (pf_last) begin
         pf_busy_q  <= 1'b0;
-        pf_valid_q <= !(pf_err_q || mem_o.r_err || pf_stale_q || pf_clear_i);
+        pf_valid_q <= !(pf_err_q || mem_o.r_err || !pf_full || pf_stale_q || pf_clear_i);
       end else if (pf_clear_i) begin
         pf_valid_q <= 1'b0;
       end
@@ -252,7 +260,6 @@ module wh_icache_miss
 
   // Unused inputs of the client modport.
   logic unused_mem;
-  assign unused_mem = ^{mem_o.r_last, mem_o.aw_ready, mem_o.w_ready, mem_o.b_valid,
-                        mem_o.b_err, mem_o.b_tag};
+  assign unused_mem = ^{mem_o.aw_ready, mem_o.w_ready, mem_o.b_valid, mem_o.b_err, mem_o.b_tag};
 
 endmodule

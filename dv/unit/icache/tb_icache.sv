@@ -1,10 +1,13 @@
 // I-cache bench: wh_icache against a memory model behind a wh_mem_if slave with random AR
 // back-pressure, random latency, interleaved bursts of different tags and bus errors on a
-// fixed set of lines. Directed phases measure the hit latency and back-to-back hit
+// fixed set of lines: SLVERR on a beat, or a burst the BIU ends early (r_last with r_err on
+// beat 0, 1 or 2, no further beats: the bus interface unit's page, "Errors"). Directed phases measure the hit latency and back-to-back hit
 // throughput and check that a refilled line survives the next miss in its set; a random
 // phase mixes hits, misses, sequential streams (prefetch), kills and code changes with
 // fence_i, and kill pairs as fetch makes them for a commit redirect (a kill with no request,
-// then a kill with the new path's first request, which must be answered).
+// then a kill with the new path's first request, which must be answered). A directed phase
+// ends demand, drained and prefetch reads early; another takes over an orphaned refill around
+// the cycle of its last beat. No request waits more than Watchdog cycles.
 // Every response is checked in order against the model: data of the requested block, or
 // resp_fault for a line whose refill reports an error. After a fence_i only the new contents
 // are accepted.
@@ -17,6 +20,7 @@ module tb_icache;
   localparam int unsigned Watchdog = 2000;
   localparam longint unsigned Base = 64'h8000_0000;
   localparam int unsigned RegionLines = 2 * IcacheBytes / LineBytes;  // twice the capacity
+  localparam longint unsigned StreamBase = Base + 64'h10_0000;  // the directed stream's lines
 
   typedef struct {
     longint unsigned addr;
@@ -30,6 +34,7 @@ module tb_icache;
     bit              err;
     longint unsigned line;
     int unsigned     sent;
+    int unsigned     last;   // beat with r_last
     longint unsigned start;
   } burst_t;
 
@@ -71,6 +76,8 @@ module tb_icache;
   int unsigned n_kill_pairs = 0;
   int unsigned n_fence = 0;
   int unsigned n_ar = 0;
+  int unsigned n_short = 0;  // bursts ended early
+  longint unsigned wait_since = 0;  // the oldest request is waiting since
   int unsigned min_lat = 1000;
   int unsigned misses = 0;
   bit reset_done = 1'b0;
@@ -122,6 +129,14 @@ module tb_icache;
     return ((line * 64'd2654435761) >> 20) % 23 == 0;
   endfunction
 
+  // Half of the bad lines end their burst early, at beat 0, 1 or 2; the others, and those of
+  // the directed stream's region (its figures are measured with SLVERR lines), answer SLVERR
+  // on beat 2.
+  function automatic int unsigned last_beat(longint unsigned line);
+    bit stream = (line >= (StreamBase >> 6)) && (line < ((StreamBase + 64'h1_0000) >> 6));
+    return (bad_line(line) && line[0] && !stream) ? int'((line >> 1) % 3) : 3;
+  endfunction
+
   // ---------------------------------------------------------------------------------------
   // Memory slave: captures the line at AR, returns it later, bursts of different tags
   // interleave.
@@ -136,12 +151,14 @@ module tb_icache;
       int unsigned pick = rnd(bursts.size());
       if (bursts[pick].start <= cycle) begin
         mem_if.r_valid = 1'b1;
-        mem_if.r_tag   = bursts[pick].tag;
-        mem_if.r_data  = bursts[pick].data[bursts[pick].sent];
-        mem_if.r_err   = bursts[pick].err && (bursts[pick].sent == 2);
-        mem_if.r_last  = (bursts[pick].sent == 3);
+        mem_if.r_tag = bursts[pick].tag;
+        mem_if.r_data = bursts[pick].data[bursts[pick].sent];
+        mem_if.r_last = (bursts[pick].sent == bursts[pick].last);
+        mem_if.r_err   = bursts[pick].err &&
+                         ((bursts[pick].last < 3) ? mem_if.r_last : (bursts[pick].sent == 2));
+        if (bursts[pick].last < 3 && mem_if.r_last) n_short++;
         bursts[pick].sent++;
-        if (bursts[pick].sent == 4) bursts.delete(pick);
+        if (bursts[pick].sent > bursts[pick].last) bursts.delete(pick);
       end
     end
     if (mem_if.ar_valid && mem_if.ar_ready) begin
@@ -157,6 +174,7 @@ module tb_icache;
       b.err   = bad_line(line);
       b.line  = line;
       b.sent  = 0;
+      b.last  = last_beat(line);
       b.start = cycle + 2 + (slow_mem ? 40 : rnd(rnd(4) == 0 ? 60 : 12));
       bursts.push_back(b);
       n_ar++;
@@ -277,6 +295,11 @@ module tb_icache;
     #1;
     check_response();
     if (kill) exp_q.delete();
+    if (exp_q.size() == 0 || last_resp == cycle) wait_since = cycle;
+    else if (cycle - wait_since > Watchdog) begin
+      $display("FAIL icache: no response for %0d cycles (directed)", Watchdog);
+      $fatal(1);
+    end
     accepted = req && ic_if.req_ready;
     if (accepted) exp_q.push_back('{addr: addr, accept: cycle, gen: gen_of(addr >> 6)});
   endtask
@@ -326,10 +349,8 @@ module tb_icache;
   // Directed: a miss takes over a refill orphaned by a kill. With the slow memory a line takes
   // 40 cycles to its first beat and 8 between beats (64 in all); a miss on another line that
   // waited for the orphan would be answered no sooner than 64 + 64 cycles after its request.
-  task automatic orphan_take_over();
-    // Last lines of their pages (no prefetch), not touched elsewhere, good memory.
-    longint unsigned x = Base + 64'h20_0000 + 64 * 63;
-    longint unsigned y = x + 64'h2000;
+  // x and y: last lines of their pages (no prefetch), not touched elsewhere, good memory.
+  task automatic orphan_take_over(longint unsigned x, longint unsigned y);
     longint unsigned start;
     bit              acc;
     settle();
@@ -352,7 +373,7 @@ module tb_icache;
   // a line the stream skips (a bus-error line, never read), and the first of a 4 KiB page
   // (nothing is prefetched across a page).
   task automatic sequential_stream();
-    longint unsigned base = Base + 64'h10_0000;  // lines not touched elsewhere
+    longint unsigned base = StreamBase;  // lines not touched elsewhere
     int unsigned     lines = 64;
     int unsigned     good = 0;
     int unsigned     starts = 0;
@@ -412,6 +433,100 @@ module tb_icache;
       fail("the line refilled just before a miss in its set was evicted");
   endtask
 
+  // The first line at or after `from` (64-byte aligned) that ends its burst at beat `beat`
+  // and, with `page_end`, is the last line of its 4 KiB page (no next-line prefetch), else
+  // follows a good line of its page.
+  function automatic longint unsigned short_line_at(longint unsigned from, int unsigned beat,
+                                                    bit page_end);
+    longint unsigned a = from;
+    while (last_beat(
+        a >> 6
+    ) != beat || (page_end && ((a >> 6) % 64 != 63)) ||
+        (!page_end && (((a >> 6) % 64 == 0) || bad_line(
+        (a >> 6) - 1
+    ))))
+    a += 64;
+    return a;
+  endfunction
+
+  // The first good line at or after `from` that is the last line of its 4 KiB page.
+  function automatic longint unsigned good_page_end(longint unsigned from);
+    longint unsigned a = from | 64'hfc0;
+    while (bad_line(a >> 6)) a += 64'h1000;
+    return a;
+  endfunction
+
+  // Directed: reads the BIU ends early, at beat 0, 1 and 2 (r_last with r_err, no further
+  // beats). Demand: the request takes a fault, a good line is answered after it. Prefetch: a
+  // good line's next-line prefetch of the short line ends early; the short line's request
+  // takes a fault. Drain: a short read orphaned by a kill and taken over by another miss;
+  // the drain ends at the short burst's last beat, so a later miss takes over an orphaned
+  // refill again without waiting for it.
+  task automatic short_bursts();
+    longint unsigned region = Base + 64'h50_0000;  // lines not touched elsewhere
+    for (int unsigned beat = 0; beat < 3; beat++) begin
+      longint unsigned d = short_line_at(region + 64'h1_0000 * beat, beat, 1'b1);
+      longint unsigned p = short_line_at(region + 64'h1_0000 * beat + 64'h4000, beat, 1'b0);
+      longint unsigned x = short_line_at(region + 64'h1_0000 * beat + 64'h8000, beat, 1'b1);
+      longint unsigned g = good_page_end(region + 64'h1_0000 * beat + 64'hc000);
+      bit              acc;
+      settle();
+      one_request(d);
+      one_request(good_page_end(d + 64'h1000));
+      settle();
+      one_request(p - 64);
+      settle();
+      one_request(p + 16);
+      settle();
+      slow_mem = 1'b1;
+      one_request(x);
+      repeat (3) directed_cycle(1'b0, 0, 1'b0, acc);  // x misses and starts its refill
+      directed_cycle(1'b0, 0, 1'b1, acc);  // kill: the refill of x is orphaned
+      one_request(g);  // takes over; x's short burst is drained
+      while (exp_q.size() != 0) directed_cycle(1'b0, 0, 1'b0, acc);
+      slow_mem = 1'b0;
+      settle();
+      orphan_take_over(good_page_end(g + 64'h1000), good_page_end(g + 64'h3000));
+    end
+    $display("  short bursts: %0d bursts ended early", n_short);
+  endtask
+
+  // Directed: a miss on a bad line y takes over the orphaned refill of a good line x of the
+  // same set (x's way is the set's invalid way, so y picks it), the take-over swept over the
+  // cycles around x's last beat. y must fault on every request, also after its refill: the
+  // way y rewrites must not be left valid by x's last beat.
+  task automatic take_over_at_last_beat();
+    longint unsigned way_bytes = IcacheBytes / IcacheWays;
+    for (int unsigned d = 0; d < 6; d++) begin
+      longint unsigned x = good_page_end(Base + 64'h60_0000 + 64'h1_0000 * d);
+      longint unsigned y = x + way_bytes;
+      longint unsigned last_cycle;
+      bit              acc;
+      bit              three_sent;
+      while (!bad_line(y >> 6)) y += way_bytes;
+      settle();
+      slow_mem = 1'b1;
+      one_request(x);
+      repeat (3) directed_cycle(1'b0, 0, 1'b0, acc);  // x misses and starts its refill
+      directed_cycle(1'b0, 0, 1'b1, acc);  // kill: the refill of x is orphaned
+      do begin
+        three_sent = 1'b0;
+        foreach (bursts[i]) three_sent |= (bursts[i].line == (x >> 6)) && (bursts[i].sent == 3);
+        if (!three_sent) directed_cycle(1'b0, 0, 1'b0, acc);
+      end while (!three_sent);
+      // The slow memory sends a beat in the cycles that are multiples of 8.
+      last_cycle = cycle + 8 - (cycle % 8);
+      while (cycle + 1 < last_cycle - d) directed_cycle(1'b0, 0, 1'b0, acc);
+      one_request(y);
+      while (exp_q.size() != 0) directed_cycle(1'b0, 0, 1'b0, acc);
+      slow_mem = 1'b0;
+      settle();
+      one_request(y);
+      one_request(y + 16);
+      settle();
+    end
+  endtask
+
   initial begin
     ic_if.req_valid = 1'b0;
     ic_if.req_paddr = '0;
@@ -467,7 +582,9 @@ module tb_icache;
       if (min_lat != 2) fail($sformatf("hit latency %0d, specified 2", min_lat));
       $display("  directed: 400 hits in %0d cycles, hit latency %0d", cycle - start - 3, min_lat);
       sequential_stream();
-      orphan_take_over();
+      orphan_take_over(Base + 64'h20_0000 + 64 * 63, Base + 64'h20_0000 + 64 * 63 + 64'h2000);
+      short_bursts();
+      take_over_at_last_beat();
       refill_marks_used();
     end
     // Random traffic, with one reset in the middle of it (the bus side is reset with it).
@@ -499,7 +616,9 @@ module tb_icache;
     $display("  random: %0d responses, %0d faults, %0d slow, %0d kills, %0d fences, %0d AR",
              n_resp, n_fault, misses, n_kill, n_fence, n_ar);
     $display("  kill pairs (no request, then a kill with a request): %0d", n_kill_pairs);
-    if (n_fault == 0 || n_kill == 0 || n_fence == 0 || !reset_done || n_kill_pairs == 0) begin
+    $display("  bursts ended early (directed and random): %0d", n_short);
+    if (n_fault == 0 || n_kill == 0 || n_fence == 0 || !reset_done || n_kill_pairs == 0 ||
+        n_short == 0) begin
       fail("a case was not exercised");
     end
     if (errors == 0) $display("PASS icache: %0d responses checked", n_resp);
