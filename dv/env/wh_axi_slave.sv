@@ -15,6 +15,16 @@
 // write-backs and device writes), SLVERR for reads only (`rd_slverr_*`, refills), or SLVERR
 // on the single read beats whose 16-byte address lies in the range (`beat_slverr_*`: the
 // first, a middle or the last beat of a line burst, the others answer OKAY).
+// Protocol faults on purpose (`prot_*` ranges, by the burst's start address): a read burst
+// with RLAST on beat k < its last, the burst ending there or its remaining beats following
+// (RLAST then also on the last); a read burst with RLAST low on its last beat and one extra
+// beat (data 0) with RLAST; a write answered by a second B with its ID right after the
+// first (before the master can have sent the ID's next AW). The beats after an early RLAST and
+// the extra beat follow at once, as a burst in progress does. Each injection is kept in
+// `injected` and printed (AXI-INJECT).
+// ID check: an AR or AW whose ID still has a transaction that the agent has not answered
+// whole (its beats or B responses, injected ones included) is an error: two transactions of
+// one ID in flight.
 // Memory checker: a read of a line whose write burst has been accepted (AW) but not yet
 // answered (B) is an error: until B the write need not be visible, so such a read may return
 // old data (here it does), and a master must wait for B before it fetches a line again.
@@ -29,6 +39,22 @@ class wh_axi_slave;
   localparam bit [1:0] BurstFixed = 2'b00;
   localparam bit [1:0] BurstWrap = 2'b10;
 
+  // Protocol faults of the `prot_*` ranges.
+  typedef enum int {
+    ProtRlastEarly,      // RLAST on beat prot_beat, the burst ends there
+    ProtRlastEarlyTail,  // RLAST on beat prot_beat, the remaining beats follow
+    ProtRlastLate,       // RLAST low on the last beat, one extra beat with RLAST
+    ProtBDup             // a second B response for the write
+  } prot_kind_t;
+  localparam int unsigned DupBCycles = 1;  // core cycles from the first B to the duplicate
+
+  typedef struct {
+    longint     time_ps;
+    prot_kind_t kind;
+    bit [2:0]   id;
+    bit [63:0]  addr;
+  } injection_t;
+
   typedef struct {
     bit [2:0]  id;
     bit [63:0] addr;
@@ -38,6 +64,10 @@ class wh_axi_slave;
     longint    ready_ps;
     int        beat;
     bit [1:0]  resp;
+    int        last_beat;   // beat with RLAST (reads; -1: the burst's last)
+    int        beats;       // beats sent (reads)
+    bit        dup_b;       // a duplicate B follows the B response (writes)
+    bit        duplicate;   // this B response is the duplicate (the write is done)
     // Write data held until B (bytes of the burst with their addresses).
     bit [63:0] wr_addr[$];
     bit [7:0]  wr_data[$];
@@ -64,6 +94,11 @@ class wh_axi_slave;
   bit [63:0] slverr_hi[$];
   bit [63:0] decerr_lo[$];
   bit [63:0] decerr_hi[$];
+  bit [63:0] prot_lo[$];
+  bit [63:0] prot_hi[$];
+  prot_kind_t prot_kind[$];
+  int prot_beat[$];
+  injection_t injected[$];
   int errors;
   longint unsigned read_beats;
   longint unsigned write_beats;
@@ -188,6 +223,61 @@ class wh_axi_slave;
     return b;
   endfunction
 
+  // The protocol fault of the range holding `addr`, for a burst of `len` + 1 beats: 1 if one
+  // applies (an early RLAST only to a burst with a beat after beat prot_beat).
+  function bit prot_fault(bit [63:0] addr, bit write, int len, output prot_kind_t kind,
+                          output int beat);
+    foreach (prot_lo[i]) begin
+      if (addr >= prot_lo[i] && addr <= prot_hi[i] && (write == (prot_kind[i] == ProtBDup)) &&
+          (prot_kind[i] inside {ProtRlastLate, ProtBDup} || prot_beat[i] < len)) begin
+        kind = prot_kind[i];
+        beat = prot_beat[i];
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  protected function void inject(prot_kind_t kind, burst_t b);
+    injection_t r;
+    r.time_ps = $time;
+    r.kind = kind;
+    r.id = b.id;
+    r.addr = b.addr;
+    injected.push_back(r);
+    $display("AXI-INJECT %0t %s id %0d addr 0x%h", $time, kind.name(), b.id, b.addr);
+  endfunction
+
+  // Shapes a read burst of a fault range: where RLAST goes and how many beats are sent.
+  protected function void shape_read(ref burst_t b);
+    prot_kind_t kind;
+    int beat;
+    b.last_beat = -1;
+    b.beats = b.len + 1;
+    if (!prot_fault(b.addr, 1'b0, b.len, kind, beat)) return;
+    inject(kind, b);
+    if (kind == ProtRlastLate) begin
+      b.beats = b.len + 2;
+    end else begin
+      b.last_beat = beat;
+      if (kind == ProtRlastEarly) b.beats = beat + 1;
+    end
+  endfunction
+
+  // An AR or AW of an ID that the agent has not answered whole.
+  protected function void check_id_free(bit [2:0] id, bit write);
+    bit busy = 1'b0;
+    if (write) begin
+      foreach (writes[i]) busy |= (writes[i].id == id);
+      foreach (bresps[i]) busy |= (bresps[i].id == id);
+    end else begin
+      foreach (reads[i]) busy |= (reads[i].id == id);
+    end
+    if (busy)
+      error($sformatf(
+            "%s id %0d while a transaction of that ID is in flight", write ? "AW" : "AR", id));
+  endfunction
+
   function bit write_error(bit [63:0] addr);
     foreach (wr_slverr_lo[i]) if (addr >= wr_slverr_lo[i] && addr <= wr_slverr_hi[i]) return 1'b1;
     return 1'b0;
@@ -223,7 +313,10 @@ class wh_axi_slave;
     write_beats++;
     writes[0] = b;
     if (b.beat > b.len) begin
+      prot_kind_t kind;
+      int beat;
       void'(writes.pop_front());
+      b.dup_b = prot_fault(b.addr, 1'b1, b.len, kind, beat);
       b.ready_ps = $time + core_period_ps * (write_latency + jitter());
       bresps.push_back(b);
     end
@@ -265,8 +358,8 @@ class wh_axi_slave;
     r_valid_d = 1'b1;
     r_id_d = b.id;
     r_resp_d = (b.resp == RespOkay && beat_error(a)) ? RespSlverr : b.resp;
-    r_data_d = (r_resp_d == RespOkay) ? data : '0;
-    r_last_d = (b.beat == b.len);
+    r_data_d = (r_resp_d == RespOkay && b.beat <= b.len) ? data : '0;
+    r_last_d = (b.beat == b.last_beat) || (b.beat == b.beats - 1);
   endfunction
 
   // A reset of the core's AXI port: every transaction in flight is forgotten.
@@ -338,11 +431,14 @@ class wh_axi_slave;
       );
       if (b.resp == RespOkay && read_error(b.addr)) b.resp = RespSlverr;
       check_read_order(b);
+      check_id_free(b.id, 1'b0);
+      shape_read(b);
       reads.push_back(b);
     end
     if (vif.aw_valid && vif.aw_ready) begin
       burst_t b = take_addr(vif.aw_id, vif.aw_addr, vif.aw_len, vif.aw_size, vif.aw_burst, 0);
       if (b.resp == RespOkay && write_error(b.addr)) b.resp = RespSlverr;
+      check_id_free(b.id, 1'b1);
       open_write(b, 1);
       writes.push_back(b);
       while (early_w_data.size() > 0 && writes.size() > 0) begin
@@ -361,12 +457,20 @@ class wh_axi_slave;
     if (vif.r_valid && vif.r_ready) begin
       read_beats++;
       reads[cur_read].beat++;
-      if (reads[cur_read].beat > reads[cur_read].len) reads.delete(cur_read);
+      if (reads[cur_read].beat >= reads[cur_read].beats) reads.delete(cur_read);
       cur_read = -1;
     end
     if (vif.b_valid && vif.b_ready) begin
-      complete_write(bresps[cur_b]);
+      burst_t b = bresps[cur_b];
+      if (!b.duplicate) complete_write(b);
       bresps.delete(cur_b);
+      if (b.dup_b) begin
+        inject(ProtBDup, b);
+        b.dup_b = 1'b0;
+        b.duplicate = 1'b1;
+        b.ready_ps = $time + core_period_ps * DupBCycles;
+        bresps.push_back(b);
+      end
       cur_b = -1;
     end
     // Drive the next cycle.

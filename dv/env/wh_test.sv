@@ -174,6 +174,7 @@ class wh_test;
       model.mmu.fault_lo.push_back(axi.beat_slverr_lo[i] & ~64'h3f);
       model.mmu.fault_hi.push_back(axi.beat_slverr_hi[i] | 64'h3f);
     end
+    wh_error_inject::malformed_to_model(prog.elf, model.mmu);
     irq = new(irq_vif);
     irq.dev.mailbox_addr = prog.mailbox;
     for (int c = 1; c < 12; c++) begin

@@ -155,4 +155,58 @@ wh_perf:                       \
   li    t0, units;             \
   sd    t0, 32(t4)
 
+/* The bus-error record mbuserr (registers document), when it holds an error, must be a
+   protocol error (VALID, KIND 2) of AXI ID direction `dir` (0 read, 8 write: bit 3 of ADDR,
+   the ID below it); it is then cleared. A record that reads 0 is not checked: the reference
+   model running alone reads 0. Fail codes `num` and `num` + 1. Uses t0 and t1. */
+#define CHECK_PROT_RECORD(num, dir) \
+  csrr  t0, 0x7c1;             \
+  beqz  t0, 2002f;             \
+  andi  t1, t0, 8;             \
+  CHECK(num, t1, dir);         \
+  andi  t1, t0, 0xf;           \
+  xor   t1, t0, t1;            \
+  CHECK(num + 1, t1, 0xa000000000000000); \
+  csrw  0x7c1, zero;           \
+2002:
+
+/* Range `name` of the bench's protocol faults (wh_axi_prot_<name>_lo/_hi; the bench's error
+   injection) = the 64-byte line at `line`. */
+#define WH_AXI_PROT_LINE(name, line)    \
+  .globl wh_axi_prot_##name##_lo;      \
+  .globl wh_axi_prot_##name##_hi;      \
+  .set wh_axi_prot_##name##_lo, line;  \
+  .set wh_axi_prot_##name##_hi, line + 63
+
+/* A jump to `target` must take an instruction access fault with mtval = `addr` (handler
+   MTRAP_RECORD_FAULT), and the bus-error record a read-side protocol error. Fail codes
+   `num`, `num` + 20, `num` + 40 and `num` + 41. */
+#define FETCH_PROT_FAULTS(num, target, addr) \
+  li    s4, 1;                          \
+  li    s2, 0;                          \
+  la    a5, target;                     \
+  auipc ra, 0;                          \
+  addi  ra, ra, 12;                     \
+  jr    a5;                             \
+  li    s4, 0;                          \
+  CHECK(num, s2, 1);                    \
+  la    t0, addr;                       \
+  CHECK_REG(num + 20, s3, t0);          \
+  CHECK_PROT_RECORD(num + 40, 0)
+
+/* Three 64-byte lines of code for a fetch-fault test, labels lead<k> and bad<k>: a line that
+   falls through into bad<k> (a malformed line: never executed, its refill fails), then a line
+   that is never executed (the next-line prefetch of bad<k>'s demand refill reads it, so no
+   lead-in line is cached before its test). A line executed by mistake jumps to `fail`. */
+#define PROT_FETCH_LINES(k, fail) \
+  .balign 64;                     \
+lead##k:                          \
+  .rept 16;                       \
+  nop;                            \
+  .endr;                          \
+bad##k:                           \
+  .rept 32;                       \
+  j     fail;                     \
+  .endr
+
 #endif
