@@ -665,6 +665,23 @@ Imprecise bus errors           ``buserr_imprecise.S`` (program-declared read-err
                                mbuserr record's kind and address; the first of two errors
                                only, nothing recorded while valid; cover ``CovBusErrorIrq``
                                at least 2, ``CovBusError`` at least 4)
+AXI protocol faults, fetch     ``axi_rlast_ifetch.S`` (program-declared lines whose read
+                               bursts get RLAST on beat 0, 1 or 2 and no further beat: a
+                               JALR to each, then a fall-through into each through the
+                               next-line prefetch, each an instruction access fault with
+                               mtval the fetch address and the protocol-error record; cover
+                               ``CovBusError`` at least 6); ``axi_rlast_ifetch_stale.S`` (the
+                               same with the bursts' remaining beats after the early RLAST)
+AXI protocol faults, data      ``axi_rlast_late_loads.S`` (a page whose read bursts miss RLAST
+                               on the last beat and get an extra beat; 8 rounds of 8 good
+                               line loads and one of the page back to back: the good data,
+                               one load access fault a round; cover ``CovBusError`` at least
+                               8); ``axi_rlast_tail_loads.S`` (the same with RLAST on beat 0
+                               and the remaining beats after it); ``axi_bdup_writes.S``
+                               (device stores answered with a second B while write-backs of
+                               16 lines of one set run: every line and register read back,
+                               no fault). The bench's slave fails a run in which an AR or AW
+                               comes for an ID with beats or a B still to come
 Random loads and stores        ``random-mem.<config>.<seed>`` (seeds 21..24, both
                                configurations): the random stream with load/store bursts
                                to 16 overlapping bytes in 30 % of its draws
