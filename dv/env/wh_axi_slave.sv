@@ -19,12 +19,12 @@
 // with RLAST on beat k < its last, the burst ending there or its remaining beats following
 // (RLAST then also on the last); a read burst with RLAST low on its last beat and one extra
 // beat (data 0) with RLAST; a write answered by a second B with its ID right after the
-// first (before the master can have sent the ID's next AW). The beats after an early RLAST and
-// the extra beat follow at once, as a burst in progress does. Each injection is kept in
-// `injected` and printed (AXI-INJECT).
+// first, DupBCycles later. The beats after an early RLAST and the extra beat follow at once,
+// as a burst in progress does. These stale responses come before the ID's next request: AR
+// is not ready while a burst has such beats to send (R may be back-pressured), AW while a
+// duplicate B is to be sent. Each injection is kept in `injected` and printed (AXI-INJECT).
 // ID check: an AR or AW whose ID still has a transaction that the agent has not answered
-// whole (its beats or B responses, injected ones included) is an error: two transactions of
-// one ID in flight.
+// whole (its beats or B responses) is an error: two transactions of one ID in flight.
 // Memory checker: a read of a line whose write burst has been accepted (AW) but not yet
 // answered (B) is an error: until B the write need not be visible, so such a read may return
 // old data (here it does), and a master must wait for B before it fetches a line again.
@@ -46,7 +46,7 @@ class wh_axi_slave;
     ProtRlastLate,       // RLAST low on the last beat, one extra beat with RLAST
     ProtBDup             // a second B response for the write
   } prot_kind_t;
-  localparam int unsigned DupBCycles = 1;  // core cycles from the first B to the duplicate
+  localparam int unsigned DupBCycles = 4;  // core cycles from the first B to the duplicate
 
   typedef struct {
     longint     time_ps;
@@ -264,6 +264,23 @@ class wh_axi_slave;
     end
   endfunction
 
+  // A burst past its first beat with RLAST (or its last beat), with beats still to send.
+  protected function bit read_stale(burst_t b);
+    int first_end = (b.last_beat >= 0) ? b.last_beat : b.len;
+    return b.beat > first_end && b.beat < b.beats;
+  endfunction
+
+  // Stale responses to send: no AR (AW) is accepted until they are sent.
+  protected function bit reads_stale();
+    foreach (reads[i]) if (read_stale(reads[i])) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  protected function bit writes_stale();
+    foreach (bresps[i]) if (bresps[i].duplicate) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // An AR or AW of an ID that the agent has not answered whole.
   protected function void check_id_free(bit [2:0] id, bit write);
     bit busy = 1'b0;
@@ -474,8 +491,8 @@ class wh_axi_slave;
       cur_b = -1;
     end
     // Drive the next cycle.
-    ar_ready_d = !stall();
-    aw_ready_d = !stall();
+    ar_ready_d = !stall() && !reads_stale();
+    aw_ready_d = !stall() && !writes_stale();
     w_ready_d  = !stall();
     if (!(vif.r_valid && !vif.r_ready)) begin
       r_valid_d = 1'b0;

@@ -4,8 +4,8 @@
 # protocol-error record). The program declares to the bench a range of PLIC priority
 # registers whose writes are answered with B twice. Each of 8 rounds writes 16 lines that
 # share a set in both configurations (more than the ways: the dirty lines are written back
-# while the next stores miss), with a device store after every second line, then reads each
-# of them and each register back: each must hold what was written, no access may fault, and the
+# while the next stores miss), with a device store and a read of the lines just evicted
+# after every second line, then reads each of them and each register back: each must hold what was written, no access may fault, and the
 # bus-error record must hold a write-side protocol error (when it reads nonzero). The bench
 # fails a run in which an AW's ID still has a B response to come, or a line is read before
 # the B response of its write-back. The reference model does not see the duplicates.
@@ -23,13 +23,27 @@
 /* The value of line `i` of round `r` (in t0). */
 #define LINE_VALUE(r, i) li t0, 0x5a000000 + 0x100 * (r) + (i)
 
-/* Line `i` of round `r`: its store, and after every second line a device store. */
+/* Line `j` of round `r` read back at once: the line the store to line j + 2 (bringup-min, 2
+   ways) or j + 8 (vision-host, 8 ways) has just evicted, whose write-back must be answered
+   before the line is read again. */
+#define REREAD_LINE(r, j)                           \
+  .if (j) >= 0;                                     \
+  li    t1, WB_BASE + 64 * (r) + 0x1000 * (j);      \
+  ld    a2, 0(t1);                                  \
+  LINE_VALUE(r, j);                                 \
+  CHECK_REG(600 + 16 * (r) + (j), a2, t0);          \
+  .endif
+
+/* Line `i` of round `r`: its store, and after every second line a device store and the
+   lines just evicted read back. */
 #define STORE_LINE(r, i)                            \
   LINE_VALUE(r, i);                                 \
   li    t1, WB_BASE + 64 * (r) + 0x1000 * (i);      \
   sd    t0, 0(t1);                                  \
   .if ((i) % 2) == 1;                               \
   sw    t0, (4 * ((i) / 2))(a1);                    \
+  REREAD_LINE(r, (i) - 2);                          \
+  REREAD_LINE(r, (i) - 8);                          \
   .endif
 
 /* Line `i` of round `r` and its device register read back. */
