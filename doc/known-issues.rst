@@ -69,6 +69,14 @@ do not catch (listed there with their reasons).
   block's base, so logs differ past such a fault (``cbo.S`` checks those cases after the Spike
   comparison ends). The data-cache top (599 lines of logic) sits at the house size of about
   600; the store port's serial engine is a module of its own.
+* The AXI protocol-fault programs (``axi_rlast_*``, ``axi_bdup_writes``) check the bus-error
+  record (mbuserr) only where it reads nonzero, as the reference model running alone reads 0;
+  that the core raised a record at all is shown only by the ``CovBusError`` counts and by the
+  BIU bench's runs, which compare the errors reported with those sent. ``axi_bdup_writes``
+  passes on the bus interface without the AXI-side in-flight table as well (the bench's
+  duplicate B does not meet a write-back that took the ID), and ``axi_rlast_late_loads`` fails
+  there only at vision-host: they guard the fix at the top level, while the BIU bench's
+  ``+dup_b``, ``+late_last`` and ``+early_last`` runs are the ones shown to fail without it.
 * A late response of an earlier AXI transaction that arrives after its ID's next AR or AW has
   been accepted on AXI is taken as that request's response: AXI cannot tell them apart, so only
   the protocol errors that follow reveal it ("Bus interface unit", "Errors").
