@@ -56,8 +56,8 @@ Paths between the domains go through the common cells only:
   FIFO halves through a two-stage synchronizer (``wh_sync``);
 * the debug transport's reset levels: dmihardreset (a TCK-domain register) into the
   asynchronous set of a core-domain ``wh_rst_sync``, and TRST synchronized to TCK into a
-  core-domain ``wh_sync`` (the core side waits for the TCK side's release); ``rst_i`` reaches
-  the transport's core side through a ``wh_sync`` of its own and no TCK register.
+  core-domain ``wh_sync`` (the core side waits for the TCK side's release); the core's reset
+  reaches no TCK register.
 
 In the bus interface unit and the platform-time crossing nothing enters or leaves a FIFO
 half while the other domain holds it in reset, so either reset alone leaves those FIFOs
@@ -569,9 +569,8 @@ clocks.
 Resets: ``rst_i``, ``sys_rst_i`` and ``jtag_trst_ni`` reach the asynchronous set of reset
 synchronizers (``wh_rst_sync``): ``rst_i`` two flops in the core clock domain, ``sys_rst_i``
 two in the system clock domain, ``jtag_trst_ni`` four, two in the TCK domain and two in the
-core clock domain. Besides, ``rst_i`` is the data input of a core-clock ``wh_sync`` in the
-debug transport and ``jtag_trst_ni`` the asynchronous clear of the TAP's TDO register (two
-falling-edge TCK flops); those paths are timed. The SDC's one exception for them is a false path from these
+core clock domain. Besides, ``jtag_trst_ni`` is the asynchronous clear of the TAP's TDO
+register (two falling-edge TCK flops); those paths are timed (recovery and removal). The SDC's one exception for them is a false path from these
 three ports to the asynchronous pins of the synchronizer registers, with its reason: the
 assertion is asynchronous (it needs no clock), and the synchronizer retimes the release, so
 no recovery or removal check from the port is needed. Any other path from these ports stays

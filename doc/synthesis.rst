@@ -118,9 +118,9 @@ Constraints
   ``-to`` the asynchronous pins of the synchronizer registers (``all_registers -async_pins``
   named ``sync_q``). Reason: each port reaches the asynchronous set of reset synchronizers
   (``wh_rst_sync``: ``rst_i`` two flops, ``sys_rst_i`` two, ``jtag_trst_ni`` four in the
-  debug transport, two of them in the core clock domain; besides, in the RTL after the
-  measured netlist, ``rst_i`` the data input of a core-clock ``wh_sync`` and ``jtag_trst_ni``
-  the asynchronous clear of the TAP's TDO register, paths that stay timed); the assertion is
+  debug transport, two of them in the core clock domain; besides, from commit c8e3974 on,
+  ``jtag_trst_ni`` the asynchronous clear of the TAP's TDO register, two paths that stay
+  timed); the assertion is
   asynchronous and the synchronizer retimes the release, so recovery and removal from the
   port are not needed. Any other path from these ports stays timed.
 * Clock crossings: the clocks are not declared as clock groups, since OpenSTA would then cut

@@ -125,9 +125,8 @@ set_load $port_load [all_outputs]
 # reset synchronizers (wh_rst_sync: the registers named sync_q): rst_i that of u_rst_sync
 # (core clock), sys_rst_i that of u_sys_rst_sync (system clock), jtag_trst_ni (inverted)
 # those of the debug transport's i_trst_tck (JTAG clock) and i_trst_clk (core clock).
-# Besides, rst_i is the data input of the debug transport's i_core_rst_clk (a wh_sync on the
-# core clock) and jtag_trst_ni the asynchronous clear of the TAP's TDO register (two
-# falling-edge TCK flops); those paths are not synchronizer pins and stay timed.
+# Besides, jtag_trst_ni is the asynchronous clear of the TAP's TDO register (two falling-edge
+# TCK flops); those paths are not synchronizer pins and stay timed (recovery and removal).
 # Reason: the assertion is asynchronous (it sets the synchronizer at any phase of its clock,
 # or with the clock stopped), and the synchronizer retimes the release: a first stage that
 # misses its recovery time settles within a cycle while the last stage, whose input is still
