@@ -18,22 +18,22 @@ do not catch (listed there with their reasons).
   counters and event selectors, medeleg and mideleg masks, mseccfg and the trigger registers
   that Spike has and the core does not); after a divergence the heap addresses can differ, and
   stores through such pointers are compared by count only.
-* Timing at 400 MHz is not closed, after two attempts at the clock. ``make synth
-  CONFIG=bringup-min`` of commit 31e5dd5, before placement: core_clk setup WNS -123.6 ps at the
-  slow corner, TNS -296.5 ps over 4 failing endpoints (of 57,407), all in one path family from
-  the load-store unit's pipe register ``wb_preg_o`` into the data cache's bank-conflict
-  register, early-nack register and tag RAM enable (55 levels); sys_clk setup, jtag_tck and the
-  crossings (+1,175.5 ps) met. ``make synth CONFIG=vision-host`` of commit aaba297: -767.0 ps
-  (TNS -375,955.4 ps), its worst paths from the aligner's fetch-buffer read pointer
-  (``u_fetch.u_align/ibuf_rd_q``) through the four-slot decode into decode's group-split
-  counter and output register (66 to 76 levels): decode's D1 stage at four slots does not fit
-  the cycle; sys_clk, the JTAG clock and the crossings' max delay met. ``make pnr`` does not
-  exist.
-* Hold at the fast corner is not met before placement at bringup-min: 985 of 990 timed output
-  ports by up to 23.1 ps against the 70 ps output hold budget, and 53 flop-to-flop endpoints by
-  up to 2.0 ps (``make synth CONFIG=bringup-min``, commit 31e5dd5); sys_clk hold -22.8 ps at
-  the AXI outputs against the same budget. The outputs leave flops directly and synthesis
-  inserts no hold buffers; ``make pnr``, whose hold repair would add them, does not exist.
+* Timing at 400 MHz is not closed at vision-host, after two attempts at the clock: ``make synth
+  CONFIG=vision-host`` of commit aaba297: -767.0 ps (TNS -375,955.4 ps), its worst paths from the
+  aligner's fetch-buffer read pointer (``u_fetch.u_align/ibuf_rd_q``) through the four-slot
+  decode into decode's group-split counter and output register (66 to 76 levels): decode's D1
+  stage at four slots does not fit the cycle; sys_clk, the JTAG clock and the crossings' max
+  delay met. vision-host has not been synthesized since. bringup-min meets setup before
+  placement (``make synth CONFIG=bringup-min``, commit c8e3974: +38.2 ps at the slow corner).
+  ``make pnr`` does not exist.
+* Hold at the fast corner is not met before placement at bringup-min (``make synth
+  CONFIG=bringup-min``, commit c8e3974): the output ports of the core and system clocks (988
+  timed) by up to 23.1 ps against the 70 ps output hold budget (core outputs TNS -16,151.5 ps,
+  AXI outputs -22.8 ps, TNS -6,052.0 ps; 985 of 990 failed in the run of commit 31e5dd5), and
+  flop-to-flop endpoints add -89.4 ps of TNS (worst -2.0 ps, the decode pointer table's write
+  data, in the run of commit 7f631d4).
+  The outputs leave flops directly and synthesis inserts no hold buffers; ``make pnr``, whose
+  hold repair would add them, does not exist.
 * Commit redirects (exceptions, interrupts, refetches, serialising instructions) are broadcast
   from flops one cycle after the commit decision, empty fetch in that cycle and restart it from
   registered state in the next; fetch restarts after the FTQ head entry and restores prediction

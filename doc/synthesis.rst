@@ -213,6 +213,33 @@ endpoint but its synchronizers' asynchronous pins (``rst_i`` 2, ``sys_rst_i`` 2,
 path (the hart reset, an unbuffered 167-load net before placement, into the bus interface's
 reset-level synchronizer), 48.7 ps slower with the port drivers and loads.
 
+bringup-min at commit c8e3974
+-----------------------------
+
+``make synth CONFIG=bringup-min`` of commit c8e3974 (these constraints; the RTL with the load
+path cut of the load-store unit and the data cache, the AXI-side in-flight table of the bus
+interface, the debug transport's reset rules and the registered hart reset), 25 minutes of
+synthesis and 7 of STA on the machine shared with other builds:
+
+* core_clk setup at the slow corner +38.2 ps, TNS 0 over 57,417 endpoints: met. Worst path:
+  the ROB's registered ``flush_o.flush_all`` into the fetch target queue's ``if_pc_o`` (49
+  levels). The former failing family (the load-store unit's ``wb_preg_o`` into the data cache's
+  bank-conflict and early-nack registers and tag RAM enable) has positive slack: the bank
+  conflict is compared a cycle later from the pipes' address registers, and the base-bypass
+  register compare is made as a load enters X (the load-store unit and data cache pages).
+* Hold at the fast corner: core_clk -23.1 ps (TNS -16,240.9 ps; output ports -16,151.5 ps over
+  718, the rest -89.4 ps), sys_clk -22.8 ps (AXI outputs, TNS -6,052.0 ps), jtag_tck +13.1 ps;
+  input ports +5.7 (core), +10.4 (system), +13.1 ps (JTAG). At the slow corner every hold check
+  passes (core_clk +12.2 ps).
+* sys_clk setup +1,982.0 ps, jtag_tck +2,264.7 ps, crossings (``path_delay``) +1,487.4 ps at
+  the slow corner; no unsynchronized crossing.
+* Reset inputs: ``rst_i`` reaches 2 synchronizer pins, ``sys_rst_i`` 2, ``jtag_trst_ni`` 4 and
+  2 other endpoints (the TAP's TDO register's asynchronous clear), which are timed.
+* 575,880 cells, 57,069 flops, 47 macros.
+
+The report check prints "timing NOT MET" for the fast-corner hold of the output ports and of
+the flop-to-flop paths; layout's hold repair is not run (``make pnr`` does not exist).
+
 Hold at the fast corner fails on 985 of the 990 timed output ports, by up to 23.1 ps: the
 worst leave a flop directly (``DFFHQx4``, 46.9 ps from the clock edge into the 3.898 fF load)
 against the 70 ps hold budget; the two TDO outputs, launched on the falling edge, pass.

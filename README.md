@@ -138,20 +138,21 @@ corner (hold), and a check of the report. Every run and its paths: `doc/synthesi
 
 | `make synth` | bringup-min | vision-host |
 |---|---|---|
-| RTL and SDC | commit 31e5dd5 | commit aaba297 |
-| core_clk 400 MHz setup WNS | -123.6 ps: MISSED | -767.0 ps: MISSED |
-| core_clk setup TNS (endpoints) | -296.5 ps (4 of 57,407) | -375,955.4 ps (of 144,017 timed) |
-| core_clk hold WNS, TNS | -23.1 ps: MISSED, -16,220.6 ps (985 of 990 timed output ports; flop to flop -2.0 ps, -89.4 ps over 53 endpoints) | +7.5 ps |
-| sys_clk 250 MHz | setup met, hold -22.8 ps (AXI outputs) | met |
-| jtag_tck, clock crossings | met (crossings +1,175.5 ps) | met (max-delay group +1,204.9 ps) |
-| cells / flops / macros | 575,040 / 56,973 / 47 | 1,682,514 / 138,559 / 121 |
-| run time (shared machine) | 25 min | 170 min (synthesis) + over 25 min (STA) |
+| RTL and SDC | commit c8e3974 | commit aaba297 |
+| core_clk 400 MHz setup WNS | +38.2 ps: met | -767.0 ps: MISSED |
+| core_clk setup TNS (endpoints) | 0 (57,417 timed) | -375,955.4 ps (of 144,017 timed) |
+| core_clk hold WNS, TNS | -23.1 ps: MISSED, -16,240.9 ps (output ports -16,151.5 ps over 718; flop to flop -89.4 ps) | +7.5 ps (no port hold budget) |
+| sys_clk 250 MHz | setup met (+1,982.0 ps), hold -22.8 ps: MISSED (AXI outputs, TNS -6,052.0 ps) | met |
+| jtag_tck, clock crossings | met (crossings +1,487.4 ps) | met (max-delay group +1,204.9 ps) |
+| cells / flops / macros | 575,880 / 57,069 / 47 | 1,682,514 / 138,559 / 121 |
+| run time (shared machine) | 25 min synthesis + 7 min STA | 170 min (synthesis) + over 25 min (STA) |
 
-bringup-min's failing setup paths run from the load-store unit's pipe register `wb_preg_o`
-into the data cache's bank-conflict and early-nack registers and tag RAM enable (55 levels).
-Its outputs leave flops directly and miss the SDC's 70 ps output hold budget: synthesis
-inserts no hold buffers, and `make pnr`, whose hold repair would, does not exist. Only the
-paths to the reset synchronizers' asynchronous pins are cut; every other path is timed.
+bringup-min meets setup at 400 MHz before placement; its worst path runs from the ROB's
+registered flush into the fetch target queue's fetch PC (49 levels, +38.2 ps). Its outputs
+leave flops directly and miss the SDC's 70 ps output hold budget at the fast corner:
+synthesis inserts no hold buffers, and `make pnr`, whose hold repair would, does not exist.
+Only the paths to the reset synchronizers' asynchronous pins are cut; every other path is
+timed. vision-host has not been synthesized since commit aaba297.
 
 ### Sign-off checks (details and limits: "Known issues"; the test plan, "Sign-off checks")
 
