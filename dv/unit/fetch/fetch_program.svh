@@ -43,6 +43,17 @@ class fetch_program;
     return Base + 2 * longint'(pos);
   endfunction
 
+  // The boot address: the core ignores bits 1:0 of boot_addr_i (ports page), so a program
+  // whose entry is the upper parcel of a word boots at the word and runs the C.NOP that the
+  // generators leave in front of such an entry (the gap before it is never written).
+  function longint unsigned boot_pc();
+    longint unsigned pc = entry & ~longint'(3);
+    if ((pc != entry) && (mem[(pc-Base)>>1] != 16'h0001)) begin
+      $fatal(1, "fetch program: the parcel before the entry %h is not a C.NOP", entry);
+    end
+    return pc;
+  endfunction
+
   function void emit16(bit [15:0] p);
     mem[pos] = p;
     pos++;
