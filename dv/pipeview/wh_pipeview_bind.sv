@@ -1,11 +1,11 @@
 // Binds the pipeline-view monitor into every wh_core; connections name the core's interface
-// instances and its synchronized reset (bench builds only, never the product file lists).
+// instances and the hart's reset (bench builds only, never the product file lists).
 bind wh_core wh_pipeview_mon #(
     .ExecReports(4),
     .LsuReports (3)
 ) u_pipeview_mon (
     .clk_i              (clk_i),
-    .rst_i              (rst),
+    .rst_i              (hart_rst),
     .fetch_valid_i      (fetch_decode.valid),
     .fetch_slot_i       (fetch_decode.slot),
     .fetch_ready_i      (fetch_decode.ready),
