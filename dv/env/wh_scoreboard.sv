@@ -74,6 +74,9 @@ class wh_scoreboard;
   localparam bit [31:0] DretEncoding = 32'h7B20_0073;
   // Cycles from an instruction's retirement to the monitor cycle that checks it (the trace).
   localparam longint unsigned ReadLag = 2;
+  // Store-conditionals in a row that may fail with their reservation held (a constrained
+  // LR/SC loop must succeed eventually: the unprivileged specification's forward progress).
+  localparam int unsigned ScSpuriousLimit = 16;
 
   static function bit debug_entry(wh_retire_t d);
     return d.interrupt && d.cause >= DebugTraceCauseBase && d.cause <= DebugTraceCauseLast;
@@ -195,7 +198,17 @@ class wh_scoreboard;
     end
     model.ext_instr = d.instr;
     model.ext_rd_data = d.rd_data;
+    model.ext_rd_valid = d.rd_valid;
     m = model.step();
+    // Forward progress: a store-conditional may fail spuriously (the model follows the core,
+    // see wh_rv_model), but not for ever with its reservation held.
+    if (model.sc_spurious_run > ScSpuriousLimit) begin
+      fail($sformatf(
+           "%0d store-conditionals in a row failed with their reservation held",
+           model.sc_spurious_run
+           ));
+      return;
+    end
     // A source without a defined value since reset: the core's results define it.
     if (m.undef) begin
       if (d.rd_valid && m.rd_valid && d.rd == m.rd) begin

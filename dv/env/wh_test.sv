@@ -344,6 +344,8 @@ class wh_test;
     end
     $display("IRQ-CHECK taken %0d longest wait %0d retirements (bound %0d)",
              sb.irq_chk.taken.sum(), sb.irq_chk.max_wait, wh_irq_checker::TakeBound);
+    $display("SC-SPURIOUS %0d store-conditionals failed with the model's reservation held",
+             model.sc_spurious);
     if (sb.priv_cov != null) begin
       string missing;
       if (!sb.priv_cov.check(missing) && pass) begin

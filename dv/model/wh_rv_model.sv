@@ -62,6 +62,14 @@ class wh_rv_model;
   // The trace's instruction word and loaded value for the debug module's region.
   bit [31:0] ext_instr;
   bit [63:0] ext_rd_data;
+  // The core's destination of the instruction (with the core: set by the scoreboard), for a
+  // store-conditional's result: the unprivileged specification lets an SC fail for a reason
+  // the architecture does not see (the core loses its reservation when the reserved line is
+  // evicted), so an SC the core failed while the model's reservation holds fails here too and
+  // is counted; sc_spurious_run counts such failures since the last SC that succeeded.
+  bit ext_rd_valid;
+  int unsigned sc_spurious;
+  int unsigned sc_spurious_run;
   // Debug-region fetches and loads taken from the trace.
   longint unsigned ext_fetches;
   longint unsigned ext_loads;
@@ -695,6 +703,13 @@ class wh_rv_model;
     if (f5 == 5'b00011) begin  // sc
       bit ok = reservation_valid && reservation_addr == pa;
       reservation_valid = 1'b0;
+      if (ok && ext_rd_valid && (rd != 5'd0) && (ext_rd_data == 64'h1)) begin
+        ok = 1'b0;
+        sc_spurious++;
+        sc_spurious_run++;
+      end else if (ok) begin
+        sc_spurious_run = 0;
+      end
       if (ok) begin
         mem.write(pa, nbytes, b);
         cbo_note_store(pa);
