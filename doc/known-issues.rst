@@ -77,6 +77,14 @@ do not catch (listed there with their reasons).
   duplicate B does not meet a write-back that took the ID), and ``axi_rlast_late_loads`` fails
   there only at vision-host: they guard the fix at the top level, while the BIU bench's
   ``+dup_b``, ``+late_last`` and ``+early_last`` runs are the ones shown to fail without it.
+* A store-conditional loses its reservation when the reserved line is evicted (a refill of the
+  set, for example for a younger load or the stream prefetcher), so an SC right after its LR
+  can fail; the data cache has no window that holds the line for the SC. The reference model
+  follows an SC that the core fails while the model's reservation holds (the unprivileged
+  specification lets an SC fail so) and counts it (``SC-SPURIOUS``); the scoreboard fails a
+  run only after more than 16 such failures in a row, so a core that fails a single SC
+  wrongly is not caught, and the programs compared with Spike see any such failure as a
+  mismatch. ``random-su.bringup-min.34`` has one.
 * A late response of an earlier AXI transaction that arrives after its ID's next AR or AW has
   been accepted on AXI is taken as that request's response: AXI cannot tell them apart, so only
   the protocol errors that follow reveal it ("Bus interface unit", "Errors").

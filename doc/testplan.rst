@@ -246,6 +246,14 @@ Reference model (``dv/model/``, package ``wh_model_pkg``)
   model's own counters stop (on the core counters are read loosely). DRET resumes at ``dpc``
   in ``dcsr.prv``, clearing MPRV below M.
 
+  Store-conditional: the model's reservation is set by LR and cleared by SC and every trap.
+  With the core, the scoreboard also hands the model each record's destination value; an SC
+  that the core failed while the model's reservation holds is a spurious failure (the
+  unprivileged specification allows one; the core's reservation is lost when the line is
+  evicted), which the model follows and counts (``SC-SPURIOUS`` at the end of the run); more
+  than 16 in a row fail the run, for forward progress. An SC that the core completes while
+  the model has no reservation is a mismatch.
+
   Triggers (``wh_rv_triggers``, Sdtrig as version 1.0 of the specification defines it, the
   version that has mcontrol6): ``tselect``, ``tdata1``, ``tdata2``, ``tdata3`` (0) and
   ``tinfo``: version 1 and one bit per type the selected trigger can take ("Trigger Info":
