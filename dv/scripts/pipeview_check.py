@@ -10,7 +10,7 @@ follow the pipeline order F D Rn Ds Is X Cp Cm (a replayed operation may issue a
 again before it completes), and a retired one has its commit stage; retired instructions
 leave in fetch order and their pcs are the commit log's, line for line (the log ends at the
 store to tohost; a few retirements of the run's last cycles may follow it); the log's cycles
-are the core's mcycle, so the retirements before the RESULT line's cycles value number exactly
+are the core's mcycle, so the retirements up to the RESULT line's cycles value number exactly
 its instret; the monitor reported no anomaly. With --pairs at least one
 pair is labelled, each dependency joins a labelled head to its tail; with --flushes at least
 one instruction is flushed. Prints one line starting PIPEVIEW-PASS or PIPEVIEW-FAIL.
@@ -163,10 +163,10 @@ def check():
         fail(f"{len(live)} instructions without an end, e.g. id {next(iter(live))}")
     if anomalies:
         fail(f"the monitor reported {anomalies} anomalies (see bench.log)")
-    # The log's cycles are the core's: cycle c is the one whose closing clock edge takes
-    # mcycle from c to c + 1 and adds cycle c's retirements to minstret. The bench reads both
-    # counters at the end, so instret counts the retirements of the cycles before mcycle.
-    counted = sum(1 for _, _, cm in retired if cm < mcycle)
+    # The log's cycles are counted from the hart's reset, as mcycle is. The bench reads both
+    # counters between clock edges after the run's last edge, so instret counts the
+    # retirements the log shows in the cycles up to the mcycle value it read.
+    counted = sum(1 for _, _, cm in retired if cm <= mcycle)
     if counted != instret:
         fail(f"{counted} retired in the log by cycle {mcycle}, instret {instret}")
     # The commit log ends with the store to tohost; the bench stops a few cycles later, so

@@ -219,11 +219,19 @@ module tb;
   );
 
   task automatic finish_run(wh_test test, string config_name, real t_start);
-    longint unsigned mcycle = dut.u_hpm.mcycle;
-    longint unsigned minstret = dut.u_hpm.minstret;
-    real wall = wh_wall_seconds() - t_start;
-    real ipc = (mcycle == 0) ? 0.0 : real'(minstret) / real'(mcycle);
-    real speed = (wall <= 0.0) ? 0.0 : real'(test.mon.cycles) / wall;
+    longint unsigned mcycle;
+    longint unsigned minstret;
+    real wall;
+    real ipc;
+    real speed;
+    // The counters are read between clock edges: at the edge that ends the run, the read would
+    // race their registers' update, and mcycle and minstret could be taken on either side.
+    @(negedge clk);
+    mcycle = dut.u_hpm.mcycle;
+    minstret = dut.u_hpm.minstret;
+    wall = wh_wall_seconds() - t_start;
+    ipc = (mcycle == 0) ? 0.0 : real'(minstret) / real'(mcycle);
+    speed = (wall <= 0.0) ? 0.0 : real'(test.mon.cycles) / wall;
     if (test.prog.perf_addr != 0) begin
       $display("PERF %s %s", test.elf_path, wh_perf_report::format(test.model_mem,
                                                                    test.prog.perf_addr));
