@@ -206,16 +206,19 @@ do not catch (listed there with their reasons).
   loop, 5 % of the run), a decode block that is evaluated several times per cycle (2.7 %).
   ``--threads 2`` was 3 to 6 times slower on the shared machine; the MSHR line array stays
   packed (unpacked, its byte writes were slower).
-* ``make test`` in ``.ci/run`` takes longer than the requirements' half-hour aim: 3,085 s (51
-  minutes) for 441 checks from a fresh clone on an 8-core machine shared with a synthesis run
-  and other tests (load average up to 20; the vision-host bench build alone took 1,202 s there,
-  427 s on a quiet machine). The execute unit bench (one random run, about 10 minutes per
-  configuration with its build) and the vision-host bench build bound the shortest run.
+* ``make test`` in ``.ci/run`` meets the requirements' half-hour aim only on a machine it has
+  to itself: 1,207 s for 472 checks from a fresh clone at 8 checks at a time (commit 1ae4367),
+  against 3,085 s for 441 checks on the same kind of machine shared with a synthesis run. The
+  execute unit bench (one random run, about 10 minutes per configuration with its build) and
+  the vision-host bench build bound the shortest run.
 * Sign-off checks (test plan, "Sign-off checks" and "Mutants"): ``make coverage``, the last
-  check of ``make test``, measured over the whole suite of one ``.ci/run`` (372 merged runs)
-  96.5 % of the RTL's line points (2,203 of 2,283) and 97.3 % of its branch points (2,794 of
-  2,872), every unit above 90 % of both but the trace port's branches (69.6 %), and all 28
-  test-plan cover points hit: the goal is met. 19 of 122 covergroup bins were never hit (debug
+  check of ``make test``, measured over the whole suite of the ``.ci/run`` of commit 1ae4367
+  (400 merged runs) 95.3 % of the RTL's line points (2,528 of 2,654) and 95.3 % of its branch
+  points (3,154 of 3,310), and all 28 test-plan cover points hit: the goal is met. Below 90 %
+  on their own: the MMU's lines and branches (84.5 %, 81.0 %: the L2 TLB's held fence and the
+  walker's A/D-update retry are among the lines no top-level run reached), the BIU's branches
+  (88.2 %) and the trace port's branches (69.6 %). The previous release's run had counted
+  2,283 line points; the cause of the larger count was not analysed. 19 of 122 covergroup bins were never hit (debug
   entries from S and U mode and while stepping, two step kinds, a U-mode retirement class, the
   reserved exception causes 10 and 14 and cause 0); they are listed by the check and decide
   nothing. No exclusion is written. The unit benches are not instrumented, and toggle coverage

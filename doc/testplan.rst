@@ -1285,8 +1285,8 @@ prints lines and branches hit per unit of ``rtl/``, the test plan's cover points
 (summed from each run's ``COVER`` lines) and the covergroup bins never hit, and fails below
 90 % of lines or branches or with a test-plan cover point never hit. Exclusions with their
 reasons: ``dv/coverage/exclusions.txt`` (none). The unit benches are not instrumented, so
-their runs do not count. Measured over one ``.ci/run`` of this release: 96.3 % of line
-points, 97.4 % of branch points, 27 of 27 cover points, 103 of 122 covergroup bins.
+their runs do not count. Measured over the ``.ci/run`` of commit 1ae4367: 95.3 % of line
+points, 95.3 % of branch points, 28 of 28 cover points, 103 of 122 covergroup bins.
 
 Mutants (``make mutants``; each row of ``dv/mutants/mutants.tsv`` is a check
 ``mutant.<id>`` of ``make test``): see the mutant section below.

@@ -156,8 +156,12 @@ timed. vision-host has not been synthesized since commit aaba297.
 
 ### Sign-off checks (details and limits: "Known issues"; the test plan, "Sign-off checks")
 
-- `make coverage` over one `.ci/run` (372 merged runs): 96.5 % of the RTL's line points and
-  97.3 % of its branch points, all 28 test-plan cover points hit, no exclusion.
+- `make coverage` over the `.ci/run` of commit 1ae4367 (400 merged runs): 95.3 % of the RTL's
+  line points and 95.3 % of its branch points (goal 90 %), all 28 test-plan cover points hit,
+  no exclusion; the MMU (84.5 %, 81.0 %), the BIU's branches (88.2 %) and the trace port's
+  branches (69.6 %) are below 90 % on their own.
+- `.ci/run` of commit 1ae4367 from a fresh clone, 8 checks at a time: 472 passed, 0 failed in
+  1,207 s (6 listed known failures: the surviving and waived mutants).
 - `make formal`: the FIFO, the round-robin arbiter, the dual-clock FIFO and the age-matrix cell
   proved by SymbiYosys.
 - `make mutants`: of 30 planted faults, 24 caught, 4 survive (c05, c09, c10, d07) and 2 are
