@@ -218,9 +218,10 @@ do not catch (listed there with their reasons).
   on their own: the MMU's lines and branches (84.5 %, 81.0 %: the L2 TLB's held fence and the
   walker's A/D-update retry are among the lines no top-level run reached), the BIU's branches
   (88.2 %) and the trace port's branches (69.6 %). The previous release's run had counted
-  2,283 line points; the cause of the larger count was not analysed. 19 of 122 covergroup bins were never hit (debug
-  entries from S and U mode and while stepping, two step kinds, a U-mode retirement class, the
-  reserved exception causes 10 and 14 and cause 0); they are listed by the check and decide
+  2,283 line points; the cause of the larger count was not analysed. 19 of 122 covergroup
+  bins were never hit (debug entries from S and U mode and while stepping, two step kinds, a
+  U-mode retirement class, the reserved exception causes 10 and 14 and cause 0); they are
+  listed by the check and decide
   nothing. No exclusion is written. The unit benches are not instrumented, and toggle coverage
   of the interfaces is not recorded. The formal proofs cover the FIFO, the round-robin
   arbiter, the dual-clock FIFO and the age-matrix cell (which the scheduler does not
