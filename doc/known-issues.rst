@@ -85,6 +85,14 @@ do not catch (listed there with their reasons).
   run only after more than 16 such failures in a row, so a core that fails a single SC
   wrongly is not caught, and the programs compared with Spike see any such failure as a
   mismatch. ``random-su.bringup-min.34`` has one.
+* Three fixes have a directed test in a unit bench only, none at the top level: an L1 TLB
+  fill that invalidates the smaller entries it overlaps (``test-mmu``, superpage case; the
+  overlap assertion of ``wh_mmu_tlb_chk`` runs in every top-level run, but no top-level
+  program maps a superpage over a cached smaller page), three imprecise bus errors in one
+  cycle each counted (``test-dcache-<config>``, error bursts; no top-level program makes them
+  meet), and the debug transport's DMI status across a core reset (``test-dtm``; its
+  assertions run in every top-level debug check, but no top-level check resets the core while
+  a DMI access is in flight).
 * A late response of an earlier AXI transaction that arrives after its ID's next AR or AW has
   been accepted on AXI is taken as that request's response: AXI cannot tell them apart, so only
   the protocol errors that follow reveal it ("Bus interface unit", "Errors").
